@@ -1,0 +1,119 @@
+Haslemere-FPS design
+====================
+
+This manual describes the units of Haslemere-FPS and the streams between them. What is visible at the block's ports and registers is specified in ``interface.rst``. The algorithm follows "NS-FPS: Accelerating Farthest Point Sampling via Neighbor Search in Large-Scale Point Clouds" (sections IV and V), carried out in exact integer arithmetic.
+
+Every size is derived from the configuration struct ``cfg_t`` in ``hfps_pkg``. The package selects ``CFG_DEFAULT`` (131,072 points) unless ``HFPS_CFG_16K`` is defined, in which case the tables are sized for 16,384 points. Records that cross a unit boundary are packed structs of the package, and each unit takes them as type parameters.
+
+Conventions
+-----------
+
+All units run on one clock. Each unit other than ``hfps_regs`` and ``hfps_pwr`` runs on its own gated copy, enabled by ``hfps_pwr`` while the unit's ``busy_o`` is high or a valid, clear or discard signal is present at its inputs. A unit must therefore keep ``busy_o`` high whenever it holds work in flight, including data waiting at an output whose ready is low.
+
+Streams use valid and ready. A producer holds its payload stable while valid is high and ready is low, and never withdraws valid before the handshake. Pulses (``done``, ``retire``, ``qdone`` and the like) are single-cycle and carry no ready, so their consumer must take them in any cycle.
+
+``clear_i`` is a one-cycle pulse from ``hfps_seq`` at the start of every job and at the end of a drain. It empties every queue, selector and change FIFO and returns the unit to idle. A unit whose clear takes more than one cycle (occupancy bitmap, hierarchy, cache tags, selectors) raises ``clear_busy_o`` in the cycle after the pulse and holds it until the clear is complete.
+
+``discard_i`` is a level, raised by ``hfps_seq`` when a fatal cause is seen and held until the drain has finished. While it is high a unit starts no new memory request, query or page request, keeps every input ready and drops what arrives. A write burst whose address the memory port has accepted is completed with all its data beats. A unit lowers ``busy_o`` once nothing of its own is outstanding.
+
+Memory read data are 32-byte beats. Byte ``b`` of a beat is bits ``8b+7:8b``, and a beat at address ``A`` holds the bytes ``A`` to ``A+31``.
+
+Memory port (hfps_mport)
+------------------------
+
+The memory port serves three read ports (descriptor fetch and debug, ingest, cache fill) and three write ports (build, cache write-back, output). The AXI ID of a burst is the port's client code (``client_e``) in the upper bits and the port's local ID in the lower ``lid_bits``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - rule
+   * - ``rd_req``
+     - byte address (32-byte aligned), ``len`` is beats minus one (at most 15), local ID. A request never crosses a 4 KiB boundary.
+   * - ``rd_rsp``
+     - one payload shared by every port, ``rd_rsp_valid`` is one-hot. Beats of one port and local ID arrive in request order. Beats of different local IDs may interleave. Every beat carries its response code, including beats after an error.
+   * - ``wr_req``, ``wr_dat``
+     - a port presents the burst address and then exactly ``len + 1`` data beats, ``last`` on the final one. Data of a port are taken only after its address.
+   * - ``wr_rsp``
+     - one payload shared by every port, ``wr_rsp_valid`` is one-hot, always taken.
+   * - ``wr_pending_o``
+     - per port, high while a burst of the port has no write response.
+   * - ``rd_pending_o``
+     - high while any read burst has not returned its last beat.
+   * - ``bus_err_o``
+     - the first SLVERR or DECERR since ``err_clear_i``, with client code, response and burst address.
+
+At most 32 read bursts and 64 write bursts are outstanding. Write data follow the order of the write addresses.
+
+Ingest (hfps_ingest)
+--------------------
+
+A command names the input array, the record count N, the format, the scale exponent s and the origin. Records are read in bursts of up to 16 beats, with enough outstanding bursts to keep one beat per cycle, and only as far as the output buffer has room.
+
+An fp32 coordinate v becomes ``q = round(v * 2^s) - o``, rounded to the nearest integer with ties to even, computed exactly. An int16 coordinate becomes ``q = v - o``. The intensity field is ignored. A record with a NaN or infinite coordinate is a NaN drop. Any other record with x or y outside ``[0, 2^15)`` or z outside ``[0, 2^11)`` is a crop drop. A record's index is its position in the array, dropped records included.
+
+Admitted points leave on ``pt`` at up to one per cycle (``readback`` = 0) or on ``ctr`` (``readback`` = 1, used to read the sample coordinates back for grouping). ``done_o`` pulses once the last point of the command has been taken downstream, and the three counts are valid from then until the next command.
+
+Build (hfps_build)
+------------------
+
+The builder takes a command (split, start index, the two page regions) and then the admitted points, one per cycle, until ``in_done_i``. Its pipeline has four stages: Morton code, occupancy read, page-table read, then allocation and write.
+
+The cube coordinate of an axis is the coordinate shifted right by the axis width minus its split (``cx = x >> (15 - sx)``, ``cz = z >> (11 - sz)``). The Morton code takes bits from rounds 0 to 7 in turn; within a round it takes bit ``i`` of cx, then of cy, then of cz, each only while ``i`` is below that axis's split. Bit ``c`` of the code is occupancy bitmap word ``c >> 6``, bit ``c & 63``.
+
+The page table entry holds the head page, the tail page, the tail fill (1 to 16) and the box of the tail page. The box of a page holds, per axis, the smallest and largest in-cube offset of its points, each shifted right by ``max(0, w - s - 8)`` where ``w`` is the axis width and ``s`` its split. A box entry ``(lo, hi)`` with shift ``h`` covers offsets ``lo << h`` to ``((hi + 1) << h) - 1``.
+
+Each point is written to its slot of the page coordinate record, and each new page's distance record is written with all ones. ``done_o`` pulses when every point has been processed and every write has been issued. ``fault_o`` rises as soon as the 8,193rd cube or the 16,385th page is seen, with ``status_o`` naming which. ``start_found_o`` and ``start_o`` give the start point once ``done_o`` has pulsed.
+
+The five tables are read by ``hfps_cube`` through ports with one cycle of latency: data appear in the cycle after the read enable and are valid for that cycle only. These ports are used only while no build runs. Debug reads are served while no job runs or while the job is paused, one response per request.
+
+Cube enumeration (hfps_cube)
+----------------------------
+
+A query carries the tag, mode, center point, bound D and K. In FPS and ball mode every occupied cube whose minimum squared distance ``m`` to the center satisfies ``m < D`` is visited, and within it every page whose box gives ``m < D``. The minimum squared distance to a box is the sum over the axes of the squared gap between the center coordinate and the box's coordinate range, zero where the center lies within it.
+
+Each visited page is requested once with its filled-slot mask (all sixteen for a page that is not the tail of its cube, the low ``fill`` slots for the tail). After the last request of a query has been taken, ``qdone`` pulses with the tag and the number of requests. The next query may be accepted while earlier queries' pages are still in flight.
+
+In kNN mode the cubes are visited in rings of growing Chebyshev distance around the center cube. After a ring's pages have retired, enumeration stops when the selector of the tag holds K entries and its K-th distance is strictly below the smallest squared distance from the center to any cube outside the visited rings, or when the rings cover the grid.
+
+Page cache (hfps_pcache)
+------------------------
+
+The cache holds 64 pages, fully associative by page number, with 16 miss status holding registers. A command at the start of each phase gives the mode and the two page regions. In FPS a miss reads the coordinate record (4 beats) and the distance record (2 beats); in grouping only the coordinate record.
+
+Every request is delivered exactly once on ``dlv``. Hits are delivered in arrival order while misses wait, so the delivery order differs from the request order. A delivered line stays pinned until its ``ret`` arrives. ``ret`` comes back for every delivered page, in delivery order, with ``write`` set when the distance record has changed, in which case the line becomes dirty.
+
+A dirty victim is written back before its line is refilled, and a miss to a page whose write-back has no response yet waits for it. ``flush_i`` writes back every dirty line and keeps the lines valid and clean. ``drop_i`` invalidates every line and discards dirty records. ``idle_o`` is high when no request, fill, write-back or flush is in progress and no line is pinned.
+
+Distance lanes (hfps_dist)
+--------------------------
+
+The lanes keep the query of each tag as it is accepted by ``hfps_cube``. For each delivered page and each filled slot, the squared distance ``d`` to the center is computed exactly.
+
+In FPS the new value of a slot's D is ``d + 1`` where ``d + 1 < D``, zero where the slot's index equals the center's index, and D otherwise. The write mask marks the slots whose value changed. The block maximum is the largest key ``{D, ~index}`` over the filled slots (empty slots count as key zero), with the coordinates of its point. A page with a non-zero write mask sends its block maximum on ``upd`` and returns its line with ``write`` set. Every page then pulses ``retire`` with its tag, after its ``upd`` (if any) and its ``ret`` have both been taken.
+
+In grouping each filled slot becomes a candidate. In ball mode a slot is a candidate when ``d < D`` and its key is ``{0, index}``. In kNN mode every filled slot is a candidate with key ``{d, index}``. Note that in ``cand_t`` the index field holds the index itself, not its complement. A candidate is dropped when the threshold of its tag is valid and the candidate's key is not below it. ``evals_o`` counts the filled slots of each page processed in FPS.
+
+Max hierarchy (hfps_max)
+------------------------
+
+Level 0 holds the block maximum key of every page, 16 keys to a word. Each higher level holds the maxima of the words below it (1,024, 64, 4 and 1 words of 16 keys for the default configuration), and the top key is the maximum of the last word. An update writes the level-0 key and the leaf point table entry of its page and queues the word for refresh.
+
+``walk`` is requested once every update of an iteration has been taken. The unit then finishes the refresh of every level, walks from the top down to the page whose key equals the top key and answers on ``sample`` with the key, the coordinates from the leaf point table and the page.
+
+Selectors (hfps_topk)
+---------------------
+
+Each tag has a selector of up to 64 entries, allocated when a query of that tag is accepted, which keeps the K smallest candidate keys. Once it holds K entries it publishes its K-th key on ``thresh_o``. ``fin`` names a tag whose pages have all retired. The selector then drains and sends K ``row`` entries in ascending key order, padding a short row with its first entry, with ``last`` on the final one.
+
+Sequencer (hfps_seq)
+--------------------
+
+The sequencer runs one job at a time: clear, build, fence on the build writes, iterations, grouping in ball and kNN modes, fences on the output writes, and completion. An FPS iteration sends a query with the newest sample as center and its D as bound, waits for ``qdone`` and for as many ``retire`` pulses of the tag as pages were requested, requests the walk and takes the new sample. The build command (split in particular) and the cache command stay stable for the whole job.
+
+A fatal cause (bus error, overflow, abort) raises ``discard``. Once the memory port has no read or write outstanding, the sequencer pulses ``clear``, lowers ``discard`` and hands the completion record to ``hfps_out``. An abort has no effect once the completion record has been handed over.
+
+Output (hfps_out)
+-----------------
+
+The output unit writes the sample list (32-bit indices), the sample coordinates (int16 records ``{x + ox, y + oy, z + oz, 0}``) and the group table (K 32-bit indices per row), each coalesced into full beats and bursts. The completion record goes to the slot address given by ``hfps_regs`` once every earlier write of the unit has its response. ``cpl_done_o`` pulses on the record's write response, with ``cpl_err_o`` set if the response was an error.
