@@ -1,0 +1,7 @@
+#!/usr/bin/env bash
+# usage: sim.sh BUILD_DIR FILELIST TOP SEED [ARGS...]
+set -u
+build=$1 files=$2 top=$3 seed=$4
+shift 4
+mkdir -p "$build"
+exec poppy sim -f "$files" --top "$top" --seed "$seed" "$@"

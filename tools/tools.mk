@@ -1,0 +1,3 @@
+# team tools; every command that names them lives here
+SIM_SCRIPT := tools/sim.sh
+SYN_LINT = gatesyn lint --top $(TOP) --rules chip --no-latches --blackbox hfps_clkgate -f $(1)
