@@ -1,0 +1,485 @@
+Haslemere-FPS interface specification
+=====================================
+
+Haslemere-FPS is an exact farthest-point-sampling (FPS) and neighbor-grouping engine for LiDAR point clouds. It takes jobs from a descriptor ring in memory, reads a point cloud of up to 131,072 records, samples M points by exact FPS and, in the grouping modes, writes a table of K neighbors per sample by ball query or by k nearest neighbors. This document specifies everything that can be observed at the block's ports, in its registers and in memory, which is enough to build a reference model and a testbench. The internal organization is described in ``design.rst``.
+
+Ports
+-----
+
+The block has one clock and one active-low reset. All inputs are sampled on the rising edge of ``clk_i``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - direction
+     - description
+   * - ``clk_i``
+     - in
+     - clock, 600 MHz nominal
+   * - ``rst_ni``
+     - in
+     - asynchronous active-low reset, released synchronously inside the block
+   * - ``test_en_i``
+     - in
+     - test mode, forces every clock gate open and bypasses the reset synchronizer, tied low in functional use
+   * - ``s_axil_*``
+     - slave
+     - AXI4-Lite register slave, 12-bit address, 32-bit data. ``awprot`` and ``arprot`` are ignored
+   * - ``m_axi_*``
+     - master
+     - AXI4 memory master, 40-bit address, 256-bit data, 8-bit ID
+   * - ``irq_o``
+     - out
+     - level interrupt, active high
+   * - ``qreqn_i``
+     - in
+     - Q-Channel quiescence request, active low, may be asynchronous to ``clk_i``
+   * - ``qacceptn_o``, ``qdeny_o``, ``qactive_o``
+     - out
+     - Q-Channel accept (active low), deny and activity
+
+Reset
+-----
+
+While ``rst_ni`` is low, and for two clock cycles after it rises, every control register is in its reset state. The AXI4-Lite ready outputs (``awready``, ``wready``, ``arready``) and the master's valid outputs are low, so no port accepts or starts a transfer while the logic behind it is in reset. A register access presented in the first cycle after that is accepted normally. A reset in the middle of a job abandons the job without a completion record. The memory slave and any interconnect must be reset together with the block, as AXI requires, because the master forgets its outstanding transactions. Register state after reset is given in the register table. The page regions and output arrays in memory are not touched by reset.
+
+Memory master
+-------------
+
+The master issues INCR bursts of 32-byte beats (``arsize`` = ``awsize`` = 5) of at most 16 beats, with ``arcache`` = ``awcache`` = 0011 and ``prot`` = 000. No burst crosses a 4 KiB boundary. At most 32 read bursts and 64 write bursts are outstanding. The upper three bits of an AXI ID name the client, and the slave may return read data of different IDs in any order and interleaved beat by beat, and write responses of different IDs in any order. Within one ID the AXI ordering rules apply. Every address in a descriptor is given in units of 256 bytes, so the byte address is the field value shifted left by 8.
+
+.. list-table:: Client codes
+   :header-rows: 1
+
+   * - code
+     - client
+   * - 0
+     - descriptor fetch and debug reads
+   * - 1
+     - input read (ingest)
+   * - 2
+     - page build writes
+   * - 3
+     - page cache fills
+   * - 4
+     - page cache write-backs
+   * - 5
+     - output writes and completion records
+
+A response of SLVERR or DECERR to any read or write of a job ends that job with the bus error status. The first such response after the job starts is captured in the bus error registers with its client and the start address of its burst. The block keeps accepting every read beat and write response, so an error never stalls the bus.
+
+Registers
+---------
+
+Every register is 32 bits wide at a 4-byte aligned offset. A write with ``wstrb`` other than ``1111`` updates only the strobed bytes. A read of an unlisted offset returns zero, and a write to it is ignored. Both respond OKAY. Fields marked RO ignore writes, W1C fields clear the bits written as one, and WO fields read as zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - name
+     - access
+     - reset
+     - description
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x48465053
+     - block identifier
+   * - 0x004
+     - ``VERSION``
+     - RO
+     - 0x00010000
+     - interface version
+   * - 0x010
+     - ``DRING_BASE_LO``
+     - RW
+     - 0
+     - descriptor ring byte address bits 31:0, bits 5:0 read as zero (64-byte aligned)
+   * - 0x014
+     - ``DRING_BASE_HI``
+     - RW
+     - 0
+     - descriptor ring address bits 39:32 in bits 7:0
+   * - 0x018
+     - ``DRING_SIZE``
+     - RW
+     - 0
+     - number of descriptor slots, 1 to 65,536 in bits 16:0
+   * - 0x01C
+     - ``DRING_PROD``
+     - RW
+     - 0
+     - producer index written by the host (bits 15:0)
+   * - 0x020
+     - ``DRING_CONS``
+     - RO
+     - 0
+     - consumer index, the next slot the block will fetch (bits 15:0)
+   * - 0x030
+     - ``CRING_BASE_LO``
+     - RW
+     - 0
+     - completion ring byte address bits 31:0, bits 4:0 read as zero (32-byte aligned)
+   * - 0x034
+     - ``CRING_BASE_HI``
+     - RW
+     - 0
+     - completion ring address bits 39:32 in bits 7:0
+   * - 0x038
+     - ``CRING_SIZE``
+     - RW
+     - 0
+     - number of completion slots, 2 to 65,536 in bits 16:0
+   * - 0x03C
+     - ``CRING_PROD``
+     - RO
+     - 0
+     - producer index, the next slot the block will write (bits 15:0)
+   * - 0x040
+     - ``CRING_CONS``
+     - RW
+     - 0
+     - consumer index written by the host (bits 15:0)
+   * - 0x050
+     - ``IRQ_STATUS``
+     - see below
+     - 0
+     - bit 0 RO: completion records unread (``CRING_PROD`` differs from ``CRING_CONS``). Bit 1 W1C: completion write error. Bit 2 RO: paused at a checkpoint. Bit 3 W1C: descriptor fetch error
+   * - 0x054
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - enables, one per bit of ``IRQ_STATUS`` (bits 3:0)
+   * - 0x058
+     - ``STATUS``
+     - RO
+     - 0
+     - bit 0 job active, bit 1 paused, bit 2 queue halted by a completion write error, bit 3 quiescent (Q-Channel stopped), bits 6:4 job phase, bit 8 debug read busy
+   * - 0x060
+     - ``ABORT``
+     - WO
+     - 
+     - writing 1 to bit 0 aborts the running job
+   * - 0x064
+     - ``CHECKPOINT``
+     - RW
+     - 0
+     - bits 17:0 iteration number, bit 31 enable. The job pauses after the named iteration
+   * - 0x068
+     - ``RESUME``
+     - WO
+     - 
+     - writing 1 to bit 0 resumes a paused job
+   * - 0x070
+     - ``CPL_ERR_TAG``
+     - RO
+     - 0
+     - job tag of the last completion record whose write failed
+   * - 0x074
+     - ``CPL_ERR_STATUS``
+     - RO
+     - 0
+     - bits 7:0 status of that record, bits 10:8 its client field
+   * - 0x080
+     - ``BUSERR_INFO``
+     - RO
+     - 0
+     - bit 0 valid, bits 3:1 client code, bits 5:4 response (2 SLVERR, 3 DECERR). Cleared when a job starts
+   * - 0x084
+     - ``BUSERR_ADDR_LO``
+     - RO
+     - 0
+     - burst start address bits 31:0
+   * - 0x088
+     - ``BUSERR_ADDR_HI``
+     - RO
+     - 0
+     - burst start address bits 39:32 in bits 7:0
+   * - 0x090
+     - ``JOB_TAG``
+     - RO
+     - 0
+     - tag of the running or last job
+   * - 0x094
+     - ``ITERATION``
+     - RO
+     - 0
+     - FPS iterations completed in the running or last job
+   * - 0x0A0
+     - ``DBG_CTRL``
+     - RW
+     - 0
+     - bits 3:0 table select. Writing any value starts a debug read of the table at ``DBG_ADDR``
+   * - 0x0A4
+     - ``DBG_ADDR``
+     - RW
+     - 0
+     - bits 19:0 entry address
+   * - 0x0A8
+     - ``DBG_STATUS``
+     - RO
+     - 0
+     - bit 0 busy, bit 1 done (data valid), bit 2 refused (job running and not paused), bit 3 bus error
+   * - 0x0B0
+     - ``DBG_DATA0``
+     - RO
+     - 0
+     - debug data bits 31:0
+   * - 0x0B4
+     - ``DBG_DATA1``
+     - RO
+     - 0
+     - debug data bits 63:32
+   * - 0x0B8
+     - ``DBG_DATA2``
+     - RO
+     - 0
+     - debug data bits 95:64
+   * - 0x100 to 0x13C
+     - ``PERF[0..15]``
+     - RO
+     - 0
+     - performance counters, cleared when a job starts, frozen when it ends
+
+The interrupt ``irq_o`` is the OR of ``IRQ_STATUS`` and ``IRQ_ENABLE``, bit by bit.
+
+Descriptor ring
+---------------
+
+The host writes descriptors into ring slots (slot i at ``DRING_BASE + 64 i``) and then writes ``DRING_PROD``. Indices count modulo ``DRING_SIZE``. The block fetches the descriptor at ``DRING_CONS`` whenever ``DRING_PROD`` differs from ``DRING_CONS``, no job is running, the queue is not halted, no quiescence request is pending and the completion ring has a free slot (``(CRING_PROD + 1) mod CRING_SIZE`` differs from ``CRING_CONS``). A descriptor is fetched with one two-beat read, and ``DRING_CONS`` advances when the fetch completes, whatever its outcome. Descriptors therefore run one at a time and in ring order. Rewriting ``DRING_BASE_*`` or ``DRING_SIZE`` while descriptors are pending has an undefined outcome.
+
+.. list-table:: Descriptor, 16 words of 32 bits, word 0 at the lowest address
+   :header-rows: 1
+
+   * - word
+     - bits
+     - field
+     - valid range
+   * - 0
+     - 1:0
+     - mode: 0 FPS, 1 ball query, 2 kNN
+     - 0 to 2
+   * - 0
+     - 2
+     - input format: 0 fp32 records of 16 bytes, 1 int16 records of 8 bytes
+     - 
+   * - 0
+     - 11:8, 15:12, 19:16
+     - Morton split sx, sy, sz (cube bits per axis)
+     - each 1 to 8, sum 17
+   * - 0
+     - 31:24
+     - scale exponent s, signed
+     - any
+   * - 1
+     - 17:0
+     - N, input records
+     - 1 to 131,072
+   * - 2
+     - 17:0
+     - M, samples
+     - 1 to N
+   * - 3
+     - 16:0
+     - start index
+     - below N
+   * - 4
+     - 6:0
+     - K, group size
+     - 1 to 64 in ball and kNN modes, ignored in FPS
+   * - 5
+     - 31:0
+     - ball query squared radius r², in quantized units
+     - any
+   * - 6
+     - 15:0, 31:16
+     - origin ox, oy, signed
+     - -32,768 to 0
+   * - 7
+     - 15:0
+     - origin oz, signed
+     - -32,768 to 30,720
+   * - 8
+     - 31:0
+     - job tag, returned in the completion record
+     - any
+   * - 9
+     - 31:0
+     - input array address
+     - 
+   * - 10
+     - 31:0
+     - page coordinate region address
+     - 4 KiB aligned (bits 3:0 zero)
+   * - 11
+     - 31:0
+     - page distance region address
+     - 4 KiB aligned (bits 3:0 zero)
+   * - 12
+     - 31:0
+     - sample list address
+     - 
+   * - 13
+     - 31:0
+     - sample coordinate address
+     - 
+   * - 14
+     - 31:0
+     - group table address
+     - 
+   * - 15
+     - 31:0
+     - reserved
+     - ignored
+
+Bits not listed are ignored. A descriptor with a field out of its valid range is completed with the descriptor error status and causes no other memory access. A descriptor whose fetch returns SLVERR or DECERR on either beat is completed with the bus error status, client 0 and tag zero, sets bit 3 of ``IRQ_STATUS``, and the consumer index still advances.
+
+Completion ring
+---------------
+
+Each job produces exactly one 32-byte completion record, written as one beat to ``CRING_BASE + 32 CRING_PROD``. ``CRING_PROD`` advances by one, modulo ``CRING_SIZE``, when the record's write response is OKAY. Every output write of the job has its response before the record is written, so the host sees the outputs when it sees the record.
+
+.. list-table:: Completion record, 8 words of 32 bits
+   :header-rows: 1
+
+   * - word
+     - bits
+     - field
+   * - 0
+     - 31:0
+     - job tag (zero for a descriptor fetch error)
+   * - 1
+     - 7:0
+     - status
+   * - 1
+     - 10:8
+     - client code, for the bus error status
+   * - 2
+     - 31:0
+     - admitted points
+   * - 3
+     - 31:0
+     - crop drops
+   * - 4
+     - 31:0
+     - NaN drops
+   * - 5
+     - 31:0
+     - samples written (M for a completed job, zero otherwise)
+   * - 6
+     - 31:0
+     - clock cycles from the job's start to the completion record
+   * - 7
+     - 31:0
+     - reserved, zero
+
+.. list-table:: Status codes
+   :header-rows: 1
+
+   * - code
+     - status
+     - cause
+   * - 0
+     - completed
+     - no drops and no fault
+   * - 1
+     - completed with drops
+     - crop or NaN drops and no other fault, output exact over the admitted points
+   * - 2
+     - descriptor error
+     - a descriptor field out of range
+   * - 3
+     - bus error
+     - SLVERR or DECERR on a read or write of the job
+   * - 4
+     - cube overflow
+     - more than 8,192 non-empty cubes
+   * - 5
+     - page overflow
+     - more than 16,384 pages
+   * - 6
+     - not enough points
+     - the start record was dropped, or fewer admitted points than M
+   * - 7
+     - aborted
+     - abort register written while the job ran
+
+When a completion record's write gets SLVERR or DECERR, ``CRING_PROD`` does not advance, ``CPL_ERR_TAG`` and ``CPL_ERR_STATUS`` capture the record's tag and status, bit 1 of ``IRQ_STATUS`` is set and the queue halts (``STATUS`` bit 2). No descriptor is fetched while the queue is halted. Clearing bit 1 of ``IRQ_STATUS`` resumes the queue at the next descriptor, whose record goes into the same completion slot. The failed record is not retried.
+
+Abort, checkpoints and debug reads
+----------------------------------
+
+Writing 1 to ``ABORT`` while a job runs ends it with the aborted status. The block stops issuing requests, lets every outstanding burst finish, and then writes the completion record. The cut-off is the cycle in which the block commits a job's status and hands its completion record to the output stage, which is before the record's write address is presented. An abort written at or after that cycle, or while no job runs, has no effect, so a job never produces two records.
+
+When ``CHECKPOINT`` is enabled with iteration number c, the job pauses after its c-th FPS iteration (the iteration that selects sample c, 1 to M - 1). Before it reports the pause, every modified distance record held on chip is written back to the page distance region. While paused, ``STATUS`` bit 1 and ``IRQ_STATUS`` bit 2 are set and the debug window may be used. Writing ``RESUME`` continues the job. A checkpoint at the last iteration pauses before the job's distance records are discarded, so it shows the final state.
+
+A debug read is started by writing ``DBG_CTRL`` with a table select, after setting ``DBG_ADDR``. It is served while no job runs or while the job is paused. Otherwise it completes at once with the refused bit set. Data are right-aligned in ``DBG_DATA0`` to ``DBG_DATA2``.
+
+.. list-table:: Debug tables
+   :header-rows: 1
+
+   * - select
+     - table
+     - address
+     - data
+   * - 0
+     - occupancy bitmap
+     - word (cube code >> 6)
+     - 64 bits, bit ``c & 63`` set when cube c holds a point
+   * - 1
+     - occupancy pointer
+     - cube code
+     - 13-bit page-table index of the cube, defined only where its bitmap bit is set
+   * - 2
+     - page table
+     - page-table index
+     - bits 47:0 tail box, bits 52:48 tail fill (1 to 16), bits 66:53 tail page, bits 80:67 head page
+   * - 3
+     - next page
+     - page
+     - 14-bit next page of the chain, defined only for a page that is not a tail
+   * - 4
+     - page box
+     - page
+     - 48-bit box: x min 7:0, x max 15:8, y min 23:16, y max 31:24, z min 39:32, z max 47:40
+   * - 5
+     - hierarchy level 0
+     - page
+     - 49-bit key of the page's block maximum
+   * - 6
+     - hierarchy level 1
+     - level-0 word (page >> 4)
+     - 49-bit key
+   * - 7
+     - hierarchy level 2
+     - level-1 word (page >> 8)
+     - 49-bit key
+   * - 8
+     - hierarchy level 3
+     - level-2 word (page >> 12)
+     - 49-bit key
+   * - 9
+     - top
+     - ignored
+     - 49-bit top key
+   * - 10
+     - leaf point
+     - page
+     - 41-bit coordinates of the page's block-maximum point: x 14:0, y 29:15, z 40:30
+   * - 11
+     - page distance record
+     - page × 16 + slot
+     - 32-bit biased distance D of the slot, read from the page distance region through the memory master
+
+Pages, cubes and page-table indices are allocated in the order in which points arrive, so the testbench must derive its expectations from the invariants rather than from fixed numbers: every admitted point is in exactly one slot of exactly one page of its own cube's chain, every hierarchy entry equals the maximum of the 16 entries below it, and every live D equals one plus the minimum squared distance to the samples used as centers so far.
+
+Quiescence and power
+--------------------
+
+The block gates the clock of each internal unit while it has no work. While no job runs and no register access is in progress, no register outside the register block and the Q-Channel logic changes state and every SRAM is disabled.
+
+``QACTIVE`` is high while a descriptor is pending (``DRING_PROD`` differs from ``DRING_CONS``), a job runs, a debug read or any memory transaction is outstanding, or any of ``s_axil_awvalid``, ``s_axil_wvalid`` and ``s_axil_arvalid`` is high. The last term is combinational from the inputs, so a register write arriving while the clock is stopped raises ``QACTIVE`` without a clock edge.
+
+``QREQn`` is synchronized inside the block by two flops, and every decision below uses the synchronized value. From the cycle the synchronized request is low, no new descriptor fetch starts. The block then answers once: it accepts (``QACCEPTn`` low) when no job runs, no descriptor is pending or being fetched, no memory transaction is outstanding, no debug read is open and no register access is in progress, and otherwise denies (``QDENY`` high). In the stopped state (accepted) the AXI4-Lite ready outputs are held low, so an access waits without being lost, and the host's controller is expected to restart the clock when it sees ``QACTIVE``. The handshake then follows the Q-Channel protocol: after ``QREQn`` rises, ``QACCEPTn`` rises (or ``QDENY`` falls) and the block runs again. A doorbell written in the same cycle in which the synchronized request falls is registered but fetched only after the request is withdrawn, and it keeps ``QACTIVE`` high.
