@@ -483,3 +483,161 @@ The block gates the clock of each internal unit while it has no work. While no j
 ``QACTIVE`` is high while a descriptor is pending (``DRING_PROD`` differs from ``DRING_CONS``), a job runs, a debug read or any memory transaction is outstanding, or any of ``s_axil_awvalid``, ``s_axil_wvalid`` and ``s_axil_arvalid`` is high. The last term is combinational from the inputs, so a register write arriving while the clock is stopped raises ``QACTIVE`` without a clock edge.
 
 ``QREQn`` is synchronized inside the block by two flops, and every decision below uses the synchronized value. From the cycle the synchronized request is low, no new descriptor fetch starts. The block then answers once: it accepts (``QACCEPTn`` low) when no job runs, no descriptor is pending or being fetched, no memory transaction is outstanding, no debug read is open and no register access is in progress, and otherwise denies (``QDENY`` high). In the stopped state (accepted) the AXI4-Lite ready outputs are held low, so an access waits without being lost, and the host's controller is expected to restart the clock when it sees ``QACTIVE``. The handshake then follows the Q-Channel protocol: after ``QREQn`` rises, ``QACCEPTn`` rises (or ``QDENY`` falls) and the block runs again. A doorbell written in the same cycle in which the synchronized request falls is registered but fetched only after the request is withdrawn, and it keeps ``QACTIVE`` high.
+
+Input records and quantization
+------------------------------
+
+Record i of the input array is at ``input + 16 i`` (fp32) or ``input + 8 i`` (int16). Every field is little-endian.
+
+.. list-table::
+   :header-rows: 1
+
+   * - format
+     - bytes 0 to 3
+     - bytes 4 to 7
+     - bytes 8 to 11
+     - bytes 12 to 15
+   * - fp32
+     - x (IEEE single)
+     - y
+     - z
+     - intensity, ignored
+   * - int16
+     - x (bytes 0, 1), y (bytes 2, 3)
+     - z (bytes 4, 5), intensity (bytes 6, 7), ignored
+     - 
+     - 
+
+An fp32 coordinate v is quantized to ``q = round(v × 2^s) − o``, where s is the signed scale exponent, o the axis's origin, and the rounding is to the nearest integer with ties to even, computed exactly. This equals ``nearbyint(ldexp(v, s)) − o`` in C under the default rounding mode. An int16 coordinate is quantized to ``q = v − o``. A record is a NaN drop when any of its three coordinates is a NaN or an infinity. Otherwise it is a crop drop when x or y falls outside ``[0, 32767]`` or z outside ``[0, 2047]``. Every other record is admitted. The index of a point is its record's position in the input array, counting dropped records, so every index in the output refers to the input array.
+
+Sampling
+--------
+
+All distances are exact squared Euclidean distances between quantized points, at most 2,151,542,787. Sample 0 is the start index. Each further sample is the admitted point, not yet sampled, with the largest distance to the set of samples so far, and ties go to the lowest input index. A point with the same coordinates as a sample has distance zero and stays eligible, so M may exceed the number of distinct points. The sample list holds M 32-bit indices at the sample list address, and the sample coordinates hold M records of 8 bytes at the sample coordinate address, each ``{x + ox, y + oy, z + oz, 0}`` as four int16 values. The coordinates are therefore in the int16 input format, and a following job may read them as its input with the same origin.
+
+Grouping
+--------
+
+In ball-query mode, row j of the group table lists the indices of the admitted points within squared distance r² of sample j (a point at exactly r² is included), the K smallest indices in ascending order. When fewer than K points qualify, the row is padded with its first index. The sample itself always qualifies. An r² of 0xFFFFFFFF includes every admitted point.
+
+In kNN mode, row j lists the K admitted points nearest to sample j, ordered by distance and then by index, so the sample itself comes first. When fewer than K points are admitted, the row is padded with its first index.
+
+The group table holds M rows of K 32-bit indices at the group table address, row j at ``group + 4 K j``.
+
+Page regions
+------------
+
+The two page regions are scratch space owned by the block during a job. Their contents are visible through the debug window and in memory while a job is paused, and they are specified here so that a testbench can check the build invariant.
+
+.. list-table::
+   :header-rows: 1
+
+   * - region
+     - layout
+   * - page coordinates
+     - 16,384 records of 128 bytes. Slot i of page p is the 64-bit word at ``base + 128 p + 8 i``, with x in bits 14:0, y in 29:15, z in 40:30, the input index in 57:41 and zero above
+   * - page distances
+     - 16,384 records of 64 bytes. Slot i of page p is the 32-bit biased distance D at ``base + 64 p + 4 i``
+
+The biased distance D of a slot is ``d + 1`` for a live point whose squared distance to the samples used as centers so far is d, 0xFFFFFFFF before the first update, and zero once the point has been sampled and used as a center. Slots beyond a page's fill hold no point. Each page holds points of one Morton cube only.
+
+The cube of a point is found from its cube coordinates ``cx = x >> (15 − sx)``, ``cy = y >> (15 − sy)`` and ``cz = z >> (11 − sz)``. The Morton code interleaves their bits from bit 0 upward in rounds: round i contributes bit i of cx, then of cy, then of cz, each only while i is below that axis's split. The code has ``sx + sy + sz`` = 17 bits.
+
+A page box holds, per axis, the smallest and largest in-cube offset of the page's points (the coordinate's low ``w − s`` bits, with w the axis width and s its split), each shifted right by ``max(0, w − s − 8)``.
+
+The max hierarchy key of a page is ``{D, ~index}`` (49 bits) of its slot with the largest such key, where empty slots count as zero.
+
+Performance counters
+--------------------
+
+The counters are cleared when a job starts, count while it runs and hold their values after it ends.
+
+.. list-table::
+   :header-rows: 1
+
+   * - index
+     - offset
+     - counts
+   * - 0
+     - 0x100
+     - cycles in the build phase
+   * - 1
+     - 0x104
+     - cycles in the sampling phase
+   * - 2
+     - 0x108
+     - cycles in the grouping phase
+   * - 3
+     - 0x10C
+     - cycles in the completion phase
+   * - 4
+     - 0x110
+     - bytes read in the build phase
+   * - 5
+     - 0x114
+     - bytes read in the sampling phase
+   * - 6
+     - 0x118
+     - bytes read in the grouping phase
+   * - 7
+     - 0x11C
+     - bytes written in the build phase
+   * - 8
+     - 0x120
+     - bytes written in the sampling phase
+   * - 9
+     - 0x124
+     - bytes written in the grouping phase
+   * - 10
+     - 0x128
+     - distance evaluations (filled lanes processed in FPS)
+   * - 11
+     - 0x12C
+     - page cache hits
+   * - 12
+     - 0x130
+     - page cache misses
+   * - 13
+     - 0x134
+     - FPS iterations
+   * - 14
+     - 0x138
+     - cycles of the job
+   * - 15
+     - 0x13C
+     - bytes written in the completion phase
+
+Bytes read count 32 per read beat, and bytes written count the strobed bytes of each write beat. The sampling phase runs from the first iteration's start to the last sample, so counter 5 is the DRAM traffic of the sampling loop.
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - outcome
+   * - doorbell (``DRING_PROD`` write) and a falling synchronized ``QREQn`` in the same cycle
+     - the doorbell is registered, the request is denied, the fetch starts after ``QREQn`` rises
+   * - register access while quiescent (clock stopped)
+     - ``QACTIVE`` rises combinationally, the access waits with its ready low until the clock runs and the Q-Channel returns to run
+   * - abort before the completion record is committed
+     - one record, status aborted
+   * - abort at or after the commit of the completion record
+     - no effect, one record with the committed status
+   * - abort while no job runs
+     - no effect
+   * - full completion ring
+     - no descriptor is fetched until the host advances ``CRING_CONS``
+   * - debug read while a job runs and is not paused
+     - refused at once, no effect on the job
+   * - SLVERR or DECERR on a descriptor fetch
+     - record with bus error, client 0, tag zero, consumer index advances
+   * - SLVERR or DECERR on a completion record write
+     - producer index holds, queue halts until ``IRQ_STATUS`` bit 1 is cleared, the next job's record takes the same slot
+   * - a second bus error in the same job
+     - ignored, the first is captured
+   * - ``CHECKPOINT`` written while paused
+     - takes effect from the next iteration
+   * - ``RESUME`` while not paused
+     - no effect
