@@ -4,7 +4,7 @@ set -u
 sim=${SIM_SCRIPT:?simulator script not set}
 out=${BUILD_DIR:-build}/tests
 jobs=${JOBS:-$(nproc)}
-known=${KNOWN_FAILS:-doc/known_failures.txt}
+known=${KNOWN_ISSUES:-doc/known_issues.txt}
 mkdir -p "$out"
 grep -hv '^\s*#' "$@" | grep -v '^\s*$' > "$out/list.txt"
 
@@ -29,7 +29,7 @@ failed=0
 known_failed=0
 while read -r status name; do
   [ "$status" = FAIL ] || continue
-  if [ -f "$known" ] && grep -qx "$name" "$known"; then
+  if [ -f "$known" ] && grep -q "^test $name " "$known"; then
     known_failed=$((known_failed + 1))
     echo "known failure: $name"
   else

@@ -1,0 +1,45 @@
+include tools/tools.mk
+
+BUILD_DIR ?= build
+JOBS ?= $(shell nproc)
+UNIT_LISTS := $(sort $(wildcard dv/unit/*/tests.list))
+TOP_LISTS := $(wildcard dv/tb/tests.list)
+TEST_LISTS ?= $(UNIT_LISTS) $(TOP_LISTS)
+
+VERILATOR_LINT := verilator --lint-only -Wall --top-module hfps_top
+SLANG_LINT := slang --top hfps_top -Wextra
+
+.PHONY: ci lint lint-default lint-16k test test-model elab model long perf clean
+
+ci: lint test elab
+
+lint: lint-default lint-16k
+
+lint-default:
+	$(VERILATOR_LINT) -f dv/macros.f -f rtl/hfps.f
+	$(SLANG_LINT) -f dv/macros.f -f rtl/hfps.f
+
+lint-16k:
+	$(VERILATOR_LINT) -DHFPS_CFG_16K -f dv/macros.f -f rtl/hfps.f
+	$(SLANG_LINT) -DHFPS_CFG_16K -f dv/macros.f -f rtl/hfps.f
+
+test: test-model
+	SIM_SCRIPT=$(SIM_SCRIPT) BUILD_DIR=$(BUILD_DIR) JOBS=$(JOBS) dv/run_tests.sh $(TEST_LISTS)
+
+test-model:
+	python3 dv/model/test_ckdtree.py
+
+long:
+	SIM_SCRIPT=$(SIM_SCRIPT) BUILD_DIR=$(BUILD_DIR)/long JOBS=$(JOBS) TEST_TIMEOUT=14400 dv/run_tests.sh dv/tb/long.list
+
+perf:
+	SIM_SCRIPT=$(SIM_SCRIPT) BUILD_DIR=$(BUILD_DIR)/perf JOBS=$(JOBS) TEST_TIMEOUT=14400 dv/run_tests.sh dv/tb/perf.list
+
+elab:
+	$(ELAB_SCRIPT) $(BUILD_DIR)/elab rtl/hfps.f hfps_top
+
+model:
+	model/run.sh $(BUILD_DIR)/model
+
+clean:
+	rm -rf $(BUILD_DIR) obj_dir

@@ -1,0 +1,200 @@
+#!/usr/bin/env python3
+"""Draws RTL lines for mutation once, and runs the table's mutants on copies."""
+import argparse
+import concurrent.futures
+import csv
+import os
+import re
+import shutil
+import subprocess
+import sys
+
+UNITS = ["regs", "pwr", "mport", "ingest", "build", "cube", "pcache", "dist", "max", "topk", "seq", "out"]
+
+# fixed operator list, tried in this order on a drawn line
+OPERATORS = [
+    (r"==", "!="),
+    (r"!=", "=="),
+    (r"&&", "||"),
+    (r"\|\|", "&&"),
+    (r" < ", " <= "),
+    (r" > ", " >= "),
+    (r"\+ 1'b1", "- 1'b1"),
+    (r" \+ ", " - "),
+    (r" - ", " + "),
+    (r"1'b1", "1'b0"),
+    (r"1'b0", "1'b1"),
+    (r"!", ""),
+    (r"~", ""),
+    (r" & ", " | "),
+    (r" \| ", " & "),
+]
+
+CONTROL = re.compile(r"\b(if|case|state|_state|valid|ready|busy|done|pending|count|ptr|full|empty)\b|_q\b|state_")
+TABLE_FIELDS = ["id", "unit", "file", "line", "old", "new", "test", "kind"]
+
+
+def unit_files(unit):
+    base = f"rtl/hfps_{unit}"
+    return sorted(f for f in (f"rtl/{n}" for n in os.listdir("rtl")) if f == base + ".sv" or f.startswith(base + "_"))
+
+
+def candidate_lines(path):
+    lines = []
+    in_assert = False
+    with open(path) as handle:
+        for number, text in enumerate(handle, 1):
+            stripped = text.strip()
+            if stripped.startswith("`ifndef SYNTHESIS"):
+                in_assert = True
+            if stripped.startswith("`endif"):
+                in_assert = False
+            if in_assert or not stripped or stripped.startswith("//"):
+                continue
+            if re.match(r"^(module|endmodule|input|output|logic|localparam|parameter|import|typedef|end|begin|else|\)|\()", stripped):
+                continue
+            if mutate_text(text) is None:
+                continue
+            lines.append((number, text.rstrip("\n")))
+    return lines
+
+
+def mutate_text(text):
+    code = text.split("//")[0]
+    for pattern, replacement in OPERATORS:
+        match = re.search(pattern, code)
+        if not match:
+            continue
+        return code[: match.start()] + replacement + code[match.end():] + text[len(code):]
+    return None
+
+
+def unit_test(unit):
+    listing = f"dv/unit/{unit}/tests.list"
+    if unit in ("regs", "pwr") and not os.path.exists(listing):
+        listing = "dv/unit/regs/tests.list"
+    if not os.path.exists(listing):
+        return ""
+    with open(listing) as handle:
+        for row in handle:
+            if row.strip() and not row.startswith("#"):
+                return row.split()[0]
+    return ""
+
+
+def draw(count, seed, table):
+    if os.path.exists(table):
+        sys.exit(f"{table} exists: later draws only add rows (use --add)")
+    rows = pick(count, seed, 0)
+    write(table, rows)
+
+
+def pick(count, seed, first_id):
+    pool = {"control": [], "data": []}
+    for unit in UNITS:
+        for path in unit_files(unit):
+            for number, text in candidate_lines(path):
+                kind = "control" if CONTROL.search(text) else "data"
+                pool[kind].append(f"{unit}\t{path}\t{number}")
+    chosen = []
+    for kind, share in (("control", count // 2), ("data", count - count // 2)):
+        source = "\n".join(pool[kind]) + "\n"
+        result = subprocess.run(
+            ["shuf", "-n", str(share), "--random-source=/dev/zero" if seed is None else f"--random-source={seed}"],
+            input=source, capture_output=True, text=True, check=True)
+        for entry in result.stdout.splitlines():
+            unit, path, number = entry.split("\t")
+            chosen.append((kind, unit, path, int(number)))
+    rows = []
+    for index, (kind, unit, path, number) in enumerate(chosen):
+        with open(path) as handle:
+            text = handle.read().splitlines()[number - 1]
+        rows.append({"id": first_id + index + 1, "unit": unit, "file": path, "line": number,
+                     "old": text.strip(), "new": mutate_text(text).strip(), "test": unit_test(unit), "kind": kind})
+    return rows
+
+
+def write(table, rows):
+    with open(table, "w", newline="") as handle:
+        writer = csv.DictWriter(handle, fieldnames=TABLE_FIELDS, delimiter="\t")
+        writer.writeheader()
+        writer.writerows(rows)
+
+
+def read(table):
+    with open(table, newline="") as handle:
+        return list(csv.DictReader(handle, delimiter="\t"))
+
+
+def test_line(name):
+    for listing in sorted(os.path.join(root, "tests.list") for root, _, files in os.walk("dv") if "tests.list" in files):
+        with open(listing) as handle:
+            for row in handle:
+                fields = row.split()
+                if fields and fields[0] == name:
+                    return fields
+    return None
+
+
+def run_one(row, build, sim_script):
+    fields = test_line(row["test"]) if row["test"] else None
+    if fields is None:
+        return row["id"], "NO-TEST"
+    copy = os.path.join(build, f"m{row['id']}")
+    shutil.rmtree(copy, ignore_errors=True)
+    os.makedirs(copy)
+    for folder in ("rtl", "dv", "tools", "syn"):
+        shutil.copytree(folder, os.path.join(copy, folder))
+    target = os.path.join(copy, row["file"])
+    with open(target) as handle:
+        lines = handle.read().split("\n")
+    number = int(row["line"])
+    if lines[number - 1].strip() != row["old"]:
+        return row["id"], "LINE-GONE"
+    indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
+    lines[number - 1] = indent + row["new"]
+    with open(target, "w") as handle:
+        handle.write("\n".join(lines))
+    name, top, files, seed = fields[:4]
+    log = os.path.join(copy, "run.log")
+    with open(log, "w") as handle:
+        code = subprocess.call([os.path.abspath(sim_script), "build", files, top, seed] + fields[4:],
+                               cwd=copy, stdout=handle, stderr=subprocess.STDOUT)
+    text = open(log, errors="replace").read()
+    if "TEST PASSED" in text and code == 0:
+        return row["id"], "SURVIVED"
+    if "TEST" not in text and "watchdog" not in text.lower():
+        return row["id"], "BUILD-ERROR"
+    return row["id"], "KILLED"
+
+
+def run(table, build, units, sim_script, jobs):
+    rows = [row for row in read(table) if not units or row["unit"] in units]
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        results = list(pool.map(lambda row: run_one(row, build, sim_script), rows))
+    for identifier, verdict in results:
+        print(f"mutant {identifier}: {verdict}")
+    bad = [r for r in results if r[1] != "KILLED"]
+    print(f"{len(results) - len(bad)} killed, {len(bad)} not killed")
+    return 1 if bad else 0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("action", choices=["draw", "run"])
+    parser.add_argument("--table", default="dv/mutants/mutants.tsv")
+    parser.add_argument("--build", default="build/mutants")
+    parser.add_argument("--count", type=int, default=30)
+    parser.add_argument("--seed-file", default=None)
+    parser.add_argument("--units", nargs="*", default=[])
+    parser.add_argument("--sim", default=os.environ.get("SIM_SCRIPT", ""))
+    parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    args = parser.parse_args()
+    if args.action == "draw":
+        draw(args.count, args.seed_file, args.table)
+    else:
+        sys.exit(run(args.table, args.build, args.units, args.sim, args.jobs))
+
+
+if __name__ == "__main__":
+    main()
