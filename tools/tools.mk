@@ -1,3 +1,4 @@
 # team tools; every command that names them lives here
 SIM_SCRIPT := tools/sim.sh
 SYN_LINT = gatesyn lint --top $(TOP) --rules chip --no-latches --blackbox hfps_clkgate -f $(1)
+ELAB_SCRIPT := tools/elab.sh
