@@ -1,0 +1,118 @@
+// disable iff samples the reset, which is also the flops' asynchronous reset
+/* verilator lint_off SYNCASYNCNET */
+module hfps_topk_chain #(
+    parameter int unsigned CELLS = 64,
+    parameter int unsigned KEY_BITS = 49
+) (
+    input  logic                clk_i,
+    input  logic                rst_ni,
+    input  logic                flush_i,
+    input  logic                in_valid_i,
+    input  logic [KEY_BITS-1:0] in_key_i,
+    input  logic                shift_i,
+    input  logic [   CELLS-1:0] kth_select_i,
+    output logic                head_valid_o,
+    output logic [KEY_BITS-1:0] head_key_o,
+    output logic                kth_valid_o,
+    output logic [KEY_BITS-1:0] kth_key_o,
+    output logic                moving_o
+);
+
+  logic [CELLS-1:0] held_valid_q;
+  logic [KEY_BITS-1:0] held_key_q[CELLS];
+  logic [CELLS-1:0] pass_valid_q;
+  logic [KEY_BITS-1:0] pass_key_q[CELLS];
+
+  logic [CELLS-1:0] arrive_valid;
+  logic [KEY_BITS-1:0] arrive_key[CELLS];
+  logic [CELLS-1:0] take;
+
+  // cell inputs
+  always_comb begin
+    for (int i = 0; i < CELLS; i++) begin
+      if (i == 0) begin
+        arrive_valid[i] = in_valid_i;
+        arrive_key[i]   = in_key_i;
+      end else begin
+        arrive_valid[i] = pass_valid_q[i-1];
+        arrive_key[i]   = pass_key_q[i-1];
+      end
+      take[i] = arrive_valid[i] && (!held_valid_q[i] || (arrive_key[i] < held_key_q[i]));
+    end
+  end
+
+  // compare and swap
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_valid_q <= '0;
+      pass_valid_q <= '0;
+    end else if (flush_i) begin
+      held_valid_q <= '0;
+      pass_valid_q <= '0;
+    end else if (shift_i) begin
+      held_valid_q <= held_valid_q >> 1;
+      pass_valid_q <= '0;
+    end else begin
+      for (int i = 0; i < CELLS; i++) begin
+        if (take[i]) begin
+          held_valid_q[i] <= 1'b1;
+          pass_valid_q[i] <= held_valid_q[i];
+        end else begin
+          pass_valid_q[i] <= arrive_valid[i];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int i = 0; i < CELLS; i++) begin
+      if (shift_i) begin
+        if (i < CELLS - 1) begin
+          held_key_q[i] <= held_key_q[i+1];
+        end
+      end else if (take[i]) begin
+        held_key_q[i] <= arrive_key[i];
+        pass_key_q[i] <= held_key_q[i];
+      end else if (arrive_valid[i]) begin
+        pass_key_q[i] <= arrive_key[i];
+      end
+    end
+  end
+
+  // k-th key, one-hot select
+  always_comb begin
+    kth_valid_o = |(held_valid_q & kth_select_i);
+    kth_key_o   = '0;
+    for (int i = 0; i < CELLS; i++) begin
+      if (kth_select_i[i]) begin
+        kth_key_o = kth_key_o | held_key_q[i];
+      end
+    end
+  end
+
+  assign head_valid_o = held_valid_q[0];
+  assign head_key_o = held_key_q[0];
+
+  // the last cell drops what it passes on
+  assign moving_o = |pass_valid_q[CELLS-2:0];
+
+`ifndef SYNTHESIS
+  a_held_prefix :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (held_valid_q[CELLS-1:1] & ~held_valid_q[CELLS-2:0]) == '0);
+  a_shift_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    shift_i && !flush_i |-> !in_valid_i && !moving_o);
+  a_kth_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(kth_select_i));
+  for (genvar i = 0; i < CELLS - 1; i++) begin : g_sorted
+    a_sorted :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      held_valid_q[i+1] |-> held_key_q[i] <= held_key_q[i+1]);
+    a_pass_behind :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pass_valid_q[i] |-> held_valid_q[i] && held_key_q[i] <= pass_key_q[i]);
+  end
+`endif
+
+endmodule
