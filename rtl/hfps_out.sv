@@ -1,0 +1,647 @@
+module hfps_out #(
+    parameter hfps_pkg::cfg_t CFG = hfps_pkg::CFG,
+    parameter type cmd_t = hfps_pkg::out_cmd_t,
+    parameter type out_sample_t = hfps_pkg::out_sample_t,
+    parameter type row_entry_t = hfps_pkg::row_entry_t,
+    parameter type cpl_t = hfps_pkg::cpl_t,
+    parameter type wr_req_t = hfps_pkg::wr_req_t,
+    parameter type wr_dat_t = hfps_pkg::wr_dat_t,
+    parameter type wr_rsp_t = hfps_pkg::wr_rsp_t
+) (
+    input  logic                            clk_i,
+    // assertions sample the reset through disable iff
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic                            rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    input  logic                            discard_i,
+    input  logic                            cmd_valid_i,
+    output logic                            cmd_ready_o,
+    input  cmd_t                            cmd_i,
+    input  logic                            smp_valid_i,
+    output logic                            smp_ready_o,
+    input  out_sample_t                     smp_i,
+    input  logic                            row_valid_i,
+    output logic                            row_ready_o,
+    input  row_entry_t                      row_i,
+    input  logic                            cpl_valid_i,
+    output logic                            cpl_ready_o,
+    input  cpl_t                            cpl_i,
+    input  logic        [CFG.addr_bits-1:0] cpl_addr_i,
+    output logic                            cpl_done_o,
+    output logic                            cpl_err_o,
+    output logic                            wr_req_valid_o,
+    input  logic                            wr_req_ready_i,
+    output wr_req_t                         wr_req_o,
+    output logic                            wr_dat_valid_o,
+    input  logic                            wr_dat_ready_i,
+    output wr_dat_t                         wr_dat_o,
+    input  logic                            wr_rsp_valid_i,
+    input  wr_rsp_t                         wr_rsp_i,
+    output logic                            busy_o
+);
+
+  import hfps_pkg::*;
+
+  localparam int unsigned AddrW = CFG.addr_bits;
+  localparam int unsigned DataW = CFG.data_bits;
+  localparam int unsigned BeatBytes = DataW / 8;
+  localparam int unsigned BeatShift = $clog2(BeatBytes);
+  localparam int unsigned BeatAddrBits = AddrW - BeatShift;
+  localparam int unsigned RingSlotBits = LenBits;
+  localparam int unsigned RingDepth = 1 << RingSlotBits;
+  localparam int unsigned RingCountBits = RingSlotBits + 1;
+  localparam int unsigned FillBits = 4;
+  localparam int unsigned OutstandingBits = 8;
+
+  // streams, each with its own ring of one burst in the beat RAM
+  localparam int unsigned StreamIndex = 0;
+  localparam int unsigned StreamCoord = 1;
+  localparam int unsigned StreamGroup = 2;
+  localparam int unsigned Streams = 3;
+  localparam int unsigned StreamBits = 2;
+  localparam int unsigned RamDepth = Streams * RingDepth;
+  localparam int unsigned RamAddrBits = StreamBits + RingSlotBits;
+  localparam int unsigned ElemMaxBits = 64;
+
+  localparam logic [LidBits-1:0] DataId = LidBits'(0);
+  localparam logic [LidBits-1:0] CplId = LidBits'(1);
+
+  localparam int unsigned BurstFifoDepth = 4;
+  localparam int unsigned DataFifoDepth = 4;
+  localparam int unsigned SkidDepth = 4;
+  localparam int unsigned SkidCountBits = $clog2(SkidDepth + 1);
+
+  typedef logic [BeatAddrBits-1:0] beat_addr_t;
+
+  typedef struct packed {
+    logic [StreamBits-1:0] stream;
+    beat_addr_t            addr;
+    logic [LenBits-1:0]    len;
+    logic                  final_burst;
+  } burst_t;
+
+  typedef enum logic [1:0] {
+    CplIdle,
+    CplAddr,
+    CplData,
+    CplResp
+  } cpl_state_e;
+
+  // job state
+  logic                                                 job_q;
+  logic        [      CountBits-1:0]                    last_index_q;
+  logic        [          KBits-1:0]                    last_pos_q;
+  logic signed [               15:0]                    ox_q;
+  logic signed [               15:0]                    oy_q;
+  logic signed [               15:0]                    oz_q;
+  logic        [      CountBits-1:0]                    smp_count_q;
+  logic        [      CountBits-1:0]                    row_count_q;
+  logic        [          KBits-1:0]                    row_pos_q;
+  logic                                                 smp_open_q;
+  logic                                                 row_open_q;
+
+  logic                                                 cmd_take;
+  logic                                                 idle;
+
+  // beat assembly
+  logic        [        Streams-1:0][        DataW-1:0] beat_q;
+  logic        [        Streams-1:0][     FillBits-1:0] fill_q;
+  logic        [        Streams-1:0]                    full_q;
+  logic        [        Streams-1:0]                    last_q;
+  logic        [        Streams-1:0][ BeatAddrBits-1:0] addr_q;
+  logic        [        Streams-1:0][ BeatAddrBits-1:0] burst_addr_q;
+  logic        [        Streams-1:0][      LenBits-1:0] burst_len_q;
+  logic        [        Streams-1:0][RingCountBits-1:0] ring_count_q;
+  logic        [        Streams-1:0][    BeatBytes-1:0] tail_strb_q;
+
+  logic        [        Streams-1:0]                    elem_push;
+  logic        [        Streams-1:0][  ElemMaxBits-1:0] elem_data;
+  logic        [        Streams-1:0]                    elem_final;
+  logic        [        Streams-1:0]                    can_take;
+  logic        [        Streams-1:0]                    closes;
+  logic        [        Streams-1:0]                    request;
+  logic        [        Streams-1:0]                    grant;
+  logic        [        Streams-1:0]                    ring_read;
+  logic        [        Streams-1:0][ BeatAddrBits-1:0] addr_init;
+
+  logic                                                 smp_take;
+  logic                                                 row_take;
+
+  // beat RAM
+  logic                                                 ram_we;
+  logic        [    RamAddrBits-1:0]                    ram_waddr;
+  logic        [          DataW-1:0]                    ram_wdata;
+  logic                                                 ram_re;
+  logic        [    RamAddrBits-1:0]                    ram_raddr;
+  logic        [          DataW-1:0]                    ram_rdata;
+
+  // bursts
+  logic                                                 burst_push;
+  burst_t                                               burst_new;
+  logic                                                 burst_in_ready;
+  logic                                                 burst_valid;
+  logic                                                 burst_pop;
+  burst_t                                               burst_head;
+  logic                                                 aw_valid_q;
+  burst_t                                               aw_q;
+  logic                                                 aw_take;
+  logic                                                 data_in_ready;
+  logic                                                 data_valid;
+  logic                                                 data_pop;
+  burst_t                                               data_head;
+  logic        [        LenBits-1:0]                    beat_index_q;
+
+  // read data to the port
+  logic                                                 read_issue;
+  logic                                                 read_q;
+  logic        [      BeatBytes-1:0]                    read_strb_q;
+  logic                                                 read_last_q;
+  logic        [      BeatBytes-1:0]                    read_strb;
+  wr_dat_t                                              skid_in;
+  logic                                                 skid_valid;
+  logic                                                 skid_pop;
+  wr_dat_t                                              skid_head;
+  logic        [  SkidCountBits-1:0]                    skid_count;
+
+  logic        [OutstandingBits-1:0]                    outstanding_q;
+  logic                                                 data_rsp;
+
+  // completion
+  cpl_state_e                                           cpl_state_q;
+  logic        [          DataW-1:0]                    cpl_data_q;
+  logic        [          AddrW-1:0]                    cpl_addr_q;
+  logic                                                 cpl_take;
+
+  // intake
+  assign idle = !(|full_q) && !burst_valid && !aw_valid_q && !data_valid && !read_q
+             && !skid_valid && (outstanding_q == '0) && (cpl_state_q == CplIdle);
+
+  assign cmd_ready_o = discard_i || (!job_q && idle);
+  assign cmd_take = cmd_valid_i && cmd_ready_o && !discard_i;
+
+  assign smp_ready_o = discard_i || (job_q && smp_open_q && can_take[StreamIndex]
+                                     && can_take[StreamCoord]);
+  assign smp_take = smp_valid_i && smp_ready_o && !discard_i;
+  assign row_ready_o = discard_i || (job_q && row_open_q && can_take[StreamGroup]);
+  assign row_take = row_valid_i && row_ready_o && !discard_i;
+
+  assign elem_push[StreamIndex] = smp_take;
+  assign elem_push[StreamCoord] = smp_take;
+  assign elem_push[StreamGroup] = row_take;
+
+  assign elem_data[StreamIndex] = ElemMaxBits'(smp_i.index);
+  assign elem_data[StreamCoord] = {
+    16'd0,
+    16'({1'b0, smp_i.pos.z}) + oz_q,
+    16'({1'b0, smp_i.pos.y}) + oy_q,
+    16'({1'b0, smp_i.pos.x}) + ox_q
+  };
+  assign elem_data[StreamGroup] = ElemMaxBits'(row_i.index);
+
+  assign elem_final[StreamIndex] = (smp_count_q == last_index_q);
+  assign elem_final[StreamCoord] = (smp_count_q == last_index_q);
+  assign elem_final[StreamGroup] = row_i.last && (row_count_q == last_index_q);
+
+  assign addr_init[StreamIndex] = BeatAddrBits'(cmd_i.sample_addr >> BeatShift);
+  assign addr_init[StreamCoord] = BeatAddrBits'(cmd_i.coord_out_addr >> BeatShift);
+  assign addr_init[StreamGroup] = BeatAddrBits'(cmd_i.group_addr >> BeatShift);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      job_q <= 1'b0;
+      last_index_q <= '0;
+      last_pos_q <= '0;
+      ox_q <= '0;
+      oy_q <= '0;
+      oz_q <= '0;
+      smp_count_q <= '0;
+      row_count_q <= '0;
+      row_pos_q <= '0;
+      smp_open_q <= 1'b0;
+      row_open_q <= 1'b0;
+    end else if (discard_i || cpl_take) begin
+      job_q <= 1'b0;
+      smp_open_q <= 1'b0;
+      row_open_q <= 1'b0;
+    end else if (cmd_take) begin
+      job_q <= 1'b1;
+      last_index_q <= cmd_i.m - 1'b1;
+      last_pos_q <= cmd_i.k - 1'b1;
+      ox_q <= cmd_i.ox;
+      oy_q <= cmd_i.oy;
+      oz_q <= cmd_i.oz;
+      smp_count_q <= '0;
+      row_count_q <= '0;
+      row_pos_q <= '0;
+      smp_open_q <= 1'b1;
+      row_open_q <= (cmd_i.mode != ModeFps);
+    end else begin
+      if (smp_take) begin
+        smp_count_q <= smp_count_q + 1'b1;
+        if (elem_final[StreamIndex]) begin
+          smp_open_q <= 1'b0;
+        end
+      end
+      if (row_take) begin
+        row_pos_q <= row_i.last ? '0 : row_pos_q + 1'b1;
+        if (row_i.last) begin
+          row_count_q <= row_count_q + 1'b1;
+        end
+        if (elem_final[StreamGroup]) begin
+          row_open_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // ram write arbitration, one beat per cycle
+  for (genvar s = 0; s < Streams; s++) begin : g_request
+    assign closes[s] = last_q[s] || (addr_q[s][RingSlotBits-1:0] == '1);
+    assign request[s] = full_q[s] && !discard_i && (ring_count_q[s] != RingCountBits'(RingDepth))
+                     && (!closes[s] || burst_in_ready);
+    assign can_take[s] = !full_q[s] || grant[s];
+  end
+
+  always_comb begin
+    grant = '0;
+    for (int s = 0; s < Streams; s++) begin
+      if (request[s] && (grant == '0)) begin
+        grant[s] = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    ram_we = 1'b0;
+    ram_waddr = '0;
+    ram_wdata = '0;
+    burst_push = 1'b0;
+    burst_new = '0;
+    for (int s = 0; s < Streams; s++) begin
+      if (grant[s]) begin
+        ram_we = 1'b1;
+        ram_waddr = {StreamBits'(s), addr_q[s][RingSlotBits-1:0]};
+        ram_wdata = beat_q[s];
+        burst_push = closes[s];
+        burst_new.stream = StreamBits'(s);
+        burst_new.addr = (burst_len_q[s] == '0) ? addr_q[s] : burst_addr_q[s];
+        burst_new.len = burst_len_q[s];
+        burst_new.final_burst = last_q[s];
+      end
+    end
+  end
+
+  // beat assembly per stream
+  for (genvar s = 0; s < Streams; s++) begin : g_stream
+    localparam int unsigned ElemBits = (s == StreamCoord) ? 64 : 32;
+    localparam int unsigned ElemShift = $clog2(ElemBits / 8);
+    localparam int unsigned Elems = DataW / ElemBits;
+
+    logic [ FillBits-1:0] position;
+    logic [BeatBytes-1:0] fill_strb;
+
+    assign position = grant[s] ? '0 : fill_q[s];
+
+    always_comb begin
+      for (int b = 0; b < BeatBytes; b++) begin
+        fill_strb[b] = (FillBits'(b >> ElemShift) < fill_q[s]);
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        fill_q[s] <= '0;
+        full_q[s] <= 1'b0;
+        last_q[s] <= 1'b0;
+        addr_q[s] <= '0;
+        burst_addr_q[s] <= '0;
+        burst_len_q[s] <= '0;
+        ring_count_q[s] <= '0;
+        tail_strb_q[s] <= '0;
+      end else if (cmd_take) begin
+        fill_q[s] <= '0;
+        full_q[s] <= 1'b0;
+        last_q[s] <= 1'b0;
+        addr_q[s] <= addr_init[s];
+        burst_len_q[s] <= '0;
+        ring_count_q[s] <= '0;
+      end else if (discard_i) begin
+        fill_q[s] <= '0;
+        full_q[s] <= 1'b0;
+        last_q[s] <= 1'b0;
+      end else begin
+        if (grant[s]) begin
+          fill_q[s] <= '0;
+          full_q[s] <= 1'b0;
+          last_q[s] <= 1'b0;
+          addr_q[s] <= addr_q[s] + 1'b1;
+          if (closes[s]) begin
+            burst_len_q[s] <= '0;
+          end else begin
+            burst_len_q[s] <= burst_len_q[s] + 1'b1;
+            if (burst_len_q[s] == '0) begin
+              burst_addr_q[s] <= addr_q[s];
+            end
+          end
+          if (last_q[s]) begin
+            tail_strb_q[s] <= fill_strb;
+          end
+        end
+        if (elem_push[s]) begin
+          fill_q[s] <= position + 1'b1;
+          if ((position == FillBits'(Elems - 1)) || elem_final[s]) begin
+            full_q[s] <= 1'b1;
+            last_q[s] <= elem_final[s];
+          end
+        end
+        if (grant[s] && !ring_read[s]) begin
+          ring_count_q[s] <= ring_count_q[s] + 1'b1;
+        end else if (ring_read[s] && !grant[s]) begin
+          ring_count_q[s] <= ring_count_q[s] - 1'b1;
+        end
+      end
+    end
+
+    // beat data needs no reset
+    always_ff @(posedge clk_i) begin
+      if (elem_push[s] && !discard_i) begin
+        beat_q[s][ElemBits*position+:ElemBits] <= elem_data[s][ElemBits-1:0];
+      end
+    end
+  end
+
+  hfps_ram_1r1w #(
+      .DEPTH(RamDepth),
+      .WIDTH(DataW)
+  ) u_ring (
+      .clk_i  (clk_i),
+      .re_i   (ram_re),
+      .raddr_i(ram_raddr),
+      .rdata_o(ram_rdata),
+      .we_i   (ram_we),
+      .waddr_i(ram_waddr),
+      .wdata_i(ram_wdata)
+  );
+
+  // closed bursts waiting for their address slot
+  hfps_fifo #(
+      .T    (burst_t),
+      .DEPTH(BurstFifoDepth)
+  ) u_burst_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (discard_i),
+      .in_valid_i (burst_push),
+      .in_ready_o (burst_in_ready),
+      .in_data_i  (burst_new),
+      .out_valid_o(burst_valid),
+      .out_ready_i(burst_pop),
+      .out_data_o (burst_head),
+      /* verilator lint_off PINCONNECTEMPTY */
+      // the fifo's own ready is enough here
+      .count_o    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  // address stage, kept through a discard once presented
+  assign aw_take   = aw_valid_q && data_in_ready && wr_req_ready_i && (cpl_state_q != CplAddr);
+  assign burst_pop = burst_valid && !discard_i && (!aw_valid_q || aw_take);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aw_valid_q <= 1'b0;
+      aw_q <= '0;
+    end else if (burst_pop) begin
+      aw_valid_q <= 1'b1;
+      aw_q <= burst_head;
+    end else if (aw_take) begin
+      aw_valid_q <= 1'b0;
+    end
+  end
+
+  // bursts whose address was taken, data still to send
+  hfps_fifo #(
+      .T    (burst_t),
+      .DEPTH(DataFifoDepth)
+  ) u_data_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (aw_take),
+      .in_ready_o (data_in_ready),
+      .in_data_i  (aw_q),
+      .out_valid_o(data_valid),
+      .out_ready_i(data_pop),
+      .out_data_o (data_head),
+      /* verilator lint_off PINCONNECTEMPTY */
+      // the fifo's own ready is enough here
+      .count_o    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  // beat reads, one in flight, credited against the skid buffer
+  assign read_issue = data_valid
+                   && ((SkidCountBits'(read_q) + skid_count) < SkidCountBits'(SkidDepth));
+  assign data_pop = read_issue && (beat_index_q == data_head.len);
+  assign ram_re = read_issue;
+  assign ram_raddr = {data_head.stream, data_head.addr[RingSlotBits-1:0] + beat_index_q};
+  assign read_strb = (data_head.final_burst && (beat_index_q == data_head.len))
+                   ? tail_strb_q[data_head.stream] : '1;
+
+  for (genvar s = 0; s < Streams; s++) begin : g_ring_read
+    assign ring_read[s] = read_issue && (data_head.stream == StreamBits'(s));
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat_index_q <= '0;
+      read_q <= 1'b0;
+      read_strb_q <= '0;
+      read_last_q <= 1'b0;
+    end else begin
+      read_q <= read_issue;
+      if (read_issue) begin
+        beat_index_q <= data_pop ? '0 : beat_index_q + 1'b1;
+        read_strb_q  <= read_strb;
+        read_last_q  <= data_pop;
+      end
+    end
+  end
+
+  always_comb begin
+    skid_in = '0;
+    skid_in.data = ram_rdata;
+    skid_in.strb = read_strb_q;
+    skid_in.last = read_last_q;
+  end
+
+  hfps_fifo #(
+      .T    (wr_dat_t),
+      .DEPTH(SkidDepth)
+  ) u_skid (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (read_q),
+      /* verilator lint_off PINCONNECTEMPTY */
+      // room is reserved by the read credit
+      .in_ready_o (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .in_data_i  (skid_in),
+      .out_valid_o(skid_valid),
+      .out_ready_i(skid_pop),
+      .out_data_o (skid_head),
+      .count_o    (skid_count)
+  );
+
+  assign skid_pop = skid_valid && wr_dat_ready_i && (cpl_state_q != CplData);
+
+  // write responses of data bursts
+  assign data_rsp = wr_rsp_valid_i && (wr_rsp_i.id == DataId);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      outstanding_q <= '0;
+    end else if (aw_take && !data_rsp) begin
+      outstanding_q <= outstanding_q + 1'b1;
+    end else if (data_rsp && !aw_take) begin
+      outstanding_q <= outstanding_q - 1'b1;
+    end
+  end
+
+  // completion record, taken only once every data write has its response
+  assign cpl_ready_o = idle && !discard_i;
+  assign cpl_take = cpl_valid_i && cpl_ready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cpl_state_q <= CplIdle;
+      cpl_addr_q  <= '0;
+    end else begin
+      unique case (cpl_state_q)
+        CplIdle: begin
+          if (cpl_take) begin
+            cpl_state_q <= CplAddr;
+            cpl_addr_q  <= cpl_addr_i;
+          end
+        end
+        CplAddr: begin
+          if (wr_req_ready_i) begin
+            cpl_state_q <= CplData;
+          end
+        end
+        CplData: begin
+          if (wr_dat_ready_i) begin
+            cpl_state_q <= CplResp;
+          end
+        end
+        CplResp: begin
+          if (wr_rsp_valid_i && (wr_rsp_i.id == CplId)) begin
+            cpl_state_q <= CplIdle;
+          end
+        end
+        default: begin
+          cpl_state_q <= CplIdle;
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (cpl_take) begin
+      cpl_data_q <= DataW'(cpl_i);
+    end
+  end
+
+  assign cpl_done_o = (cpl_state_q == CplResp) && wr_rsp_valid_i && (wr_rsp_i.id == CplId);
+  assign cpl_err_o  = cpl_done_o && wr_rsp_i.resp[1];
+
+  // port outputs
+  always_comb begin
+    wr_req_o = '0;
+    if (cpl_state_q == CplAddr) begin
+      wr_req_valid_o = 1'b1;
+      wr_req_o.addr = cpl_addr_q;
+      wr_req_o.len = '0;
+      wr_req_o.id = CplId;
+    end else begin
+      wr_req_valid_o = aw_valid_q && data_in_ready;
+      wr_req_o.addr = {aw_q.addr, BeatShift'(0)};
+      wr_req_o.len = aw_q.len;
+      wr_req_o.id = DataId;
+    end
+  end
+
+  always_comb begin
+    wr_dat_o = '0;
+    if (cpl_state_q == CplData) begin
+      wr_dat_valid_o = 1'b1;
+      wr_dat_o.data  = cpl_data_q;
+      wr_dat_o.strb  = '1;
+      wr_dat_o.last  = 1'b1;
+    end else begin
+      wr_dat_valid_o = skid_valid;
+      wr_dat_o = skid_head;
+    end
+  end
+
+  assign busy_o = !idle;
+
+`ifndef SYNTHESIS
+  logic [$bits(row_i.tag)-1:0] row_tag_q;
+
+  always_ff @(posedge clk_i) begin
+    if (row_take) begin
+      row_tag_q <= row_i.tag;
+    end
+  end
+
+  a_req_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    wr_req_valid_o && !wr_req_ready_i |=> wr_req_valid_o && $stable(
+      wr_req_o
+  ));
+  a_dat_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    wr_dat_valid_o && !wr_dat_ready_i |=> wr_dat_valid_o && $stable(
+      wr_dat_o
+  ));
+  a_burst_in_4k :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    wr_req_valid_o |-> (32'(wr_req_o.addr[11:BeatShift]) + 32'(wr_req_o.len)) < 32'(4096 / BeatBytes));
+  a_no_cpl_overlap :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cpl_state_q != CplIdle |-> !aw_valid_q && !skid_valid && !read_q);
+  a_rsp_expected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    data_rsp |-> outstanding_q != '0 || aw_take);
+  a_cpl_rsp_expected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    wr_rsp_valid_i && wr_rsp_i.id == CplId |-> cpl_state_q == CplResp);
+  a_burst_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) burst_push |-> burst_in_ready);
+  a_skid_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    read_q |-> skid_count < SkidCountBits'(SkidDepth));
+  a_smp_needs_job :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    smp_valid_i && !discard_i |-> job_q && smp_open_q);
+  a_row_needs_job :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    row_valid_i && !discard_i |-> job_q && row_open_q);
+  a_row_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    row_take |-> row_i.pos == row_pos_q && row_i.last == (row_pos_q == last_pos_q));
+  a_row_tag :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    row_take && row_pos_q != '0 |-> row_i.tag == row_tag_q);
+  a_single_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(grant));
+  a_ring_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ring_count_q[StreamIndex] <= RingCountBits'(RingDepth)
+    && ring_count_q[StreamCoord] <= RingCountBits'(RingDepth)
+    && ring_count_q[StreamGroup] <= RingCountBits'(RingDepth));
+`endif
+
+endmodule
