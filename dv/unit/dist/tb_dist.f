@@ -1,0 +1,4 @@
+rtl/hfps_pkg.sv
+rtl/common/hfps_fifo.sv
+rtl/hfps_dist.sv
+dv/unit/dist/tb_dist.sv

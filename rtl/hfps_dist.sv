@@ -1,0 +1,800 @@
+module hfps_dist
+  import hfps_pkg::*;
+#(
+    /* verilator lint_off VARHIDDEN */
+    // named as at the top level, over the package default
+    parameter cfg_t CFG = hfps_pkg::CFG,
+    /* verilator lint_on VARHIDDEN */
+    parameter type query_t = hfps_pkg::query_t,
+    parameter type page_dlv_t = hfps_pkg::page_dlv_t,
+    parameter type page_ret_t = hfps_pkg::page_ret_t,
+    parameter type blkmax_t = hfps_pkg::blkmax_t,
+    parameter type cand_t = hfps_pkg::cand_t,
+    parameter type thresh_t = hfps_pkg::thresh_t
+) (
+    input  logic                   clk_i,
+    /* verilator lint_off SYNCASYNCNET */
+    // the assertions sample the reset in disable iff
+    input  logic                   rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    input  logic                   clear_i,
+    input  logic                   discard_i,
+    input  logic                   qry_valid_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // k is used by the selectors only
+    input  query_t                 qry_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                   dlv_valid_i,
+    output logic                   dlv_ready_o,
+    input  page_dlv_t              dlv_i,
+    output logic                   ret_valid_o,
+    input  logic                   ret_ready_i,
+    output page_ret_t              ret_o,
+    output logic                   upd_valid_o,
+    input  logic                   upd_ready_i,
+    output blkmax_t                upd_o,
+    output logic                   retire_valid_o,
+    output tag_t                   retire_tag_o,
+    output logic                   cand_valid_o,
+    input  logic                   cand_ready_i,
+    output cand_t                  cand_o,
+    input  thresh_t                thresh_i,
+    output logic      [LaneBits:0] evals_o,
+    output logic                   busy_o
+);
+
+  localparam int unsigned NumLanes = CFG.lanes;
+  localparam int unsigned AxisBits = XBits;
+  localparam int unsigned SquareBits = 2 * AxisBits;
+  localparam int unsigned HighBits = AxisBits - 8;
+  localparam int unsigned RecordDepth = 2;
+
+  typedef logic [AxisBits-1:0] axis_t;
+  typedef logic [SquareBits-1:0] square_t;
+  typedef logic [IdxBits-1:0] index_t;
+
+  // query kept per tag
+  typedef struct packed {
+    mode_e  mode;
+    index_t center_index;
+    coord_t center;
+    dist_t  bound;
+  } query_entry_t;
+
+  // page fields that ride along every stage
+  typedef struct packed {
+    tag_t                tag;
+    logic [LineBits-1:0] line;
+    page_t               page;
+    mask_t               mask;
+    mode_e               mode;
+    index_t              center_index;
+    dist_t               bound;
+  } page_info_t;
+
+  typedef struct packed {
+    axis_t  dx;
+    axis_t  dy;
+    axis_t  dz;
+    index_t index;
+    coord_t pos;
+    dist_t  dval;
+  } diff_lane_t;
+
+  // partial products of one axis, high and low parts of the difference
+  typedef struct packed {
+    logic [2*HighBits-1:0] high_high;
+    logic [HighBits+7:0]   high_low;
+    logic [15:0]           low_low;
+  } partial_t;
+
+  typedef struct packed {
+    partial_t px;
+    partial_t py;
+    partial_t pz;
+    index_t   index;
+    coord_t   pos;
+    dist_t    dval;
+  } mul_lane_t;
+
+  typedef struct packed {
+    square_t sx;
+    square_t sy;
+    square_t sz;
+    index_t  index;
+    coord_t  pos;
+    dist_t   dval;
+  } square_lane_t;
+
+  typedef struct packed {
+    logic [SquareBits:0] sxy;
+    square_t             sz;
+    index_t              index;
+    coord_t              pos;
+    dist_t               dval;
+  } sum_lane_t;
+
+  typedef struct packed {
+    dist_t  distance;
+    dist_t  dist_plus;
+    index_t index;
+    coord_t pos;
+    dist_t  dval;
+  } dist_lane_t;
+
+  // block maximum candidate
+  typedef struct packed {
+    key_t   key;
+    coord_t pos;
+  } node_t;
+
+  // dval is the new D in FPS and the candidate distance in grouping
+  typedef struct packed {
+    page_info_t            info;
+    mask_t                 change;
+    mask_t                 cand;
+    dist_t [NumLanes-1:0]  dval;
+    index_t [NumLanes-1:0] index;
+  } result_t;
+
+  typedef struct packed {
+    tag_t                  tag;
+    logic [LineBits-1:0]   line;
+    page_t                 page;
+    logic                  fps;
+    logic                  write;
+    logic                  upd;
+    mask_t                 cand;
+    dist_t [NumLanes-1:0]  dval;
+    index_t [NumLanes-1:0] index;
+    node_t                 best;
+  } record_t;
+
+  // one serialized candidate or end-of-page marker
+  typedef struct packed {
+    logic real_cand;
+    logic last;
+    tag_t tag;
+    key_t key;
+  } item_t;
+
+  function automatic axis_t abs_diff(axis_t a, axis_t b);
+    logic [AxisBits:0] forward;
+    axis_t backward;
+    forward  = {1'b0, a} - {1'b0, b};
+    backward = b - a;
+    return forward[AxisBits] ? backward : axis_t'(forward);
+  endfunction
+
+  function automatic partial_t partials(axis_t a);
+    partial_t p;
+    logic [HighBits-1:0] high;
+    logic [7:0] low;
+    high = a[AxisBits-1:8];
+    low = a[7:0];
+    p.high_high = high * high;
+    p.high_low = high * low;
+    p.low_low = low * low;
+    return p;
+  endfunction
+
+  function automatic square_t combine(partial_t p);
+    return (square_t'(p.high_high) << 16) + (square_t'(p.high_low) << 9) + square_t'(p.low_low);
+  endfunction
+
+  function automatic node_t max_node(node_t a, node_t b);
+    return (b.key > a.key) ? b : a;
+  endfunction
+
+  function automatic logic [LaneBits:0] popcount(mask_t m);
+    logic [LaneBits:0] n;
+    n = '0;
+    for (int i = 0; i < NumLanes; i++) begin
+      n = n + (LaneBits + 1)'(m[i]);
+    end
+    return n;
+  endfunction
+
+  logic run;
+
+  // query table
+  query_entry_t query_q[Queries];
+  query_entry_t query_sel;
+
+  always_ff @(posedge clk_i) begin
+    if (qry_valid_i) begin
+      query_q[qry_i.tag] <= '{
+          mode: qry_i.mode,
+          center_index: qry_i.center.index,
+          center: qry_i.center.pos,
+          bound: qry_i.bound
+      };
+    end
+  end
+
+  // a query accepted in the same cycle as one of its pages is taken directly
+  always_comb begin
+    if (qry_valid_i && qry_i.tag == dlv_i.tag) begin
+      query_sel = '{
+          mode: qry_i.mode,
+          center_index: qry_i.center.index,
+          center: qry_i.center.pos,
+          bound: qry_i.bound
+      };
+    end else begin
+      query_sel = query_q[dlv_i.tag];
+    end
+  end
+
+  // input stage
+  logic                      in_valid_q;
+  page_info_t                in_info_q;
+  coord_t                    in_center_q;
+  point_t     [NumLanes-1:0] in_slot_q;
+  dist_t      [NumLanes-1:0] in_dval_q;
+  logic                      dlv_fire;
+
+  assign dlv_ready_o = run && !clear_i;
+  assign dlv_fire = dlv_valid_i && dlv_ready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_valid_q <= 1'b0;
+    end else if (clear_i) begin
+      in_valid_q <= 1'b0;
+    end else if (run) begin
+      in_valid_q <= dlv_fire;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (dlv_fire) begin
+      in_info_q <= '{
+          tag: dlv_i.tag,
+          line: dlv_i.line,
+          page: dlv_i.page,
+          mask: dlv_i.mask,
+          mode: query_sel.mode,
+          center_index: query_sel.center_index,
+          bound: query_sel.bound
+      };
+      in_center_q <= query_sel.center;
+      in_slot_q <= dlv_i.slot;
+      in_dval_q <= dlv_i.dval;
+    end
+  end
+
+  // axis differences
+  logic                      diff_valid_q;
+  page_info_t                diff_info_q;
+  diff_lane_t [NumLanes-1:0] diff_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      diff_valid_q <= 1'b0;
+    end else if (clear_i) begin
+      diff_valid_q <= 1'b0;
+    end else if (run) begin
+      diff_valid_q <= in_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (run && in_valid_q) begin
+      diff_info_q <= in_info_q;
+      for (int i = 0; i < NumLanes; i++) begin
+        diff_q[i].dx <= abs_diff(axis_t'(in_slot_q[i].pos.x), axis_t'(in_center_q.x));
+        diff_q[i].dy <= abs_diff(axis_t'(in_slot_q[i].pos.y), axis_t'(in_center_q.y));
+        diff_q[i].dz <= abs_diff(axis_t'(in_slot_q[i].pos.z), axis_t'(in_center_q.z));
+        diff_q[i].index <= in_slot_q[i].index;
+        diff_q[i].pos <= in_slot_q[i].pos;
+        diff_q[i].dval <= in_dval_q[i];
+      end
+    end
+  end
+
+  // multiply, partial products
+  logic                      mul_valid_q;
+  page_info_t                mul_info_q;
+  mul_lane_t  [NumLanes-1:0] mul_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mul_valid_q <= 1'b0;
+    end else if (clear_i) begin
+      mul_valid_q <= 1'b0;
+    end else if (run) begin
+      mul_valid_q <= diff_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (run && diff_valid_q) begin
+      mul_info_q <= diff_info_q;
+      for (int i = 0; i < NumLanes; i++) begin
+        mul_q[i].px <= partials(diff_q[i].dx);
+        mul_q[i].py <= partials(diff_q[i].dy);
+        mul_q[i].pz <= partials(diff_q[i].dz);
+        mul_q[i].index <= diff_q[i].index;
+        mul_q[i].pos <= diff_q[i].pos;
+        mul_q[i].dval <= diff_q[i].dval;
+      end
+    end
+  end
+
+  // multiply, sum of partial products
+  logic                        square_valid_q;
+  page_info_t                  square_info_q;
+  square_lane_t [NumLanes-1:0] square_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      square_valid_q <= 1'b0;
+    end else if (clear_i) begin
+      square_valid_q <= 1'b0;
+    end else if (run) begin
+      square_valid_q <= mul_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (run && mul_valid_q) begin
+      square_info_q <= mul_info_q;
+      for (int i = 0; i < NumLanes; i++) begin
+        square_q[i].sx <= combine(mul_q[i].px);
+        square_q[i].sy <= combine(mul_q[i].py);
+        square_q[i].sz <= combine(mul_q[i].pz);
+        square_q[i].index <= mul_q[i].index;
+        square_q[i].pos <= mul_q[i].pos;
+        square_q[i].dval <= mul_q[i].dval;
+      end
+    end
+  end
+
+  // x plus y
+  logic                      sum_valid_q;
+  page_info_t                sum_info_q;
+  sum_lane_t  [NumLanes-1:0] sum_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sum_valid_q <= 1'b0;
+    end else if (clear_i) begin
+      sum_valid_q <= 1'b0;
+    end else if (run) begin
+      sum_valid_q <= square_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (run && square_valid_q) begin
+      sum_info_q <= square_info_q;
+      for (int i = 0; i < NumLanes; i++) begin
+        sum_q[i].sxy <= {1'b0, square_q[i].sx} + {1'b0, square_q[i].sy};
+        sum_q[i].sz <= square_q[i].sz;
+        sum_q[i].index <= square_q[i].index;
+        sum_q[i].pos <= square_q[i].pos;
+        sum_q[i].dval <= square_q[i].dval;
+      end
+    end
+  end
+
+  // plus z, with and without the bias of one
+  logic                      dist_valid_q;
+  page_info_t                dist_info_q;
+  dist_lane_t [NumLanes-1:0] dist_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dist_valid_q <= 1'b0;
+    end else if (clear_i) begin
+      dist_valid_q <= 1'b0;
+    end else if (run) begin
+      dist_valid_q <= sum_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (run && sum_valid_q) begin
+      dist_info_q <= sum_info_q;
+      for (int i = 0; i < NumLanes; i++) begin
+        dist_q[i].distance <= dist_t'(sum_q[i].sxy) + dist_t'(sum_q[i].sz);
+        dist_q[i].dist_plus <= dist_t'(sum_q[i].sxy) + dist_t'(sum_q[i].sz) + dist_t'(1);
+        dist_q[i].index <= sum_q[i].index;
+        dist_q[i].pos <= sum_q[i].pos;
+        dist_q[i].dval <= sum_q[i].dval;
+      end
+    end
+  end
+
+  // update rule and grouping match
+  logic    cmp_valid_q;
+  result_t cmp_q;
+  node_t [NumLanes-1:0] cmp_node_q;
+  result_t cmp_next;
+  node_t [NumLanes-1:0] cmp_node_next;
+
+  always_comb begin
+    logic  fps;
+    logic  ball;
+    logic  lower;
+    logic  center;
+    dist_t dval_new;
+    fps = dist_info_q.mode == ModeFps;
+    ball = dist_info_q.mode == ModeBall;
+    cmp_next.info = dist_info_q;
+    cmp_next.change = '0;
+    cmp_next.cand = '0;
+    for (int i = 0; i < NumLanes; i++) begin
+      lower  = dist_q[i].dist_plus < dist_q[i].dval;
+      center = dist_q[i].index == dist_info_q.center_index;
+      if (center) begin
+        dval_new = '0;
+      end else if (lower) begin
+        dval_new = dist_q[i].dist_plus;
+      end else begin
+        dval_new = dist_q[i].dval;
+      end
+
+      cmp_next.index[i] = dist_q[i].index;
+      cmp_node_next[i].pos = dist_q[i].pos;
+      cmp_node_next[i].key = '0;
+      if (fps) begin
+        cmp_next.dval[i]   = dist_info_q.mask[i] ? dval_new : dist_q[i].dval;
+        cmp_next.change[i] = dist_info_q.mask[i] && (center ? dist_q[i].dval != '0 : lower);
+        if (dist_info_q.mask[i]) begin
+          cmp_node_next[i].key = '{dval: dval_new, nindex: ~dist_q[i].index};
+        end
+      end else begin
+        cmp_next.dval[i] = ball ? '0 : dist_q[i].distance;
+        cmp_next.cand[i] = dist_info_q.mask[i] && (!ball || dist_q[i].distance < dist_info_q.bound);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cmp_valid_q <= 1'b0;
+    end else if (clear_i) begin
+      cmp_valid_q <= 1'b0;
+    end else if (run) begin
+      cmp_valid_q <= dist_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (run && dist_valid_q) begin
+      cmp_q <= cmp_next;
+      cmp_node_q <= cmp_node_next;
+    end
+  end
+
+  // block maximum, 16 to 8, 8 to 4, 4 to 2, and 2 to 1 into the record queue
+  logic                     tree1_valid_q;
+  result_t                  tree1_q;
+  node_t   [NumLanes/2-1:0] tree1_node_q;
+  logic                     tree2_valid_q;
+  result_t                  tree2_q;
+  node_t   [NumLanes/4-1:0] tree2_node_q;
+  logic                     tree3_valid_q;
+  result_t                  tree3_q;
+  node_t   [NumLanes/8-1:0] tree3_node_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tree1_valid_q <= 1'b0;
+      tree2_valid_q <= 1'b0;
+      tree3_valid_q <= 1'b0;
+    end else if (clear_i) begin
+      tree1_valid_q <= 1'b0;
+      tree2_valid_q <= 1'b0;
+      tree3_valid_q <= 1'b0;
+    end else if (run) begin
+      tree1_valid_q <= cmp_valid_q;
+      tree2_valid_q <= tree1_valid_q;
+      tree3_valid_q <= tree2_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (run && cmp_valid_q) begin
+      tree1_q <= cmp_q;
+      for (int i = 0; i < NumLanes / 2; i++) begin
+        tree1_node_q[i] <= max_node(cmp_node_q[2*i], cmp_node_q[2*i+1]);
+      end
+    end
+    if (run && tree1_valid_q) begin
+      tree2_q <= tree1_q;
+      for (int i = 0; i < NumLanes / 4; i++) begin
+        tree2_node_q[i] <= max_node(tree1_node_q[2*i], tree1_node_q[2*i+1]);
+      end
+    end
+    if (run && tree2_valid_q) begin
+      tree3_q <= tree2_q;
+      for (int i = 0; i < NumLanes / 8; i++) begin
+        tree3_node_q[i] <= max_node(tree2_node_q[2*i], tree2_node_q[2*i+1]);
+      end
+    end
+  end
+
+  // record queue
+  logic    rec_push;
+  logic    rec_in_ready;
+  record_t rec_in;
+  logic    rec_valid;
+  logic    rec_pop;
+  record_t rec;
+  logic [$clog2(RecordDepth+1)-1:0] rec_count;
+
+  // nothing leaves for hierarchy or selectors while discarding, but the line
+  // still goes back unmodified so every delivered page gets its ret
+  always_comb begin
+    rec_in.tag   = tree3_q.info.tag;
+    rec_in.line  = tree3_q.info.line;
+    rec_in.page  = tree3_q.info.page;
+    rec_in.fps   = tree3_q.info.mode == ModeFps;
+    rec_in.write = rec_in.fps && |tree3_q.change && !discard_i;
+    rec_in.upd   = rec_in.write;
+    rec_in.cand  = discard_i ? '0 : tree3_q.cand;
+    rec_in.dval  = tree3_q.dval;
+    rec_in.index = tree3_q.index;
+    rec_in.best  = max_node(tree3_node_q[0], tree3_node_q[1]);
+  end
+
+  assign run = rec_in_ready;
+  assign rec_push = tree3_valid_q && run;
+
+  hfps_fifo #(
+      .T    (record_t),
+      .DEPTH(RecordDepth)
+  ) u_records (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (clear_i),
+      .in_valid_i (rec_push),
+      .in_ready_o (rec_in_ready),
+      .in_data_i  (rec_in),
+      .out_valid_o(rec_valid),
+      .out_ready_i(rec_pop),
+      .out_data_o (rec),
+      .count_o    (rec_count)
+  );
+
+  // ret and upd of the head record
+  logic ret_done_q;
+  logic upd_done_q;
+  logic ret_fire;
+  logic upd_fire;
+  logic ret_ok;
+  logic upd_ok;
+  logic fps_pop;
+
+  assign ret_valid_o = rec_valid && !ret_done_q;
+  assign ret_o = '{line: rec.line, write: rec.write, dval: rec.dval};
+  assign ret_fire = ret_valid_o && ret_ready_i;
+  assign upd_valid_o = rec_valid && rec.upd && !upd_done_q;
+  assign upd_o = '{page: rec.page, key: rec.best.key, pos: rec.best.pos};
+  assign upd_fire = upd_valid_o && upd_ready_i;
+  assign ret_ok = ret_done_q || ret_fire;
+  assign upd_ok = !rec.upd || upd_done_q || upd_fire;
+
+  // candidate serializer, pick then threshold check then output
+  logic                 item_valid_q;
+  item_t                item_q;
+  logic                 out_valid_q;
+  item_t                out_q;
+  mask_t                picked_q;
+  mask_t                remaining;
+  mask_t                pick_bit;
+  logic  [LaneBits-1:0] pick_lane;
+  logic                 pick_last;
+  logic                 group_pick;
+  logic                 group_pop;
+  logic                 item_free;
+  logic                 item_keep;
+  logic                 item_advance;
+  logic                 item_to_out;
+  logic                 out_leave;
+  logic                 out_free;
+  logic                 ser_retire;
+  logic                 thresh_hit;
+
+  always_comb begin
+    remaining = rec.cand & ~picked_q;
+    pick_lane = '0;
+    for (int i = NumLanes - 1; i >= 0; i--) begin
+      if (remaining[i]) begin
+        pick_lane = LaneBits'(i);
+      end
+    end
+    pick_bit  = remaining & (mask_t'(1) << pick_lane);
+    pick_last = (remaining & ~pick_bit) == '0;
+  end
+
+  // the last item of a page waits for its ret so that retire follows both, and
+  // an FPS page waits for the serializer to empty so that pages retire in order
+  assign group_pick = rec_valid && !rec.fps && item_free && (!pick_last || ret_ok);
+  assign group_pop = group_pick && pick_last;
+  assign fps_pop = rec_valid && rec.fps && ret_ok && upd_ok && !item_valid_q && !out_valid_q;
+  assign rec_pop = fps_pop || group_pop;
+
+  assign thresh_hit = thresh_i.valid[item_q.tag] && !(item_q.key < thresh_i.key[item_q.tag]);
+  assign item_keep = item_q.real_cand && !discard_i && !thresh_hit;
+  assign item_to_out = item_valid_q && (item_keep || item_q.last) && out_free;
+  assign item_advance = item_valid_q && ((!item_keep && !item_q.last) || out_free);
+  assign item_free = !item_valid_q || item_advance;
+
+  assign out_leave = out_valid_q && (!out_q.real_cand || cand_ready_i);
+  assign out_free = !out_valid_q || out_leave;
+  assign ser_retire = out_leave && out_q.last;
+
+  assign cand_valid_o = out_valid_q && out_q.real_cand;
+  assign cand_o = '{tag: out_q.tag, key: out_q.key};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ret_done_q <= 1'b0;
+      upd_done_q <= 1'b0;
+      picked_q <= '0;
+      item_valid_q <= 1'b0;
+      out_valid_q <= 1'b0;
+    end else if (clear_i) begin
+      ret_done_q <= 1'b0;
+      upd_done_q <= 1'b0;
+      picked_q <= '0;
+      item_valid_q <= 1'b0;
+      out_valid_q <= 1'b0;
+    end else begin
+      if (rec_pop) begin
+        ret_done_q <= 1'b0;
+        upd_done_q <= 1'b0;
+        picked_q   <= '0;
+      end else begin
+        if (ret_fire) begin
+          ret_done_q <= 1'b1;
+        end
+        if (upd_fire) begin
+          upd_done_q <= 1'b1;
+        end
+        if (group_pick) begin
+          picked_q <= picked_q | pick_bit;
+        end
+      end
+
+      if (group_pick) begin
+        item_valid_q <= 1'b1;
+      end else if (item_advance) begin
+        item_valid_q <= 1'b0;
+      end
+
+      if (item_to_out) begin
+        out_valid_q <= 1'b1;
+      end else if (out_leave) begin
+        out_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (group_pick) begin
+      item_q.real_cand <= remaining != '0;
+      item_q.last <= pick_last;
+      item_q.tag <= rec.tag;
+      item_q.key <= '{dval: rec.dval[pick_lane], nindex: rec.index[pick_lane]};
+    end
+    if (item_to_out) begin
+      out_q <= item_q;
+      out_q.real_cand <= item_keep;
+    end
+  end
+
+  // retire and evaluation count
+  logic retire_q;
+  tag_t retire_tag_q;
+  logic [LaneBits:0] evals_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      retire_q <= 1'b0;
+      retire_tag_q <= '0;
+      evals_q <= '0;
+    end else if (clear_i) begin
+      retire_q <= 1'b0;
+      evals_q  <= '0;
+    end else begin
+      retire_q <= ser_retire || fps_pop;
+      if (ser_retire) begin
+        retire_tag_q <= out_q.tag;
+      end else if (fps_pop) begin
+        retire_tag_q <= rec.tag;
+      end
+      if (run && in_valid_q && in_info_q.mode == ModeFps) begin
+        evals_q <= popcount(in_info_q.mask);
+      end else begin
+        evals_q <= '0;
+      end
+    end
+  end
+
+  assign retire_valid_o = retire_q;
+  assign retire_tag_o = retire_tag_q;
+  assign evals_o = evals_q;
+
+  // registered pulses keep the clock running until they fall
+  assign busy_o = in_valid_q || diff_valid_q || mul_valid_q || square_valid_q || sum_valid_q
+               || dist_valid_q || cmp_valid_q || tree1_valid_q || tree2_valid_q
+               || tree3_valid_q || rec_count != '0 || item_valid_q || out_valid_q || retire_q
+               || evals_q != '0;
+
+`ifndef SYNTHESIS
+  int unsigned pages_open;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pages_open <= 0;
+    end else if (clear_i) begin
+      pages_open <= 0;
+    end else begin
+      pages_open <= pages_open + (dlv_fire ? 1 : 0) - (retire_q ? 1 : 0);
+    end
+  end
+
+  initial begin
+    a_lanes : assert (NumLanes == Lanes && NumLanes == 16);
+  end
+
+  a_ret_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ret_valid_o && !ret_ready_i && !clear_i |=> ret_valid_o && $stable(
+      ret_o
+  ));
+  a_upd_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    upd_valid_o && !upd_ready_i && !clear_i |=> upd_valid_o && $stable(
+      upd_o
+  ));
+  a_cand_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cand_valid_o && !cand_ready_i && !clear_i |=> cand_valid_o && $stable(
+      cand_o
+  ));
+  a_ret_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ret_valid_o |-> !$isunknown(
+      {ret_o.line, ret_o.write}
+  ));
+  a_upd_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) upd_valid_o |-> !$isunknown(upd_o));
+  a_cand_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cand_valid_o |-> !$isunknown(cand_o));
+  a_ctrl_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+      {
+        dlv_valid_i,
+        ret_ready_i,
+        upd_ready_i,
+        cand_ready_i,
+        qry_valid_i,
+        clear_i,
+        discard_i,
+        retire_valid_o,
+        evals_o,
+        busy_o
+      }
+  ));
+  a_upd_needs_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) upd_valid_o |-> rec.write && rec.fps);
+  a_record_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rec_count <= ($clog2(
+      RecordDepth + 1
+  ))'(RecordDepth));
+  a_one_retire_source :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(fps_pop && ser_retire));
+  a_retire_after_page :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) retire_q |-> pages_open > 0);
+  a_idle_means_retired :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !busy_o |-> pages_open == 0);
+  a_evals_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) evals_o <= (LaneBits + 1)'(NumLanes));
+`endif
+
+endmodule
