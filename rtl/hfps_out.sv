@@ -88,7 +88,7 @@ module hfps_out #(
   } cpl_state_e;
 
   // job state
-  logic                                                 job_q;
+  logic                                                 job_open;
   logic        [      CountBits-1:0]                    last_index_q;
   logic        [          KBits-1:0]                    last_pos_q;
   logic signed [               15:0]                    ox_q;
@@ -176,13 +176,14 @@ module hfps_out #(
   assign idle = !(|full_q) && !burst_valid && !aw_valid_q && !data_valid && !read_q
              && !skid_valid && (outstanding_q == '0) && (cpl_state_q == CplIdle);
 
-  assign cmd_ready_o = discard_i || (!job_q && idle);
+  // a command opens the sample streams (fps) or the group stream
+  assign job_open = smp_open_q || row_open_q;
+  assign cmd_ready_o = discard_i || (!job_open && idle);
   assign cmd_take = cmd_valid_i && cmd_ready_o && !discard_i;
 
-  assign smp_ready_o = discard_i || (job_q && smp_open_q && can_take[StreamIndex]
-                                     && can_take[StreamCoord]);
+  assign smp_ready_o = discard_i || (smp_open_q && can_take[StreamIndex] && can_take[StreamCoord]);
   assign smp_take = smp_valid_i && smp_ready_o && !discard_i;
-  assign row_ready_o = discard_i || (job_q && row_open_q && can_take[StreamGroup]);
+  assign row_ready_o = discard_i || (row_open_q && can_take[StreamGroup]);
   assign row_take = row_valid_i && row_ready_o && !discard_i;
 
   assign elem_push[StreamIndex] = smp_take;
@@ -208,7 +209,6 @@ module hfps_out #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      job_q <= 1'b0;
       last_index_q <= '0;
       last_pos_q <= '0;
       ox_q <= '0;
@@ -219,12 +219,10 @@ module hfps_out #(
       row_pos_q <= '0;
       smp_open_q <= 1'b0;
       row_open_q <= 1'b0;
-    end else if (discard_i || cpl_take) begin
-      job_q <= 1'b0;
+    end else if (discard_i) begin
       smp_open_q <= 1'b0;
       row_open_q <= 1'b0;
     end else if (cmd_take) begin
-      job_q <= 1'b1;
       last_index_q <= cmd_i.m - 1'b1;
       last_pos_q <= cmd_i.k - 1'b1;
       ox_q <= cmd_i.ox;
@@ -233,7 +231,7 @@ module hfps_out #(
       smp_count_q <= '0;
       row_count_q <= '0;
       row_pos_q <= '0;
-      smp_open_q <= 1'b1;
+      smp_open_q <= (cmd_i.mode == ModeFps);
       row_open_q <= (cmd_i.mode != ModeFps);
     end else begin
       if (smp_take) begin
@@ -510,7 +508,7 @@ module hfps_out #(
   end
 
   // completion record, taken only once every data write has its response
-  assign cpl_ready_o = idle && !discard_i;
+  assign cpl_ready_o = idle && !job_open && !discard_i;
   assign cpl_take = cpl_valid_i && cpl_ready_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -624,11 +622,9 @@ module hfps_out #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     read_q |-> skid_count < SkidCountBits'(SkidDepth));
   a_smp_needs_job :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    smp_valid_i && !discard_i |-> job_q && smp_open_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) smp_valid_i && !discard_i |-> smp_open_q);
   a_row_needs_job :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    row_valid_i && !discard_i |-> job_q && row_open_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) row_valid_i && !discard_i |-> row_open_q);
   a_row_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     row_take |-> row_i.pos == row_pos_q && row_i.last == (row_pos_q == last_pos_q));

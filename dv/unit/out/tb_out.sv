@@ -16,7 +16,7 @@ module tb_out;
   int cpl_err_pct;
   int data_err_pct;
   int m_max;
-  int overlap_pct;
+  bit streams_open;
   longint watchdog;
 
   initial begin
@@ -261,6 +261,8 @@ module tb_out;
       if (cpl_ready) fail("completion ready during discard");
     end
     if (rst_n && cpl_ready && data_open != 0) fail("completion ready with data bursts unanswered");
+    if (rst_n && cpl_ready && streams_open && !stop_drivers)
+      fail("completion ready with a stream open");
   end
 
   // cpl_done count
@@ -282,7 +284,6 @@ module tb_out;
     int     k;
     mode_e  mode;
     bit     discard_job;
-    bit     overlap;
     longint sample_addr;
     longint coord_addr;
     longint group_addr;
@@ -304,6 +305,7 @@ module tb_out;
       expect_word(j.coord_addr + 8 * i, 8, {
                   16'd0, 16'(int'(s.pos.z) + oz), 16'(int'(s.pos.y) + oy), 16'(int'(s.pos.x) + ox)
                   });
+      if (stop_drivers) break;
       smp <= s;
       smp_valid <= 1'b1;
       do @(posedge clk); while (!(smp_ready || stop_drivers));
@@ -322,6 +324,7 @@ module tb_out;
         e.index = IdxBits'($urandom());
         e.last  = (p == j.k - 1);
         expect_word(j.group_addr + 4 * (longint'(j.k) * r + p), 4, longint'(e.index));
+        if (stop_drivers) return;
         row <= e;
         row_valid <= 1'b1;
         do @(posedge clk); while (!(row_ready || stop_drivers));
@@ -330,7 +333,27 @@ module tb_out;
     end
   endtask
 
+  task automatic send_cmd();
+    if (stop_drivers) return;
+    cmd_valid <= 1'b1;
+    do @(posedge clk); while (!cmd_ready);
+    cmd_valid <= 1'b0;
+    cmd_seen_since_cpl = 1'b1;
+  endtask
+
   task automatic check_complete(job_rec_t j);
+    check_samples(j);
+    if (j.mode != ModeFps) begin
+      for (longint i = 0; i < longint'(j.m) * j.k * 4; i++) begin
+        if (!done_mem.exists(j.group_addr + i)) begin
+          fail($sformatf("group byte %0d missing", i));
+          break;
+        end
+      end
+    end
+  endtask
+
+  task automatic check_samples(job_rec_t j);
     for (int i = 0; i < j.m * 4; i++) begin
       if (!done_mem.exists(j.sample_addr + i)) begin
         fail($sformatf("sample byte %0d of %0d missing", i, j.m * 4));
@@ -341,14 +364,6 @@ module tb_out;
       if (!done_mem.exists(j.coord_addr + i)) begin
         fail($sformatf("coordinate byte %0d missing", i));
         break;
-      end
-    end
-    if (j.mode != ModeFps) begin
-      for (longint i = 0; i < longint'(j.m) * j.k * 4; i++) begin
-        if (!done_mem.exists(j.group_addr + i)) begin
-          fail($sformatf("group byte %0d missing", i));
-          break;
-        end
       end
     end
   endtask
@@ -367,7 +382,6 @@ module tb_out;
     job.k = $urandom_range(64, 1);
     job.mode = mode_e'($urandom_range(2));
     job.discard_job = chance(discard_pct);
-    job.overlap = chance(overlap_pct);
     job.sample_addr = region + longint'($urandom_range(63)) * 256;
     job.coord_addr = region + 64'h10_0000 + longint'($urandom_range(63)) * 256;
     job.group_addr = region + 64'h20_0000 + longint'($urandom_range(63)) * 256;
@@ -393,25 +407,28 @@ module tb_out;
     cpl_rsp_sent = 1'b0;
     done_count = 0;
     stop_drivers = 1'b0;
+    streams_open <= 1'b0;
 
-    // command
-    cmd_valid <= 1'b1;
-    do @(posedge clk); while (!cmd_ready);
-    cmd_valid <= 1'b0;
-    cmd_seen_since_cpl = 1'b1;
-
-    // streams, with a discard at a random point
+    // sample streams, then the group stream, with a discard at a random point
     fork
       begin
-        if (job.overlap || job.mode == ModeFps) begin
-          fork
-            drive_samples(job, ox, oy, oz);
-            if (job.mode != ModeFps) drive_rows(job);
-          join
-        end else begin
-          drive_samples(job, ox, oy, oz);
-          drive_rows(job);
+        cmd.mode <= ModeFps;
+        send_cmd();
+        streams_open <= 1'b1;
+        drive_samples(job, ox, oy, oz);
+        streams_open <= 1'b0;
+        if (job.mode != ModeFps && !stop_drivers) begin
+          // the group command is the fence on the sample writes
+          cmd.mode <= job.mode;
+          send_cmd();
+          if (!stop_drivers) begin
+            if (data_open != 0) fail("group command taken with sample writes unanswered");
+            check_samples(job);
+            streams_open <= 1'b1;
+            drive_rows(job);
+          end
         end
+        streams_open <= 1'b0;
       end
       if (job.discard_job) begin
         repeat ($urandom_range(job.m * 3 + 20)) @(posedge clk);
@@ -455,9 +472,8 @@ module tb_out;
     end
     if (busy) fail("busy after the completion");
     if (data_open != 0 || b_queue.size() != 0) fail("writes left after the completion");
-    $display(
-        "job %0d: mode %0d m %0d k %0d discard %0d overlap %0d cpl resp %0d, %0d bursts so far", n,
-        job.mode, job.m, job.k, job.discard_job, job.overlap, cpl_resp, bursts);
+    $display("job %0d: mode %0d m %0d k %0d discard %0d cpl resp %0d, %0d bursts so far", n,
+             job.mode, job.m, job.k, job.discard_job, cpl_resp, bursts);
   endtask
 
   initial begin
@@ -468,7 +484,6 @@ module tb_out;
     if (!$value$plusargs("CPL_ERR=%d", cpl_err_pct)) cpl_err_pct = 0;
     if (!$value$plusargs("DATA_ERR=%d", data_err_pct)) data_err_pct = 0;
     if (!$value$plusargs("M_MAX=%d", m_max)) m_max = 100;
-    if (!$value$plusargs("OVERLAP=%d", overlap_pct)) overlap_pct = 30;
     watchdog = 2000000;
     errors = 0;
     cycle = 0;
