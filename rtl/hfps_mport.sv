@@ -1,0 +1,793 @@
+module hfps_mport
+  import hfps_pkg::*;
+#(
+    /* verilator lint_off VARHIDDEN */
+    // the parameter takes the package's name on purpose, as in every unit
+    parameter  cfg_t        CFG           = hfps_pkg::CFG,
+    /* verilator lint_on VARHIDDEN */
+    parameter  type         rd_req_t      = hfps_pkg::rd_req_t,
+    parameter  type         rd_rsp_t      = hfps_pkg::rd_rsp_t,
+    parameter  type         wr_req_t      = hfps_pkg::wr_req_t,
+    parameter  type         wr_dat_t      = hfps_pkg::wr_dat_t,
+    parameter  type         wr_rsp_t      = hfps_pkg::wr_rsp_t,
+    localparam int unsigned ByteCountBits = $clog2(CFG.data_bits / 8 + 1)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // write address
+    output logic                     m_awvalid_o,
+    input  logic                     m_awready_i,
+    output logic [  CFG.id_bits-1:0] m_awid_o,
+    output logic [CFG.addr_bits-1:0] m_awaddr_o,
+    output logic [              7:0] m_awlen_o,
+    output logic [              2:0] m_awsize_o,
+    output logic [              1:0] m_awburst_o,
+    output logic [              3:0] m_awcache_o,
+    output logic [              2:0] m_awprot_o,
+
+    // write data
+    output logic                       m_wvalid_o,
+    input  logic                       m_wready_i,
+    output logic [  CFG.data_bits-1:0] m_wdata_o,
+    output logic [CFG.data_bits/8-1:0] m_wstrb_o,
+    output logic                       m_wlast_o,
+
+    // write response
+    input  logic                   m_bvalid_i,
+    output logic                   m_bready_o,
+    input  logic [CFG.id_bits-1:0] m_bid_i,
+    input  logic [            1:0] m_bresp_i,
+
+    // read address
+    output logic                     m_arvalid_o,
+    input  logic                     m_arready_i,
+    output logic [  CFG.id_bits-1:0] m_arid_o,
+    output logic [CFG.addr_bits-1:0] m_araddr_o,
+    output logic [              7:0] m_arlen_o,
+    output logic [              2:0] m_arsize_o,
+    output logic [              1:0] m_arburst_o,
+    output logic [              3:0] m_arcache_o,
+    output logic [              2:0] m_arprot_o,
+
+    // read data
+    input  logic                     m_rvalid_i,
+    output logic                     m_rready_o,
+    input  logic [  CFG.id_bits-1:0] m_rid_i,
+    input  logic [CFG.data_bits-1:0] m_rdata_i,
+    input  logic [              1:0] m_rresp_i,
+    input  logic                     m_rlast_i,
+
+    // read clients
+    input  logic    [RdPorts-1:0] rd_req_valid_i,
+    output logic    [RdPorts-1:0] rd_req_ready_o,
+    input  rd_req_t [RdPorts-1:0] rd_req_i,
+    output logic    [RdPorts-1:0] rd_rsp_valid_o,
+    input  logic    [RdPorts-1:0] rd_rsp_ready_i,
+    output rd_rsp_t               rd_rsp_o,
+
+    // write clients
+    input  logic    [WrPorts-1:0] wr_req_valid_i,
+    output logic    [WrPorts-1:0] wr_req_ready_o,
+    input  wr_req_t [WrPorts-1:0] wr_req_i,
+    input  logic    [WrPorts-1:0] wr_dat_valid_i,
+    output logic    [WrPorts-1:0] wr_dat_ready_o,
+    input  wr_dat_t [WrPorts-1:0] wr_dat_i,
+    output logic    [WrPorts-1:0] wr_rsp_valid_o,
+    output wr_rsp_t               wr_rsp_o,
+
+    // status
+    input  logic                         err_clear_i,
+    output bus_err_t                     bus_err_o,
+    output logic                         rd_pending_o,
+    output logic     [      WrPorts-1:0] wr_pending_o,
+    output logic                         rd_beat_o,
+    output logic     [ByteCountBits-1:0] wr_bytes_o,
+    output logic                         busy_o
+);
+
+  localparam int unsigned AxiIdBits = CFG.id_bits;
+  localparam int unsigned AxiAddrBits = CFG.addr_bits;
+  localparam int unsigned AxiDataBits = CFG.data_bits;
+  localparam int unsigned AxiStrbBits = CFG.data_bits / 8;
+  localparam int unsigned LocalIdBits = CFG.lid_bits;
+  localparam int unsigned ClientCodeBits = CFG.id_bits - CFG.lid_bits;
+  localparam int unsigned BeatOffsetBits = $clog2(AxiStrbBits);
+  localparam int unsigned PageOffsetBits = 12;
+  localparam int unsigned PageBeatBits = PageOffsetBits - BeatOffsetBits;
+  localparam int unsigned RdLimit = CFG.rd_outstanding;
+  localparam int unsigned WrLimit = CFG.wr_outstanding;
+  localparam int unsigned RdCountBits = $clog2(RdLimit + 1);
+  localparam int unsigned WrCountBits = $clog2(WrLimit + 1);
+  localparam int unsigned WrPortBits = $clog2(WrPorts);
+  localparam int unsigned OrderDepth = 8;
+  localparam int unsigned OrderCountBits = $clog2(OrderDepth + 1);
+
+  localparam logic [2:0] AxiSize = 3'(BeatOffsetBits);
+  localparam logic [1:0] AxiBurstIncr = 2'b01;
+  localparam logic [3:0] AxiCacheModifiable = 4'b0011;
+  localparam logic [2:0] AxiProtData = 3'b000;
+
+  typedef logic [AxiIdBits-1:0] axi_id_t;
+  typedef logic [ClientCodeBits-1:0] client_code_t;
+
+  typedef struct packed {
+    axi_id_t                id;
+    logic [AxiAddrBits-1:0] addr;
+    logic [LenBits-1:0]     len;
+  } burst_t;
+
+  typedef struct packed {
+    logic [RdPorts-1:0]     port;
+    axi_id_t                id;
+    logic [AxiDataBits-1:0] data;
+    logic [1:0]             resp;
+    logic                   last;
+  } rbeat_t;
+
+  typedef struct packed {
+    logic [AxiDataBits-1:0] data;
+    logic [AxiStrbBits-1:0] strb;
+    logic                   last;
+  } wbeat_t;
+
+  typedef struct packed {
+    logic [WrPortBits-1:0] port;
+    logic [LenBits-1:0]    len;
+  } order_t;
+
+  typedef struct packed {
+    axi_id_t    id;
+    logic [1:0] resp;
+    logic       last;
+  } retire_t;
+
+  typedef struct packed {
+    logic [WrPorts-1:0] port;
+    axi_id_t            id;
+    logic [1:0]         resp;
+  } bresp_t;
+
+  // port and client codes
+  function automatic client_code_t rd_client(int unsigned port);
+    client_e client;
+    case (port)
+      RdPortDesc:   client = ClientDesc;
+      RdPortIngest: client = ClientIngest;
+      default:      client = ClientCacheFill;
+    endcase
+    return client_code_t'(client);
+  endfunction
+
+  function automatic client_code_t wr_client(int unsigned port);
+    client_e client;
+    case (port)
+      WrPortBuild: client = ClientBuild;
+      WrPortCache: client = ClientCacheWb;
+      default:     client = ClientOut;
+    endcase
+    return client_code_t'(client);
+  endfunction
+
+  function automatic logic [RdPorts-1:0] rd_port_of(client_code_t client);
+    logic [RdPorts-1:0] port;
+    port = '0;
+    for (int unsigned p = 0; p < RdPorts; p++) begin
+      port[p] = (client == rd_client(p));
+    end
+    return port;
+  endfunction
+
+  function automatic logic [WrPorts-1:0] wr_port_of(client_code_t client);
+    logic [WrPorts-1:0] port;
+    port = '0;
+    for (int unsigned p = 0; p < WrPorts; p++) begin
+      port[p] = (client == wr_client(p));
+    end
+    return port;
+  endfunction
+
+  function automatic logic [ByteCountBits-1:0] popcount(logic [AxiStrbBits-1:0] strb);
+    logic [ByteCountBits-1:0] count;
+    count = '0;
+    for (int unsigned b = 0; b < AxiStrbBits; b++) begin
+      count = count + ByteCountBits'(strb[b]);
+    end
+    return count;
+  endfunction
+
+  // reads
+
+  logic                     rd_room;
+  logic   [    RdPorts-1:0] rd_grant;
+  logic                     rd_take;
+  burst_t                   ar_next;
+  logic                     ar_stage_valid_q;
+  burst_t                   ar_stage_q;
+  logic                     ar_skid_ready;
+  logic                     ar_push;
+  burst_t                   ar_out;
+  logic   [RdCountBits-1:0] rd_count_q;
+
+  // read arbitration
+  hfps_mport_arb #(
+      .N(RdPorts)
+  ) u_rd_arb (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_i  (rd_req_valid_i),
+      .take_i (rd_take),
+      .grant_o(rd_grant)
+  );
+
+  assign rd_room = (rd_count_q != RdCountBits'(RdLimit)) && (!ar_stage_valid_q || ar_skid_ready);
+  assign rd_req_ready_o = rd_grant & {RdPorts{rd_room}};
+  assign rd_take = |(rd_req_valid_i & rd_req_ready_o);
+
+  always_comb begin
+    ar_next = '0;
+    for (int unsigned p = 0; p < RdPorts; p++) begin
+      if (rd_grant[p]) begin
+        ar_next.id   = {rd_client(p), rd_req_i[p].id};
+        ar_next.addr = rd_req_i[p].addr;
+        ar_next.len  = rd_req_i[p].len;
+      end
+    end
+  end
+
+  // read request stage, enters the tracker as it moves on
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ar_stage_valid_q <= 1'b0;
+    end else if (rd_take) begin
+      ar_stage_valid_q <= 1'b1;
+    end else if (ar_skid_ready) begin
+      ar_stage_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rd_take) begin
+      ar_stage_q <= ar_next;
+    end
+  end
+
+  assign ar_push = ar_stage_valid_q && ar_skid_ready;
+
+  hfps_mport_skid #(
+      .T(burst_t)
+  ) u_ar_skid (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (ar_stage_valid_q),
+      .in_ready_o (ar_skid_ready),
+      .in_data_i  (ar_stage_q),
+      .out_valid_o(m_arvalid_o),
+      .out_ready_i(m_arready_i),
+      .out_data_o (ar_out)
+  );
+
+  assign m_arid_o = ar_out.id;
+  assign m_araddr_o = ar_out.addr;
+  assign m_arlen_o = 8'(ar_out.len);
+  assign m_arsize_o = AxiSize;
+  assign m_arburst_o = AxiBurstIncr;
+  assign m_arcache_o = AxiCacheModifiable;
+  assign m_arprot_o = AxiProtData;
+
+  // read data
+  rbeat_t  r_in;
+  rbeat_t  r_out;
+  logic    r_out_valid;
+  logic    r_fire;
+  logic    r_done;
+  logic    r_ret_valid_q;
+  retire_t r_ret_q;
+  logic    rd_hit;
+  logic    rd_track_empty;
+  logic [AxiAddrBits-1:0] rd_err_addr;
+  logic    rd_beat_q;
+
+  always_comb begin
+    r_in.port = rd_port_of(m_rid_i[AxiIdBits-1-:ClientCodeBits]);
+    r_in.id   = m_rid_i;
+    r_in.data = m_rdata_i;
+    r_in.resp = m_rresp_i;
+    r_in.last = m_rlast_i;
+  end
+
+  // rready comes from the skid register, never from a client's ready
+  hfps_mport_skid #(
+      .T(rbeat_t)
+  ) u_r_skid (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (m_rvalid_i),
+      .in_ready_o (m_rready_o),
+      .in_data_i  (r_in),
+      .out_valid_o(r_out_valid),
+      .out_ready_i(r_fire),
+      .out_data_o (r_out)
+  );
+
+  // a beat with no read client is dropped so that the bus keeps moving
+  assign rd_rsp_valid_o = r_out.port & {RdPorts{r_out_valid}};
+  assign r_fire = r_out_valid && ((|(r_out.port & rd_rsp_ready_i)) || (r_out.port == '0));
+  assign r_done = r_fire && r_out.last;
+
+  always_comb begin
+    rd_rsp_o = '0;
+    rd_rsp_o.data = r_out.data;
+    rd_rsp_o.id = r_out.id[LocalIdBits-1:0];
+    rd_rsp_o.resp = r_out.resp;
+    rd_rsp_o.last = r_out.last;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_count_q <= '0;
+    end else if (rd_take && !r_done) begin
+      rd_count_q <= rd_count_q + 1'b1;
+    end else if (r_done && !rd_take) begin
+      rd_count_q <= rd_count_q - 1'b1;
+    end
+  end
+
+  // read retire
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      r_ret_valid_q <= 1'b0;
+      rd_beat_q     <= 1'b0;
+    end else begin
+      r_ret_valid_q <= r_fire;
+      rd_beat_q     <= m_rvalid_i && m_rready_o;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (r_fire) begin
+      r_ret_q.id   <= r_out.id;
+      r_ret_q.resp <= r_out.resp;
+      r_ret_q.last <= r_out.last;
+    end
+  end
+
+  hfps_mport_track #(
+      .ENTRIES  (RdLimit),
+      .ID_BITS  (AxiIdBits),
+      .ADDR_BITS(AxiAddrBits)
+  ) u_rd_track (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .ins_valid_i(ar_push),
+      .ins_id_i   (ar_stage_q.id),
+      .ins_addr_i (ar_stage_q.addr),
+      .ret_valid_i(r_ret_valid_q),
+      .ret_id_i   (r_ret_q.id),
+      .ret_last_i (r_ret_q.last),
+      .ret_hit_o  (rd_hit),
+      .ret_addr_o (rd_err_addr),
+      .empty_o    (rd_track_empty)
+  );
+
+  assign rd_pending_o = (rd_count_q != '0);
+  assign rd_beat_o = rd_beat_q;
+
+  // writes
+
+  logic                        wr_room;
+  logic   [       WrPorts-1:0] wr_grant;
+  logic                        wr_take;
+  burst_t                      aw_next;
+  logic   [    WrPortBits-1:0] wr_grant_index;
+  logic                        aw_stage_valid_q;
+  burst_t                      aw_stage_q;
+  logic                        aw_skid_ready;
+  logic                        aw_push;
+  burst_t                      aw_out;
+  logic   [   WrCountBits-1:0] wr_count_q;
+  logic   [   WrCountBits-1:0] wr_port_count_q  [WrPorts];
+
+  logic                        order_in_ready;
+  logic                        order_valid;
+  order_t                      order_push_data;
+  order_t                      order_head;
+  logic                        order_pop;
+  logic   [OrderCountBits-1:0] order_count;
+
+  // write arbitration
+  hfps_mport_arb #(
+      .N(WrPorts)
+  ) u_wr_arb (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_i  (wr_req_valid_i),
+      .take_i (wr_take),
+      .grant_o(wr_grant)
+  );
+
+  assign wr_room = (wr_count_q != WrCountBits'(WrLimit))
+                && (!aw_stage_valid_q || aw_skid_ready)
+                && order_in_ready;
+  assign wr_req_ready_o = wr_grant & {WrPorts{wr_room}};
+  assign wr_take = |(wr_req_valid_i & wr_req_ready_o);
+
+  always_comb begin
+    aw_next = '0;
+    wr_grant_index = '0;
+    for (int unsigned p = 0; p < WrPorts; p++) begin
+      if (wr_grant[p]) begin
+        aw_next.id = {wr_client(p), wr_req_i[p].id};
+        aw_next.addr = wr_req_i[p].addr;
+        aw_next.len = wr_req_i[p].len;
+        wr_grant_index = WrPortBits'(p);
+      end
+    end
+  end
+
+  // write request stage, enters the tracker as it moves on
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aw_stage_valid_q <= 1'b0;
+    end else if (wr_take) begin
+      aw_stage_valid_q <= 1'b1;
+    end else if (aw_skid_ready) begin
+      aw_stage_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (wr_take) begin
+      aw_stage_q <= aw_next;
+    end
+  end
+
+  assign aw_push = aw_stage_valid_q && aw_skid_ready;
+
+  hfps_mport_skid #(
+      .T(burst_t)
+  ) u_aw_skid (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (aw_stage_valid_q),
+      .in_ready_o (aw_skid_ready),
+      .in_data_i  (aw_stage_q),
+      .out_valid_o(m_awvalid_o),
+      .out_ready_i(m_awready_i),
+      .out_data_o (aw_out)
+  );
+
+  assign m_awid_o = aw_out.id;
+  assign m_awaddr_o = aw_out.addr;
+  assign m_awlen_o = 8'(aw_out.len);
+  assign m_awsize_o = AxiSize;
+  assign m_awburst_o = AxiBurstIncr;
+  assign m_awcache_o = AxiCacheModifiable;
+  assign m_awprot_o = AxiProtData;
+
+  // order of write data, one entry per accepted address
+  always_comb begin
+    order_push_data.port = wr_grant_index;
+    order_push_data.len  = aw_next.len;
+  end
+
+  hfps_fifo #(
+      .T    (order_t),
+      .DEPTH(OrderDepth)
+  ) u_order (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (wr_take),
+      .in_ready_o (order_in_ready),
+      .in_data_i  (order_push_data),
+      .out_valid_o(order_valid),
+      .out_ready_i(order_pop),
+      .out_data_o (order_head),
+      .count_o    (order_count)
+  );
+
+  // write data
+  logic   [      LenBits-1:0] w_beat_q;
+  logic                       w_last;
+  logic                       w_sel_valid;
+  logic                       w_sel_last;
+  logic                       w_skid_ready;
+  logic                       w_fire;
+  wbeat_t                     w_in;
+  wbeat_t                     w_out;
+  logic   [ByteCountBits-1:0] wr_bytes_q;
+
+  assign w_last = (w_beat_q == order_head.len);
+
+  always_comb begin
+    w_sel_valid = 1'b0;
+    w_sel_last = 1'b0;
+    w_in = '0;
+    for (int unsigned p = 0; p < WrPorts; p++) begin
+      wr_dat_ready_o[p] = order_valid && (order_head.port == WrPortBits'(p)) && w_skid_ready;
+      if (order_head.port == WrPortBits'(p)) begin
+        w_sel_valid = wr_dat_valid_i[p];
+        w_sel_last  = wr_dat_i[p].last;
+        w_in.data   = wr_dat_i[p].data;
+        w_in.strb   = wr_dat_i[p].strb;
+      end
+    end
+    w_in.last = w_last;
+  end
+
+  assign w_fire = order_valid && w_sel_valid && w_skid_ready;
+  assign order_pop = w_fire && w_last;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      w_beat_q <= '0;
+    end else if (w_fire) begin
+      if (w_last) begin
+        w_beat_q <= '0;
+      end else begin
+        w_beat_q <= w_beat_q + 1'b1;
+      end
+    end
+  end
+
+  hfps_mport_skid #(
+      .T(wbeat_t)
+  ) u_w_skid (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (w_fire),
+      .in_ready_o (w_skid_ready),
+      .in_data_i  (w_in),
+      .out_valid_o(m_wvalid_o),
+      .out_ready_i(m_wready_i),
+      .out_data_o (w_out)
+  );
+
+  assign m_wdata_o = w_out.data;
+  assign m_wstrb_o = w_out.strb;
+  assign m_wlast_o = w_out.last;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_bytes_q <= '0;
+    end else if (m_wvalid_o && m_wready_i) begin
+      wr_bytes_q <= popcount(w_out.strb);
+    end else begin
+      wr_bytes_q <= '0;
+    end
+  end
+
+  assign wr_bytes_o = wr_bytes_q;
+
+  // write response, always accepted and retired in the cycle it is routed
+  logic                     b_valid_q;
+  bresp_t                   b_q;
+  logic                     wr_hit;
+  logic                     wr_track_empty;
+  logic   [AxiAddrBits-1:0] wr_err_addr;
+
+  assign m_bready_o = 1'b1;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      b_valid_q <= 1'b0;
+    end else begin
+      b_valid_q <= m_bvalid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (m_bvalid_i) begin
+      b_q.port <= wr_port_of(m_bid_i[AxiIdBits-1-:ClientCodeBits]);
+      b_q.id   <= m_bid_i;
+      b_q.resp <= m_bresp_i;
+    end
+  end
+
+  assign wr_rsp_valid_o = b_q.port & {WrPorts{b_valid_q}};
+
+  always_comb begin
+    wr_rsp_o = '0;
+    wr_rsp_o.id = b_q.id[LocalIdBits-1:0];
+    wr_rsp_o.resp = b_q.resp;
+  end
+
+  hfps_mport_track #(
+      .ENTRIES  (WrLimit),
+      .ID_BITS  (AxiIdBits),
+      .ADDR_BITS(AxiAddrBits)
+  ) u_wr_track (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .ins_valid_i(aw_push),
+      .ins_id_i   (aw_stage_q.id),
+      .ins_addr_i (aw_stage_q.addr),
+      .ret_valid_i(b_valid_q),
+      .ret_id_i   (b_q.id),
+      .ret_last_i (1'b1),
+      .ret_hit_o  (wr_hit),
+      .ret_addr_o (wr_err_addr),
+      .empty_o    (wr_track_empty)
+  );
+
+  // outstanding writes, in total and per port
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_count_q <= '0;
+    end else if (wr_take && !b_valid_q) begin
+      wr_count_q <= wr_count_q + 1'b1;
+    end else if (b_valid_q && !wr_take) begin
+      wr_count_q <= wr_count_q - 1'b1;
+    end
+  end
+
+  for (genvar p = 0; p < WrPorts; p++) begin : g_wr_port
+    logic taken;
+    logic answered;
+
+    assign taken = wr_take && wr_grant[p];
+    assign answered = wr_rsp_valid_o[p];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        wr_port_count_q[p] <= '0;
+      end else if (taken && !answered) begin
+        wr_port_count_q[p] <= wr_port_count_q[p] + 1'b1;
+      end else if (answered && !taken) begin
+        wr_port_count_q[p] <= wr_port_count_q[p] - 1'b1;
+      end
+    end
+
+    assign wr_pending_o[p] = (wr_port_count_q[p] != '0);
+  end
+
+  // error capture
+
+  // the burst address is looked up one cycle after the retire stage
+  logic               r_err;
+  logic               b_err;
+  logic               err_open;
+  logic               err_stage_valid_q;
+  logic               err_stage_write_q;
+  client_code_t       err_stage_client_q;
+  logic         [1:0] err_stage_resp_q;
+  bus_err_t           bus_err_q;
+
+  assign r_err = r_ret_valid_q && r_ret_q.resp[1];
+  assign b_err = b_valid_q && b_q.resp[1];
+  assign err_open = err_clear_i || (!bus_err_q.valid && !err_stage_valid_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_stage_valid_q  <= 1'b0;
+      err_stage_write_q  <= 1'b0;
+      err_stage_client_q <= '0;
+      err_stage_resp_q   <= '0;
+    end else begin
+      err_stage_valid_q <= (r_err || b_err) && err_open;
+      if (r_err) begin
+        err_stage_write_q  <= 1'b0;
+        err_stage_client_q <= r_ret_q.id[AxiIdBits-1-:ClientCodeBits];
+        err_stage_resp_q   <= r_ret_q.resp;
+      end else if (b_err) begin
+        err_stage_write_q  <= 1'b1;
+        err_stage_client_q <= b_q.id[AxiIdBits-1-:ClientCodeBits];
+        err_stage_resp_q   <= b_q.resp;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bus_err_q <= '0;
+    end else if (err_clear_i) begin
+      bus_err_q <= '0;
+    end else if (err_stage_valid_q) begin
+      bus_err_q.valid  <= 1'b1;
+      bus_err_q.client <= client_e'(err_stage_client_q);
+      bus_err_q.resp   <= err_stage_resp_q;
+      bus_err_q.addr   <= err_stage_write_q ? wr_err_addr : rd_err_addr;
+    end
+  end
+
+  assign bus_err_o = bus_err_q;
+
+  // busy
+
+  assign busy_o = (rd_count_q != '0)
+               || (wr_count_q != '0)
+               || ar_stage_valid_q
+               || aw_stage_valid_q
+               || m_arvalid_o
+               || m_awvalid_o
+               || m_wvalid_o
+               || r_out_valid
+               || r_ret_valid_q
+               || b_valid_q
+               || err_stage_valid_q
+               || rd_beat_q
+               || (wr_bytes_q != '0)
+               || (order_count != '0)
+               || !rd_track_empty
+               || !wr_track_empty;
+
+`ifndef SYNTHESIS
+  // the checks below sample the reset on the clock, which is intended
+  /* verilator lint_off SYNCASYNCNET */
+
+  // axi handshakes
+  a_ar_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    m_arvalid_o && !m_arready_i |=> m_arvalid_o && $stable(
+      {m_arid_o, m_araddr_o, m_arlen_o}
+  ));
+  a_aw_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    m_awvalid_o && !m_awready_i |=> m_awvalid_o && $stable(
+      {m_awid_o, m_awaddr_o, m_awlen_o}
+  ));
+  a_w_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    m_wvalid_o && !m_wready_i |=> m_wvalid_o && $stable(
+      {m_wdata_o, m_wstrb_o, m_wlast_o}
+  ));
+  a_axi_inputs_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+      {m_awready_i, m_wready_i, m_bvalid_i, m_arready_i, m_rvalid_i}
+  ));
+
+  // bursts stay inside one 4 KiB page
+  a_ar_page :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    m_arvalid_o |-> (m_araddr_o[BeatOffsetBits-1:0] == '0)
+      && (int'(m_araddr_o[PageOffsetBits-1:BeatOffsetBits]) + int'(m_arlen_o) < (1 << PageBeatBits)));
+  a_aw_page :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    m_awvalid_o |-> (m_awaddr_o[BeatOffsetBits-1:0] == '0)
+      && (int'(m_awaddr_o[PageOffsetBits-1:BeatOffsetBits]) + int'(m_awlen_o) < (1 << PageBeatBits)));
+
+  // outstanding limits
+  a_rd_limit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_count_q <= RdCountBits'(RdLimit));
+  a_wr_limit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wr_count_q <= WrCountBits'(WrLimit));
+  a_rd_underflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) r_done |-> (rd_count_q != '0) || rd_take);
+  a_wr_underflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) b_valid_q |-> (wr_count_q != '0));
+
+  // responses belong to outstanding bursts of a known client
+  a_rid_client :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) m_rvalid_i |-> (rd_port_of(
+      m_rid_i[AxiIdBits-1-:ClientCodeBits]
+  ) != '0));
+  a_bid_client :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) m_bvalid_i |-> (wr_port_of(
+      m_bid_i[AxiIdBits-1-:ClientCodeBits]
+  ) != '0));
+  a_r_tracked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) r_ret_valid_q |-> rd_hit);
+  a_b_tracked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) b_valid_q |-> wr_hit);
+  a_rd_rsp_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(rd_rsp_valid_o));
+  a_wr_rsp_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(wr_rsp_valid_o));
+
+  // write data follow the accepted addresses
+  a_w_client_last :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) w_fire |-> (w_sel_last == w_last));
+  a_w_order_port :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    order_valid |-> (int'(order_head.port) < WrPorts));
+
+  a_client_inputs_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+      {rd_req_valid_i, rd_rsp_ready_i, wr_req_valid_i, wr_dat_valid_i, err_clear_i}
+  ));
+
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule

@@ -1,0 +1,144 @@
+module hfps_mport_track #(
+    parameter  int unsigned ENTRIES   = 32,
+    parameter  int unsigned ID_BITS   = 8,
+    parameter  int unsigned ADDR_BITS = 40,
+    localparam int unsigned IndexBits = $clog2(ENTRIES)
+) (
+    input  logic                 clk_i,
+    input  logic                 rst_ni,
+    input  logic                 ins_valid_i,
+    input  logic [  ID_BITS-1:0] ins_id_i,
+    input  logic [ADDR_BITS-1:0] ins_addr_i,
+    input  logic                 ret_valid_i,
+    input  logic [  ID_BITS-1:0] ret_id_i,
+    input  logic                 ret_last_i,
+    output logic                 ret_hit_o,
+    output logic [ADDR_BITS-1:0] ret_addr_o,
+    output logic                 empty_o
+);
+
+  // every id keeps its bursts as a chain from head (oldest) to tail
+  logic [  ENTRIES-1:0] valid_q;
+  logic [  ENTRIES-1:0] head_q;
+  logic [  ENTRIES-1:0] linked_q;
+  logic [IndexBits-1:0] next_q        [ENTRIES];
+  logic [  ID_BITS-1:0] id_q          [ENTRIES];
+  logic [ADDR_BITS-1:0] addr_q        [ENTRIES];
+  logic [  ENTRIES-1:0] match_q;
+
+  logic [IndexBits-1:0] free_index;
+  logic                 free_found;
+  logic [  ENTRIES-1:0] tail;
+  logic [  ENTRIES-1:0] hit;
+  logic [  ENTRIES-1:0] release_entry;
+  logic                 tail_kept;
+  logic                 promote;
+  logic [IndexBits-1:0] promote_index;
+
+  // free entry
+  always_comb begin
+    free_index = '0;
+    free_found = 1'b0;
+    for (int unsigned i = 0; i < ENTRIES; i++) begin
+      if (!free_found && !valid_q[i]) begin
+        free_found = 1'b1;
+        free_index = IndexBits'(i);
+      end
+    end
+  end
+
+  // id match
+  always_comb begin
+    for (int unsigned i = 0; i < ENTRIES; i++) begin
+      tail[i] = valid_q[i] && !linked_q[i] && (id_q[i] == ins_id_i);
+      hit[i] = ret_valid_i && valid_q[i] && head_q[i] && (id_q[i] == ret_id_i);
+      release_entry[i] = hit[i] && ret_last_i;
+    end
+  end
+
+  assign tail_kept = |(tail & ~release_entry);
+
+  // successor of a released head
+  always_comb begin
+    promote = 1'b0;
+    promote_index = '0;
+    for (int unsigned i = 0; i < ENTRIES; i++) begin
+      if (release_entry[i] && linked_q[i]) begin
+        promote = 1'b1;
+        promote_index = promote_index | next_q[i];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q  <= '0;
+      head_q   <= '0;
+      linked_q <= '0;
+      match_q  <= '0;
+    end else begin
+      match_q <= hit;
+      for (int unsigned i = 0; i < ENTRIES; i++) begin
+        if (release_entry[i]) begin
+          valid_q[i]  <= 1'b0;
+          head_q[i]   <= 1'b0;
+          linked_q[i] <= 1'b0;
+        end
+        if (ins_valid_i && tail[i] && !release_entry[i]) begin
+          linked_q[i] <= 1'b1;
+        end
+        if (promote && (promote_index == IndexBits'(i))) begin
+          head_q[i] <= 1'b1;
+        end
+        if (ins_valid_i && (free_index == IndexBits'(i))) begin
+          valid_q[i]  <= 1'b1;
+          head_q[i]   <= !tail_kept;
+          linked_q[i] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned i = 0; i < ENTRIES; i++) begin
+      if (ins_valid_i && tail[i] && !release_entry[i]) begin
+        next_q[i] <= free_index;
+      end
+      if (ins_valid_i && (free_index == IndexBits'(i))) begin
+        id_q[i]   <= ins_id_i;
+        addr_q[i] <= ins_addr_i;
+      end
+    end
+  end
+
+  // the matched entry is released at the earliest at the end of this cycle
+  // and reused one cycle later, so its address is still intact here
+  always_comb begin
+    ret_addr_o = '0;
+    for (int unsigned i = 0; i < ENTRIES; i++) begin
+      ret_addr_o = ret_addr_o | ({ADDR_BITS{match_q[i]}} & addr_q[i]);
+    end
+  end
+
+  assign ret_hit_o = |hit;
+  assign empty_o   = (valid_q == '0);
+
+`ifndef SYNTHESIS
+  a_hit_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(hit));
+  a_tail_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ins_valid_i |-> $onehot0(tail));
+  a_insert_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ins_valid_i |-> free_found);
+  a_head_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (head_q & ~valid_q) == '0);
+  a_linked_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (linked_q & ~valid_q) == '0);
+  a_promote_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    promote |-> valid_q[promote_index] && !head_q[promote_index]);
+  a_inputs_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown({ins_valid_i, ret_valid_i}));
+`endif
+
+endmodule
