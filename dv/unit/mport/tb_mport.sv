@@ -1,0 +1,1243 @@
+module tb_mport;
+  import hfps_pkg::*;
+  import mport_tb_pkg::*;
+
+  localparam int unsigned LidCount = 1 << LidBits;
+  localparam int unsigned ByteCountBits = $clog2(StrbBits + 1);
+  localparam longint CycleLimit = 600000;
+  localparam longint StallLimit = 4000;
+  localparam int unsigned ErrorPrintLimit = 30;
+
+  typedef struct packed {
+    addr_t              addr;
+    logic [LenBits-1:0] len;
+    logic [LidBits-1:0] lid;
+  } cmd_t;
+
+  typedef struct packed {
+    beat_t data;
+    strb_t strb;
+    logic  last;
+  } wbeat_t;
+
+  typedef struct packed {
+    cmd_t       cmd;
+    logic [1:0] resp;
+  } wexp_t;
+
+  typedef struct packed {
+    longint     cycle;
+    logic [2:0] client;
+    logic [1:0] resp;
+    addr_t      addr;
+  } err_event_t;
+
+  // clock and reset
+  logic clk;
+  logic rst_n;
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = !clk;
+  end
+
+  // dut
+  logic                         m_awvalid;
+  logic                         m_awready;
+  logic     [       IdBits-1:0] m_awid;
+  addr_t                        m_awaddr;
+  logic     [              7:0] m_awlen;
+  logic     [              2:0] m_awsize;
+  logic     [              1:0] m_awburst;
+  logic     [              3:0] m_awcache;
+  logic     [              2:0] m_awprot;
+  logic                         m_wvalid;
+  logic                         m_wready;
+  beat_t                        m_wdata;
+  strb_t                        m_wstrb;
+  logic                         m_wlast;
+  logic                         m_bvalid;
+  logic                         m_bready;
+  logic     [       IdBits-1:0] m_bid;
+  logic     [              1:0] m_bresp;
+  logic                         m_arvalid;
+  logic                         m_arready;
+  logic     [       IdBits-1:0] m_arid;
+  addr_t                        m_araddr;
+  logic     [              7:0] m_arlen;
+  logic     [              2:0] m_arsize;
+  logic     [              1:0] m_arburst;
+  logic     [              3:0] m_arcache;
+  logic     [              2:0] m_arprot;
+  logic                         m_rvalid;
+  logic                         m_rready;
+  logic     [       IdBits-1:0] m_rid;
+  beat_t                        m_rdata;
+  logic     [              1:0] m_rresp;
+  logic                         m_rlast;
+
+  logic     [      RdPorts-1:0] rd_req_valid;
+  logic     [      RdPorts-1:0] rd_req_ready;
+  rd_req_t  [      RdPorts-1:0] rd_req;
+  logic     [      RdPorts-1:0] rd_rsp_valid;
+  logic     [      RdPorts-1:0] rd_rsp_ready;
+  rd_rsp_t                      rd_rsp;
+  logic     [      WrPorts-1:0] wr_req_valid;
+  logic     [      WrPorts-1:0] wr_req_ready;
+  wr_req_t  [      WrPorts-1:0] wr_req;
+  logic     [      WrPorts-1:0] wr_dat_valid;
+  logic     [      WrPorts-1:0] wr_dat_ready;
+  wr_dat_t  [      WrPorts-1:0] wr_dat;
+  logic     [      WrPorts-1:0] wr_rsp_valid;
+  wr_rsp_t                      wr_rsp;
+  logic                         err_clear;
+  bus_err_t                     bus_err;
+  logic                         rd_pending;
+  logic     [      WrPorts-1:0] wr_pending;
+  logic                         rd_beat;
+  logic     [ByteCountBits-1:0] wr_bytes;
+  logic                         busy;
+
+  hfps_mport #(
+      .CFG     (CFG),
+      .rd_req_t(rd_req_t),
+      .rd_rsp_t(rd_rsp_t),
+      .wr_req_t(wr_req_t),
+      .wr_dat_t(wr_dat_t),
+      .wr_rsp_t(wr_rsp_t)
+  ) dut (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .m_awvalid_o   (m_awvalid),
+      .m_awready_i   (m_awready),
+      .m_awid_o      (m_awid),
+      .m_awaddr_o    (m_awaddr),
+      .m_awlen_o     (m_awlen),
+      .m_awsize_o    (m_awsize),
+      .m_awburst_o   (m_awburst),
+      .m_awcache_o   (m_awcache),
+      .m_awprot_o    (m_awprot),
+      .m_wvalid_o    (m_wvalid),
+      .m_wready_i    (m_wready),
+      .m_wdata_o     (m_wdata),
+      .m_wstrb_o     (m_wstrb),
+      .m_wlast_o     (m_wlast),
+      .m_bvalid_i    (m_bvalid),
+      .m_bready_o    (m_bready),
+      .m_bid_i       (m_bid),
+      .m_bresp_i     (m_bresp),
+      .m_arvalid_o   (m_arvalid),
+      .m_arready_i   (m_arready),
+      .m_arid_o      (m_arid),
+      .m_araddr_o    (m_araddr),
+      .m_arlen_o     (m_arlen),
+      .m_arsize_o    (m_arsize),
+      .m_arburst_o   (m_arburst),
+      .m_arcache_o   (m_arcache),
+      .m_arprot_o    (m_arprot),
+      .m_rvalid_i    (m_rvalid),
+      .m_rready_o    (m_rready),
+      .m_rid_i       (m_rid),
+      .m_rdata_i     (m_rdata),
+      .m_rresp_i     (m_rresp),
+      .m_rlast_i     (m_rlast),
+      .rd_req_valid_i(rd_req_valid),
+      .rd_req_ready_o(rd_req_ready),
+      .rd_req_i      (rd_req),
+      .rd_rsp_valid_o(rd_rsp_valid),
+      .rd_rsp_ready_i(rd_rsp_ready),
+      .rd_rsp_o      (rd_rsp),
+      .wr_req_valid_i(wr_req_valid),
+      .wr_req_ready_o(wr_req_ready),
+      .wr_req_i      (wr_req),
+      .wr_dat_valid_i(wr_dat_valid),
+      .wr_dat_ready_o(wr_dat_ready),
+      .wr_dat_i      (wr_dat),
+      .wr_rsp_valid_o(wr_rsp_valid),
+      .wr_rsp_o      (wr_rsp),
+      .err_clear_i   (err_clear),
+      .bus_err_o     (bus_err),
+      .rd_pending_o  (rd_pending),
+      .wr_pending_o  (wr_pending),
+      .rd_beat_o     (rd_beat),
+      .wr_bytes_o    (wr_bytes),
+      .busy_o        (busy)
+  );
+
+  // slave knobs
+  int unsigned ar_ready_pct;
+  int unsigned aw_ready_pct;
+  int unsigned w_ready_pct;
+  int unsigned r_valid_pct;
+  int unsigned b_valid_pct;
+  int unsigned switch_pct;
+  int unsigned latency_max;
+  logic        r_hold;
+  logic        b_hold;
+
+  mport_axi_slave #(
+      .ID_BITS (IdBits),
+      .RD_LIMIT(CFG.rd_outstanding),
+      .WR_LIMIT(CFG.wr_outstanding)
+  ) u_slave (
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .ar_ready_pct(ar_ready_pct),
+      .aw_ready_pct(aw_ready_pct),
+      .w_ready_pct (w_ready_pct),
+      .r_valid_pct (r_valid_pct),
+      .b_valid_pct (b_valid_pct),
+      .switch_pct  (switch_pct),
+      .latency_max (latency_max),
+      .r_hold_i    (r_hold),
+      .b_hold_i    (b_hold),
+      .awvalid_i   (m_awvalid),
+      .awready_o   (m_awready),
+      .awid_i      (m_awid),
+      .awaddr_i    (m_awaddr),
+      .awlen_i     (m_awlen),
+      .awsize_i    (m_awsize),
+      .awburst_i   (m_awburst),
+      .awcache_i   (m_awcache),
+      .awprot_i    (m_awprot),
+      .wvalid_i    (m_wvalid),
+      .wready_o    (m_wready),
+      .wdata_i     (m_wdata),
+      .wstrb_i     (m_wstrb),
+      .wlast_i     (m_wlast),
+      .bvalid_o    (m_bvalid),
+      .bready_i    (m_bready),
+      .bid_o       (m_bid),
+      .bresp_o     (m_bresp),
+      .arvalid_i   (m_arvalid),
+      .arready_o   (m_arready),
+      .arid_i      (m_arid),
+      .araddr_i    (m_araddr),
+      .arlen_i     (m_arlen),
+      .arsize_i    (m_arsize),
+      .arburst_i   (m_arburst),
+      .arcache_i   (m_arcache),
+      .arprot_i    (m_arprot),
+      .rvalid_o    (m_rvalid),
+      .rready_i    (m_rready),
+      .rid_o       (m_rid),
+      .rdata_o     (m_rdata),
+      .rresp_o     (m_rresp),
+      .rlast_o     (m_rlast)
+  );
+
+  // client knobs
+  int unsigned               req_pct;
+  int unsigned               dat_pct;
+  int unsigned               rsp_ready_pct;
+
+  // client queues
+  cmd_t                      rd_todo            [           RdPorts] [$];
+  cmd_t                      rd_on_bus          [           RdPorts] [$];
+  cmd_t                      rd_expect          [RdPorts * LidCount] [$];
+  int                        rd_beat_index      [RdPorts * LidCount];
+  cmd_t                      wr_todo            [           WrPorts] [$];
+  wbeat_t                    wr_dat_todo        [           WrPorts] [$];
+  cmd_t                      wr_on_bus          [           WrPorts] [$];
+  wexp_t                     wr_expect          [WrPorts * LidCount] [$];
+  int                        wr_dat_allowed     [           WrPorts];
+  beat_t                     expected_mem       [            addr_t];
+
+  // bus error model
+  err_event_t                err_events         [                 $];
+  longint                    clear_cycle;
+  bit                        cleared_once;
+  bus_err_t                  bus_err_prev;
+  logic                      err_clear_prev;
+
+  // pending model, value after the previous cycle and the one prior
+  int                        rd_model;
+  int                        rd_model_prev1;
+  int                        rd_model_prev2;
+  int                        wr_model           [           WrPorts];
+  int                        wr_model_prev1     [           WrPorts];
+  int                        wr_model_prev2     [           WrPorts];
+
+  // stream stability on the client side
+  logic        [RdPorts-1:0] rd_rsp_wait;
+  rd_rsp_t                   rd_rsp_prev;
+
+  // counters
+  longint                    cycle;
+  longint                    last_progress;
+  int unsigned               errors;
+  int unsigned               rd_beats_checked;
+  int unsigned               wr_rsps_checked;
+  int unsigned               rd_err_beats;
+  int unsigned               wr_err_rsps;
+  int unsigned               bus_err_captures;
+  int unsigned               err_clears;
+  longint                    rd_beat_pulses;
+  longint                    r_handshakes;
+  longint                    wr_bytes_sum;
+  longint                    w_handshake_bytes;
+  longint                    client_bytes;
+  longint                    mem_beats_compared;
+
+  string                     test_name;
+
+  function automatic void fail(string msg);
+    errors++;
+    if (errors <= ErrorPrintLimit) begin
+      $error("cycle %0d: %s", cycle, msg);
+    end
+  endfunction
+
+  function automatic bit chance(int unsigned pct);
+    return $urandom_range(99) < pct;
+  endfunction
+
+  // port to client code, as the package assigns them
+  function automatic logic [2:0] rd_client_of(int unsigned port);
+    case (port)
+      RdPortDesc: return 3'(ClientDesc);
+      RdPortIngest: return 3'(ClientIngest);
+      default: return 3'(ClientCacheFill);
+    endcase
+  endfunction
+
+  function automatic logic [2:0] wr_client_of(int unsigned port);
+    case (port)
+      WrPortBuild: return 3'(ClientBuild);
+      WrPortCache: return 3'(ClientCacheWb);
+      default: return 3'(ClientOut);
+    endcase
+  endfunction
+
+  function automatic int rd_port_of(logic [2:0] client);
+    for (int unsigned p = 0; p < RdPorts; p++) begin
+      if (rd_client_of(p) == client) begin
+        return int'(p);
+      end
+    end
+    return -1;
+  endfunction
+
+  function automatic int wr_port_of(logic [2:0] client);
+    for (int unsigned p = 0; p < WrPorts; p++) begin
+      if (wr_client_of(p) == client) begin
+        return int'(p);
+      end
+    end
+    return -1;
+  endfunction
+
+  function automatic logic [1:0] burst_resp(cmd_t cmd);
+    for (int unsigned b = 0; b <= cmd.len; b++) begin
+      logic [1:0] resp;
+      resp = resp_of(cmd.addr + addr_t'(b * BeatBytes));
+      if (resp != Okay) begin
+        return resp;
+      end
+    end
+    return Okay;
+  endfunction
+
+  function automatic bit queues_empty();
+    for (int unsigned p = 0; p < RdPorts; p++) begin
+      if (rd_todo[p].size() != 0 || rd_on_bus[p].size() != 0) begin
+        return 1'b0;
+      end
+    end
+    for (int unsigned s = 0; s < RdPorts * LidCount; s++) begin
+      if (rd_expect[s].size() != 0) begin
+        return 1'b0;
+      end
+    end
+    for (int unsigned p = 0; p < WrPorts; p++) begin
+      if (wr_todo[p].size() != 0 || wr_dat_todo[p].size() != 0 || wr_on_bus[p].size() != 0) begin
+        return 1'b0;
+      end
+    end
+    for (int unsigned s = 0; s < WrPorts * LidCount; s++) begin
+      if (wr_expect[s].size() != 0) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  // checks of a delivered read beat
+  function automatic void check_read_beat(int unsigned port);
+    int unsigned slot;
+    cmd_t        cmd;
+    int          beat;
+    addr_t       addr;
+    slot = port * LidCount + int'(rd_rsp.id);
+    if (rd_expect[slot].size() == 0) begin
+      fail($sformatf("read port %0d: beat for local id %0d with no burst", port, rd_rsp.id));
+      return;
+    end
+    cmd  = rd_expect[slot][0];
+    beat = rd_beat_index[slot];
+    addr = cmd.addr + addr_t'(beat * BeatBytes);
+    if (rd_rsp.data !== pattern(addr)) begin
+      fail($sformatf(
+           "read port %0d id %0d: data of beat %0d at %h wrong", port, rd_rsp.id, beat, addr));
+    end
+    if (rd_rsp.resp !== resp_of(addr)) begin
+      fail($sformatf(
+           "read port %0d id %0d: resp %0d at %h, expected %0d",
+           port,
+           rd_rsp.id,
+           rd_rsp.resp,
+           addr,
+           resp_of(
+               addr
+           )
+           ));
+    end
+    if (rd_rsp.last !== (beat == int'(cmd.len))) begin
+      fail($sformatf(
+           "read port %0d id %0d: last %b on beat %0d of %0d",
+           port,
+           rd_rsp.id,
+           rd_rsp.last,
+           beat,
+           cmd.len
+           ));
+    end
+    if (rd_rsp.resp[1] === 1'b1) begin
+      err_events.push_back('{cycle, rd_client_of(port), rd_rsp.resp, cmd.addr});
+      rd_err_beats++;
+    end
+    rd_beats_checked++;
+    if (beat == int'(cmd.len)) begin
+      void'(rd_expect[slot].pop_front());
+      rd_beat_index[slot] = 0;
+      rd_model--;
+    end else begin
+      rd_beat_index[slot] = beat + 1;
+    end
+  endfunction
+
+  function automatic void check_write_rsp(int unsigned port);
+    int unsigned slot;
+    wexp_t       expected;
+    slot = port * LidCount + int'(wr_rsp.id);
+    if (wr_expect[slot].size() == 0) begin
+      fail($sformatf("write port %0d: response for local id %0d with no burst", port, wr_rsp.id));
+      return;
+    end
+    expected = wr_expect[slot].pop_front();
+    if (wr_rsp.resp !== expected.resp) begin
+      fail($sformatf(
+           "write port %0d id %0d: resp %0d for burst at %h, expected %0d",
+           port,
+           wr_rsp.id,
+           wr_rsp.resp,
+           expected.cmd.addr,
+           expected.resp
+           ));
+    end
+    if (wr_rsp.resp[1] === 1'b1) begin
+      err_events.push_back('{cycle, wr_client_of(port), wr_rsp.resp, expected.cmd.addr});
+      wr_err_rsps++;
+    end
+    wr_rsps_checked++;
+    wr_model[port]--;
+  endfunction
+
+  // the write lands in the order the port issued it
+  // beats still queued for earlier bursts come first
+  function automatic void expect_write(int unsigned port, cmd_t cmd);
+    int first;
+    first = wr_dat_allowed[port];
+    for (int unsigned b = 0; b <= cmd.len; b++) begin
+      addr_t addr;
+      beat_t old;
+      addr = cmd.addr + addr_t'(b * BeatBytes);
+      old  = expected_mem.exists(addr) ? expected_mem[addr] : pattern(addr);
+      if (wr_dat_todo[port].size() <= first + int'(b)) begin
+        fail($sformatf("write port %0d: data queue short", port));
+        return;
+      end
+      if (resp_of(addr) == Okay) begin
+        expected_mem[addr] = merge(old, wr_dat_todo[port][first+int'(b)].data,
+                                   wr_dat_todo[port][first+int'(b)].strb);
+      end
+    end
+  endfunction
+
+  // bus error: first error since the last clear, checked with the pipeline slack
+  // of the design left open (an error may appear up to three cycles late)
+  function automatic void check_bus_err();
+    longint first_sure;
+    bit     any_sure;
+    any_sure   = 1'b0;
+    first_sure = 0;
+    foreach (err_events[i]) begin
+      if (!cleared_once || err_events[i].cycle > clear_cycle) begin
+        if (!any_sure || err_events[i].cycle < first_sure) begin
+          first_sure = err_events[i].cycle;
+        end
+        any_sure = 1'b1;
+      end
+    end
+
+    if (err_clear_prev) begin
+      if (bus_err.valid !== 1'b0) begin
+        fail("bus error still valid after the clear");
+      end
+    end else if (bus_err_prev.valid === 1'b1) begin
+      if (bus_err !== bus_err_prev) begin
+        fail($sformatf("bus error changed from %p to %p without a clear", bus_err_prev, bus_err));
+      end
+    end else if (bus_err.valid === 1'b1) begin
+      bit found_event;
+      found_event = 1'b0;
+      foreach (err_events[i]) begin
+        if (err_events[i].client == 3'(bus_err.client) && err_events[i].resp == bus_err.resp
+            && err_events[i].addr == addr_t'(bus_err.addr)
+            && (!any_sure || err_events[i].cycle <= first_sure + 1)
+            && err_events[i].cycle <= cycle - 2) begin
+          found_event = 1'b1;
+        end
+      end
+      if (!found_event) begin
+        fail($sformatf("bus error %p is not the first error since the clear", bus_err));
+      end
+      bus_err_captures++;
+    end
+
+    if (bus_err.valid !== 1'b1 && any_sure && first_sure <= cycle - 4) begin
+      fail($sformatf("error of cycle %0d not captured", first_sure));
+    end
+  endfunction
+
+  function automatic void note_clear();
+    err_event_t kept[$];
+    foreach (err_events[i]) begin
+      if (err_events[i].cycle >= cycle - 1) begin
+        kept.push_back(err_events[i]);
+      end
+    end
+    err_events   = kept;
+    clear_cycle  = cycle;
+    cleared_once = 1'b1;
+    err_clears++;
+  endfunction
+
+  function automatic void check_pending();
+    bool_check(rd_pending, rd_model_prev1 > 0, rd_model_prev2 > 0, "rd_pending");
+    for (int unsigned p = 0; p < WrPorts; p++) begin
+      bool_check(wr_pending[p], wr_model_prev1[p] > 0, wr_model_prev2[p] > 0, $sformatf(
+                 "wr_pending[%0d]", p));
+    end
+  endfunction
+
+  // a status may lag its cause by one cycle
+  function automatic void bool_check(logic value, bit now, bit prior, string name);
+    if (now == prior && value !== now) begin
+      fail($sformatf("%s is %b, expected %b", name, value, now));
+    end
+  endfunction
+
+  function automatic void check_busy();
+    bit active;
+    active = rd_pending || (wr_pending != '0) || m_arvalid || m_awvalid || m_wvalid
+          || (rd_rsp_valid != '0) || (wr_rsp_valid != '0) || rd_beat || (wr_bytes != '0)
+          || rd_model_prev1 > 0;
+    for (int unsigned p = 0; p < WrPorts; p++) begin
+      active |= wr_model_prev1[p] > 0;
+    end
+    if (active && busy !== 1'b1) begin
+      fail("busy low while work is in flight");
+    end
+  endfunction
+
+  // sample every handshake of the cycle that ends at this edge
+  function automatic void sample ();
+    bit progress;
+    progress = 1'b0;
+
+    check_pending();
+    check_busy();
+
+    // read requests
+    for (int unsigned p = 0; p < RdPorts; p++) begin
+      if (rd_req_valid[p] && rd_req_ready[p]) begin
+        cmd_t cmd;
+        cmd = rd_todo[p].pop_front();
+        rd_on_bus[p].push_back(cmd);
+        rd_expect[p*LidCount+int'(cmd.lid)].push_back(cmd);
+        rd_model++;
+        progress = 1'b1;
+      end
+    end
+
+    // read data
+    if (!$onehot0(rd_rsp_valid)) begin
+      fail($sformatf("rd_rsp_valid %b not one-hot", rd_rsp_valid));
+    end
+    for (int unsigned p = 0; p < RdPorts; p++) begin
+      if (rd_rsp_wait[p] && (!rd_rsp_valid[p] || rd_rsp !== rd_rsp_prev)) begin
+        fail($sformatf("read port %0d: response changed prior it was taken", p));
+      end
+      rd_rsp_wait[p] = rd_rsp_valid[p] && !rd_rsp_ready[p];
+      if (rd_rsp_valid[p] && rd_rsp_ready[p]) begin
+        check_read_beat(p);
+        progress = 1'b1;
+      end
+    end
+    rd_rsp_prev = rd_rsp;
+
+    // write requests and data
+    for (int unsigned p = 0; p < WrPorts; p++) begin
+      if (wr_req_valid[p] && wr_req_ready[p]) begin
+        cmd_t cmd;
+        cmd = wr_todo[p].pop_front();
+        expect_write(p, cmd);
+        wr_on_bus[p].push_back(cmd);
+        wr_expect[p*LidCount+int'(cmd.lid)].push_back('{cmd, burst_resp(cmd)});
+        wr_dat_allowed[p] += int'(cmd.len) + 1;
+        wr_model[p]++;
+        progress = 1'b1;
+      end
+      if (wr_dat_valid[p] && wr_dat_ready[p]) begin
+        wbeat_t beat;
+        if (wr_dat_allowed[p] == 0) begin
+          fail($sformatf("write port %0d: data taken prior its address", p));
+        end else begin
+          wr_dat_allowed[p]--;
+        end
+        beat = wr_dat_todo[p].pop_front();
+        client_bytes += longint'(popcount(beat.strb));
+        progress = 1'b1;
+      end
+    end
+
+    // write responses
+    if (!$onehot0(wr_rsp_valid)) begin
+      fail($sformatf("wr_rsp_valid %b not one-hot", wr_rsp_valid));
+    end
+    for (int unsigned p = 0; p < WrPorts; p++) begin
+      if (wr_rsp_valid[p]) begin
+        check_write_rsp(p);
+        progress = 1'b1;
+      end
+    end
+
+    // bus side: ids, order per port, counters
+    if (m_arvalid && m_arready) begin
+      int port;
+      port = rd_port_of(m_arid[IdBits-1-:3]);
+      if (port < 0) begin
+        fail($sformatf("AR id %h has no read client", m_arid));
+      end else if (rd_on_bus[port].size() == 0) begin
+        fail($sformatf("AR id %h at %h with no request on port %0d", m_arid, m_araddr, port));
+      end else begin
+        cmd_t cmd;
+        cmd = rd_on_bus[port].pop_front();
+        if (m_araddr !== cmd.addr || m_arlen !== 8'(cmd.len)
+            || m_arid[LidBits-1:0] !== cmd.lid) begin
+          fail($sformatf(
+               "AR %h/%h/%0d on port %0d, expected %h/%0d",
+               m_arid,
+               m_araddr,
+               m_arlen,
+               port,
+               cmd.addr,
+               cmd.len
+               ));
+        end
+      end
+      progress = 1'b1;
+    end
+    if (m_awvalid && m_awready) begin
+      int port;
+      port = wr_port_of(m_awid[IdBits-1-:3]);
+      if (port < 0) begin
+        fail($sformatf("AW id %h has no write client", m_awid));
+      end else if (wr_on_bus[port].size() == 0) begin
+        fail($sformatf("AW id %h at %h with no request on port %0d", m_awid, m_awaddr, port));
+      end else begin
+        cmd_t cmd;
+        cmd = wr_on_bus[port].pop_front();
+        if (m_awaddr !== cmd.addr || m_awlen !== 8'(cmd.len)
+            || m_awid[LidBits-1:0] !== cmd.lid) begin
+          fail($sformatf(
+               "AW %h/%h/%0d on port %0d, expected %h/%0d",
+               m_awid,
+               m_awaddr,
+               m_awlen,
+               port,
+               cmd.addr,
+               cmd.len
+               ));
+        end
+      end
+      progress = 1'b1;
+    end
+    if (m_rvalid && m_rready) begin
+      r_handshakes++;
+      progress = 1'b1;
+    end
+    if (m_wvalid && m_wready) begin
+      w_handshake_bytes += longint'(popcount(m_wstrb));
+      progress = 1'b1;
+    end
+    if (m_bvalid && m_bready) begin
+      progress = 1'b1;
+    end
+    if (m_bready !== 1'b1 && m_bvalid) begin
+      fail("bready low while a response waits");
+    end
+    rd_beat_pulses += longint'(rd_beat);
+    wr_bytes_sum += longint'(wr_bytes);
+    if (rd_beat_pulses > r_handshakes || r_handshakes - rd_beat_pulses > 1) begin
+      fail($sformatf("rd_beat count %0d against %0d R handshakes", rd_beat_pulses, r_handshakes));
+    end
+    if (wr_bytes_sum > w_handshake_bytes || w_handshake_bytes - wr_bytes_sum > StrbBits) begin
+      fail($sformatf("wr_bytes sum %0d against %0d bytes strobed", wr_bytes_sum, w_handshake_bytes
+           ));
+    end
+
+    // error capture
+    if (err_clear) begin
+      note_clear();
+    end
+    check_bus_err();
+    bus_err_prev   = bus_err;
+    err_clear_prev = err_clear;
+
+    // pending history
+    rd_model_prev2 = rd_model_prev1;
+    rd_model_prev1 = rd_model;
+    for (int unsigned p = 0; p < WrPorts; p++) begin
+      wr_model_prev2[p] = wr_model_prev1[p];
+      wr_model_prev1[p] = wr_model[p];
+    end
+
+    if (progress) begin
+      last_progress = cycle;
+    end
+  endfunction
+
+  // drive the client inputs for the next cycle
+  logic err_clear_request;
+
+  function automatic void drive();
+    for (int unsigned p = 0; p < RdPorts; p++) begin
+      if (rd_req_valid[p] && !rd_req_ready[p]) begin
+        // held
+      end else if (rd_todo[p].size() != 0 && chance(req_pct)) begin
+        rd_req_valid[p] <= 1'b1;
+        rd_req[p].addr <= rd_todo[p][0].addr;
+        rd_req[p].len <= rd_todo[p][0].len;
+        rd_req[p].id <= rd_todo[p][0].lid;
+      end else begin
+        rd_req_valid[p] <= 1'b0;
+        rd_req[p]       <= 'x;
+      end
+      rd_rsp_ready[p] <= chance(rsp_ready_pct);
+    end
+    for (int unsigned p = 0; p < WrPorts; p++) begin
+      if (wr_req_valid[p] && !wr_req_ready[p]) begin
+        // held
+      end else if (wr_todo[p].size() != 0 && chance(req_pct)) begin
+        wr_req_valid[p] <= 1'b1;
+        wr_req[p].addr <= wr_todo[p][0].addr;
+        wr_req[p].len <= wr_todo[p][0].len;
+        wr_req[p].id <= wr_todo[p][0].lid;
+      end else begin
+        wr_req_valid[p] <= 1'b0;
+        wr_req[p]       <= 'x;
+      end
+      if (wr_dat_valid[p] && !wr_dat_ready[p]) begin
+        // held
+      end else if (wr_dat_todo[p].size() != 0 && chance(dat_pct)) begin
+        wr_dat_valid[p] <= 1'b1;
+        wr_dat[p].data  <= wr_dat_todo[p][0].data;
+        wr_dat[p].strb  <= wr_dat_todo[p][0].strb;
+        wr_dat[p].last  <= wr_dat_todo[p][0].last;
+      end else begin
+        wr_dat_valid[p] <= 1'b0;
+        wr_dat[p]       <= 'x;
+      end
+    end
+    err_clear <= err_clear_request;
+    err_clear_request = 1'b0;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rd_req_valid <= '0;
+      rd_rsp_ready <= '0;
+      wr_req_valid <= '0;
+      wr_dat_valid <= '0;
+      err_clear    <= 1'b0;
+      rd_rsp_wait = '0;
+      err_clear_request = 1'b0;
+      err_clear_prev = 1'b0;
+      bus_err_prev = '0;
+    end else begin
+      sample ();
+      drive();
+      cycle++;
+      if (cycle > CycleLimit) begin
+        $error("watchdog: %0d cycles", cycle);
+        $display("TEST FAILED");
+        $finish;
+      end
+      if (cycle - last_progress > StallLimit && !(queues_empty() && u_slave.idle())) begin
+        $error("watchdog: no progress for %0d cycles", StallLimit);
+        $display("TEST FAILED");
+        $finish;
+      end
+    end
+  end
+
+  // stimulus helpers
+  function automatic strb_t random_strb();
+    case ($urandom_range(
+        5
+    ))
+      0, 1, 2: return '1;
+      3:       return strb_t'({$urandom(), $urandom()});
+      4: begin
+        int unsigned first;
+        int unsigned count;
+        strb_t       strb;
+        first = $urandom_range(BeatBytes - 1);
+        count = $urandom_range(BeatBytes - first, 1);
+        strb  = '0;
+        for (int unsigned b = first; b < first + count; b++) begin
+          strb[b] = 1'b1;
+        end
+        return strb;
+      end
+      default: return ($urandom_range(3) == 0) ? '0 : strb_t'($urandom());
+    endcase
+  endfunction
+
+  function automatic beat_t random_beat();
+    beat_t value;
+    for (int unsigned word = 0; word < BeatBits / 32; word++) begin
+      value[32*word+:32] = $urandom();
+    end
+    return value;
+  endfunction
+
+  function automatic addr_t page_addr(addr_t base, int unsigned page, int unsigned beat);
+    return base + addr_t'(page * PageBytes) + addr_t'(beat * BeatBytes);
+  endfunction
+
+  // a random page: one of 16 ordinary pages, or an error page err_pct percent of the time
+  function automatic int unsigned random_page(int unsigned err_pct);
+    if (chance(err_pct)) begin
+      return int'(PageSlvErr) + $urandom_range(3);
+    end
+    return $urandom_range(15);
+  endfunction
+
+  function automatic cmd_t make_cmd(addr_t base, int unsigned page, int unsigned len,
+                                    int unsigned lid);
+    cmd_t cmd;
+    int unsigned beat;
+    beat = $urandom_range(PageBeats - 1 - len);
+    cmd.addr = page_addr(base, page, beat);
+    cmd.len = LenBits'(len);
+    cmd.lid = LidBits'(lid);
+    return cmd;
+  endfunction
+
+  function automatic void push_read(int unsigned port, cmd_t cmd);
+    rd_todo[port].push_back(cmd);
+  endfunction
+
+  function automatic void push_write(int unsigned port, cmd_t cmd);
+    wr_todo[port].push_back(cmd);
+    for (int unsigned b = 0; b <= cmd.len; b++) begin
+      wr_dat_todo[port].push_back('{random_beat(), random_strb(), b == cmd.len});
+    end
+  endfunction
+
+  function automatic void random_read(int unsigned port, int unsigned lid_span,
+                                      int unsigned err_pct);
+    push_read(port, make_cmd(
+              ReadBase, random_page(err_pct), $urandom_range(15), $urandom_range(lid_span - 1)));
+  endfunction
+
+  function automatic void random_write(int unsigned port, int unsigned lid_span,
+                                       int unsigned err_pct);
+    push_write(port, make_cmd(
+               WriteBase + RegionBytes * port,
+               random_page(
+                   err_pct
+               ),
+               $urandom_range(
+                   15
+               ),
+               $urandom_range(
+                   lid_span - 1)
+               ));
+  endfunction
+
+  function automatic void set_knobs(int unsigned client_pct, int unsigned slave_pct,
+                                    int unsigned latency, int unsigned switch_chance);
+    req_pct = client_pct;
+    dat_pct = client_pct;
+    rsp_ready_pct = client_pct;
+    ar_ready_pct = slave_pct;
+    aw_ready_pct = slave_pct;
+    w_ready_pct = slave_pct;
+    r_valid_pct = slave_pct;
+    b_valid_pct = slave_pct;
+    latency_max = latency;
+    switch_pct = switch_chance;
+  endfunction
+
+  function automatic void randomize_knobs();
+    req_pct = $urandom_range(100, 20);
+    dat_pct = $urandom_range(100, 20);
+    rsp_ready_pct = $urandom_range(100, 10);
+    ar_ready_pct = $urandom_range(100, 10);
+    aw_ready_pct = $urandom_range(100, 10);
+    w_ready_pct = $urandom_range(100, 10);
+    r_valid_pct = $urandom_range(100, 10);
+    b_valid_pct = $urandom_range(100, 10);
+    latency_max = $urandom_range(40);
+    switch_pct = $urandom_range(100);
+  endfunction
+
+  task automatic drain(string what);
+    longint start;
+    start = cycle;
+    while (!(queues_empty() && u_slave.idle())) begin
+      @(negedge clk);
+    end
+    repeat (6) @(negedge clk);
+    if (busy !== 1'b0) begin
+      fail($sformatf("%s: busy still high when idle", what));
+    end
+    if (rd_pending !== 1'b0 || wr_pending !== '0) begin
+      fail($sformatf("%s: pending %b/%b when idle", what, rd_pending, wr_pending));
+    end
+    $display("%s: drained after %0d cycles", what, cycle - start);
+  endtask
+
+  task automatic clear_errors();
+    @(negedge clk);
+    err_clear_request = 1'b1;
+    repeat (3) @(negedge clk);
+    if (bus_err.valid !== 1'b0) begin
+      fail("bus error valid after err_clear");
+    end
+  endtask
+
+  task automatic expect_bus_err(logic [2:0] client, logic [1:0] resp, addr_t addr);
+    if (bus_err.valid !== 1'b1 || 3'(bus_err.client) !== client || bus_err.resp !== resp
+        || addr_t'(bus_err.addr) !== addr) begin
+      fail($sformatf(
+           "bus error %p, expected client %0d resp %0d address %h", bus_err, client, resp, addr));
+    end
+  endtask
+
+  function automatic void compare_memory();
+    foreach (expected_mem[addr]) begin
+      if (!u_slave.mem.exists(addr)) begin
+        fail($sformatf("memory at %h never written", addr));
+      end else if (u_slave.mem[addr] !== expected_mem[addr]) begin
+        fail($sformatf("memory at %h: %h, expected %h", addr, u_slave.mem[addr], expected_mem[addr]
+             ));
+      end
+      mem_beats_compared++;
+    end
+    foreach (u_slave.mem[addr]) begin
+      if (!expected_mem.exists(addr)) begin
+        fail($sformatf("memory at %h written by no client", addr));
+      end
+    end
+  endfunction
+
+  // directed and random sequences
+  task automatic run_basic();
+    cmd_t cmd;
+
+    // one burst per port
+    set_knobs(100, 100, 2, 0);
+    push_read(RdPortDesc, make_cmd(ReadBase, 0, 0, 1));
+    push_read(RdPortIngest, make_cmd(ReadBase, 1, 3, 2));
+    push_read(RdPortCache, make_cmd(ReadBase, 2, 15, 3));
+    drain("one read per port");
+    push_write(WrPortBuild, make_cmd(WriteBase, 0, 0, 1));
+    push_write(WrPortCache, make_cmd(WriteBase + RegionBytes, 0, 5, 2));
+    push_write(WrPortOut, make_cmd(WriteBase + 2 * RegionBytes, 0, 15, 3));
+    drain("one write per port");
+    compare_memory();
+
+    // page boundary: the last beats of a page
+    push_read(RdPortIngest, '{page_addr(ReadBase, 3, PageBeats - 16), LenBits'(15), 0});
+    push_write(WrPortOut,
+               '{page_addr(WriteBase + 2 * RegionBytes, 3, PageBeats - 16), LenBits'(15), 0});
+    drain("page end");
+
+    // several local ids on two read ports with slave backpressure
+    set_knobs(70, 60, 20, 60);
+    for (int unsigned i = 0; i < 24; i++) begin
+      random_read(RdPortIngest, 4, 0);
+      random_read(RdPortCache, 4, 0);
+      if (i % 4 == 0) begin
+        random_read(RdPortDesc, 2, 0);
+      end
+    end
+    drain("several local ids");
+    if (u_slave.r_interleaves == 0) begin
+      fail("no read data were interleaved");
+    end
+
+    // 32 outstanding reads: hold the data until the limit stops the requests
+    set_knobs(100, 100, 0, 30);
+    r_hold = 1'b1;
+    for (int unsigned i = 0; i < 42; i++) begin
+      push_read(i % RdPorts, make_cmd(ReadBase, i % 16, i % 4, i % 8));
+    end
+    repeat (200) @(negedge clk);
+    if (u_slave.rd_outstanding != CFG.rd_outstanding) begin
+      fail($sformatf(
+           "%0d reads outstanding at the limit, expected %0d",
+           u_slave.rd_outstanding,
+           CFG.rd_outstanding
+           ));
+    end
+    if (rd_model != int'(CFG.rd_outstanding)) begin
+      fail($sformatf("%0d read requests taken at the limit", rd_model));
+    end
+    r_hold = 1'b0;
+    drain("read limit");
+
+    // 64 outstanding writes
+    b_hold = 1'b1;
+    for (int unsigned i = 0; i < 72; i++) begin
+      push_write(i % WrPorts, make_cmd(
+                 WriteBase + RegionBytes * (i % WrPorts), 4 + i % 8, i % 2, i % 4));
+    end
+    repeat (400) @(negedge clk);
+    if (u_slave.wr_outstanding != CFG.wr_outstanding) begin
+      fail($sformatf(
+           "%0d writes outstanding at the limit, expected %0d",
+           u_slave.wr_outstanding,
+           CFG.wr_outstanding
+           ));
+    end
+    b_hold = 1'b0;
+    drain("write limit");
+
+    // all three write ports at once, with reads alongside
+    set_knobs(80, 70, 10, 50);
+    for (int unsigned i = 0; i < 20; i++) begin
+      for (int unsigned p = 0; p < WrPorts; p++) begin
+        random_write(p, 3, 0);
+      end
+      random_read(i % RdPorts, 4, 0);
+    end
+    drain("all write ports");
+
+    // a port whose data arrive long after the address
+    set_knobs(100, 100, 5, 50);
+    dat_pct = 5;
+    for (int unsigned i = 0; i < 6; i++) begin
+      random_write(WrPortCache, 2, 0);
+    end
+    drain("slow write data");
+    compare_memory();
+  endtask
+
+  task automatic run_random();
+    for (int unsigned phase = 0; phase < 8; phase++) begin
+      int unsigned bursts;
+      int unsigned lid_span;
+      int unsigned err_pct;
+      randomize_knobs();
+      lid_span = 1 << $urandom_range(5);
+      err_pct  = (phase % 2 == 1) ? 8 : 0;
+      bursts   = 0;
+      $display("phase %0d: client %0d/%0d/%0d slave %0d/%0d/%0d/%0d/%0d latency %0d ids %0d",
+               phase, req_pct, dat_pct, rsp_ready_pct, ar_ready_pct, aw_ready_pct, w_ready_pct,
+               r_valid_pct, b_valid_pct, latency_max, lid_span);
+      if (phase == 2) begin
+        r_hold = 1'b1;
+      end
+      if (phase == 5) begin
+        b_hold = 1'b1;
+      end
+      while (bursts < 240) begin
+        @(negedge clk);
+        if (chance(40)) begin
+          if (chance(50)) begin
+            random_read($urandom_range(RdPorts - 1), lid_span, err_pct);
+          end else begin
+            random_write($urandom_range(WrPorts - 1), lid_span, err_pct);
+          end
+          bursts++;
+        end
+        if (err_pct != 0 && chance(1)) begin
+          err_clear_request = 1'b1;
+        end
+        if (bursts == 120) begin
+          r_hold = 1'b0;
+          b_hold = 1'b0;
+        end
+      end
+      r_hold = 1'b0;
+      b_hold = 1'b0;
+      if (phase % 4 == 3) begin
+        drain($sformatf("phase %0d", phase));
+      end
+    end
+    drain("random");
+    compare_memory();
+    if (u_slave.rd_outstanding_max != CFG.rd_outstanding) begin
+      fail($sformatf("read outstanding peaked at %0d", u_slave.rd_outstanding_max));
+    end
+  endtask
+
+  task automatic run_errors();
+    cmd_t       cmd;
+    cmd_t       chain  [4];
+    logic [2:0] client;
+
+    set_knobs(100, 100, 3, 50);
+
+    // an error in the middle of a read burst, every beat still delivered
+    cmd = '{page_addr(ReadBase, int'(PageMidSlvErr), 8), LenBits'(7), 4};
+    push_read(RdPortIngest, cmd);
+    drain("read error mid burst");
+    expect_bus_err(3'(ClientIngest), SlvErr, cmd.addr);
+
+    // a second error leaves the first in place
+    push_write(WrPortOut,
+               '{page_addr(WriteBase + 2 * RegionBytes, int'(PageDecErr), 0), LenBits'(2), 1});
+    drain("second error");
+    expect_bus_err(3'(ClientIngest), SlvErr, cmd.addr);
+
+    // after a clear the next error is taken
+    clear_errors();
+    cmd = '{page_addr(WriteBase + 2 * RegionBytes, int'(PageDecErr), 16), LenBits'(3), 6};
+    push_write(WrPortOut, cmd);
+    drain("write error after clear");
+    expect_bus_err(3'(ClientOut), DecErr, cmd.addr);
+
+    // several reads of one id: the failing one is the third
+    clear_errors();
+    set_knobs(100, 100, 30, 50);
+    for (int unsigned i = 0; i < 4; i++) begin
+      chain[i] = '{
+          page_addr(ReadBase, (i == 2) ? int'(PageSlvErr) : 5 + i, 4 * i),
+          LenBits'(3 + i),
+          5
+      };
+      push_read(RdPortCache, chain[i]);
+      random_read(RdPortCache, 4, 0);
+      random_read(RdPortIngest, 8, 0);
+    end
+    drain("read chain");
+    expect_bus_err(3'(ClientCacheFill), SlvErr, chain[2].addr);
+
+    // several writes of one id: the failing one is the second
+    clear_errors();
+    for (int unsigned i = 0; i < 4; i++) begin
+      int unsigned page;
+      page = (i == 1) ? int'(PageMidDecErr) : (i == 3) ? int'(PageSlvErr) : 6 + i;
+      chain[i] = '{page_addr(WriteBase, page, 0), LenBits'(10 + i), 2};
+      push_write(WrPortBuild, chain[i]);
+      random_write(WrPortCache, 2, 0);
+    end
+    drain("write chain");
+    expect_bus_err(3'(ClientBuild), DecErr, chain[1].addr);
+
+    // every client code
+    clear_errors();
+    cmd = '{page_addr(ReadBase, int'(PageDecErr), 32), LenBits'(0), 0};
+    push_read(RdPortDesc, cmd);
+    drain("descriptor error");
+    expect_bus_err(3'(ClientDesc), DecErr, cmd.addr);
+    clear_errors();
+    cmd = '{page_addr(WriteBase + RegionBytes, int'(PageMidSlvErr), 0), LenBits'(15), 9};
+    push_write(WrPortCache, cmd);
+    drain("write-back error");
+    expect_bus_err(3'(ClientCacheWb), SlvErr, cmd.addr);
+    clear_errors();
+    cmd = '{page_addr(ReadBase, int'(PageMidDecErr), 0), LenBits'(15), 31};
+    push_read(RdPortCache, cmd);
+    drain("fill error");
+    expect_bus_err(3'(ClientCacheFill), DecErr, cmd.addr);
+
+    // clear while errors keep arriving
+    for (int unsigned phase = 0; phase < 3; phase++) begin
+      int unsigned bursts;
+      randomize_knobs();
+      bursts = 0;
+      while (bursts < 200) begin
+        @(negedge clk);
+        if (chance(50)) begin
+          if (chance(50)) begin
+            random_read($urandom_range(RdPorts - 1), 4, 25);
+          end else begin
+            random_write($urandom_range(WrPorts - 1), 4, 25);
+          end
+          bursts++;
+        end
+        if (chance(2)) begin
+          err_clear_request = 1'b1;
+        end
+      end
+      drain($sformatf("error phase %0d", phase));
+    end
+    compare_memory();
+    if (bus_err_captures < 10) begin
+      fail($sformatf("only %0d errors captured", bus_err_captures));
+    end
+  endtask
+
+  initial begin
+    rst_n  = 1'b0;
+    r_hold = 1'b0;
+    b_hold = 1'b0;
+    set_knobs(100, 100, 0, 0);
+    if (!$value$plusargs("TEST=%s", test_name)) begin
+      test_name = "basic";
+    end
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (2) @(negedge clk);
+
+    case (test_name)
+      "basic":  run_basic();
+      "random": run_random();
+      "errors": run_errors();
+      default:  fail($sformatf("unknown test %s", test_name));
+    endcase
+
+    if (rd_beat_pulses != r_handshakes) begin
+      fail($sformatf("%0d rd_beat pulses for %0d R beats", rd_beat_pulses, r_handshakes));
+    end
+    if (wr_bytes_sum != w_handshake_bytes || wr_bytes_sum != client_bytes) begin
+      fail($sformatf(
+           "wr_bytes sum %0d, bus %0d, clients %0d", wr_bytes_sum, w_handshake_bytes, client_bytes
+           ));
+    end
+    if (rd_beats_checked == 0 || wr_rsps_checked == 0 || mem_beats_compared == 0) begin
+      fail("nothing was checked");
+    end
+    $display("%s: %0d read beats, %0d write responses, %0d memory beats compared", test_name,
+             rd_beats_checked, wr_rsps_checked, mem_beats_compared);
+    $display("errors seen: %0d read beats, %0d write responses, %0d captured, %0d clears",
+             rd_err_beats, wr_err_rsps, bus_err_captures, err_clears);
+    $display("peak outstanding: %0d reads, %0d writes, %0d interleaved beats",
+             u_slave.rd_outstanding_max, u_slave.wr_outstanding_max, u_slave.r_interleaves);
+    if (errors == 0 && u_slave.errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED");
+    end
+    $finish;
+  end
+
+endmodule
