@@ -142,6 +142,7 @@ int ref_ingest(const uint8_t *records, uint32_t n, int format, int scale,
   ref_reset();
   state.n = n;
   state.admitted = (uint8_t *)grow(NULL, n);
+  memset(state.admitted, 0, n);
   for (int axis = 0; axis < 3; axis++)
     state.q[axis] = (uint16_t *)grow(NULL, (size_t)n * sizeof(uint16_t));
 
