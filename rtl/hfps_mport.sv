@@ -206,6 +206,8 @@ module hfps_mport
   burst_t                   ar_stage_q;
   logic                     ar_skid_ready;
   logic                     ar_push;
+  logic                     ar_move;
+  logic                     rd_track_ready;
   burst_t                   ar_out;
   logic   [RdCountBits-1:0] rd_count_q;
 
@@ -220,7 +222,7 @@ module hfps_mport
       .grant_o(rd_grant)
   );
 
-  assign rd_room = (rd_count_q != RdCountBits'(RdLimit)) && (!ar_stage_valid_q || ar_skid_ready);
+  assign rd_room = (rd_count_q != RdCountBits'(RdLimit)) && (!ar_stage_valid_q || ar_move);
   assign rd_req_ready_o = rd_grant & {RdPorts{rd_room}};
   assign rd_take = |(rd_req_valid_i & rd_req_ready_o);
 
@@ -241,7 +243,7 @@ module hfps_mport
       ar_stage_valid_q <= 1'b0;
     end else if (rd_take) begin
       ar_stage_valid_q <= 1'b1;
-    end else if (ar_skid_ready) begin
+    end else if (ar_move) begin
       ar_stage_valid_q <= 1'b0;
     end
   end
@@ -252,14 +254,15 @@ module hfps_mport
     end
   end
 
-  assign ar_push = ar_stage_valid_q && ar_skid_ready;
+  assign ar_move = ar_skid_ready && rd_track_ready;
+  assign ar_push = ar_stage_valid_q && ar_move;
 
   hfps_mport_skid #(
       .T(burst_t)
   ) u_ar_skid (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (ar_stage_valid_q),
+      .in_valid_i (ar_push),
       .in_ready_o (ar_skid_ready),
       .in_data_i  (ar_stage_q),
       .out_valid_o(m_arvalid_o),
@@ -362,6 +365,7 @@ module hfps_mport
       .ins_valid_i(ar_push),
       .ins_id_i   (ar_stage_q.id),
       .ins_addr_i (ar_stage_q.addr),
+      .ins_ready_o(rd_track_ready),
       .ret_valid_i(r_ret_valid_q),
       .ret_id_i   (r_ret_q.id),
       .ret_last_i (r_ret_q.last),
@@ -384,6 +388,8 @@ module hfps_mport
   burst_t                      aw_stage_q;
   logic                        aw_skid_ready;
   logic                        aw_push;
+  logic                        aw_move;
+  logic                        wr_track_ready;
   burst_t                      aw_out;
   logic   [   WrCountBits-1:0] wr_count_q;
   logic   [   WrCountBits-1:0] wr_port_count_q  [WrPorts];
@@ -407,7 +413,7 @@ module hfps_mport
   );
 
   assign wr_room = (wr_count_q != WrCountBits'(WrLimit))
-                && (!aw_stage_valid_q || aw_skid_ready)
+                && (!aw_stage_valid_q || aw_move)
                 && order_in_ready;
   assign wr_req_ready_o = wr_grant & {WrPorts{wr_room}};
   assign wr_take = |(wr_req_valid_i & wr_req_ready_o);
@@ -431,7 +437,7 @@ module hfps_mport
       aw_stage_valid_q <= 1'b0;
     end else if (wr_take) begin
       aw_stage_valid_q <= 1'b1;
-    end else if (aw_skid_ready) begin
+    end else if (aw_move) begin
       aw_stage_valid_q <= 1'b0;
     end
   end
@@ -442,14 +448,15 @@ module hfps_mport
     end
   end
 
-  assign aw_push = aw_stage_valid_q && aw_skid_ready;
+  assign aw_move = aw_skid_ready && wr_track_ready;
+  assign aw_push = aw_stage_valid_q && aw_move;
 
   hfps_mport_skid #(
       .T(burst_t)
   ) u_aw_skid (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (aw_stage_valid_q),
+      .in_valid_i (aw_push),
       .in_ready_o (aw_skid_ready),
       .in_data_i  (aw_stage_q),
       .out_valid_o(m_awvalid_o),
@@ -603,6 +610,7 @@ module hfps_mport
       .ins_valid_i(aw_push),
       .ins_id_i   (aw_stage_q.id),
       .ins_addr_i (aw_stage_q.addr),
+      .ins_ready_o(wr_track_ready),
       .ret_valid_i(b_valid_q),
       .ret_id_i   (b_q.id),
       .ret_last_i (1'b1),

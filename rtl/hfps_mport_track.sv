@@ -12,6 +12,7 @@ module hfps_mport_track #(
     input  logic                 ret_valid_i,
     input  logic [  ID_BITS-1:0] ret_id_i,
     input  logic                 ret_last_i,
+    output logic                 ins_ready_o,
     output logic                 ret_hit_o,
     output logic [ADDR_BITS-1:0] ret_addr_o,
     output logic                 empty_o
@@ -21,13 +22,17 @@ module hfps_mport_track #(
   logic [  ENTRIES-1:0] valid_q;
   logic [  ENTRIES-1:0] head_q;
   logic [  ENTRIES-1:0] linked_q;
-  logic [IndexBits-1:0] next_q        [ENTRIES];
-  logic [  ID_BITS-1:0] id_q          [ENTRIES];
-  logic [ADDR_BITS-1:0] addr_q        [ENTRIES];
+  logic [IndexBits-1:0] next_q          [ENTRIES];
+  logic [  ID_BITS-1:0] id_q            [ENTRIES];
+  logic [ADDR_BITS-1:0] addr_q          [ENTRIES];
   logic [  ENTRIES-1:0] match_q;
 
-  logic [IndexBits-1:0] free_index;
-  logic                 free_found;
+  logic [  ENTRIES-1:0] free_q;
+  logic [IndexBits-1:0] free_index_q;
+  logic                 free_found_q;
+  logic [  ENTRIES-1:0] taken;
+  logic [  ENTRIES-1:0] free_next;
+  logic [IndexBits-1:0] free_index_next;
   logic [  ENTRIES-1:0] tail;
   logic [  ENTRIES-1:0] hit;
   logic [  ENTRIES-1:0] release_entry;
@@ -35,15 +40,29 @@ module hfps_mport_track #(
   logic                 promote;
   logic [IndexBits-1:0] promote_index;
 
-  // free entry
+  // the free entry is chosen a cycle ahead, from the entries in use or
+  // being filled, so that a release shows up one cycle late
+  assign taken = valid_q | (free_q & {ENTRIES{ins_valid_i}});
+  assign free_next = ~taken & (taken + 1'b1);
+
   always_comb begin
-    free_index = '0;
-    free_found = 1'b0;
+    free_index_next = '0;
     for (int unsigned i = 0; i < ENTRIES; i++) begin
-      if (!free_found && !valid_q[i]) begin
-        free_found = 1'b1;
-        free_index = IndexBits'(i);
+      if (free_next[i]) begin
+        free_index_next = free_index_next | IndexBits'(i);
       end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_q       <= {{(ENTRIES - 1) {1'b0}}, 1'b1};
+      free_index_q <= '0;
+      free_found_q <= 1'b1;
+    end else begin
+      free_q       <= free_next;
+      free_index_q <= free_index_next;
+      free_found_q <= (taken != '1);
     end
   end
 
@@ -90,7 +109,7 @@ module hfps_mport_track #(
         if (promote && (promote_index == IndexBits'(i))) begin
           head_q[i] <= 1'b1;
         end
-        if (ins_valid_i && (free_index == IndexBits'(i))) begin
+        if (ins_valid_i && free_q[i]) begin
           valid_q[i]  <= 1'b1;
           head_q[i]   <= !tail_kept;
           linked_q[i] <= 1'b0;
@@ -102,9 +121,9 @@ module hfps_mport_track #(
   always_ff @(posedge clk_i) begin
     for (int unsigned i = 0; i < ENTRIES; i++) begin
       if (ins_valid_i && tail[i] && !release_entry[i]) begin
-        next_q[i] <= free_index;
+        next_q[i] <= free_index_q;
       end
-      if (ins_valid_i && (free_index == IndexBits'(i))) begin
+      if (ins_valid_i && free_q[i]) begin
         id_q[i]   <= ins_id_i;
         addr_q[i] <= ins_addr_i;
       end
@@ -120,8 +139,9 @@ module hfps_mport_track #(
     end
   end
 
+  assign ins_ready_o = free_found_q;
   assign ret_hit_o = |hit;
-  assign empty_o   = (valid_q == '0);
+  assign empty_o = (valid_q == '0);
 
 `ifndef SYNTHESIS
   a_hit_onehot :
@@ -129,7 +149,11 @@ module hfps_mport_track #(
   a_tail_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ins_valid_i |-> $onehot0(tail));
   a_insert_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ins_valid_i |-> free_found);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ins_valid_i |-> free_found_q);
+  a_free_entry :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) free_found_q |-> $onehot(
+      free_q
+  ) && ((free_q & valid_q) == '0) && free_q[free_index_q]);
   a_head_valid :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (head_q & ~valid_q) == '0);
   a_linked_valid :
