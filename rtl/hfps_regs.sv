@@ -1,0 +1,687 @@
+module hfps_regs
+  import hfps_pkg::*;
+#(
+    // the parameter shadows the package default on purpose
+    /* verilator lint_off VARHIDDEN */
+    parameter cfg_t CFG = hfps_pkg::CFG,
+    /* verilator lint_on VARHIDDEN */
+    parameter type job_t = hfps_pkg::job_t,
+    parameter type rd_req_t = hfps_pkg::rd_req_t,
+    parameter type rd_rsp_t = hfps_pkg::rd_rsp_t,
+    parameter type dbg_req_t = hfps_pkg::dbg_req_t
+) (
+    input logic clk_i,
+    // the assertions sample the reset to disable themselves
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+
+    // register slave
+    input  logic        s_awvalid_i,
+    output logic        s_awready_o,
+    input  logic [11:0] s_awaddr_i,
+    input  logic        s_wvalid_i,
+    output logic        s_wready_o,
+    input  logic [31:0] s_wdata_i,
+    input  logic [ 3:0] s_wstrb_i,
+    output logic        s_bvalid_o,
+    input  logic        s_bready_i,
+    output logic [ 1:0] s_bresp_o,
+    input  logic        s_arvalid_i,
+    output logic        s_arready_o,
+    input  logic [11:0] s_araddr_i,
+    output logic        s_rvalid_o,
+    input  logic        s_rready_i,
+    output logic [31:0] s_rdata_o,
+    output logic [ 1:0] s_rresp_o,
+
+    output logic irq_o,
+
+    // descriptor and debug reads
+    output logic    rd_req_valid_o,
+    input  logic    rd_req_ready_i,
+    output rd_req_t rd_req_o,
+    input  logic    rd_rsp_valid_i,
+    output logic    rd_rsp_ready_o,
+    input  rd_rsp_t rd_rsp_i,
+
+    // sequencer
+    output logic                   job_valid_o,
+    input  logic                   job_ready_i,
+    output job_t                   job_o,
+    input  logic                   job_active_i,
+    input  logic                   paused_i,
+    input  phase_e                 phase_i,
+    input  logic   [CountBits-1:0] iteration_i,
+    output logic                   abort_o,
+    output logic                   checkpoint_valid_o,
+    output logic   [CountBits-1:0] checkpoint_o,
+    output logic                   resume_o,
+
+    // completion ring
+    output logic     [CFG.addr_bits-1:0] cpl_addr_o,
+    input  logic                         cpl_done_i,
+    input  logic                         cpl_err_i,
+    // only the tag, status and client of a failed record are kept
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  cpl_t                         cpl_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  bus_err_t                     bus_err_i,
+
+    // debug window
+    output logic      dbg_req_valid_o,
+    output dbg_req_t  dbg_req_o,
+    input  logic      dbg_build_valid_i,
+    input  dbg_data_t dbg_build_data_i,
+    input  logic      dbg_max_valid_i,
+    input  dbg_data_t dbg_max_data_i,
+
+    input perf_t perf_i,
+
+    // power
+    input  logic fetch_block_i,
+    input  logic qstopped_i,
+    output logic regs_busy_o,
+    output logic desc_pending_o
+);
+
+  localparam int unsigned BusAddrBits = CFG.addr_bits;
+  localparam int unsigned IndexBits = 16;
+  localparam int unsigned SizeBits = 17;
+  localparam int unsigned HighBits = BusAddrBits - 32;
+  localparam int unsigned DescShift = 6;
+  localparam int unsigned CplShift = 5;
+  localparam int unsigned WordShift = 5;
+  localparam int unsigned IrqBits = 4;
+  localparam int unsigned DbgAddrBits = 20;
+  localparam int unsigned DbgWordSelBits = 3;
+  localparam logic [CFG.lid_bits-1:0] FetchId = CFG.lid_bits'(0);
+  localparam logic [CFG.lid_bits-1:0] DbgId = CFG.lid_bits'(1);
+
+  // interrupt bits
+  localparam int unsigned IrqCplPending = 0;
+  localparam int unsigned IrqCplError = 1;
+  localparam int unsigned IrqPaused = 2;
+  localparam int unsigned IrqFetchError = 3;
+
+  typedef enum logic [1:0] {
+    DbgIdle,
+    DbgUnit,
+    DbgPortRequest,
+    DbgPortData
+  } dbg_state_e;
+
+  // register interface
+  logic        wr_valid;
+  logic [11:0] wr_addr;
+  logic [31:0] wr_data;
+  logic [ 3:0] wr_strb;
+  // the read mux is combinational, the strobe is only checked
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        rd_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [11:0] rd_addr;
+  logic [31:0] rd_data;
+  logic        axil_busy;
+
+  hfps_regs_axil #(
+      .ADDR_BITS(12),
+      .DATA_BITS(32)
+  ) u_axil (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .enable_i   (!qstopped_i),
+      .s_awvalid_i(s_awvalid_i),
+      .s_awready_o(s_awready_o),
+      .s_awaddr_i (s_awaddr_i),
+      .s_wvalid_i (s_wvalid_i),
+      .s_wready_o (s_wready_o),
+      .s_wdata_i  (s_wdata_i),
+      .s_wstrb_i  (s_wstrb_i),
+      .s_bvalid_o (s_bvalid_o),
+      .s_bready_i (s_bready_i),
+      .s_bresp_o  (s_bresp_o),
+      .s_arvalid_i(s_arvalid_i),
+      .s_arready_o(s_arready_o),
+      .s_araddr_i (s_araddr_i),
+      .s_rvalid_o (s_rvalid_o),
+      .s_rready_i (s_rready_i),
+      .s_rdata_o  (s_rdata_o),
+      .s_rresp_o  (s_rresp_o),
+      .wr_valid_o (wr_valid),
+      .wr_addr_o  (wr_addr),
+      .wr_data_o  (wr_data),
+      .wr_strb_o  (wr_strb),
+      .rd_valid_o (rd_valid),
+      .rd_addr_o  (rd_addr),
+      .rd_data_i  (rd_data),
+      .busy_o     (axil_busy)
+  );
+
+  // the byte lanes of an offset select nothing
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic hit(logic [11:0] addr, logic [11:0] offset);
+    return addr[11:2] == offset[11:2];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic logic [31:0] merge(logic [31:0] old, logic [31:0] data, logic [3:0] strb);
+    logic [31:0] merged;
+    for (int b = 0; b < 4; b++) begin
+      merged[8*b+:8] = strb[b] ? data[8*b+:8] : old[8*b+:8];
+    end
+    return merged;
+  endfunction
+
+  function automatic logic [IndexBits-1:0] ring_next(logic [IndexBits-1:0] index,
+                                                     logic [SizeBits-1:0] size);
+    logic [SizeBits-1:0] incremented;
+    incremented = SizeBits'(index) + 1'b1;
+    return (incremented == size) ? '0 : incremented[IndexBits-1:0];
+  endfunction
+
+  // register state
+  logic    [   31:DescShift] dring_base_lo_q;
+  logic    [   HighBits-1:0] dring_base_hi_q;
+  logic    [   SizeBits-1:0] dring_size_q;
+  logic    [  IndexBits-1:0] dring_prod_q;
+  logic    [  IndexBits-1:0] dring_cons_q;
+  logic    [    31:CplShift] cring_base_lo_q;
+  logic    [   HighBits-1:0] cring_base_hi_q;
+  logic    [   SizeBits-1:0] cring_size_q;
+  logic    [  IndexBits-1:0] cring_prod_q;
+  logic    [  IndexBits-1:0] cring_cons_q;
+  logic                      cpl_error_q;
+  logic                      fetch_error_q;
+  logic    [    IrqBits-1:0] irq_enable_q;
+  logic                      irq_q;
+  logic                      checkpoint_en_q;
+  logic    [  CountBits-1:0] checkpoint_q;
+  logic                      abort_q;
+  logic                      resume_q;
+  logic    [           31:0] cpl_err_tag_q;
+  logic    [            7:0] cpl_err_status_q;
+  logic    [            2:0] cpl_err_client_q;
+  logic    [           31:0] job_tag_q;
+  logic                      job_open_q;
+  logic    [BusAddrBits-1:0] cpl_addr_q;
+  logic    [            3:0] dbg_ctrl_q;
+  logic    [DbgAddrBits-1:0] dbg_addr_q;
+
+  logic    [    IrqBits-1:0] irq_status;
+  logic                      halted;
+  logic                      cring_free;
+  logic                      fetch_start;
+  logic                      fetch_done;
+  logic                      fetch_error;
+  logic                      fetch_port_busy;
+  logic                      fetch_busy;
+  logic                      fetch_rd_valid;
+  rd_req_t                   fetch_rd_req;
+  logic                      job_take;
+  logic                      dbg_start;
+  logic                      dbg_busy;
+
+  // written value of the addressed register, strobes applied
+  logic    [           31:0] wr_old;
+  logic    [           31:0] wr_new;
+
+  always_comb begin
+    wr_old = '0;
+    if (hit(wr_addr, RegDringBaseLo)) begin
+      wr_old = {dring_base_lo_q, DescShift'(0)};
+    end else if (hit(wr_addr, RegDringBaseHi)) begin
+      wr_old = 32'(dring_base_hi_q);
+    end else if (hit(wr_addr, RegDringSize)) begin
+      wr_old = 32'(dring_size_q);
+    end else if (hit(wr_addr, RegDringProd)) begin
+      wr_old = 32'(dring_prod_q);
+    end else if (hit(wr_addr, RegCringBaseLo)) begin
+      wr_old = {cring_base_lo_q, CplShift'(0)};
+    end else if (hit(wr_addr, RegCringBaseHi)) begin
+      wr_old = 32'(cring_base_hi_q);
+    end else if (hit(wr_addr, RegCringSize)) begin
+      wr_old = 32'(cring_size_q);
+    end else if (hit(wr_addr, RegCringCons)) begin
+      wr_old = 32'(cring_cons_q);
+    end else if (hit(wr_addr, RegIrqEnable)) begin
+      wr_old = 32'(irq_enable_q);
+    end else if (hit(wr_addr, RegCheckpoint)) begin
+      wr_old = {checkpoint_en_q, (31 - CountBits)'(0), checkpoint_q};
+    end else if (hit(wr_addr, RegDbgCtrl)) begin
+      wr_old = 32'(dbg_ctrl_q);
+    end else if (hit(wr_addr, RegDbgAddr)) begin
+      wr_old = 32'(dbg_addr_q);
+    end
+  end
+
+  assign wr_new = merge(wr_old, wr_data, wr_strb);
+
+  // descriptor fetch
+  logic [BusAddrBits-1:0] fetch_addr;
+
+  assign fetch_addr = {dring_base_hi_q, dring_base_lo_q, DescShift'(0)}
+                    + BusAddrBits'({dring_cons_q, DescShift'(0)});
+  assign halted = cpl_error_q;
+  assign cring_free = ring_next(cring_prod_q, cring_size_q) != cring_cons_q;
+  assign fetch_start = !fetch_busy && !job_open_q && !job_active_i && !halted && !fetch_block_i
+                    && (dring_prod_q != dring_cons_q) && cring_free && !dbg_busy;
+  assign job_take = job_valid_o && job_ready_i;
+
+  hfps_regs_fetch #(
+      .CFG     (CFG),
+      .job_t   (job_t),
+      .rd_req_t(rd_req_t),
+      .rd_rsp_t(rd_rsp_t),
+      .LOCAL_ID(FetchId)
+  ) u_fetch (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .start_i       (fetch_start),
+      .addr_i        (fetch_addr),
+      .rd_req_valid_o(fetch_rd_valid),
+      .rd_req_ready_i(rd_req_ready_i),
+      .rd_req_o      (fetch_rd_req),
+      .rd_rsp_valid_i(rd_rsp_valid_i && rd_rsp_i.id == FetchId),
+      .rd_rsp_i      (rd_rsp_i),
+      .done_o        (fetch_done),
+      .error_o       (fetch_error),
+      .port_busy_o   (fetch_port_busy),
+      .busy_o        (fetch_busy),
+      .job_valid_o   (job_valid_o),
+      .job_ready_i   (job_ready_i),
+      .job_o         (job_o)
+  );
+
+  // debug window
+  dbg_state_e                      dbg_state_q;
+  dbg_req_t                        dbg_req_q;
+  logic                            dbg_req_valid_q;
+  logic                            dbg_from_max_q;
+  logic                            dbg_done_q;
+  logic                            dbg_refused_q;
+  logic                            dbg_bus_error_q;
+  dbg_data_t                       dbg_data_q;
+  logic       [   BusAddrBits-1:0] dbg_rd_addr_q;
+  logic       [DbgWordSelBits-1:0] dbg_word_q;
+  logic                            dbg_answer;
+  dbg_data_t                       dbg_answer_data;
+  logic                            dbg_rd_valid;
+  rd_req_t                         dbg_rd_req;
+  logic                            dbg_rsp_valid;
+  logic                            dbg_refuse;
+  logic       [              31:0] dbg_word_data;
+
+  assign dbg_start = wr_valid && hit(wr_addr, RegDbgCtrl) && (dbg_state_q == DbgIdle);
+  assign dbg_refuse = job_active_i && !paused_i;
+  assign dbg_busy = (dbg_state_q != DbgIdle);
+  assign dbg_answer = dbg_from_max_q ? dbg_max_valid_i : dbg_build_valid_i;
+  assign dbg_answer_data = dbg_from_max_q ? dbg_max_data_i : dbg_build_data_i;
+  assign dbg_rsp_valid = rd_rsp_valid_i && rd_rsp_i.id == DbgId;
+  assign dbg_word_data = rd_rsp_i.data[32*dbg_word_q+:32];
+
+  logic [3:0] dbg_select;
+  assign dbg_select = wr_new[3:0];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dbg_state_q     <= DbgIdle;
+      dbg_req_q       <= '0;
+      dbg_req_valid_q <= 1'b0;
+      dbg_from_max_q  <= 1'b0;
+      dbg_done_q      <= 1'b0;
+      dbg_refused_q   <= 1'b0;
+      dbg_bus_error_q <= 1'b0;
+      dbg_data_q      <= '0;
+      dbg_rd_addr_q   <= '0;
+      dbg_word_q      <= '0;
+    end else begin
+      dbg_req_valid_q <= 1'b0;
+      case (dbg_state_q)
+        DbgIdle: begin
+          if (dbg_start) begin
+            dbg_done_q <= 1'b0;
+            dbg_refused_q <= 1'b0;
+            dbg_bus_error_q <= 1'b0;
+            dbg_req_q.table_sel <= dbg_table_e'(dbg_select);
+            dbg_req_q.addr <= dbg_addr_q;
+            dbg_from_max_q <= (dbg_select >= DbgLevel0);
+            dbg_rd_addr_q   <= job_o.page_dist_addr
+                             + BusAddrBits'({dbg_addr_q[DbgAddrBits-1:DbgWordSelBits], WordShift'(0)});
+            dbg_word_q <= dbg_addr_q[DbgWordSelBits-1:0];
+            if (dbg_refuse) begin
+              dbg_refused_q <= 1'b1;
+            end else if (dbg_select == DbgPageDist) begin
+              dbg_state_q <= DbgPortRequest;
+            end else if (dbg_select > DbgPageDist) begin
+              // no such table, answered with zero
+              dbg_done_q <= 1'b1;
+              dbg_data_q <= '0;
+            end else begin
+              dbg_req_valid_q <= 1'b1;
+              dbg_state_q     <= DbgUnit;
+            end
+          end
+        end
+        DbgUnit: begin
+          if (dbg_answer) begin
+            dbg_data_q  <= dbg_answer_data;
+            dbg_done_q  <= 1'b1;
+            dbg_state_q <= DbgIdle;
+          end
+        end
+        DbgPortRequest: begin
+          if (dbg_rd_valid && rd_req_ready_i) begin
+            dbg_state_q <= DbgPortData;
+          end
+        end
+        DbgPortData: begin
+          if (dbg_rsp_valid) begin
+            if (rd_rsp_i.resp[1]) begin
+              dbg_bus_error_q <= 1'b1;
+            end else begin
+              dbg_data_q <= dbg_data_t'(dbg_word_data);
+              dbg_done_q <= 1'b1;
+            end
+            dbg_state_q <= DbgIdle;
+          end
+        end
+        default: begin
+          dbg_state_q <= DbgIdle;
+        end
+      endcase
+    end
+  end
+
+  assign dbg_req_valid_o = dbg_req_valid_q;
+  assign dbg_req_o = dbg_req_q;
+
+  // read port, shared by fetch and debug
+  assign dbg_rd_valid = (dbg_state_q == DbgPortRequest) && !fetch_port_busy;
+  always_comb begin
+    dbg_rd_req = '0;
+    dbg_rd_req.addr = dbg_rd_addr_q;
+    dbg_rd_req.len = '0;
+    dbg_rd_req.id = DbgId;
+  end
+
+  assign rd_req_valid_o = fetch_rd_valid || dbg_rd_valid;
+  assign rd_req_o = dbg_rd_valid ? dbg_rd_req : fetch_rd_req;
+  assign rd_rsp_ready_o = 1'b1;
+
+  // register writes and ring pointers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dring_base_lo_q  <= '0;
+      dring_base_hi_q  <= '0;
+      dring_size_q     <= '0;
+      dring_prod_q     <= '0;
+      dring_cons_q     <= '0;
+      cring_base_lo_q  <= '0;
+      cring_base_hi_q  <= '0;
+      cring_size_q     <= '0;
+      cring_prod_q     <= '0;
+      cring_cons_q     <= '0;
+      cpl_error_q      <= 1'b0;
+      fetch_error_q    <= 1'b0;
+      irq_enable_q     <= '0;
+      checkpoint_en_q  <= 1'b0;
+      checkpoint_q     <= '0;
+      abort_q          <= 1'b0;
+      resume_q         <= 1'b0;
+      cpl_err_tag_q    <= '0;
+      cpl_err_status_q <= '0;
+      cpl_err_client_q <= '0;
+      dbg_ctrl_q       <= '0;
+      dbg_addr_q       <= '0;
+    end else begin
+      abort_q  <= 1'b0;
+      resume_q <= 1'b0;
+
+      if (wr_valid) begin
+        if (hit(wr_addr, RegDringBaseLo)) begin
+          dring_base_lo_q <= wr_new[31:DescShift];
+        end
+        if (hit(wr_addr, RegDringBaseHi)) begin
+          dring_base_hi_q <= wr_new[HighBits-1:0];
+        end
+        if (hit(wr_addr, RegDringSize)) begin
+          dring_size_q <= wr_new[SizeBits-1:0];
+        end
+        if (hit(wr_addr, RegDringProd)) begin
+          dring_prod_q <= wr_new[IndexBits-1:0];
+        end
+        if (hit(wr_addr, RegCringBaseLo)) begin
+          cring_base_lo_q <= wr_new[31:CplShift];
+        end
+        if (hit(wr_addr, RegCringBaseHi)) begin
+          cring_base_hi_q <= wr_new[HighBits-1:0];
+        end
+        if (hit(wr_addr, RegCringSize)) begin
+          cring_size_q <= wr_new[SizeBits-1:0];
+        end
+        if (hit(wr_addr, RegCringCons)) begin
+          cring_cons_q <= wr_new[IndexBits-1:0];
+        end
+        if (hit(wr_addr, RegIrqStatus) && wr_strb[0]) begin
+          if (wr_data[IrqCplError]) begin
+            cpl_error_q <= 1'b0;
+          end
+          if (wr_data[IrqFetchError]) begin
+            fetch_error_q <= 1'b0;
+          end
+        end
+        if (hit(wr_addr, RegIrqEnable)) begin
+          irq_enable_q <= wr_new[IrqBits-1:0];
+        end
+        if (hit(wr_addr, RegAbort) && wr_strb[0]) begin
+          abort_q <= wr_data[0];
+        end
+        if (hit(wr_addr, RegCheckpoint)) begin
+          checkpoint_q <= wr_new[CountBits-1:0];
+          checkpoint_en_q <= wr_new[31];
+        end
+        if (hit(wr_addr, RegResume) && wr_strb[0]) begin
+          resume_q <= wr_data[0];
+        end
+        if (hit(wr_addr, RegDbgCtrl)) begin
+          dbg_ctrl_q <= dbg_select;
+        end
+        if (hit(wr_addr, RegDbgAddr)) begin
+          dbg_addr_q <= wr_new[DbgAddrBits-1:0];
+        end
+      end
+
+      // hardware updates win over a host write in the same cycle
+      if (fetch_done) begin
+        dring_cons_q <= ring_next(dring_cons_q, dring_size_q);
+      end
+      if (fetch_error) begin
+        fetch_error_q <= 1'b1;
+      end
+      if (cpl_done_i && !cpl_err_i) begin
+        cring_prod_q <= ring_next(cring_prod_q, cring_size_q);
+      end
+      if (cpl_done_i && cpl_err_i) begin
+        cpl_error_q      <= 1'b1;
+        cpl_err_tag_q    <= cpl_i.tag;
+        cpl_err_status_q <= cpl_i.status;
+        cpl_err_client_q <= cpl_i.client;
+      end
+    end
+  end
+
+  // job bookkeeping, open from the handshake to its completion record
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      job_open_q <= 1'b0;
+      job_tag_q  <= '0;
+    end else begin
+      if (job_take) begin
+        job_open_q <= 1'b1;
+        job_tag_q  <= job_o.tag;
+      end else if (cpl_done_i) begin
+        job_open_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cpl_addr_q <= '0;
+    end else begin
+      cpl_addr_q <= {cring_base_hi_q, cring_base_lo_q, CplShift'(0)}
+                  + BusAddrBits'({cring_prod_q, CplShift'(0)});
+    end
+  end
+
+  assign cpl_addr_o = cpl_addr_q;
+
+  // interrupt
+  assign irq_status[IrqCplPending] = (cring_prod_q != cring_cons_q);
+  assign irq_status[IrqCplError] = cpl_error_q;
+  assign irq_status[IrqPaused] = paused_i;
+  assign irq_status[IrqFetchError] = fetch_error_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      irq_q <= 1'b0;
+    end else begin
+      irq_q <= |(irq_status & irq_enable_q);
+    end
+  end
+
+  assign irq_o = irq_q;
+
+  // sequencer controls
+  assign abort_o = abort_q;
+  assign resume_o = resume_q;
+  assign checkpoint_valid_o = checkpoint_en_q;
+  assign checkpoint_o = checkpoint_q;
+
+  // register reads
+  always_comb begin
+    rd_data = '0;
+    if (hit(rd_addr, RegId)) begin
+      rd_data = IdValue;
+    end else if (hit(rd_addr, RegVersion)) begin
+      rd_data = VersionValue;
+    end else if (hit(rd_addr, RegDringBaseLo)) begin
+      rd_data = {dring_base_lo_q, DescShift'(0)};
+    end else if (hit(rd_addr, RegDringBaseHi)) begin
+      rd_data = 32'(dring_base_hi_q);
+    end else if (hit(rd_addr, RegDringSize)) begin
+      rd_data = 32'(dring_size_q);
+    end else if (hit(rd_addr, RegDringProd)) begin
+      rd_data = 32'(dring_prod_q);
+    end else if (hit(rd_addr, RegDringCons)) begin
+      rd_data = 32'(dring_cons_q);
+    end else if (hit(rd_addr, RegCringBaseLo)) begin
+      rd_data = {cring_base_lo_q, CplShift'(0)};
+    end else if (hit(rd_addr, RegCringBaseHi)) begin
+      rd_data = 32'(cring_base_hi_q);
+    end else if (hit(rd_addr, RegCringSize)) begin
+      rd_data = 32'(cring_size_q);
+    end else if (hit(rd_addr, RegCringProd)) begin
+      rd_data = 32'(cring_prod_q);
+    end else if (hit(rd_addr, RegCringCons)) begin
+      rd_data = 32'(cring_cons_q);
+    end else if (hit(rd_addr, RegIrqStatus)) begin
+      rd_data = 32'(irq_status);
+    end else if (hit(rd_addr, RegIrqEnable)) begin
+      rd_data = 32'(irq_enable_q);
+    end else if (hit(rd_addr, RegStatus)) begin
+      rd_data[0]   = job_active_i;
+      rd_data[1]   = paused_i;
+      rd_data[2]   = halted;
+      rd_data[3]   = qstopped_i;
+      rd_data[6:4] = phase_i;
+      rd_data[8]   = dbg_busy;
+    end else if (hit(rd_addr, RegCheckpoint)) begin
+      rd_data = {checkpoint_en_q, (31 - CountBits)'(0), checkpoint_q};
+    end else if (hit(rd_addr, RegCplErrTag)) begin
+      rd_data = cpl_err_tag_q;
+    end else if (hit(rd_addr, RegCplErrStatus)) begin
+      rd_data = 32'({cpl_err_client_q, cpl_err_status_q});
+    end else if (hit(rd_addr, RegBusErrInfo)) begin
+      rd_data = 32'({bus_err_i.resp, bus_err_i.client, bus_err_i.valid});
+    end else if (hit(rd_addr, RegBusErrAddrLo)) begin
+      rd_data = bus_err_i.addr[31:0];
+    end else if (hit(rd_addr, RegBusErrAddrHi)) begin
+      rd_data = 32'(bus_err_i.addr[BusAddrBits-1:32]);
+    end else if (hit(rd_addr, RegJobTag)) begin
+      rd_data = job_tag_q;
+    end else if (hit(rd_addr, RegIteration)) begin
+      rd_data = 32'(iteration_i);
+    end else if (hit(rd_addr, RegDbgCtrl)) begin
+      rd_data = 32'(dbg_ctrl_q);
+    end else if (hit(rd_addr, RegDbgAddr)) begin
+      rd_data = 32'(dbg_addr_q);
+    end else if (hit(rd_addr, RegDbgStatus)) begin
+      rd_data = 32'({dbg_bus_error_q, dbg_refused_q, dbg_done_q, dbg_busy});
+    end else if (hit(rd_addr, RegDbgData0)) begin
+      rd_data = dbg_data_q[31:0];
+    end else if (hit(rd_addr, RegDbgData1)) begin
+      rd_data = dbg_data_q[63:32];
+    end else if (hit(rd_addr, RegDbgData2)) begin
+      rd_data = dbg_data_q[95:64];
+    end else if (rd_addr[11:6] == RegPerfBase[11:6]) begin
+      rd_data = perf_i[rd_addr[5:2]];
+    end
+  end
+
+  // power manager view
+  assign regs_busy_o = axil_busy || dbg_busy;
+  assign desc_pending_o = (dring_prod_q != dring_cons_q) || fetch_busy || job_open_q;
+
+`ifndef SYNTHESIS
+  a_port_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(fetch_rd_valid && dbg_rd_valid));
+  a_port_exclusive :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(fetch_port_busy && dbg_state_q == DbgPortData));
+  a_rsp_expected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rd_rsp_valid_i |-> fetch_port_busy || dbg_state_q == DbgPortData);
+  a_fetch_one_job :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    fetch_start |-> !job_open_q && !job_active_i);
+  a_cpl_for_job :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cpl_done_i |-> job_open_q);
+  a_job_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    job_valid_o && !job_ready_i |=> job_valid_o && $stable(
+      job_o
+  ));
+  a_dbg_pulse :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dbg_req_valid_o |=> !dbg_req_valid_o);
+  a_dbg_no_stray :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (dbg_build_valid_i || dbg_max_valid_i) |-> dbg_state_q == DbgUnit);
+  a_abort_pulse :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) abort_o |=> !abort_o);
+  a_resume_pulse :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) resume_o |=> !resume_o);
+  a_read_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_valid |-> !$isunknown(rd_data));
+  a_quiet_stopped :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    qstopped_i |-> !s_awready_o && !s_wready_o && !s_arready_o && !rd_req_valid_o);
+  a_inputs_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+      {
+        job_ready_i,
+        job_active_i,
+        paused_i,
+        cpl_done_i,
+        rd_rsp_valid_i,
+        rd_req_ready_i,
+        fetch_block_i,
+        qstopped_i,
+        dbg_build_valid_i,
+        dbg_max_valid_i
+      }
+  ));
+`endif
+
+endmodule
