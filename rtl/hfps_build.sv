@@ -1,0 +1,870 @@
+module hfps_build
+  import hfps_pkg::*;
+#(
+    /* verilator lint_off VARHIDDEN */
+    // same name as the package default, as every unit of the top level
+    parameter cfg_t CFG = hfps_pkg::CFG,
+    /* verilator lint_on VARHIDDEN */
+    parameter type cmd_t = hfps_pkg::build_cmd_t,
+    parameter type point_t = hfps_pkg::point_t,
+    parameter type ptab_entry_t = hfps_pkg::ptab_entry_t,
+    parameter type wr_req_t = hfps_pkg::wr_req_t,
+    parameter type wr_dat_t = hfps_pkg::wr_dat_t,
+    parameter type wr_rsp_t = hfps_pkg::wr_rsp_t,
+    parameter type dbg_req_t = hfps_pkg::dbg_req_t
+) (
+    input  logic                                      clk_i,
+    input  logic                                      rst_ni,
+    input  logic                                      clear_i,
+    input  logic                                      discard_i,
+    output logic                                      clear_busy_o,
+    input  logic                                      cmd_valid_i,
+    output logic                                      cmd_ready_o,
+    input  cmd_t                                      cmd_i,
+    input  logic                                      pt_valid_i,
+    output logic                                      pt_ready_o,
+    input  point_t                                    pt_i,
+    input  logic                                      in_done_i,
+    output logic                                      done_o,
+    output logic                                      fault_o,
+    output status_e                                   status_o,
+    output logic                                      start_found_o,
+    output point_t                                    start_o,
+    output logic                                      wr_req_valid_o,
+    input  logic                                      wr_req_ready_i,
+    output wr_req_t                                   wr_req_o,
+    output logic                                      wr_dat_valid_o,
+    input  logic                                      wr_dat_ready_i,
+    output wr_dat_t                                   wr_dat_o,
+    input  logic                                      wr_rsp_valid_i,
+    input  wr_rsp_t                                   wr_rsp_i,
+    input  logic                                      occ_re_i,
+    input  logic        [CFG.cube_bits-BlockBits-1:0] occ_addr_i,
+    output logic        [                       63:0] occ_rdata_o,
+    input  logic                                      ptr_re_i,
+    input  logic        [          CFG.cube_bits-1:0] ptr_addr_i,
+    output logic        [      CFG.cube_ptr_bits-1:0] ptr_rdata_o,
+    input  logic                                      ptab_re_i,
+    input  logic        [      CFG.cube_ptr_bits-1:0] ptab_addr_i,
+    output ptab_entry_t                               ptab_rdata_o,
+    input  logic                                      next_re_i,
+    input  logic        [          CFG.page_bits-1:0] next_addr_i,
+    output logic        [          CFG.page_bits-1:0] next_rdata_o,
+    input  logic                                      box_re_i,
+    input  logic        [          CFG.page_bits-1:0] box_addr_i,
+    output box_t                                      box_rdata_o,
+    input  logic                                      dbg_req_valid_i,
+    input  dbg_req_t                                  dbg_req_i,
+    output logic                                      dbg_rsp_valid_o,
+    output logic        [            DbgDataBits-1:0] dbg_rsp_o,
+    output logic                                      busy_o
+);
+
+  localparam int unsigned CubeW = CFG.cube_bits;
+  localparam int unsigned PtrW = CFG.cube_ptr_bits;
+  localparam int unsigned PageW = CFG.page_bits;
+  localparam int unsigned WordW = CubeW - BlockBits;
+  localparam int unsigned Words = 1 << WordW;
+  localparam int unsigned Cubes = 1 << CubeW;
+  localparam int unsigned CubeLimit = 1 << PtrW;
+  localparam int unsigned PageLimit = 1 << PageW;
+  localparam int unsigned SlotW = $clog2(CFG.lanes);
+  localparam int unsigned FillW = SlotW + 1;
+  localparam int unsigned EntryW = $bits(ptab_entry_t);
+  localparam int unsigned BoxW = $bits(box_t);
+  localparam int unsigned QueueDepth = 16;
+  localparam int unsigned UsedBits = $clog2(QueueDepth + 1);
+  localparam int unsigned PtrQueueDepth = 8;
+  localparam int unsigned PtrQueueBits = $clog2(PtrQueueDepth + 1);
+  localparam int unsigned StageBits = 3;
+
+  typedef logic [CubeW-1:0] code_t;
+  typedef logic [PtrW-1:0] cptr_t;
+  typedef logic [PageW-1:0] pg_t;
+  typedef logic [WordW-1:0] waddr_t;
+
+  typedef struct packed {
+    point_t             point;
+    code_t              code;
+    logic [BoxBits-1:0] off_x;
+    logic [BoxBits-1:0] off_y;
+    logic [BoxBits-1:0] off_z;
+  } item_t;
+
+  typedef enum logic [1:0] {
+    StIdle,
+    StClear,
+    StRun
+  } state_e;
+
+  state_e                                  state_q;
+  logic                                    running;
+  logic                                    idle;
+
+  // command
+  logic                                    cmd_fire;
+  logic        [             AddrBits-1:0] coord_base_q;
+  logic        [             AddrBits-1:0] dist_base_q;
+  logic        [              IdxBits-1:0] start_index_q;
+  logic                                    in_done_q;
+  logic                                    done_q;
+  logic                                    finish;
+  logic                                    fault_q;
+  status_e                                 status_q;
+  logic                                    start_found_q;
+  point_t                                  start_q;
+
+  // clear
+  waddr_t                                  clear_addr_q;
+
+  // stage 1, Morton code
+  logic                                    s1_valid_q;
+  point_t                                  s1_point_q;
+  logic                                    take;
+  logic                                    advance;
+  code_t                                   code;
+  logic        [              BoxBits-1:0] off_x;
+  logic        [              BoxBits-1:0] off_y;
+  logic        [              BoxBits-1:0] off_z;
+
+  // stage 2, occupancy read
+  logic                                    s2_valid_q;
+  item_t                                   s2_q;
+
+  // stage 3, occupancy data
+  logic                                    s3_valid_q;
+  item_t                                   s3_q;
+  logic                                    s3_fw_word_q;
+  logic        [                     63:0] s3_word;
+  logic                                    s3_exists;
+  cptr_t                                   s3_ptr;
+  logic                                    s3_queue_hit;
+  cptr_t                                   s3_queue_ptr;
+
+  // stage 4, page-table read
+  logic                                    s4_valid_q;
+  item_t                                   s4_q;
+  logic        [                     63:0] s4_word_q;
+  logic                                    s4_exists_q;
+  cptr_t                                   s4_ptr_q;
+  logic                                    s4_fw_cube_q;
+  logic                                    s4_fw_word_q;
+  logic        [                     63:0] s4_word;
+  logic                                    s4_exists;
+  cptr_t                                   s4_ptr;
+
+  // stage 5, allocation and write
+  logic                                    s5_valid_q;
+  item_t                                   s5_q;
+  logic        [                     63:0] s5_word_q;
+  logic                                    s5_exists_q;
+  cptr_t                                   s5_ptr_q;
+  logic                                    s5_fw_cube_q;
+  logic                                    s5_fw_word_q;
+  logic        [                     63:0] s5_word;
+  logic                                    s5_exists;
+  cptr_t                                   s5_ptr;
+  ptab_entry_t                             s5_entry;
+  ptab_entry_t                             ptab_rdata;
+  logic                                    full_tail;
+  logic                                    want_cube;
+  logic                                    want_page;
+  logic                                    cube_overflow;
+  logic                                    page_overflow;
+  logic                                    commit;
+  ptab_entry_t                             new_entry;
+  box_t                                    point_box;
+  box_t                                    merged_box;
+  logic        [                SlotW-1:0] slot;
+  logic        [                      5:0] bit_index;
+  cptr_t                                   s5_ptr_final;
+
+  // registered result of stage 5, forwarded to stages 3 to 5
+  logic                                    w_valid_q;
+  logic                                    w_new_cube_q;
+  logic                                    w_new_page_q;
+  cptr_t                                   w_ptr_q;
+  logic        [                     63:0] w_word_q;
+  ptab_entry_t                             w_entry_q;
+  logic        [                SlotW-1:0] w_slot_q;
+  point_t                                  w_point_q;
+
+  logic        [                   PtrW:0] cube_count_q;
+  logic        [                  PageW:0] page_count_q;
+
+  // pointer writes wait for a free cycle of the single-port table
+  logic        [        PtrQueueDepth-1:0] ptrq_valid;
+  code_t                                   ptrq_code_q      [PtrQueueDepth];
+  cptr_t                                   ptrq_ptr_q       [PtrQueueDepth];
+  logic        [         PtrQueueBits-1:0] ptrq_count_q;
+  logic        [$clog2(PtrQueueDepth)-1:0] ptrq_tail;
+  logic                                    ptrq_push;
+  logic                                    ptrq_pop;
+
+  // tables
+  logic                                    occ_re;
+  waddr_t                                  occ_raddr;
+  logic        [                     63:0] occ_rdata;
+  logic                                    occ_we;
+  waddr_t                                  occ_waddr;
+  logic        [                     63:0] occ_wdata;
+  logic                                    ptr_ce;
+  logic                                    ptr_we;
+  code_t                                   ptr_addr;
+  cptr_t                                   ptr_wdata;
+  cptr_t                                   ptr_rdata;
+  logic                                    ptab_re;
+  cptr_t                                   ptab_raddr;
+  logic                                    ptab_we;
+  logic                                    next_ce;
+  logic                                    next_we;
+  pg_t                                     next_addr;
+  pg_t                                     next_rdata;
+  logic                                    box_ce;
+  logic                                    box_we;
+  pg_t                                     box_addr;
+  box_t                                    box_rdata;
+
+  // debug
+  logic                                    dbg_pending_q;
+  dbg_table_e                              dbg_table_q;
+  code_t                                   dbg_addr_q;
+  logic                                    dbg_issue;
+  logic                                    dbg_read_q;
+  dbg_table_e                              dbg_read_table_q;
+  logic                                    dbg_rsp_valid_q;
+  logic        [          DbgDataBits-1:0] dbg_rsp_q;
+  logic                                    dbg_mine;
+
+  // writes
+  logic                                    write_open;
+  logic        [             UsedBits-1:0] coord_used;
+  logic        [             UsedBits-1:0] dist_used;
+  logic                                    write_idle;
+  logic                                    write_busy;
+  logic        [            StageBits-1:0] in_flight;
+
+  assign running = (state_q == StRun);
+  assign idle = (state_q == StIdle);
+
+  // command and phase
+  assign cmd_ready_o = discard_i || (idle && !done_q);
+  assign cmd_fire = cmd_valid_i && cmd_ready_o && !discard_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q      <= StIdle;
+      clear_addr_q <= '0;
+      in_done_q    <= 1'b0;
+      done_q       <= 1'b0;
+    end else begin
+      done_q <= finish;
+      if (clear_i) begin
+        state_q      <= StClear;
+        clear_addr_q <= '0;
+        in_done_q    <= 1'b0;
+      end else if (state_q == StClear) begin
+        clear_addr_q <= clear_addr_q + 1'b1;
+        if (clear_addr_q == waddr_t'(Words - 1)) begin
+          state_q <= StIdle;
+        end
+      end else if (discard_i) begin
+        state_q   <= StIdle;
+        in_done_q <= 1'b0;
+      end else if (cmd_fire) begin
+        state_q   <= StRun;
+        in_done_q <= 1'b0;
+      end else if (finish) begin
+        state_q <= StIdle;
+      end else if (running && in_done_i) begin
+        in_done_q <= 1'b1;
+      end
+    end
+  end
+
+  assign clear_busy_o = (state_q == StClear);
+  assign done_o = done_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      coord_base_q  <= '0;
+      dist_base_q   <= '0;
+      start_index_q <= '0;
+    end else if (cmd_fire) begin
+      coord_base_q  <= cmd_i.page_coord_addr;
+      dist_base_q   <= cmd_i.page_dist_addr;
+      start_index_q <= cmd_i.start;
+    end
+  end
+
+  // intake, limited by what the write queues can still absorb
+  assign in_flight = StageBits'(s1_valid_q) + StageBits'(s2_valid_q) + StageBits'(s3_valid_q)
+                     + StageBits'(s4_valid_q) + StageBits'(s5_valid_q) + StageBits'(w_valid_q);
+  assign advance = s1_valid_q && ((ptrq_count_q == '0) || ((ptrq_count_q == PtrQueueBits'(1))
+                                                           && !s2_valid_q));
+  assign pt_ready_o = discard_i || (running && !in_done_q && (!s1_valid_q || advance)
+                     && (32'(coord_used) + 32'(in_flight) + 32'(write_open) + 1 < QueueDepth)
+                     && (32'(dist_used) + 32'(in_flight) + 1 < QueueDepth));
+  assign take = pt_valid_i && pt_ready_o && running && !discard_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_valid_q <= 1'b0;
+    end else if (clear_i || discard_i) begin
+      s1_valid_q <= 1'b0;
+    end else if (take) begin
+      s1_valid_q <= 1'b1;
+    end else if (advance) begin
+      s1_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (take) begin
+      s1_point_q <= pt_i;
+    end
+  end
+
+  // start point
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      start_found_q <= 1'b0;
+      start_q       <= '0;
+    end else if (cmd_fire || clear_i) begin
+      start_found_q <= 1'b0;
+    end else if (take && (pt_i.index == start_index_q)) begin
+      start_found_q <= 1'b1;
+      start_q       <= pt_i;
+    end
+  end
+
+  assign start_found_o = start_found_q;
+  assign start_o = start_q;
+
+  hfps_build_morton #(
+      .CUBE_BITS(CubeW)
+  ) u_morton (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .load_i    (cmd_fire),
+      .split_i   (cmd_i.split),
+      .pos_i     (s1_point_q.pos),
+      .code_o    (code),
+      .offset_x_o(off_x),
+      .offset_y_o(off_y),
+      .offset_z_o(off_z)
+  );
+
+  // pipeline valids
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s2_valid_q <= 1'b0;
+      s3_valid_q <= 1'b0;
+      s4_valid_q <= 1'b0;
+      s5_valid_q <= 1'b0;
+    end else if (clear_i || discard_i) begin
+      s2_valid_q <= 1'b0;
+      s3_valid_q <= 1'b0;
+      s4_valid_q <= 1'b0;
+      s5_valid_q <= 1'b0;
+    end else begin
+      s2_valid_q <= advance;
+      s3_valid_q <= s2_valid_q;
+      s4_valid_q <= s3_valid_q;
+      s5_valid_q <= s4_valid_q;
+    end
+  end
+
+  // stage 2 compares against the point three ahead, whose result stage 3 sees
+  always_ff @(posedge clk_i) begin
+    if (advance) begin
+      s2_q.point <= s1_point_q;
+      s2_q.code  <= code;
+      s2_q.off_x <= off_x;
+      s2_q.off_y <= off_y;
+      s2_q.off_z <= off_z;
+    end
+    if (s2_valid_q) begin
+      s3_q         <= s2_q;
+      s3_fw_word_q <= s5_valid_q && (s5_q.code[CubeW-1:BlockBits] == s2_q.code[CubeW-1:BlockBits]);
+    end
+  end
+
+  // stage 3: bitmap word and pointer
+  always_comb begin
+    s3_queue_hit = 1'b0;
+    s3_queue_ptr = '0;
+    for (int i = 0; i < PtrQueueDepth; i++) begin
+      if (ptrq_valid[i] && (ptrq_code_q[i] == s3_q.code)) begin
+        s3_queue_hit = 1'b1;
+        s3_queue_ptr = ptrq_ptr_q[i];
+      end
+    end
+  end
+
+  assign s3_word = occ_rdata | ((s3_fw_word_q && w_new_cube_q) ? w_word_q : '0);
+  assign s3_exists = s3_word[s3_q.code[BlockBits-1:0]];
+  assign s3_ptr = s3_queue_hit ? s3_queue_ptr : ptr_rdata;
+
+  always_ff @(posedge clk_i) begin
+    if (s3_valid_q) begin
+      s4_q         <= s3_q;
+      s4_word_q    <= s3_word;
+      s4_exists_q  <= s3_exists;
+      s4_ptr_q     <= s3_ptr;
+      s4_fw_cube_q <= s5_valid_q && (s5_q.code == s3_q.code);
+      s4_fw_word_q <= s5_valid_q && (s5_q.code[CubeW-1:BlockBits] == s3_q.code[CubeW-1:BlockBits]);
+    end
+  end
+
+  // stage 4: page-table read
+  assign s4_word = s4_word_q | ((s4_fw_word_q && w_new_cube_q) ? w_word_q : '0);
+  assign s4_exists = s4_exists_q || (s4_fw_cube_q && w_new_cube_q);
+  assign s4_ptr = (s4_fw_cube_q && w_new_cube_q) ? w_ptr_q : s4_ptr_q;
+
+  always_ff @(posedge clk_i) begin
+    if (s4_valid_q) begin
+      s5_q         <= s4_q;
+      s5_word_q    <= s4_word;
+      s5_exists_q  <= s4_exists;
+      s5_ptr_q     <= s4_ptr;
+      s5_fw_cube_q <= s5_valid_q && (s5_q.code == s4_q.code);
+      s5_fw_word_q <= s5_valid_q && (s5_q.code[CubeW-1:BlockBits] == s4_q.code[CubeW-1:BlockBits]);
+    end
+  end
+
+  // stage 5: the point ahead may have created or extended this cube
+  assign s5_word = s5_word_q | ((s5_fw_word_q && w_new_cube_q) ? w_word_q : '0);
+  assign s5_exists = s5_exists_q || (s5_fw_cube_q && w_new_cube_q);
+  assign s5_ptr = (s5_fw_cube_q && w_new_cube_q) ? w_ptr_q : s5_ptr_q;
+  assign s5_entry = (s5_fw_cube_q && w_valid_q) ? w_entry_q : ptab_rdata;
+
+  assign full_tail = (s5_entry.fill == FillW'(CFG.lanes));
+  assign want_cube = !s5_exists;
+  assign want_page = want_cube || full_tail;
+  assign cube_overflow = want_cube && (cube_count_q == (PtrW + 1)'(CubeLimit));
+  assign page_overflow = want_page && !cube_overflow && (page_count_q == (PageW + 1)'(PageLimit));
+  assign commit = s5_valid_q && !fault_q && !cube_overflow && !page_overflow && !discard_i;
+  assign bit_index = s5_q.code[BlockBits-1:0];
+
+  assign s5_ptr_final = want_cube ? cptr_t'(cube_count_q) : s5_ptr;
+
+  assign point_box.xmin = s5_q.off_x;
+  assign point_box.xmax = s5_q.off_x;
+  assign point_box.ymin = s5_q.off_y;
+  assign point_box.ymax = s5_q.off_y;
+  assign point_box.zmin = s5_q.off_z;
+  assign point_box.zmax = s5_q.off_z;
+
+  always_comb begin
+    merged_box = s5_entry.box;
+    if (s5_q.off_x < merged_box.xmin) merged_box.xmin = s5_q.off_x;
+    if (s5_q.off_x > merged_box.xmax) merged_box.xmax = s5_q.off_x;
+    if (s5_q.off_y < merged_box.ymin) merged_box.ymin = s5_q.off_y;
+    if (s5_q.off_y > merged_box.ymax) merged_box.ymax = s5_q.off_y;
+    if (s5_q.off_z < merged_box.zmin) merged_box.zmin = s5_q.off_z;
+    if (s5_q.off_z > merged_box.zmax) merged_box.zmax = s5_q.off_z;
+  end
+
+  always_comb begin
+    new_entry = s5_entry;
+    slot      = '0;
+    if (want_cube) begin
+      new_entry.head = pg_t'(page_count_q);
+      new_entry.tail = pg_t'(page_count_q);
+      new_entry.fill = FillW'(1);
+      new_entry.box  = point_box;
+    end else if (full_tail) begin
+      new_entry.tail = pg_t'(page_count_q);
+      new_entry.fill = FillW'(1);
+      new_entry.box  = point_box;
+    end else begin
+      slot           = SlotW'(s5_entry.fill);
+      new_entry.fill = s5_entry.fill + 1'b1;
+      new_entry.box  = merged_box;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cube_count_q <= '0;
+      page_count_q <= '0;
+      fault_q      <= 1'b0;
+      status_q     <= StatusOk;
+      w_valid_q    <= 1'b0;
+      w_new_cube_q <= 1'b0;
+      w_new_page_q <= 1'b0;
+    end else if (clear_i || cmd_fire) begin
+      cube_count_q <= '0;
+      page_count_q <= '0;
+      fault_q      <= 1'b0;
+      status_q     <= StatusOk;
+      w_valid_q    <= 1'b0;
+      w_new_cube_q <= 1'b0;
+      w_new_page_q <= 1'b0;
+    end else begin
+      w_valid_q    <= commit;
+      w_new_cube_q <= commit && want_cube;
+      w_new_page_q <= commit && want_page;
+      if (commit && want_cube) begin
+        cube_count_q <= cube_count_q + 1'b1;
+      end
+      if (commit && want_page) begin
+        page_count_q <= page_count_q + 1'b1;
+      end
+      if (s5_valid_q && !fault_q && !discard_i && (cube_overflow || page_overflow)) begin
+        fault_q  <= 1'b1;
+        status_q <= cube_overflow ? StatusCubeOverflow : StatusPageOverflow;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (commit) begin
+      w_ptr_q   <= s5_ptr_final;
+      w_word_q  <= s5_word | (64'd1 << bit_index);
+      w_entry_q <= new_entry;
+      w_slot_q  <= slot;
+      w_point_q <= s5_q.point;
+    end
+  end
+
+  assign fault_o   = fault_q;
+  assign status_o  = status_q;
+
+  // pointer write queue
+  assign ptrq_push = commit && want_cube;
+  assign ptrq_pop  = (ptrq_count_q != '0) && !s2_valid_q && running;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ptrq_count_q <= '0;
+    end else if (clear_i || cmd_fire || discard_i) begin
+      ptrq_count_q <= '0;
+    end else begin
+      ptrq_count_q <= ptrq_count_q + PtrQueueBits'(ptrq_push) - PtrQueueBits'(ptrq_pop);
+    end
+  end
+
+  assign ptrq_tail = $bits(ptrq_tail)'(ptrq_count_q - PtrQueueBits'(ptrq_pop));
+
+  // entry 0 is the oldest and the queue shifts on a pop
+  always_ff @(posedge clk_i) begin
+    if (ptrq_pop) begin
+      for (int i = 0; i < PtrQueueDepth - 1; i++) begin
+        ptrq_code_q[i] <= ptrq_code_q[i+1];
+        ptrq_ptr_q[i]  <= ptrq_ptr_q[i+1];
+      end
+    end
+    if (ptrq_push) begin
+      ptrq_code_q[ptrq_tail] <= s5_q.code;
+      ptrq_ptr_q[ptrq_tail]  <= cptr_t'(cube_count_q);
+    end
+  end
+
+  for (genvar i = 0; i < PtrQueueDepth; i++) begin : g_ptrq
+    assign ptrq_valid[i] = (PtrQueueBits'(i) < ptrq_count_q);
+  end
+
+  // table ports: the build owns them while it runs, the cube unit and debug otherwise
+  assign dbg_issue = dbg_pending_q && idle && !dbg_read_q
+                     && !(dbg_table_q == DbgOccBitmap && occ_re_i)
+                     && !(dbg_table_q == DbgOccPointer && ptr_re_i)
+                     && !(dbg_table_q == DbgPageTable && ptab_re_i)
+                     && !(dbg_table_q == DbgNextPage && next_re_i)
+                     && !(dbg_table_q == DbgPageBox && box_re_i);
+
+  always_comb begin
+    occ_re    = 1'b0;
+    occ_raddr = s2_q.code[CubeW-1:BlockBits];
+    if (running) begin
+      occ_re = s2_valid_q;
+    end else if (idle && occ_re_i) begin
+      occ_re    = 1'b1;
+      occ_raddr = occ_addr_i;
+    end else if (dbg_issue && dbg_table_q == DbgOccBitmap) begin
+      occ_re    = 1'b1;
+      occ_raddr = dbg_addr_q[WordW-1:0];
+    end
+  end
+
+  always_comb begin
+    occ_we    = 1'b0;
+    occ_waddr = s5_q.code[CubeW-1:BlockBits];
+    occ_wdata = s5_word | (64'd1 << bit_index);
+    if (state_q == StClear) begin
+      occ_we    = 1'b1;
+      occ_waddr = clear_addr_q;
+      occ_wdata = '0;
+    end else if (commit && want_cube) begin
+      occ_we = 1'b1;
+    end
+  end
+
+  always_comb begin
+    ptr_ce    = 1'b0;
+    ptr_we    = 1'b0;
+    ptr_addr  = s2_q.code;
+    ptr_wdata = ptrq_ptr_q[0];
+    if (running) begin
+      if (s2_valid_q) begin
+        ptr_ce = 1'b1;
+      end else if (ptrq_pop) begin
+        ptr_ce   = 1'b1;
+        ptr_we   = 1'b1;
+        ptr_addr = ptrq_code_q[0];
+      end
+    end else if (idle && ptr_re_i) begin
+      ptr_ce   = 1'b1;
+      ptr_addr = ptr_addr_i;
+    end else if (dbg_issue && dbg_table_q == DbgOccPointer) begin
+      ptr_ce   = 1'b1;
+      ptr_addr = dbg_addr_q;
+    end
+  end
+
+  always_comb begin
+    ptab_re    = 1'b0;
+    ptab_raddr = s4_ptr;
+    if (running) begin
+      ptab_re = s4_valid_q && s4_exists;
+    end else if (idle && ptab_re_i) begin
+      ptab_re    = 1'b1;
+      ptab_raddr = ptab_addr_i;
+    end else if (dbg_issue && dbg_table_q == DbgPageTable) begin
+      ptab_re    = 1'b1;
+      ptab_raddr = dbg_addr_q[PtrW-1:0];
+    end
+  end
+
+  assign ptab_we = commit;
+
+  always_comb begin
+    next_ce   = 1'b0;
+    next_we   = 1'b0;
+    next_addr = s5_entry.tail;
+    if (running) begin
+      next_ce = commit && !want_cube && full_tail;
+      next_we = next_ce;
+    end else if (idle && next_re_i) begin
+      next_ce   = 1'b1;
+      next_addr = next_addr_i;
+    end else if (dbg_issue && dbg_table_q == DbgNextPage) begin
+      next_ce   = 1'b1;
+      next_addr = dbg_addr_q[PageW-1:0];
+    end
+  end
+
+  always_comb begin
+    box_ce   = 1'b0;
+    box_we   = 1'b0;
+    box_addr = new_entry.tail;
+    if (running) begin
+      box_ce = commit;
+      box_we = commit;
+    end else if (idle && box_re_i) begin
+      box_ce   = 1'b1;
+      box_addr = box_addr_i;
+    end else if (dbg_issue && dbg_table_q == DbgPageBox) begin
+      box_ce   = 1'b1;
+      box_addr = dbg_addr_q[PageW-1:0];
+    end
+  end
+
+  hfps_ram_1r1w #(
+      .DEPTH(Words),
+      .WIDTH(64)
+  ) u_occ (
+      .clk_i  (clk_i),
+      .re_i   (occ_re),
+      .raddr_i(occ_raddr),
+      .rdata_o(occ_rdata),
+      .we_i   (occ_we),
+      .waddr_i(occ_waddr),
+      .wdata_i(occ_wdata)
+  );
+
+  hfps_ram_sp #(
+      .DEPTH(Cubes),
+      .WIDTH(PtrW)
+  ) u_ptr (
+      .clk_i  (clk_i),
+      .ce_i   (ptr_ce),
+      .we_i   (ptr_we),
+      .addr_i (ptr_addr),
+      .wdata_i(ptr_wdata),
+      .rdata_o(ptr_rdata)
+  );
+
+  hfps_ram_1r1w #(
+      .DEPTH(CubeLimit),
+      .WIDTH(EntryW)
+  ) u_ptab (
+      .clk_i  (clk_i),
+      .re_i   (ptab_re),
+      .raddr_i(ptab_raddr),
+      .rdata_o(ptab_rdata),
+      .we_i   (ptab_we),
+      .waddr_i(s5_ptr_final),
+      .wdata_i(new_entry)
+  );
+
+  hfps_ram_sp #(
+      .DEPTH(PageLimit),
+      .WIDTH(PageW)
+  ) u_next (
+      .clk_i  (clk_i),
+      .ce_i   (next_ce),
+      .we_i   (next_we),
+      .addr_i (next_addr),
+      .wdata_i(pg_t'(page_count_q)),
+      .rdata_o(next_rdata)
+  );
+
+  hfps_ram_sp #(
+      .DEPTH(PageLimit),
+      .WIDTH(BoxW)
+  ) u_box (
+      .clk_i  (clk_i),
+      .ce_i   (box_ce),
+      .we_i   (box_we),
+      .addr_i (box_addr),
+      .wdata_i(new_entry.box),
+      .rdata_o(box_rdata)
+  );
+
+  assign occ_rdata_o = occ_rdata;
+  assign ptr_rdata_o = ptr_rdata;
+  assign ptab_rdata_o = ptab_rdata;
+  assign next_rdata_o = next_rdata;
+  assign box_rdata_o = box_rdata;
+
+  // debug reads of the five tables
+  assign dbg_mine = dbg_req_i.table_sel inside {DbgOccBitmap, DbgOccPointer, DbgPageTable,
+                                                DbgNextPage, DbgPageBox};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dbg_pending_q    <= 1'b0;
+      dbg_table_q      <= DbgOccBitmap;
+      dbg_addr_q       <= '0;
+      dbg_read_q       <= 1'b0;
+      dbg_read_table_q <= DbgOccBitmap;
+      dbg_rsp_valid_q  <= 1'b0;
+      dbg_rsp_q        <= '0;
+    end else begin
+      if (dbg_req_valid_i && dbg_mine) begin
+        dbg_pending_q <= 1'b1;
+        dbg_table_q   <= dbg_req_i.table_sel;
+        dbg_addr_q    <= code_t'(dbg_req_i.addr);
+      end else if (dbg_issue) begin
+        dbg_pending_q <= 1'b0;
+      end
+      dbg_read_q <= dbg_issue;
+      if (dbg_issue) begin
+        dbg_read_table_q <= dbg_table_q;
+      end
+      dbg_rsp_valid_q <= dbg_read_q;
+      if (dbg_read_q) begin
+        case (dbg_read_table_q)
+          DbgOccBitmap: dbg_rsp_q <= DbgDataBits'(occ_rdata);
+          DbgOccPointer: dbg_rsp_q <= DbgDataBits'(ptr_rdata);
+          DbgPageTable: dbg_rsp_q <= DbgDataBits'(ptab_rdata);
+          DbgNextPage: dbg_rsp_q <= DbgDataBits'(next_rdata);
+          default: dbg_rsp_q <= DbgDataBits'(box_rdata);
+        endcase
+      end
+    end
+  end
+
+  assign dbg_rsp_valid_o = dbg_rsp_valid_q;
+  assign dbg_rsp_o = dbg_rsp_q;
+
+  // memory writes
+  hfps_build_write #(
+      .ADDR_BITS  (AddrBits),
+      .DATA_BITS  (CFG.data_bits),
+      .LID_BITS   (CFG.lid_bits),
+      .PAGE_BITS  (PageW),
+      .SLOT_BITS  (SlotW),
+      .QUEUE_DEPTH(QueueDepth),
+      .point_t    (point_t),
+      .wr_req_t   (wr_req_t),
+      .wr_dat_t   (wr_dat_t),
+      .wr_rsp_t   (wr_rsp_t)
+  ) u_write (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .flush_i       (clear_i),
+      .discard_i     (discard_i),
+      .coord_base_i  (coord_base_q),
+      .dist_base_i   (dist_base_q),
+      .slot_valid_i  (w_valid_q),
+      .slot_page_i   (w_entry_q.tail),
+      .slot_index_i  (w_slot_q),
+      .slot_point_i  (w_point_q),
+      .page_new_i    (w_new_page_q),
+      .open_o        (write_open),
+      .coord_used_o  (coord_used),
+      .dist_used_o   (dist_used),
+      .idle_o        (write_idle),
+      .busy_o        (write_busy),
+      .wr_req_valid_o(wr_req_valid_o),
+      .wr_req_ready_i(wr_req_ready_i),
+      .wr_req_o      (wr_req_o),
+      .wr_dat_valid_o(wr_dat_valid_o),
+      .wr_dat_ready_i(wr_dat_ready_i),
+      .wr_dat_o      (wr_dat_o),
+      .wr_rsp_valid_i(wr_rsp_valid_i),
+      .wr_rsp_i      (wr_rsp_i)
+  );
+
+  // done once the input has ended and every write has been handed over
+  assign finish = running && in_done_q && !s1_valid_q && !s2_valid_q && !s3_valid_q && !s4_valid_q
+                  && !s5_valid_q && !w_valid_q && write_idle && (ptrq_count_q == '0)
+                  && !discard_i;
+
+  assign busy_o = !idle || done_q || write_busy || dbg_pending_q || dbg_read_q || dbg_rsp_valid_q;
+
+`ifndef SYNTHESIS
+  // assertions sample the reset synchronously through disable iff
+  /* verilator lint_off SYNCASYNCNET */
+  a_no_double_alloc :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    commit && want_cube |-> !s5_word[bit_index]);
+  a_cube_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cube_count_q <= (PtrW + 1)'(CubeLimit));
+  a_page_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) page_count_q <= (PageW + 1)'(PageLimit));
+  a_pages_cover_cubes :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(page_count_q) >= 32'(cube_count_q));
+  a_fill_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    commit && !want_cube |-> (s5_entry.fill != '0) && (s5_entry.fill <= FillW'(CFG.lanes)));
+  a_ptrq_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ptrq_push |-> (ptrq_count_q < PtrQueueBits'(PtrQueueDepth)) || ptrq_pop);
+  a_ptrq_single_hit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s3_valid_q |-> $onehot0(ptrq_hits()));
+  a_queue_hit_exists :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s3_valid_q && s3_queue_hit |-> s3_exists);
+  a_tables_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    running |-> !occ_re_i && !ptr_re_i && !ptab_re_i && !next_re_i && !box_re_i);
+  a_pt_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pt_valid_i |-> !$isunknown(pt_i));
+  a_done_pulse :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) done_o |=> !done_o);
+  a_fault_holds :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    fault_o && !clear_i && !cmd_fire |=> fault_o);
+  /* verilator lint_on SYNCASYNCNET */
+
+  function automatic logic [PtrQueueDepth-1:0] ptrq_hits();
+    for (int i = 0; i < PtrQueueDepth; i++) begin
+      ptrq_hits[i] = ptrq_valid[i] && (ptrq_code_q[i] == s3_q.code);
+    end
+  endfunction
+`endif
+
+endmodule

@@ -1,0 +1,318 @@
+module hfps_build_write
+  import hfps_pkg::*;
+#(
+    parameter int unsigned ADDR_BITS = 40,
+    parameter int unsigned DATA_BITS = 256,
+    parameter int unsigned LID_BITS = 5,
+    parameter int unsigned PAGE_BITS = 14,
+    parameter int unsigned SLOT_BITS = 4,
+    parameter int unsigned QUEUE_DEPTH = 8,
+    parameter type point_t = hfps_pkg::point_t,
+    parameter type wr_req_t = hfps_pkg::wr_req_t,
+    parameter type wr_dat_t = hfps_pkg::wr_dat_t,
+    parameter type wr_rsp_t = hfps_pkg::wr_rsp_t,
+    localparam int unsigned UsedBits = $clog2(QUEUE_DEPTH + 1)
+) (
+    input  logic                    clk_i,
+    input  logic                    rst_ni,
+    input  logic                    flush_i,
+    input  logic                    discard_i,
+    input  logic    [ADDR_BITS-1:0] coord_base_i,
+    input  logic    [ADDR_BITS-1:0] dist_base_i,
+    input  logic                    slot_valid_i,
+    input  logic    [PAGE_BITS-1:0] slot_page_i,
+    input  logic    [SLOT_BITS-1:0] slot_index_i,
+    input  point_t                  slot_point_i,
+    input  logic                    page_new_i,
+    output logic                    open_o,
+    output logic    [ UsedBits-1:0] coord_used_o,
+    output logic    [ UsedBits-1:0] dist_used_o,
+    output logic                    idle_o,
+    output logic                    busy_o,
+    output logic                    wr_req_valid_o,
+    input  logic                    wr_req_ready_i,
+    output wr_req_t                 wr_req_o,
+    output logic                    wr_dat_valid_o,
+    input  logic                    wr_dat_ready_i,
+    output wr_dat_t                 wr_dat_o,
+    input  logic                    wr_rsp_valid_i,
+    input  wr_rsp_t                 wr_rsp_i
+);
+
+  localparam int unsigned SlotsPerBeat = DATA_BITS / SlotBits;
+  localparam int unsigned SlotLaneBits = $clog2(SlotsPerBeat);
+  localparam int unsigned BeatBits = SLOT_BITS - SlotLaneBits;
+  localparam int unsigned PtrBits = $clog2(QUEUE_DEPTH);
+  localparam int unsigned OrderDepth = 8;
+  localparam int unsigned OrderBits = $clog2(OrderDepth + 1);
+  localparam int unsigned PendingBits = 8;
+  localparam int unsigned PageDistShift = 6;
+  localparam int unsigned BeatShift = 5;
+  localparam int unsigned PadBits = SlotBits - $bits(point_t);
+
+  typedef struct packed {
+    logic [PAGE_BITS-1:0] page;
+    logic [BeatBits-1:0]  beat;
+  } beat_addr_t;
+
+  typedef struct packed {
+    logic [SlotsPerBeat-1:0]   mask;
+    point_t [SlotsPerBeat-1:0] slot;
+  } beat_data_t;
+
+  // open beat, closed when the next slot falls elsewhere
+  logic                          open_q;
+  beat_addr_t                    open_addr_q;
+  beat_data_t                    open_data_q;
+  logic                          merge;
+  logic                          close;
+  logic       [SlotLaneBits-1:0] lane;
+
+  // coordinate beats, address side and data side read separately
+  beat_addr_t                    coord_addr_q       [QUEUE_DEPTH];
+  beat_data_t                    coord_data_q       [QUEUE_DEPTH];
+  logic       [       PtrBits:0] coord_wr_q;
+  logic       [       PtrBits:0] coord_aw_q;
+  logic       [       PtrBits:0] coord_w_q;
+  logic                          coord_addr_pending;
+  beat_addr_t                    coord_aw_head;
+  beat_data_t                    coord_w_head;
+
+  // distance records
+  logic                          dist_push;
+  logic                          dist_valid;
+  logic                          dist_pop;
+  logic       [   PAGE_BITS-1:0] dist_page;
+  logic       [    UsedBits-1:0] dist_count;
+  logic                          dist_room;
+  logic                          order_room;
+
+  // address register
+  logic                          aw_valid_q;
+  logic                          aw_dist_q;
+  logic       [   ADDR_BITS-1:0] aw_addr_q;
+  logic                          aw_load;
+  logic                          aw_fire;
+  logic                          pick_dist;
+
+  // data side follows the address order
+  logic                          order_valid;
+  logic                          order_dist;
+  logic       [   OrderBits-1:0] order_count;
+  logic                          w_fire;
+  logic                          w_last;
+  logic                          dist_second_q;
+  logic       [ PendingBits-1:0] pending_q;
+
+  assign lane = slot_index_i[SlotLaneBits-1:0];
+  assign merge = open_q && slot_valid_i && (slot_page_i == open_addr_q.page)
+                 && (slot_index_i[SLOT_BITS-1:SlotLaneBits] == open_addr_q.beat);
+  assign close = open_q && !merge;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_q <= 1'b0;
+    end else if (flush_i || discard_i) begin
+      open_q <= 1'b0;
+    end else if (slot_valid_i) begin
+      open_q <= 1'b1;
+    end else begin
+      open_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (slot_valid_i) begin
+      if (merge) begin
+        open_data_q.mask[lane] <= 1'b1;
+        open_data_q.slot[lane] <= slot_point_i;
+      end else begin
+        open_addr_q.page       <= slot_page_i;
+        open_addr_q.beat       <= slot_index_i[SLOT_BITS-1:SlotLaneBits];
+        open_data_q.mask       <= SlotsPerBeat'(1) << lane;
+        open_data_q.slot[lane] <= slot_point_i;
+      end
+    end
+  end
+
+  assign open_o = open_q;
+
+  // coordinate queue
+  assign coord_addr_pending = (coord_wr_q != coord_aw_q);
+  assign coord_aw_head = coord_addr_q[coord_aw_q[PtrBits-1:0]];
+  assign coord_w_head = coord_data_q[coord_w_q[PtrBits-1:0]];
+  assign coord_used_o = coord_wr_q - coord_w_q;
+
+  always_ff @(posedge clk_i) begin
+    if (close && !discard_i) begin
+      coord_addr_q[coord_wr_q[PtrBits-1:0]] <= open_addr_q;
+      coord_data_q[coord_wr_q[PtrBits-1:0]] <= open_data_q;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      coord_wr_q <= '0;
+      coord_aw_q <= '0;
+      coord_w_q  <= '0;
+    end else if (flush_i) begin
+      coord_wr_q <= '0;
+      coord_aw_q <= '0;
+      coord_w_q  <= '0;
+    end else begin
+      // under discard only beats whose address has gone out stay
+      if (discard_i) begin
+        coord_wr_q <= coord_aw_q;
+      end else if (close) begin
+        coord_wr_q <= coord_wr_q + 1'b1;
+      end
+      if (aw_load && !pick_dist) begin
+        coord_aw_q <= coord_aw_q + 1'b1;
+      end
+      if (w_fire && !order_dist) begin
+        coord_w_q <= coord_w_q + 1'b1;
+      end
+    end
+  end
+
+  // distance record queue
+  assign dist_push = page_new_i && !discard_i;
+
+  hfps_fifo #(
+      .T    (logic [PAGE_BITS-1:0]),
+      .DEPTH(QUEUE_DEPTH)
+  ) u_dist (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (flush_i || discard_i),
+      .in_valid_i (dist_push),
+      .in_ready_o (dist_room),
+      .in_data_i  (slot_page_i),
+      .out_valid_o(dist_valid),
+      .out_ready_i(dist_pop),
+      .out_data_o (dist_page),
+      .count_o    (dist_count)
+  );
+
+  assign dist_used_o = dist_count;
+
+  // address register, loaded only while the data side has room to follow
+  assign aw_fire = aw_valid_q && wr_req_ready_i;
+  assign pick_dist = dist_valid && !discard_i;
+  assign aw_load = (!aw_valid_q || aw_fire) && (pick_dist || (coord_addr_pending && !discard_i))
+                   && (32'(order_count) + 32'(aw_valid_q) < OrderDepth);
+  assign dist_pop = aw_load && pick_dist;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aw_valid_q <= 1'b0;
+      aw_dist_q  <= 1'b0;
+      aw_addr_q  <= '0;
+    end else if (flush_i) begin
+      aw_valid_q <= 1'b0;
+    end else if (aw_load) begin
+      aw_valid_q <= 1'b1;
+      aw_dist_q  <= pick_dist;
+      if (pick_dist) begin
+        aw_addr_q <= dist_base_i + (ADDR_BITS'(dist_page) << PageDistShift);
+      end else begin
+        aw_addr_q <= coord_base_i + (ADDR_BITS'({coord_aw_head.page, coord_aw_head.beat}) << BeatShift);
+      end
+    end else if (aw_fire) begin
+      aw_valid_q <= 1'b0;
+    end
+  end
+
+  assign wr_req_valid_o = aw_valid_q;
+
+  always_comb begin
+    wr_req_o      = '0;
+    wr_req_o.addr = aw_addr_q;
+    wr_req_o.len  = aw_dist_q ? 4'd1 : 4'd0;
+    wr_req_o.id   = LID_BITS'(0);
+  end
+
+  hfps_fifo #(
+      .T    (logic),
+      .DEPTH(OrderDepth)
+  ) u_order (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (flush_i),
+      .in_valid_i (aw_fire),
+      .in_ready_o (order_room),
+      .in_data_i  (aw_dist_q),
+      .out_valid_o(order_valid),
+      .out_ready_i(w_fire && w_last),
+      .out_data_o (order_dist),
+      .count_o    (order_count)
+  );
+
+  // data beats
+  assign w_last = !order_dist || dist_second_q;
+  assign w_fire = order_valid && wr_dat_ready_i;
+  assign wr_dat_valid_o = order_valid;
+
+  always_comb begin
+    wr_dat_o      = '0;
+    wr_dat_o.last = w_last;
+    if (order_dist) begin
+      wr_dat_o.data = '1;
+      wr_dat_o.strb = '1;
+    end else begin
+      for (int s = 0; s < SlotsPerBeat; s++) begin
+        wr_dat_o.data[SlotBits*s+:SlotBits] = {PadBits'(0), coord_w_head.slot[s]};
+        wr_dat_o.strb[8*s+:8] = {8{coord_w_head.mask[s]}};
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dist_second_q <= 1'b0;
+      pending_q     <= '0;
+    end else begin
+      if (flush_i) begin
+        dist_second_q <= 1'b0;
+      end else if (w_fire && order_dist) begin
+        dist_second_q <= !dist_second_q;
+      end
+      pending_q <= pending_q + PendingBits'(aw_fire) - PendingBits'(wr_rsp_valid_i);
+    end
+  end
+
+  assign idle_o = !open_q && !coord_addr_pending && (coord_w_q == coord_wr_q) && !dist_valid
+                  && !aw_valid_q && !order_valid;
+  assign busy_o = !idle_o || (pending_q != '0);
+
+`ifndef SYNTHESIS
+  // assertions sample the reset synchronously through disable iff
+  /* verilator lint_off SYNCASYNCNET */
+  a_coord_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    close && !discard_i |-> (coord_wr_q - coord_w_q) < (PtrBits + 1)'(QUEUE_DEPTH));
+  a_dist_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dist_push |-> dist_room);
+  a_order_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) aw_fire |-> order_room);
+  a_aw_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    wr_req_valid_o && !wr_req_ready_i |=> wr_req_valid_o && $stable(
+      wr_req_o
+  ));
+  a_w_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+    wr_dat_valid_o && !wr_dat_ready_i |=> wr_dat_valid_o && $stable(
+      wr_dat_o
+  ));
+  a_rsp_expected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wr_rsp_valid_i |-> pending_q != '0);
+  a_rsp_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wr_rsp_valid_i |-> !$isunknown(wr_rsp_i));
+  a_no_4k_cross :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    wr_req_valid_o |-> (wr_req_o.addr[11:BeatShift] != '1) || (wr_req_o.len == '0));
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule
