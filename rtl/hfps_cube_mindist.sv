@@ -1,0 +1,137 @@
+// disable iff samples the reset, which is also the flops' asynchronous reset
+/* verilator lint_off SYNCASYNCNET */
+module hfps_cube_mindist #(
+    parameter type payload_t = logic
+) (
+    input  logic             clk_i,
+    input  logic             rst_ni,
+    input  logic             flush_i,
+    input  logic             in_valid_i,
+    input  payload_t         in_payload_i,
+    input  hfps_pkg::coord_t center_i,
+    input  hfps_pkg::coord_t lo_i,
+    input  hfps_pkg::coord_t hi_i,
+    input  hfps_pkg::dist_t  bound_i,
+    output logic             out_valid_o,
+    output payload_t         out_payload_o,
+    output logic             out_pass_o
+);
+
+  import hfps_pkg::*;
+
+  localparam int unsigned Stages = 5;
+  localparam int unsigned GapBits = XBits;
+  localparam int unsigned LowBits = 8;
+  localparam int unsigned HighBits = GapBits - LowBits;
+  localparam int unsigned SquareBits = 2 * GapBits;
+
+  typedef logic [GapBits-1:0] gap_t;
+
+  logic [Stages-1:0] valid_q;
+  payload_t payload_q[Stages];
+
+  gap_t center_axis[3];
+  gap_t lo_axis[3];
+  gap_t hi_axis[3];
+  gap_t gap[3];
+  gap_t gap_q[3];
+  dist_t bound_q[3];
+  logic [LowBits+GapBits-1:0] low_product_q[3];
+  logic [HighBits+GapBits-1:0] high_product_q[3];
+  logic [SquareBits-1:0] square_q[3];
+  logic [SquareBits:0] sum_q;
+  logic [DistBits:0] rest_q;
+  logic pass_q;
+
+  always_comb begin
+    center_axis[0] = center_i.x;
+    center_axis[1] = center_i.y;
+    center_axis[2] = gap_t'(center_i.z);
+    lo_axis[0] = lo_i.x;
+    lo_axis[1] = lo_i.y;
+    lo_axis[2] = gap_t'(lo_i.z);
+    hi_axis[0] = hi_i.x;
+    hi_axis[1] = hi_i.y;
+    hi_axis[2] = gap_t'(hi_i.z);
+  end
+
+  // gap per axis, zero inside the range
+  always_comb begin
+    for (int a = 0; a < 3; a++) begin
+      if (center_axis[a] < lo_axis[a]) begin
+        gap[a] = lo_axis[a] - center_axis[a];
+      end else if (center_axis[a] > hi_axis[a]) begin
+        gap[a] = center_axis[a] - hi_axis[a];
+      end else begin
+        gap[a] = '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+    end else if (flush_i) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= {valid_q[Stages-2:0], in_valid_i};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (in_valid_i) begin
+      payload_q[0] <= in_payload_i;
+      gap_q        <= gap;
+      bound_q[0]   <= bound_i;
+    end
+    for (int s = 1; s < Stages; s++) begin
+      if (valid_q[s-1]) begin
+        payload_q[s] <= payload_q[s-1];
+      end
+    end
+    for (int s = 1; s < 3; s++) begin
+      if (valid_q[s-1]) begin
+        bound_q[s] <= bound_q[s-1];
+      end
+    end
+
+    // square over two stages, as two partial products and their sum
+    if (valid_q[0]) begin
+      for (int a = 0; a < 3; a++) begin
+        low_product_q[a]  <= gap_q[a][LowBits-1:0] * gap_q[a];
+        high_product_q[a] <= gap_q[a][GapBits-1:LowBits] * gap_q[a];
+      end
+    end
+    if (valid_q[1]) begin
+      for (int a = 0; a < 3; a++) begin
+        square_q[a] <= SquareBits'(low_product_q[a]) + (SquareBits'(high_product_q[a]) << LowBits);
+      end
+    end
+
+    // m < D as x2 + y2 < D - z2
+    if (valid_q[2]) begin
+      sum_q  <= (SquareBits + 1)'(square_q[0]) + (SquareBits + 1)'(square_q[1]);
+      rest_q <= {1'b0, bound_q[2]} - (DistBits + 1)'(square_q[2]);
+    end
+    if (valid_q[3]) begin
+      pass_q <= !rest_q[DistBits] && ((DistBits + 1)'(sum_q) < rest_q);
+    end
+  end
+
+  assign out_valid_o = valid_q[Stages-1];
+  assign out_payload_o = payload_q[Stages-1];
+  assign out_pass_o = pass_q;
+
+`ifndef SYNTHESIS
+  a_in_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown({in_valid_i, flush_i}));
+  a_range_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) in_valid_i |-> !$isunknown(
+      {center_i, lo_i, hi_i, bound_i}
+  ));
+  a_range_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    in_valid_i |-> lo_i.x <= hi_i.x && lo_i.y <= hi_i.y && lo_i.z <= hi_i.z);
+`endif
+
+endmodule

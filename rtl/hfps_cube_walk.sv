@@ -1,0 +1,356 @@
+// disable iff samples the reset, which is also the flops' asynchronous reset
+/* verilator lint_off SYNCASYNCNET */
+module hfps_cube_walk #(
+    parameter hfps_pkg::cfg_t CFG = hfps_pkg::CFG,
+    parameter type cube_item_t = logic,
+    parameter type page_item_t = logic,
+    parameter type ptab_entry_t = hfps_pkg::ptab_entry_t,
+    localparam int unsigned CubeBits = CFG.cube_bits,
+    localparam int unsigned CubePtrBits = CFG.cube_ptr_bits,
+    localparam int unsigned PageBits = CFG.page_bits,
+    localparam int unsigned Queries = 1 << CFG.tag_bits
+) (
+    input  logic                                    clk_i,
+    input  logic                                    rst_ni,
+    input  logic                                    flush_i,
+    input  logic             [            2:0][3:0] shift_i,
+    input  logic             [            2:0][2:0] box_shift_i,
+    input  hfps_pkg::coord_t [    Queries-1:0]      center_i,
+    input  hfps_pkg::dist_t  [    Queries-1:0]      bound_i,
+    input  logic                                    first_valid_i,
+    output logic                                    first_ready_o,
+    input  cube_item_t                              first_i,
+    input  logic                                    cube_valid_i,
+    output logic                                    cube_ready_o,
+    input  cube_item_t                              cube_i,
+    output logic                                    ptr_re_o,
+    output logic             [   CubeBits-1:0]      ptr_addr_o,
+    input  logic             [CubePtrBits-1:0]      ptr_rdata_i,
+    output logic                                    ptab_re_o,
+    output logic             [CubePtrBits-1:0]      ptab_addr_o,
+    // the tail box comes from the page box table like every other page
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  ptab_entry_t                             ptab_rdata_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                                    next_re_o,
+    output logic             [   PageBits-1:0]      next_addr_o,
+    input  logic             [   PageBits-1:0]      next_rdata_i,
+    output logic                                    box_re_o,
+    output logic             [   PageBits-1:0]      box_addr_o,
+    input  hfps_pkg::box_t                          box_rdata_i,
+    output logic                                    page_valid_o,
+    input  logic                                    page_ready_i,
+    output page_item_t                              page_o,
+    output logic                                    busy_o
+);
+
+  import hfps_pkg::*;
+
+  localparam int unsigned ChainDepth = 8;
+  localparam int unsigned PageDepth = 16;
+  localparam int unsigned ChainCountBits = $clog2(ChainDepth + 1);
+  localparam int unsigned PageCountBits = $clog2(PageDepth + 1);
+  localparam int unsigned FillBits = LaneBits + 1;
+
+  typedef logic [PageBits-1:0] page_num_t;
+
+  typedef struct packed {
+    logic [CFG.tag_bits-1:0] tag;
+    logic                    marker;
+    logic                    last;
+    logic [2:0][7:0]         cube;
+    page_num_t               head;
+    page_num_t               tail;
+    logic [FillBits-1:0]     fill;
+  } chain_t;
+
+  // lookup, occupancy pointer then page table
+  logic credit_lookup;
+  logic take_first;
+  logic take_cube;
+  logic lookup_valid;
+  cube_item_t lookup_item;
+  logic l1_valid_q;
+  chain_t l1_item_q;
+  logic l2_valid_q;
+  chain_t l2_item_q;
+  logic [CubePtrBits-1:0] l2_ptr_q;
+  logic l3_valid_q;
+  chain_t l3_item_q;
+  logic [ChainCountBits-1:0] lookup_inflight;
+  logic chain_push;
+  chain_t chain_push_data;
+  logic chain_out_valid;
+  logic chain_pop;
+  chain_t chain_out;
+  logic [ChainCountBits-1:0] chain_count;
+  logic chain_room;
+
+  // chain walk
+  chain_t cur_q;
+  logic read_valid_q;
+  page_num_t read_page_q;
+  logic pend_valid_q;
+  page_num_t pend_page_q;
+  logic read_tail;
+  logic chain_next;
+  logic credit_walk;
+  logic issue;
+  logic issue_new;
+  page_num_t issue_page;
+  logic [PageCountBits-1:0] walk_inflight_q;
+
+  // page box test
+  page_item_t test_item;
+  coord_t box_lo;
+  coord_t box_hi;
+  logic to_valid;
+  page_item_t to_item;
+  logic to_pass;
+  logic page_push;
+  logic [PageCountBits-1:0] page_count;
+  logic page_room;
+
+  // center cubes go first
+  assign lookup_inflight = ChainCountBits'(l1_valid_q) + ChainCountBits'(l2_valid_q)
+      + ChainCountBits'(l3_valid_q);
+  assign credit_lookup = (ChainCountBits + 1)'(chain_count) + (ChainCountBits + 1)'(lookup_inflight)
+      < (ChainCountBits + 1)'(ChainDepth);
+  assign take_first = first_valid_i && credit_lookup && !flush_i;
+  assign take_cube = !first_valid_i && cube_valid_i && credit_lookup && !flush_i;
+  assign first_ready_o = take_first || flush_i;
+  assign cube_ready_o = take_cube || flush_i;
+  assign lookup_valid = take_first || take_cube;
+  assign lookup_item = first_valid_i ? first_i : cube_i;
+
+  assign ptr_re_o = lookup_valid && !lookup_item.marker;
+  assign ptr_addr_o = lookup_item.code;
+  assign ptab_re_o = l2_valid_q && !l2_item_q.marker && !flush_i;
+  assign ptab_addr_o = l2_ptr_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      l1_valid_q <= 1'b0;
+      l2_valid_q <= 1'b0;
+      l3_valid_q <= 1'b0;
+    end else if (flush_i) begin
+      l1_valid_q <= 1'b0;
+      l2_valid_q <= 1'b0;
+      l3_valid_q <= 1'b0;
+    end else begin
+      l1_valid_q <= lookup_valid;
+      l2_valid_q <= l1_valid_q;
+      l3_valid_q <= l2_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (lookup_valid) begin
+      l1_item_q.tag    <= lookup_item.tag;
+      l1_item_q.marker <= lookup_item.marker;
+      l1_item_q.last   <= lookup_item.last;
+      l1_item_q.cube   <= lookup_item.cube;
+      l1_item_q.head <= '0;
+      l1_item_q.tail <= '0;
+      l1_item_q.fill <= '0;
+    end
+    if (l1_valid_q) begin
+      l2_item_q <= l1_item_q;
+      l2_ptr_q  <= ptr_rdata_i;
+    end
+    if (l2_valid_q) begin
+      l3_item_q <= l2_item_q;
+    end
+  end
+
+  assign chain_push = l3_valid_q && !flush_i;
+
+  always_comb begin
+    chain_push_data = l3_item_q;
+    chain_push_data.head = ptab_rdata_i.head;
+    chain_push_data.tail = ptab_rdata_i.tail;
+    chain_push_data.fill = ptab_rdata_i.fill;
+    if (l3_item_q.marker) begin
+      chain_push_data.head = '0;
+      chain_push_data.tail = '0;
+      chain_push_data.fill = '0;
+    end
+  end
+
+  hfps_fifo #(
+      .T    (chain_t),
+      .DEPTH(ChainDepth)
+  ) u_chain_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (flush_i),
+      .in_valid_i (chain_push),
+      .in_ready_o (chain_room),
+      .in_data_i  (chain_push_data),
+      .out_valid_o(chain_out_valid),
+      .out_ready_i(chain_pop),
+      .out_data_o (chain_out),
+      .count_o    (chain_count)
+  );
+
+  // one page a cycle; the next-page data addresses the next read directly
+  assign read_tail = (read_page_q == cur_q.tail);
+  assign chain_next = read_valid_q && !cur_q.marker && !read_tail;
+  assign credit_walk = (PageCountBits + 1)'(page_count) + (PageCountBits + 1)'(walk_inflight_q)
+      < (PageCountBits + 1)'(PageDepth);
+  assign issue_new = !chain_next && !pend_valid_q && chain_out_valid;
+  assign issue = credit_walk && !flush_i && (chain_next || pend_valid_q || chain_out_valid);
+  assign chain_pop = issue && issue_new;
+
+  always_comb begin
+    if (chain_next) begin
+      issue_page = next_rdata_i;
+    end else if (pend_valid_q) begin
+      issue_page = pend_page_q;
+    end else begin
+      issue_page = chain_out.head;
+    end
+  end
+
+  assign next_re_o = issue && !(issue_new && chain_out.marker);
+  assign box_re_o = next_re_o;
+  assign next_addr_o = issue_page;
+  assign box_addr_o = issue_page;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_valid_q    <= 1'b0;
+      pend_valid_q    <= 1'b0;
+      walk_inflight_q <= '0;
+    end else if (flush_i) begin
+      read_valid_q    <= 1'b0;
+      pend_valid_q    <= 1'b0;
+      walk_inflight_q <= '0;
+    end else begin
+      read_valid_q <= issue;
+      if (chain_next && !issue) begin
+        pend_valid_q <= 1'b1;
+      end else if (issue) begin
+        pend_valid_q <= 1'b0;
+      end
+      walk_inflight_q <= walk_inflight_q + PageCountBits'(issue) - PageCountBits'(to_valid);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (chain_pop) begin
+      cur_q <= chain_out;
+    end
+    if (issue) begin
+      read_page_q <= issue_page;
+    end
+    if (chain_next && !issue) begin
+      pend_page_q <= next_rdata_i;
+    end
+  end
+
+  // page box in points
+  always_comb begin
+    logic [15:0] origin[3];
+    logic [15:0] lo[3];
+    logic [15:0] hi[3];
+    logic [BoxBits-1:0] box_min[3];
+    logic [BoxBits-1:0] box_max[3];
+    box_min[0] = box_rdata_i.xmin;
+    box_max[0] = box_rdata_i.xmax;
+    box_min[1] = box_rdata_i.ymin;
+    box_max[1] = box_rdata_i.ymax;
+    box_min[2] = box_rdata_i.zmin;
+    box_max[2] = box_rdata_i.zmax;
+    for (int a = 0; a < 3; a++) begin
+      origin[a] = 16'(cur_q.cube[a]) << shift_i[a];
+      lo[a] = origin[a] | (16'(box_min[a]) << box_shift_i[a]);
+      hi[a] = origin[a] | (16'(box_max[a]) << box_shift_i[a])
+          | ((16'(1) << box_shift_i[a]) - 16'(1));
+    end
+    box_lo = '{z: ZBits'(lo[2]), y: YBits'(lo[1]), x: XBits'(lo[0])};
+    box_hi = '{z: ZBits'(hi[2]), y: YBits'(hi[1]), x: XBits'(hi[0])};
+    if (cur_q.marker) begin
+      box_lo = '0;
+      box_hi = '0;
+    end
+    test_item.tag = cur_q.tag;
+    test_item.marker = cur_q.marker;
+    test_item.last = cur_q.last;
+    test_item.page = read_page_q;
+    for (int i = 0; i < Lanes; i++) begin
+      test_item.mask[i] = !read_tail || (FillBits'(i) < cur_q.fill);
+    end
+  end
+
+  hfps_cube_mindist #(
+      .payload_t(page_item_t)
+  ) u_box_test (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .flush_i      (flush_i),
+      .in_valid_i   (read_valid_q),
+      .in_payload_i (test_item),
+      .center_i     (center_i[cur_q.tag]),
+      .lo_i         (box_lo),
+      .hi_i         (box_hi),
+      .bound_i      (bound_i[cur_q.tag]),
+      .out_valid_o  (to_valid),
+      .out_payload_o(to_item),
+      .out_pass_o   (to_pass)
+  );
+
+  assign page_push = to_valid && (to_item.marker || to_pass) && !flush_i;
+
+  hfps_fifo #(
+      .T    (page_item_t),
+      .DEPTH(PageDepth)
+  ) u_page_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (flush_i),
+      .in_valid_i (page_push),
+      .in_ready_o (page_room),
+      .in_data_i  (to_item),
+      .out_valid_o(page_valid_o),
+      .out_ready_i(page_ready_i),
+      .out_data_o (page_o),
+      .count_o    (page_count)
+  );
+
+  assign busy_o = (lookup_inflight != '0) || (chain_count != '0) || read_valid_q || pend_valid_q
+      || (walk_inflight_q != '0) || (page_count != '0);
+
+`ifndef SYNTHESIS
+  a_chain_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i) chain_push |-> chain_room);
+  a_page_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i) page_push |-> page_room);
+  a_first_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+    first_valid_i && !first_ready_o |=> first_valid_i && $stable(
+      first_i
+  ));
+  a_cube_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+    cube_valid_i && !cube_ready_o |=> cube_valid_i && $stable(
+      cube_i
+  ));
+  a_tail_fill :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+    chain_pop && !chain_out.marker |-> chain_out.fill >= FillBits'(1)
+      && chain_out.fill <= FillBits'(Lanes));
+  a_read_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+    read_valid_q && !cur_q.marker |-> !$isunknown(
+      box_rdata_i
+  ));
+  a_head_first :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+    chain_pop |=> read_page_q == cur_q.head);
+  a_pend_quiet :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+    pend_valid_q |-> !read_valid_q);
+`endif
+
+endmodule
