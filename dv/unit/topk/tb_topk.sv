@@ -27,30 +27,30 @@ module tb_topk;
   logic busy;
 
   hfps_topk #(
-    .CFG        (CFG),
-    .query_t    (query_t),
-    .cand_t     (cand_t),
-    .thresh_t   (thresh_t),
-    .row_entry_t(row_entry_t)
+      .CFG        (CFG),
+      .query_t    (query_t),
+      .cand_t     (cand_t),
+      .thresh_t   (thresh_t),
+      .row_entry_t(row_entry_t)
   ) dut (
-    .clk_i       (clk),
-    .rst_ni      (rst_n),
-    .clear_i     (clear),
-    .discard_i   (discard),
-    .clear_busy_o(clear_busy),
-    .qry_valid_i (qry_valid),
-    .qry_i       (qry),
-    .cand_valid_i(cand_valid),
-    .cand_ready_o(cand_ready),
-    .cand_i      (cand),
-    .fin_valid_i (fin_valid),
-    .fin_ready_o (fin_ready),
-    .fin_tag_i   (fin_tag),
-    .thresh_o    (thresh),
-    .row_valid_o (row_valid),
-    .row_ready_i (row_ready),
-    .row_o       (row),
-    .busy_o      (busy)
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .clear_i     (clear),
+      .discard_i   (discard),
+      .clear_busy_o(clear_busy),
+      .qry_valid_i (qry_valid),
+      .qry_i       (qry),
+      .cand_valid_i(cand_valid),
+      .cand_ready_o(cand_ready),
+      .cand_i      (cand),
+      .fin_valid_i (fin_valid),
+      .fin_ready_o (fin_ready),
+      .fin_tag_i   (fin_tag),
+      .thresh_o    (thresh),
+      .row_valid_o (row_valid),
+      .row_ready_i (row_ready),
+      .row_o       (row),
+      .busy_o      (busy)
   );
 
   // reference model
@@ -81,10 +81,10 @@ module tb_topk;
     sorted_keys(tag, keys);
     first = (keys.size() > 0) ? keys[0].nindex : '0;
     for (int p = 0; p < model_k[tag]; p++) begin
-      entry.tag = tag_t'(tag);
-      entry.pos = KBits'(p);
+      entry.tag   = tag_t'(tag);
+      entry.pos   = KBits'(p);
       entry.index = (p < keys.size()) ? keys[p].nindex : first;
-      entry.last = (p == model_k[tag] - 1);
+      entry.last  = (p == model_k[tag] - 1);
       expect_rows.push_back(entry);
     end
   endfunction
@@ -99,11 +99,11 @@ module tb_topk;
       if (thresh.valid[t]) begin
         sorted_keys(t, keys);
         if (model_k[t] < 1 || keys.size() < model_k[t]) begin
-          fail($sformatf("tag %0d threshold valid with %0d of %0d entries", t, keys.size(),
-                         model_k[t]));
+          fail($sformatf(
+               "tag %0d threshold valid with %0d of %0d entries", t, keys.size(), model_k[t]));
         end else if (thresh.key[t] < keys[model_k[t]-1]) begin
-          fail($sformatf("tag %0d threshold %h below k-th key %h", t, thresh.key[t],
-                         keys[model_k[t]-1]));
+          fail($sformatf(
+               "tag %0d threshold %h below k-th key %h", t, thresh.key[t], keys[model_k[t]-1]));
         end
       end
     end
@@ -116,12 +116,17 @@ module tb_topk;
     thresh_checks++;
     if (keys.size() >= model_k[tag]) begin
       if (!thresh.valid[tag] || thresh.key[tag] != keys[model_k[tag]-1]) begin
-        fail($sformatf("tag %0d settled threshold %0b/%h, expected %h", tag, thresh.valid[tag],
-                       thresh.key[tag], keys[model_k[tag]-1]));
+        fail($sformatf(
+             "tag %0d settled threshold %0b/%h, expected %h",
+             tag,
+             thresh.valid[tag],
+             thresh.key[tag],
+             keys[model_k[tag]-1]
+             ));
       end
     end else if (thresh.valid[tag]) begin
-      fail($sformatf("tag %0d threshold valid with %0d entries, K %0d", tag, keys.size(),
-                     model_k[tag]));
+      fail($sformatf(
+           "tag %0d threshold valid with %0d entries, K %0d", tag, keys.size(), model_k[tag]));
     end
   endfunction
 
@@ -178,9 +183,9 @@ module tb_topk;
   function automatic key_t make_key(int tag, bit knn, int unsigned range);
     key_t key;
     if (sent[tag].size() > 0 && $urandom_range(7) == 0) begin
-      return sent[tag][$urandom_range(sent[tag].size() - 1)];
+      return sent[tag][$urandom_range(sent[tag].size()-1)];
     end
-    key.dval = knn ? dist_t'($urandom_range(range)) : '0;
+    key.dval   = knn ? dist_t'($urandom_range(range)) : '0;
     key.nindex = IdxBits'($urandom_range((1 << IdxBits) - 1));
     sent[tag].push_back(key);
     return key;
@@ -201,7 +206,7 @@ module tb_topk;
   task automatic send_fin(int tag);
     @(negedge clk);
     fin_valid = 1'b1;
-    fin_tag = tag_t'(tag);
+    fin_tag   = tag_t'(tag);
     do @(posedge clk); while (!fin_ready);
     @(negedge clk);
     fin_valid = 1'b0;
@@ -247,7 +252,7 @@ module tb_topk;
       if ($urandom_range(99) < gap_percent) begin
         cand_valid = 1'b0;
       end else begin
-        pick = live[$urandom_range(live.size() - 1)];
+        pick = live[$urandom_range(live.size()-1)];
         cand_valid = 1'b1;
         cand.tag = tag_t'(pick);
         cand.key = make_key(pick, knn[pick], range);
@@ -307,8 +312,8 @@ module tb_topk;
     repeat (30) begin
       @(negedge clk);
       cand_valid = 1'b1;
-      cand.tag = tag_t'(2);
-      cand.key = make_key(2, 1'b1, 50);
+      cand.tag   = tag_t'(2);
+      cand.key   = make_key(2, 1'b1, 50);
     end
     @(negedge clk);
     cand_valid = 1'b0;
