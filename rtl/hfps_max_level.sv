@@ -1,0 +1,215 @@
+module hfps_max_level
+  import hfps_pkg::*;
+#(
+    parameter int unsigned WORDS = 1024,
+    localparam int unsigned WordBits = (WORDS > 1) ? $clog2(WORDS) : 1
+) (
+    input  logic                clk_i,
+    input  logic                rst_ni,
+    input  logic                clear_i,
+    output logic                clear_busy_o,
+    input  logic                wr_valid_i,
+    input  logic [WordBits-1:0] wr_word_i,
+    input  logic [LaneBits-1:0] wr_lane_i,
+    input  key_t                wr_key_i,
+    input  logic                refresh_en_i,
+    output logic                up_valid_o,
+    output logic [WordBits-1:0] up_word_o,
+    output key_t                up_key_o,
+    output logic                idle_o,
+    input  logic                rd_valid_i,
+    input  logic [WordBits-1:0] rd_word_i,
+    output key_t [   Lanes-1:0] rd_keys_o
+);
+
+  typedef logic [WordBits-1:0] word_t;
+
+  function automatic key_t max_key(key_t a, key_t b);
+    return (b > a) ? b : a;
+  endfunction
+
+  // clear walks every word of every bank at once
+  logic  clearing_q;
+  word_t clear_word_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      clearing_q   <= 1'b0;
+      clear_word_q <= '0;
+    end else if (clear_i) begin
+      clearing_q   <= 1'b1;
+      clear_word_q <= '0;
+    end else if (clearing_q) begin
+      clear_word_q <= clear_word_q + 1'b1;
+      if (clear_word_q == word_t'(WORDS - 1)) begin
+        clearing_q <= 1'b0;
+      end
+    end
+  end
+
+  assign clear_busy_o = clearing_q;
+
+  // change queue and its dedup bits
+  logic              pop;
+  logic              push;
+  logic              head_valid;
+  word_t             head_word;
+  logic              queue_empty;
+  logic  [WORDS-1:0] queued_q;
+  logic              popped_now;
+
+  // a word popped in this cycle reads the banks before the concurrent write
+  // lands, so that write must queue the word again
+  assign popped_now = pop && head_word == wr_word_i;
+  assign push = wr_valid_i && !clearing_q && (!queued_q[wr_word_i] || popped_now);
+  assign pop = head_valid && refresh_en_i && !clearing_q && !clear_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queued_q <= '0;
+    end else if (clear_i) begin
+      queued_q <= '0;
+    end else begin
+      for (int w = 0; w < WORDS; w++) begin
+        if (push && wr_word_i == word_t'(w)) begin
+          queued_q[w] <= 1'b1;
+        end else if (pop && head_word == word_t'(w)) begin
+          queued_q[w] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  hfps_max_fifo #(
+      .DEPTH(WORDS),
+      .WIDTH(WordBits)
+  ) u_changes (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (clear_i),
+      .push_i     (push),
+      .push_data_i(wr_word_i),
+      .out_valid_o(head_valid),
+      .pop_i      (pop),
+      .out_data_o (head_word),
+      .empty_o    (queue_empty)
+  );
+
+  // key banks, one per lane
+  logic  bank_re;
+  word_t bank_raddr;
+
+  assign bank_re = pop || rd_valid_i;
+  assign bank_raddr = pop ? head_word : rd_word_i;
+
+  for (genvar b = 0; b < Lanes; b++) begin : g_bank
+    hfps_ram_1r1w #(
+        .DEPTH(WORDS),
+        .WIDTH(KeyBits)
+    ) u_bank (
+        .clk_i  (clk_i),
+        .re_i   (bank_re),
+        .raddr_i(bank_raddr),
+        .rdata_o(rd_keys_o[b]),
+        .we_i   (clearing_q || (wr_valid_i && wr_lane_i == LaneBits'(b))),
+        .waddr_i(clearing_q ? clear_word_q : wr_word_i),
+        .wdata_i(clearing_q ? key_t'('0) : wr_key_i)
+    );
+  end
+
+  // refresh, read then register then three compare levels, the last compare
+  // level feeds the write of the next level
+  logic                read_valid_q;
+  word_t               read_word_q;
+  logic                keys_valid_q;
+  word_t               keys_word_q;
+  key_t  [  Lanes-1:0] keys_q;
+  logic                half_valid_q;
+  word_t               half_word_q;
+  key_t  [Lanes/2-1:0] half_q;
+  logic                quarter_valid_q;
+  word_t               quarter_word_q;
+  key_t  [Lanes/4-1:0] quarter_q;
+  logic                pair_valid_q;
+  word_t               pair_word_q;
+  key_t  [Lanes/8-1:0] pair_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_valid_q <= 1'b0;
+      keys_valid_q <= 1'b0;
+      half_valid_q <= 1'b0;
+      quarter_valid_q <= 1'b0;
+      pair_valid_q <= 1'b0;
+    end else if (clear_i) begin
+      read_valid_q <= 1'b0;
+      keys_valid_q <= 1'b0;
+      half_valid_q <= 1'b0;
+      quarter_valid_q <= 1'b0;
+      pair_valid_q <= 1'b0;
+    end else begin
+      read_valid_q <= pop;
+      keys_valid_q <= read_valid_q;
+      half_valid_q <= keys_valid_q;
+      quarter_valid_q <= half_valid_q;
+      pair_valid_q <= quarter_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pop) begin
+      read_word_q <= head_word;
+    end
+    if (read_valid_q) begin
+      keys_word_q <= read_word_q;
+      keys_q <= rd_keys_o;
+    end
+    if (keys_valid_q) begin
+      half_word_q <= keys_word_q;
+      for (int i = 0; i < Lanes / 2; i++) begin
+        half_q[i] <= max_key(keys_q[2*i], keys_q[2*i+1]);
+      end
+    end
+    if (half_valid_q) begin
+      quarter_word_q <= half_word_q;
+      for (int i = 0; i < Lanes / 4; i++) begin
+        quarter_q[i] <= max_key(half_q[2*i], half_q[2*i+1]);
+      end
+    end
+    if (quarter_valid_q) begin
+      pair_word_q <= quarter_word_q;
+      for (int i = 0; i < Lanes / 8; i++) begin
+        pair_q[i] <= max_key(quarter_q[2*i], quarter_q[2*i+1]);
+      end
+    end
+  end
+
+  assign up_valid_o = pair_valid_q;
+  assign up_word_o = pair_word_q;
+  assign up_key_o = max_key(pair_q[0], pair_q[1]);
+
+  assign idle_o = queue_empty && !read_valid_q && !keys_valid_q && !half_valid_q
+               && !quarter_valid_q && !pair_valid_q && !clearing_q;
+
+`ifndef SYNTHESIS
+  initial begin
+    a_lanes : assert (Lanes == 16);
+  end
+
+  a_read_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(pop && rd_valid_i));
+  a_read_when_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_valid_i |-> idle_o);
+  a_no_write_while_clearing :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) clearing_q |-> !wr_valid_i);
+  a_word_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wr_valid_i |-> int'(wr_word_i) < WORDS);
+  a_queued_matches :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) queue_empty |-> queued_q == '0);
+  a_pop_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+      {pop, push, wr_valid_i, rd_valid_i, refresh_en_i}
+  ));
+`endif
+
+endmodule
