@@ -1,0 +1,36 @@
++incdir+dv/tb
+rtl/hfps_pkg.sv
+rtl/common/hfps_ram_sp.sv
+rtl/common/hfps_ram_1r1w.sv
+rtl/common/hfps_clkgate.sv
+rtl/common/hfps_sync.sv
+rtl/common/hfps_rst_sync.sv
+rtl/common/hfps_fifo.sv
+rtl/hfps_regs.sv
+rtl/hfps_pwr.sv
+rtl/hfps_mport.sv
+rtl/hfps_ingest.sv
+rtl/hfps_build.sv
+rtl/hfps_cube.sv
+rtl/hfps_pcache.sv
+rtl/hfps_dist.sv
+rtl/hfps_max.sv
+rtl/hfps_topk.sv
+rtl/hfps_seq.sv
+rtl/hfps_out.sv
+rtl/hfps_top.sv
+dv/macros/fakeram7_128x64.sv
+dv/macros/fakeram7_2048x39.sv
+dv/macros/fakeram7_256x256.sv
+dv/macros/fakeram7_256x32.sv
+dv/macros/fakeram7_64x256.sv
+dv/macros/fakeregfile_128x64.sv
+dv/macros/fakeregfile_64x64.sv
+dv/tb/tb_pkg.sv
+dv/tb/axi_dram.sv
+dv/tb/axil_host.sv
+dv/tb/qchan_ctrl.sv
+dv/tb/tb_top.sv
+dv/tb/tb_dpi.c
+dv/model/hfps_ref.c
+dv/model/scene.c
