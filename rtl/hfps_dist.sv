@@ -212,19 +212,7 @@ module hfps_dist
     end
   end
 
-  // a query accepted in the same cycle as one of its pages is taken directly
-  always_comb begin
-    if (qry_valid_i && qry_i.tag == dlv_i.tag) begin
-      query_sel = '{
-          mode: qry_i.mode,
-          center_index: qry_i.center.index,
-          center: qry_i.center.pos,
-          bound: qry_i.bound
-      };
-    end else begin
-      query_sel = query_q[dlv_i.tag];
-    end
-  end
+  assign query_sel = query_q[dlv_i.tag];
 
   // input stage
   logic                      in_valid_q;
@@ -233,8 +221,18 @@ module hfps_dist
   point_t     [NumLanes-1:0] in_slot_q;
   dist_t      [NumLanes-1:0] in_dval_q;
   logic                      dlv_fire;
+  logic                      alive_q;
 
-  assign dlv_ready_o = run && !clear_i;
+  // no delivery is taken while in reset
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alive_q <= 1'b0;
+    end else begin
+      alive_q <= 1'b1;
+    end
+  end
+
+  assign dlv_ready_o = alive_q && run && !clear_i;
   assign dlv_fire = dlv_valid_i && dlv_ready_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -793,6 +791,11 @@ module hfps_dist
   assert property (@(posedge clk_i) disable iff (!rst_ni) retire_q |-> pages_open > 0);
   a_idle_means_retired :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !busy_o |-> pages_open == 0);
+  a_query_first :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    qry_valid_i && dlv_valid_i |-> qry_i.tag != dlv_i.tag);
+  a_reset_closed :
+  assert property (@(posedge clk_i) !rst_ni |-> !dlv_ready_o);
   a_evals_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni) evals_o <= (LaneBits + 1)'(NumLanes));
 `endif

@@ -95,8 +95,19 @@ module hfps_max
   logic upd_write;
   logic walk_busy;
   logic dbg_issue;
+  logic alive_q;
 
-  assign upd_ready_o = discard_i || (!clearing && !clear_i && !walk_busy && !dbg_issue);
+  // no update or walk is taken while in reset
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alive_q <= 1'b0;
+    end else begin
+      alive_q <= 1'b1;
+    end
+  end
+
+  assign upd_ready_o = alive_q && (discard_i || (!clearing && !clear_i && !walk_busy
+                    && !dbg_issue));
   assign upd_fire = upd_valid_i && upd_ready_o;
   assign upd_write = upd_fire && !discard_i;
 
@@ -266,7 +277,7 @@ module hfps_max
   logic                       walk_read;
   logic        [         1:0] walk_read_level;
 
-  assign walk_ready_o = walk_state_q == WalkIdle && !clearing && !clear_i;
+  assign walk_ready_o = alive_q && walk_state_q == WalkIdle && !clearing && !clear_i;
   assign walk_fire = walk_valid_i && walk_ready_o;
   assign walk_busy = walk_state_q != WalkIdle || walk_fire;
   assign walk_start = walk_state_q == WalkWait && all_idle && !discard_i;

@@ -670,6 +670,42 @@ module tb_dist;
     thresh = '0;
   endtask
 
+  task automatic flush_expected();
+    exp_ret.delete();
+    exp_upd.delete();
+    exp_retire.delete();
+    exp_cands.delete();
+    got_cands.delete();
+    retire_cands_seen.delete();
+    evals_seen = 0;
+    evals_expected = 0;
+  endtask
+
+  // reset while pages flow, the port stays closed until reset has ended
+  task automatic reset_in_traffic();
+    new_queries(ModeFps, 0, 1'b1);
+    set_ready(40, 40, 40);
+    fork
+      run_pages(80, 0, 0);
+      begin
+        repeat ($urandom_range(20, 60)) @(negedge clk);
+        rst_n = 1'b0;
+        flush_expected();
+        repeat (3) begin
+          #1;
+          if (dlv_ready || ret_valid || upd_valid || cand_valid || retire_valid || busy) begin
+            $error("lanes not quiet in reset");
+            errors++;
+          end
+          @(negedge clk);
+        end
+        rst_n = 1'b1;
+      end
+    join
+    wait_idle();
+    check_cands();
+  endtask
+
   int unsigned seed;
   int pages;
 
@@ -790,15 +826,8 @@ module tb_dist;
     clear = 1'b1;
     @(negedge clk);
     clear = 1'b0;
-    exp_ret.delete();
-    exp_upd.delete();
-    exp_retire.delete();
-    exp_cands.delete();
-    got_cands.delete();
-    retire_cands_seen.delete();
+    flush_expected();
     repeat (3) @(negedge clk);
-    evals_seen = 0;
-    evals_expected = 0;
     if (busy || ret_valid || upd_valid || cand_valid) begin
       $error("output left after clear");
       errors++;
@@ -806,6 +835,13 @@ module tb_dist;
     new_queries(ModeFps, 1, 1'b0);
     set_ready(80, 80, 80);
     run_pages(pages / 4, 1, 0);
+    wait_idle();
+    check_cands();
+
+    reset_in_traffic();
+    new_queries(ModeKnn, 2, 1'b0);
+    set_ready(70, 70, 70);
+    run_pages(pages / 4, 2, 0);
     wait_idle();
     check_cands();
 

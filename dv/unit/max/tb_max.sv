@@ -537,6 +537,28 @@ module tb_max;
     repeat (2) @(negedge clk);
     walk_and_check(-1);
 
+    // reset during an update burst, then a new job
+    fork
+      update_burst(150, 0, 400);
+      begin
+        repeat ($urandom_range(30, 80)) @(negedge clk);
+        rst_n = 1'b0;
+        repeat (3) begin
+          #1;
+          if (upd_ready || walk_ready || sample_valid || dbg_rsp_valid || busy) begin
+            $error("hierarchy not quiet in reset");
+            errors++;
+          end
+          @(negedge clk);
+        end
+        rst_n = 1'b1;
+      end
+    join
+    clear_job();
+    update_burst(100, 3, 50);
+    walk_and_check(-1);
+    check_levels(1'b0);
+
     clear_job();
     finish_test();
   end
