@@ -75,6 +75,7 @@ module axi_dram #(
     logic [ID_BITS-1:0] id;
     int resp;
     longint unsigned ready_at;
+    longint unsigned addr;
   } response_t;
 
   typedef struct {
@@ -137,6 +138,12 @@ module axi_dram #(
   int cpl_writes = 0;
   int cpl_write_errors = 0;
   event cpl_written;
+
+  // first error response handed to the master
+  bit first_error_valid = 0;
+  longint unsigned first_error_addr = 0;
+  int first_error_client = 0;
+  int first_error_resp = 0;
 
   function automatic bit roll(int percent);
     return percent >= 100 || ($urandom_range(99) < percent);
@@ -328,6 +335,7 @@ module axi_dram #(
         r.id = head.id;
         r.resp = head.resp;
         r.ready_at = cycle + longint'($urandom_range(b_delay_max, b_delay_min));
+        r.addr = head.addr;
         responses.push_back(r);
       end
       void'(writes.pop_front());
@@ -429,6 +437,12 @@ module axi_dram #(
               reads[index].addr < probe_high[p])
             probe_read_bytes[p] += BEAT_BYTES;
         last_read_cycle = cycle;
+        if (rresp != 0 && !first_error_valid) begin
+          first_error_valid = 1;
+          first_error_addr = reads[index].addr;
+          first_error_client = client_of(reads[index].id);
+          first_error_resp = rresp;
+        end
         reads[index].beat++;
         if (reads[index].beat > reads[index].len) begin
           reads.delete(index);
@@ -446,6 +460,12 @@ module axi_dram #(
           cpl_writes++;
           if (responses[index].resp != 0) cpl_write_errors++;
           ->cpl_written;
+        end
+        if (bresp != 0 && !first_error_valid) begin
+          first_error_valid = 1;
+          first_error_addr = responses[index].addr;
+          first_error_client = client_of(bid);
+          first_error_resp = bresp;
         end
         responses.delete(index);
         writes_open--;

@@ -226,7 +226,20 @@ typedef struct {
   char *code;
   char *path;
   int counted;
+  int enable;
+  char value;
 } vcd_var_t;
+
+static int vcd_enables_found;
+static int vcd_enables_high;
+
+int tb_vcd_enables_found(void) { return vcd_enables_found; }
+int tb_vcd_enables_high(void) { return vcd_enables_high; }
+
+/* SRAM macro enables, by port name */
+static int vcd_is_enable(const char *name) {
+  return !strcmp(name, "ce_in") || !strcmp(name, "ren_in") || !strcmp(name, "wen_in");
+}
 
 static int vcd_excluded(const char *path, const char *exclude) {
   char words[512];
@@ -286,6 +299,8 @@ int tb_vcd_toggles(const char *file, uint64_t from, const char *exclude, const c
         vars[var_count].code = strdup(code);
         vars[var_count].path = strdup(path);
         vars[var_count].counted = !vcd_excluded(path, exclude);
+        vars[var_count].enable = vcd_is_enable(name);
+        vars[var_count].value = 'x';
         var_count++;
       } else if (!strcmp(token, "$enddefinitions")) {
         in_defs = 0;
@@ -313,18 +328,21 @@ int tb_vcd_toggles(const char *file, uint64_t from, const char *exclude, const c
     }
     if (token[0] == '$') continue;
     const char *code;
+    char scalar = 0;
     if (token[0] == 'b' || token[0] == 'B' || token[0] == 'r' || token[0] == 'R') {
       if (fscanf(in, "%65535s", token) != 1) break;
       code = token;
     } else {
+      scalar = token[0];
       code = token + 1;
     }
-    if (now <= from) continue;
     if (clock_code[0] && !strcmp(code, clock_code)) continue;
     size_t slot = vcd_hash(code) & (table_size - 1);
     while (table[slot] >= 0 && strcmp(vars[table[slot]].code, code))
       slot = (slot + 1) & (table_size - 1);
-    if (table[slot] < 0 || !vars[table[slot]].counted) continue;
+    if (table[slot] < 0) continue;
+    if (scalar) vars[table[slot]].value = scalar;
+    if (now <= from || !vars[table[slot]].counted) continue;
     toggles++;
     if (report && reported < 20) {
       fprintf(stderr, "idle toggle at %llu: %s\n", (unsigned long long)now,
@@ -333,6 +351,19 @@ int tb_vcd_toggles(const char *file, uint64_t from, const char *exclude, const c
     }
   }
   fclose(in);
+  vcd_enables_found = 0;
+  vcd_enables_high = 0;
+  for (size_t i = 0; i < var_count; i++) {
+    if (!vars[i].enable) continue;
+    size_t slot = vcd_hash(vars[i].code) & (table_size - 1);
+    while (table[slot] >= 0 && strcmp(vars[table[slot]].code, vars[i].code))
+      slot = (slot + 1) & (table_size - 1);
+    vcd_enables_found++;
+    if (table[slot] >= 0 && vars[table[slot]].value != '0') {
+      vcd_enables_high++;
+      if (report) fprintf(stderr, "SRAM enable not low while idle: %s\n", vars[i].path);
+    }
+  }
   for (size_t i = 0; i < var_count; i++) {
     free(vars[i].code);
     free(vars[i].path);

@@ -199,6 +199,8 @@ package tb_pkg;
   import "DPI-C" function void ref_biased_prepare(int unsigned centers);
   import "DPI-C" function int unsigned ref_biased(int unsigned index);
 
+  import "DPI-C" function int tb_vcd_enables_found();
+  import "DPI-C" function int tb_vcd_enables_high();
   import "DPI-C" function int tb_vcd_toggles(string file, longint unsigned from, string exclude,
                                              string clock_name, int report);
 

@@ -246,10 +246,636 @@
     check(value == ID_VALUE, $sformatf("ID reads %h in the first cycle after reset", value));
   endtask
 
+  // a small job on a fresh slot, for the exact run after a fault
+  task automatic good_job(int slot, string label);
+    job_t job;
+    job = default_job(slot);
+    load_scene(job, SCENE_STREET, 1200, $urandom, $urandom_range(1));
+    apply_split(job, 773);
+    pick_start(job);
+    job.m = 60 + $urandom_range(60);
+    job.tag = $urandom;
+    $display("%s: exact job, start %0d, m %0d", label, job.start, job.m);
+    run_job(job);
+  endtask
+
+  // a bus error on one client ends the job; the next job is exact
+  task automatic test_bus_error();
+    int client = plus_int("client", CL_INGEST);
+    int resp = plus_int("resp", RESP_SLVERR);
+    int rounds = plus_int("rounds", 1);
+    logic [31:0] info, addr_lo, addr_hi, value;
+    apply_traffic();
+    program_rings(8, 8);
+    for (int round = 0; round < rounds; round++) begin
+      job_t job;
+      cpl_t cpl;
+      int serial;
+      build_job(job, 2 * round, $urandom);
+      u_dram.first_error_valid = 0;
+      case (client)
+        CL_DESC:
+          u_dram.add_error(DRING_BASE + 64 * longint'(dring_prod),
+                           DRING_BASE + 64 * longint'(dring_prod) + 63, 0, 1, 0, CL_DESC, resp, 1);
+        CL_INGEST:
+          u_dram.add_error(job.input_addr + 16 * $urandom_range(job.n - 1),
+                           job.input_addr + 16 * longint'(job.n), 0, 1, 0, CL_INGEST, resp, 1);
+        CL_BUILD:
+          u_dram.add_error(job.page_coord_addr, job.page_dist_addr + 64 * 16384, 0, 0, 1, CL_BUILD,
+                           resp, 1);
+        CL_FILL:
+          u_dram.add_error(job.page_coord_addr, job.page_dist_addr + 64 * 16384,
+                           cycle + 2000 + $urandom_range(4000), 1, 0, CL_FILL, resp, 1);
+        CL_WRITEBACK:
+          u_dram.add_error(job.page_dist_addr, job.page_dist_addr + 64 * 16384,
+                           cycle + $urandom_range(4000), 0, 1, CL_WRITEBACK, resp, 1);
+        CL_OUT:
+          u_dram.add_error(job.sample_addr, job.sample_addr + 4 * longint'(job.m), 0, 0, 1, CL_OUT,
+                           resp, 1);
+        default: fail($sformatf("no bus error case for client %0d", client));
+      endcase
+      serial = job_serial;
+      submit(job);
+      wait_record(cpl);
+      if (cpl.status < 0) return;
+      check(u_dram.first_error_valid, $sformatf("no error response reached client %0d", client));
+      check_job(job, serial, cpl, STS_BUS, client);
+      reg_read(REG_BUSERR_INFO, info);
+      reg_read(REG_BUSERR_ADDR_LO, addr_lo);
+      reg_read(REG_BUSERR_ADDR_HI, addr_hi);
+      if (client == CL_DESC) begin
+        reg_read(REG_IRQ_STATUS, value);
+        check(value[IRQ_DESC_ERR], $sformatf("IRQ_STATUS %h lacks the fetch error bit", value));
+        reg_read(REG_DRING_CONS, value);
+        check(value == dring_prod, $sformatf("DRING_CONS %0d after a failed fetch, expected %0d",
+                                             value, dring_prod));
+        reg_write(REG_IRQ_STATUS, 32'h8);
+        reg_read(REG_IRQ_STATUS, value);
+        check(!value[IRQ_DESC_ERR], "fetch error bit not cleared by writing one");
+      end else begin
+        check(info[0] && info[3:1] == client && info[5:4] == resp,
+              $sformatf("BUSERR_INFO %h, expected client %0d response %0d", info, client, resp));
+        check({addr_hi[7:0], addr_lo} == u_dram.first_error_addr[39:0],
+              $sformatf("BUSERR_ADDR %h, the failing burst starts at %h", {addr_hi[7:0], addr_lo},
+                        u_dram.first_error_addr));
+      end
+      u_dram.clear_errors();
+      good_job(2 * round + 1, $sformatf("after the bus error on client %0d", client));
+      reg_read(REG_BUSERR_INFO, info);
+      check(!info[0], $sformatf("BUSERR_INFO %h still valid after a clean job", info));
+    end
+  endtask
+
+  // the completion record's write fails: the queue halts until the host clears the flag
+  task automatic test_cpl_error();
+    job_t first, second;
+    cpl_t cpl;
+    logic [31:0] value;
+    int serial_first, serial_second;
+    longint unsigned slot_addr;
+    apply_traffic();
+    program_rings(8, 8);
+    first = default_job(0);
+    load_scene(first, SCENE_STREET, 1000, $urandom, FMT_FP32);
+    pick_start(first);
+    first.m = 50;
+    first.tag = 32'hC0DE_0001;
+    second = default_job(1);
+    load_scene(second, SCENE_STREET, 1100, $urandom, FMT_INT16);
+    pick_start(second);
+    second.m = 70;
+    second.tag = 32'hC0DE_0002;
+    slot_addr = CRING_BASE;
+    dram_fill(slot_addr, 32, POISON);
+    u_dram.add_error(slot_addr, slot_addr + 31, 0, 0, 1, CL_OUT, RESP_SLVERR, 1);
+    serial_first = job_serial;
+    submit(first);
+    serial_second = job_serial;
+    post_desc(second);
+    ring_doorbell();
+    begin
+      int guard = 0;
+      do begin
+        wait_cycles(64);
+        reg_read(REG_IRQ_STATUS, value);
+        guard++;
+      end while (!value[IRQ_CPL_ERR] && guard < 20000);
+    end
+    check(value[IRQ_CPL_ERR], "completion write error not flagged in IRQ_STATUS");
+    check(irq === 1'b1, "interrupt low with the completion write error flagged");
+    reg_expect(REG_CPL_ERR_TAG, first.tag, "CPL_ERR_TAG");
+    reg_read(REG_CPL_ERR_STATUS, value);
+    check(value[7:0] == expected_status(first, serial_first),
+          $sformatf("CPL_ERR_STATUS %h", value));
+    reg_read(REG_STATUS, value);
+    check(value[ST_HALTED], $sformatf("STATUS %h does not show the halted queue", value));
+    reg_expect(REG_CRING_PROD, 0, "CRING_PROD after the failed record");
+    wait_cycles(3000);
+    reg_expect(REG_DRING_CONS, 1, "DRING_CONS while the queue is halted");
+    check_samples(first, "job before the failed record");
+    u_dram.clear_errors();
+    reg_write(REG_IRQ_STATUS, 32'h2);
+    wait_record(cpl);
+    check(cpl.tag == second.tag, $sformatf("record in slot 0 has tag %h, expected the next job's",
+                                          cpl.tag));
+    check_job(second, serial_second, cpl);
+    reg_read(REG_STATUS, value);
+    check(!value[ST_HALTED], $sformatf("STATUS %h still halted", value));
+  endtask
+
+  // field out of range: descriptor status and no memory access but the fetch and record
+  task automatic test_desc_errors();
+    job_t job;
+    cpl_t cpl;
+    int cases = 15;
+    apply_traffic();
+    program_rings(4, 4);
+    for (int c = 0; c < cases; c++) begin
+      longint unsigned reads_before[8], writes_before[8];
+      int serial;
+      job = default_job(0);
+      load_scene(job, SCENE_STREET, 1000, 77, FMT_FP32);
+      job.m = 20;
+      job.start = 3;
+      job.mode = MODE_FPS;
+      case (c)
+        0: job.mode = 3;
+        1: begin job.sx = 8; job.sy = 8; job.sz = 2; end
+        2: begin job.sx = 9; job.sy = 7; job.sz = 1; end
+        3: begin job.sx = 0; job.sy = 9; job.sz = 8; end
+        4: job.n = 0;
+        5: job.n = 131073;
+        6: job.m = 0;
+        7: job.m = job.n + 1;
+        8: job.start = job.n;
+        9: begin job.mode = MODE_BALL; job.k = 0; end
+        10: begin job.mode = MODE_KNN; job.k = 65; end
+        11: job.ox = 1;
+        12: job.oy = 16;
+        13: job.oz = 30721;
+        14: job.page_dist_addr = job.page_dist_addr + 256;
+      endcase
+      for (int i = 0; i < 8; i++) begin
+        reads_before[i] = u_dram.read_beats[i];
+        writes_before[i] = u_dram.write_beats[i];
+      end
+      serial = job_serial;
+      submit(job);
+      wait_record(cpl);
+      if (cpl.status < 0) return;
+      check(tb_ref_desc_valid(desc_copy_addr(serial)) == 0,
+            $sformatf("descriptor case %0d is valid in the model", c));
+      check_job(job, serial, cpl, STS_DESC);
+      for (int i = 0; i < 8; i++) begin
+        longint unsigned reads = u_dram.read_beats[i] - reads_before[i];
+        longint unsigned writes = u_dram.write_beats[i] - writes_before[i];
+        check(reads == ((i == CL_DESC) ? 2 : 0) && writes == ((i == CL_OUT) ? 1 : 0),
+              $sformatf("descriptor case %0d: client %0d read %0d and wrote %0d beats", c, i, reads,
+                        writes));
+      end
+    end
+    good_job(1, "after the descriptor errors");
+  endtask
+
+  // too few points, dropped start, cube overflow
+  task automatic test_faults();
+    job_t job;
+    cpl_t cpl;
+    apply_traffic();
+    program_rings(8, 8);
+
+    job = default_job(0);
+    load_scene(job, SCENE_UNIFORM, 10000, $urandom, FMT_INT16);
+    job.m = 10;
+    job.start = 0;
+    run_job(job, STS_CUBE_OVF);
+    good_job(1, "after the cube overflow");
+
+    job = default_job(2);
+    load_scene(job, SCENE_DROPS, 1500, $urandom, FMT_FP32);
+    void'(tb_ref_ingest_dram(job.input_addr, job.n, job.format, job.scale, job.ox, job.oy, job.oz));
+    job.start = 0;
+    while (ref_admitted(job.start)) job.start++;
+    job.m = 10;
+    $display("dropped start point %0d", job.start);
+    run_job(job, STS_NOT_ENOUGH);
+    good_job(3, "after the dropped start point");
+
+    job = default_job(4);
+    load_scene(job, SCENE_DROPS, 1500, $urandom, FMT_FP32);
+    pick_start(job);
+    job.m = ref_admitted_count() + 1;
+    run_job(job, STS_NOT_ENOUGH);
+
+    job = default_job(5);
+    load_scene(job, SCENE_DROPS, 1500, $urandom, FMT_FP32);
+    pick_start(job);
+    job.m = ref_admitted_count();
+    if (job.m > 300) job.m = 300;
+    run_job(job, STS_OK_DROPS);
+  endtask
+
+  // abort in each phase, while idle and near the end
+  task automatic test_abort();
+    logic [31:0] value;
+    apply_traffic();
+    program_rings(8, 8);
+    for (int round = 0; round < 4; round++) begin
+      job_t job;
+      cpl_t cpl;
+      int serial;
+      logic [31:0] prod_before;
+      job = default_job(2 * round);
+      load_scene(job, SCENE_STREET, 2000, $urandom, FMT_FP32);
+      pick_start(job);
+      job.m = 200;
+      job.tag = 32'hAB00_0000 + round;
+      serial = job_serial;
+      submit(job);
+      case (round)
+        0: wait_cycles(50 + $urandom_range(300));
+        1: begin
+          int guard = 0;
+          do begin
+            reg_read(REG_ITERATION, value);
+            guard++;
+          end while (value < 20 && guard < 100000);
+        end
+        2: wait_cycles($urandom_range(3000));
+        default: wait_cycles(10);
+      endcase
+      reg_write(REG_ABORT, 1);
+      wait_record(cpl);
+      if (cpl.status < 0) return;
+      if (round < 2) check_job(job, serial, cpl, STS_ABORTED);
+      else if (cpl.status == STS_ABORTED) check_job(job, serial, cpl, STS_ABORTED);
+      else check_job(job, serial, cpl);
+      wait_cycles(2000);
+      reg_read(REG_CRING_PROD, prod_before);
+      check(prod_before[15:0] == cring_cons, "a second record followed the aborted job");
+
+      // abort while idle has no effect
+      reg_write(REG_ABORT, 1);
+      wait_cycles(500);
+      reg_read(REG_CRING_PROD, value);
+      check(value == prod_before, "abort while idle wrote a record");
+      expect_idle_status();
+      good_job(2 * round + 1, $sformatf("after abort %0d", round));
+    end
+  endtask
+
+  // random jobs through the rings, checked in order
+  task automatic test_mix();
+    int total = plus_int("jobs", 40);
+    int grouping = plus_int("grouping", 0);
+    int ring = plus_int("ring", 8);
+    job_t jobs[$];
+    int serials[$];
+    int posted = 0;
+    int done = 0;
+    apply_traffic();
+    program_rings(ring, ring);
+    while (done < total) begin
+      // keep up to ring - 1 descriptors queued
+      while (posted < total && posted - done < ring - 1) begin
+        job_t job;
+        int kind;
+        int splits[3] = '{773, 881, 665};
+        job = default_job(posted);
+        kind = ($urandom_range(9) == 0) ? SCENE_DROPS : SCENE_STREET;
+        load_scene(job, kind, 1000 + $urandom_range(1500), $urandom, $urandom_range(1));
+        apply_split(job, splits[$urandom_range(2)]);
+        pick_start(job);
+        job.m = 1 + $urandom_range(120);
+        job.tag = 32'h4D00_0000 + posted;
+        if (grouping) begin
+          job.mode = $urandom_range(2);
+          job.k = 1 + $urandom_range(63);
+          job.radius2 = 1 << $urandom_range(10, 22);
+        end
+        serials.push_back(job_serial);
+        post_desc(job);
+        jobs.push_back(job);
+        posted++;
+        if ($urandom_range(2) == 0 || posted - done == ring - 1 || posted == total) ring_doorbell();
+      end
+      begin
+        cpl_t cpl;
+        wait_record(cpl);
+        if (cpl.status < 0) return;
+        check(cpl.tag == jobs[0].tag, $sformatf("record %0d has tag %h, expected %h in ring order",
+                                                done, cpl.tag, jobs[0].tag));
+        check_job(jobs[0], serials[0], cpl);
+        void'(jobs.pop_front());
+        void'(serials.pop_front());
+        done++;
+      end
+    end
+    expect_idle_status();
+  endtask
+
+  // a full completion ring stops the fetch until the host frees a slot
+  task automatic test_cring_full();
+    job_t jobs[3];
+    int serials[3];
+    cpl_t cpl;
+    logic [31:0] value;
+    longint unsigned desc_reads;
+    apply_traffic();
+    program_rings(8, 2);
+    for (int j = 0; j < 3; j++) begin
+      jobs[j] = default_job(j);
+      load_scene(jobs[j], SCENE_STREET, 1000, $urandom, FMT_FP32);
+      pick_start(jobs[j]);
+      jobs[j].m = 40;
+      jobs[j].tag = 32'hF000_0000 + j;
+      serials[j] = job_serial;
+      post_desc(jobs[j]);
+    end
+    ring_doorbell();
+    wait_record(cpl, 0, 0);
+    check_job(jobs[0], serials[0], cpl);
+    desc_reads = u_dram.read_bursts[CL_DESC];
+    wait_cycles(5000);
+    reg_read(REG_DRING_CONS, value);
+    check(value == 1, $sformatf("DRING_CONS %0d with the completion ring full", value));
+    check(u_dram.read_bursts[CL_DESC] == desc_reads, "descriptor fetched with the completion ring full");
+    cring_cons = (cring_cons + 1) % cring_size;
+    reg_write(REG_CRING_CONS, cring_cons);
+    for (int j = 1; j < 3; j++) begin
+      wait_record(cpl);
+      check(cpl.tag == jobs[j].tag, $sformatf("record tag %h, expected %h", cpl.tag, jobs[j].tag));
+      check_job(jobs[j], serials[j], cpl);
+    end
+    reg_read(REG_IRQ_STATUS, value);
+    check(!value[IRQ_CPL], $sformatf("IRQ_STATUS %h with every record read", value));
+    wait_cycles(4);
+    check(irq === 1'b0, "interrupt high with every record read");
+  endtask
+
+  // quiescence requests: denied during a job, accepted when idle, woken by a doorbell
+  task automatic test_qchan();
+    job_t job;
+    cpl_t cpl;
+    int serial;
+    bit accepted;
+    int denied = 0;
+    logic [31:0] value;
+    apply_traffic();
+    program_rings(8, 8);
+
+    // idle: accepted, then back to run
+    u_qch.wake_on_active = 0;
+    u_qch.request(accepted);
+    check(accepted, "quiescence request denied while idle");
+    wait_cycles(50);
+    u_qch.leave();
+    reg_read(REG_STATUS, value);
+    check(!value[ST_QUIESCENT], $sformatf("STATUS %h after leaving the stopped state", value));
+    u_qch.wake_on_active = 1;
+
+    // requests at random points of a job are denied
+    job = default_job(0);
+    load_scene(job, SCENE_STREET, 1500, $urandom, FMT_FP32);
+    pick_start(job);
+    job.m = 150;
+    serial = job_serial;
+    submit(job);
+    for (int i = 0; i < plus_int("requests", 12); i++) begin
+      wait_cycles($urandom_range(40, 2500));
+      if (u_dram.cpl_writes - cpl_writes_at_reset >= jobs_rung) break;
+      u_qch.request(accepted);
+      if (!accepted) denied++;
+      else u_qch.leave();
+    end
+    check(denied > 0, "no quiescence request was denied during the job");
+    wait_record(cpl);
+    check_job(job, serial, cpl);
+
+    // idle again: accept, stop the clock, then a doorbell wakes the block
+    wait_cycles(20);
+    u_qch.request(accepted);
+    check(accepted, "quiescence request denied after the job");
+    if (accepted) begin
+      u_qch.stop_clock();
+      wait_cycles(300);
+      job = default_job(1);
+      load_scene(job, SCENE_STREET, 1000, $urandom, FMT_INT16);
+      pick_start(job);
+      job.m = 64;
+      serial = job_serial;
+      post_desc(job);
+      fork
+        ring_doorbell();
+        begin
+          wait (s_axil_awvalid === 1'b1);
+          @(negedge clk);
+          check(qactive === 1'b1, "QACTIVE low with a register write waiting while stopped");
+        end
+      join
+      check(u_qch.wakes > 0, "the controller never saw QACTIVE");
+      wait_record(cpl);
+      check_job(job, serial, cpl);
+    end
+
+    // doorbells around the request, at several offsets
+    for (int offset = 0; offset < 6; offset++) begin
+      job = default_job(2 + offset);
+      load_scene(job, SCENE_STREET, 1000, $urandom, FMT_FP32);
+      pick_start(job);
+      job.m = 30;
+      serial = job_serial;
+      post_desc(job);
+      fork
+        begin
+          wait_cycles(offset);
+          ring_doorbell();
+        end
+        begin
+          u_qch.request(accepted);
+        end
+      join
+      if (accepted) u_qch.leave();
+      wait_record(cpl);
+      check_job(job, serial, cpl);
+    end
+  endtask
+
+  // nothing outside the register block and the Q-Channel logic moves while idle
+  task automatic test_idle_toggle();
+    job_t job;
+    int toggles;
+    string file = plus_string("vcd", "build/idle_toggle.vcd");
+    longint unsigned from;
+    program_rings(8, 8);
+    good_job(0, "before the idle window");
+    u_dram.full_speed();
+    reg_write(REG_IRQ_ENABLE, 0);
+    wait_cycles(500);
+    $dumpfile(file);
+    $dumpvars(0, u_dut);
+    wait_cycles(2);
+    from = longint'($time);
+    wait_cycles(plus_int("idle_cycles", 2000));
+    $dumpoff;
+    $dumpflush;
+    toggles = tb_vcd_toggles(file, from, plus_string("exclude", "u_regs,u_pwr"),
+                             ".tb_top.u_dut.clk_i", 1);
+    check(toggles >= 0, $sformatf("the dump %s could not be read", file));
+    check(toggles == 0, $sformatf("%0d value changes outside the register block and Q-Channel logic while idle",
+                                  toggles));
+    check(tb_vcd_enables_found() > 0, "no SRAM enable found in the dump");
+    check(tb_vcd_enables_high() == 0,
+          $sformatf("%0d SRAM enables high while idle", tb_vcd_enables_high()));
+    $display("idle window of %0d cycles: %0d toggles, %0d SRAM enables, %0d high",
+             plus_int("idle_cycles", 2000), toggles, tb_vcd_enables_found(), tb_vcd_enables_high());
+    good_job(1, "after the idle window");
+  endtask
+
+  // reset in the middle of a job, then an access in the first cycle and an exact job
+  task automatic test_reset_mid();
+    logic [31:0] value;
+    apply_traffic();
+    for (int round = 0; round < plus_int("rounds", 3); round++) begin
+      job_t job;
+      program_rings(8, 8);
+      job = default_job(2 * round);
+      load_scene(job, SCENE_STREET, 2000, $urandom, FMT_FP32);
+      pick_start(job);
+      job.m = 200;
+      submit(job);
+      wait_cycles(100 + $urandom_range(round == 0 ? 500 : 20000));
+      $display("reset %0d at cycle %0d", round, cycle);
+      apply_reset(3 + $urandom_range(10));
+      @(posedge clk);
+      @(posedge clk);
+      u_host.read32(REG_ID, value);
+      check(value == ID_VALUE, $sformatf("ID reads %h in the first cycle after reset", value));
+      reg_expect(REG_DRING_CONS, 0, "DRING_CONS after reset");
+      reg_expect(REG_CRING_PROD, 0, "CRING_PROD after reset");
+      reg_expect(REG_STATUS, 0, "STATUS after reset");
+      program_rings(8, 8);
+      good_job(2 * round + 1, $sformatf("after reset %0d", round));
+    end
+  endtask
+
+  // chained jobs read the previous job's sample coordinates without the host
+  task automatic test_chain();
+    job_t jobs[3];
+    int serials[3];
+    int sizes[3];
+    cpl_t cpl;
+    sizes[0] = plus_int("n", 3000);
+    sizes[1] = plus_int("m1", 600);
+    sizes[2] = plus_int("m2", 150);
+    apply_traffic();
+    program_rings(8, 8);
+    jobs[0] = default_job(0);
+    load_scene(jobs[0], SCENE_STREET, sizes[0], $urandom, FMT_FP32);
+    pick_start(jobs[0]);
+    jobs[0].m = sizes[1];
+    for (int j = 1; j < 3; j++) begin
+      jobs[j] = default_job(j);
+      jobs[j].format = FMT_INT16;
+      jobs[j].input_addr = jobs[j - 1].coord_addr;
+      jobs[j].n = jobs[j - 1].m;
+      jobs[j].m = (j == 1) ? sizes[2] : plus_int("m3", 40);
+      jobs[j].start = $urandom_range(jobs[j].n - 1);
+      jobs[j].ox = jobs[0].ox;
+      jobs[j].oy = jobs[0].oy;
+      jobs[j].oz = jobs[0].oz;
+    end
+    for (int j = 0; j < 3; j++) begin
+      jobs[j].tag = 32'hC4A1_0000 + j;
+      serials[j] = job_serial;
+      post_desc(jobs[j]);
+    end
+    ring_doorbell();
+    for (int j = 0; j < 3; j++) begin
+      wait_record(cpl);
+      check(cpl.tag == jobs[j].tag, $sformatf("chain record %0d has tag %h", j, cpl.tag));
+      check_job(jobs[j], serials[j], cpl);
+    end
+  endtask
+
+  // targets measured at the ports and against the performance counters
+  task automatic test_perf();
+    job_t job;
+    cpl_t cpl;
+    int serial;
+    int unsigned perf[16];
+    longint unsigned started, elapsed, loop_bytes;
+    real nm;
+    longint unsigned cycle_limit = plus_int("cycle_limit", 0);
+    u_dram.full_speed();
+    program_rings(4, 4);
+    job = default_job(0);
+    load_scene(job, SCENE_STREET, plus_int("n", 16384), plus_int("scene_seed", 1), FMT_FP32);
+    job.start = plus_int("start", 0);
+    job.m = plus_int("m", 4096);
+    job.tag = 32'h9E2F_0001;
+    u_dram.set_probe(0, job.page_coord_addr, job.page_coord_addr + 128 * 16384);
+    u_dram.set_probe(1, job.page_dist_addr, job.page_dist_addr + 64 * 16384);
+    u_dram.clear_counters();
+    serial = job_serial;
+    submit(job);
+    started = doorbell_cycle;
+    wait_record(cpl);
+    elapsed = u_dram.cpl_b_cycle - started;
+    check_job(job, serial, cpl);
+    read_perf(perf);
+    loop_bytes = u_dram.probe_read_bytes[0] + u_dram.probe_read_bytes[1];
+    nm = real'(job.n) * real'(job.m);
+    $display("performance, %0d points to %0d samples:", job.n, job.m);
+    $display("  cycles, doorbell to record response: %0d (record %0d, counter %0d)", elapsed,
+             cpl.cycles, perf[PERF_CYC_JOB]);
+    $display("  phase cycles: build %0d, sampling %0d, grouping %0d, completion %0d",
+             perf[PERF_CYC_BUILD], perf[PERF_CYC_SAMPLE], perf[PERF_CYC_GROUP], perf[PERF_CYC_DONE]);
+    $display("  bytes read from the page regions: %0d (sampling counter %0d), limit 3%% of 12NM = %0d",
+             loop_bytes, perf[PERF_RD_SAMPLE], longint'(0.03 * 12.0 * nm));
+    $display("  distance evaluations: %0d, limit 4%% of NM = %0d", perf[PERF_EVALS],
+             longint'(0.04 * nm));
+    $display("  page cache hits %0d, misses %0d, iterations %0d", perf[PERF_HITS], perf[PERF_MISSES],
+             perf[PERF_ITERATIONS]);
+    check(perf[PERF_ITERATIONS] == job.m - 1, $sformatf("iteration counter %0d, expected %0d",
+                                                          perf[PERF_ITERATIONS], job.m - 1));
+    check(longint'(perf[PERF_RD_SAMPLE]) == loop_bytes,
+          $sformatf("sampling read counter %0d, the page regions were read %0d bytes",
+                    perf[PERF_RD_SAMPLE], loop_bytes));
+    check(longint'(perf[PERF_CYC_JOB]) <= elapsed && longint'(cpl.cycles) <= elapsed,
+          $sformatf("cycle counters %0d and %0d exceed the %0d cycles seen at the ports",
+                    perf[PERF_CYC_JOB], cpl.cycles, elapsed));
+    check(perf[PERF_MISSES] * 128 <= u_dram.probe_read_bytes[0],
+          "more page cache misses than coordinate records read");
+    if (cycle_limit != 0)
+      check(elapsed <= cycle_limit, $sformatf("target missed: %0d cycles, limit %0d", elapsed,
+                                             cycle_limit));
+    if (plus_int("check_traffic", 0)) begin
+      check(real'(loop_bytes) <= 0.03 * 12.0 * nm,
+            $sformatf("target missed: %0d bytes read in the sampling loop, limit %0d", loop_bytes,
+                      longint'(0.03 * 12.0 * nm)));
+      check(real'(perf[PERF_EVALS]) <= 0.04 * nm,
+            $sformatf("target missed: %0d distance evaluations, limit %0d", perf[PERF_EVALS],
+                      longint'(0.04 * nm)));
+    end
+  endtask
+
   task automatic run_test(string name);
     case (name)
       "fps": test_fps();
       "regs": test_regs();
+      "bus_error": test_bus_error();
+      "cpl_error": test_cpl_error();
+      "desc_errors": test_desc_errors();
+      "faults": test_faults();
+      "abort": test_abort();
+      "mix": test_mix();
+      "cring_full": test_cring_full();
+      "qchan": test_qchan();
+      "idle_toggle": test_idle_toggle();
+      "reset_mid": test_reset_mid();
+      "chain": test_chain();
+      "perf": test_perf();
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask

@@ -235,7 +235,9 @@ module tb_top;
 
   // the testbench's view of work in flight, for the quiescence checks
   int jobs_submitted = 0;
+  int jobs_rung = 0;
   int records_seen = 0;
+  int cpl_writes_at_reset = 0;
 
   // watchdog
   always @(posedge clk) begin
@@ -269,6 +271,18 @@ module tb_top;
   always @(posedge clk) begin
     if (rst_n && qacceptn === 1'b0 && (m_axi_arvalid === 1'b1 || m_axi_awvalid === 1'b1))
       fail("memory request issued while the Q-Channel is stopped");
+  end
+
+  // an accepted quiescence request finds no job, descriptor or transfer in flight
+  always @(posedge clk) begin
+    if (rst_n && $fell(qacceptn)) begin
+      if (u_dram.reads_open() != 0 || u_dram.writes_outstanding() != 0)
+        fail($sformatf("quiescence accepted with %0d reads and %0d writes outstanding",
+                       u_dram.reads_open(), u_dram.writes_outstanding()));
+      if (u_dram.cpl_writes - cpl_writes_at_reset < jobs_rung)
+        fail($sformatf("quiescence accepted with %0d of %0d jobs unfinished",
+                       jobs_rung - (u_dram.cpl_writes - cpl_writes_at_reset), jobs_rung));
+    end
   end
 
   a_outputs_known: assert property (@(posedge clk_dut) disable iff (!rst_n || edges_after_reset < 2)
@@ -334,6 +348,10 @@ module tb_top;
     rst_n = 1;
     dring_prod = 0;
     cring_cons = 0;
+    jobs_submitted = 0;
+    jobs_rung = 0;
+    records_seen = 0;
+    cpl_writes_at_reset = u_dram.cpl_writes;
   endtask
 
   // debug window
@@ -474,6 +492,7 @@ module tb_top;
   endtask
 
   task automatic ring_doorbell();
+    jobs_rung = jobs_submitted;
     reg_write(REG_DRING_PROD, dring_prod);
     doorbell_cycle = cycle;
   endtask
@@ -534,6 +553,7 @@ module tb_top;
   task automatic check_samples(job_t job, string label);
     int bad = 0;
     int bad_coords = 0;
+    void'(tb_ref_ingest_dram(job.input_addr, job.n, job.format, job.scale, job.ox, job.oy, job.oz));
     if (ref_fps(job.start, job.m) != 0) begin
       fail($sformatf("%s: the model refuses start %0d and M %0d", label, job.start, job.m));
       return;
