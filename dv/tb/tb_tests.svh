@@ -139,6 +139,13 @@
       if (cpl.status < 0) return;
       check_job(job, serial, cpl);
       expect_idle_status();
+      reg_expect(REG_JOB_TAG, job.tag, "JOB_TAG");
+      if (cpl.status <= STS_OK_DROPS) begin
+        logic [31:0] value;
+        reg_expect(REG_ITERATION, job.m - 1, "ITERATION");
+        reg_read(REG_PERF + 4 * PERF_ITERATIONS, value);
+        check(value == job.m - 1, $sformatf("iteration counter %0d, expected %0d", value, job.m - 1));
+      end
       $display("job %0d: %0d cycles", j, cpl.cycles);
     end
   endtask

@@ -492,8 +492,9 @@ module tb_top;
   endtask
 
   task automatic ring_doorbell();
-    jobs_rung = jobs_submitted;
+    int posted = jobs_submitted;
     reg_write(REG_DRING_PROD, dring_prod);
+    jobs_rung = posted;
     doorbell_cycle = cycle;
   endtask
 
