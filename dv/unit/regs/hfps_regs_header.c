@@ -4,6 +4,11 @@
 
 #include "../../../sw/hfps_regs.h"
 
+/* some simulators build this file as C++ */
+#ifdef __cplusplus
+extern "C" {
+#endif
+
 static const uint32_t offsets[] = {
   HFPS_ID,            HFPS_VERSION,        HFPS_DRING_BASE_LO, HFPS_DRING_BASE_HI,
   HFPS_DRING_SIZE,    HFPS_DRING_PROD,     HFPS_DRING_CONS,    HFPS_CRING_BASE_LO,
@@ -95,3 +100,7 @@ int hfps_header_cpl_offset(int field) {
     default: return -1;
   }
 }
+
+#ifdef __cplusplus
+}
+#endif
