@@ -137,27 +137,6 @@ module hfps_dist
     index_t [NumLanes-1:0] index;
   } result_t;
 
-  typedef struct packed {
-    tag_t                  tag;
-    logic [LineBits-1:0]   line;
-    page_t                 page;
-    logic                  fps;
-    logic                  write;
-    logic                  upd;
-    mask_t                 cand;
-    dist_t [NumLanes-1:0]  dval;
-    index_t [NumLanes-1:0] index;
-    node_t                 best;
-  } record_t;
-
-  // one serialized candidate or end-of-page marker
-  typedef struct packed {
-    logic real_cand;
-    logic last;
-    tag_t tag;
-    key_t key;
-  } item_t;
-
   function automatic axis_t abs_diff(axis_t a, axis_t b);
     logic [AxisBits:0] forward;
     axis_t backward;
@@ -515,216 +494,77 @@ module hfps_dist
     end
   end
 
-  // record queue
-  logic    rec_push;
-  logic    rec_in_ready;
-  record_t rec_in;
-  logic    rec_valid;
-  logic    rec_pop;
-  record_t rec;
-  logic [$clog2(RecordDepth+1)-1:0] rec_count;
-
   // nothing leaves for hierarchy or selectors while discarding, but the line
   // still goes back unmodified so every delivered page gets its ret
-  always_comb begin
-    rec_in.tag   = tree3_q.info.tag;
-    rec_in.line  = tree3_q.info.line;
-    rec_in.page  = tree3_q.info.page;
-    rec_in.fps   = tree3_q.info.mode == ModeFps;
-    rec_in.write = rec_in.fps && |tree3_q.change && !discard_i;
-    rec_in.upd   = rec_in.write;
-    rec_in.cand  = discard_i ? '0 : tree3_q.cand;
-    rec_in.dval  = tree3_q.dval;
-    rec_in.index = tree3_q.index;
-    rec_in.best  = max_node(tree3_node_q[0], tree3_node_q[1]);
-  end
+  logic  out_busy;
+  logic  fps_page;
+  node_t best;
 
-  assign run = rec_in_ready;
-  assign rec_push = tree3_valid_q && run;
+  assign fps_page = tree3_q.info.mode == ModeFps;
+  assign best = max_node(tree3_node_q[0], tree3_node_q[1]);
 
-  hfps_fifo #(
-      .T    (record_t),
-      .DEPTH(RecordDepth)
-  ) u_records (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (clear_i),
-      .in_valid_i (rec_push),
-      .in_ready_o (rec_in_ready),
-      .in_data_i  (rec_in),
-      .out_valid_o(rec_valid),
-      .out_ready_i(rec_pop),
-      .out_data_o (rec),
-      .count_o    (rec_count)
+  hfps_dist_out #(
+      .page_ret_t(page_ret_t),
+      .blkmax_t  (blkmax_t),
+      .cand_t    (cand_t),
+      .thresh_t  (thresh_t),
+      .DEPTH     (RecordDepth)
+  ) u_out (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .clear_i       (clear_i),
+      .discard_i     (discard_i),
+      .push_i        (tree3_valid_q && run),
+      .ready_o       (run),
+      .tag_i         (tree3_q.info.tag),
+      .line_i        (tree3_q.info.line),
+      .page_i        (tree3_q.info.page),
+      .fps_i         (fps_page),
+      .write_i       (fps_page && |tree3_q.change && !discard_i),
+      .cand_i        (discard_i ? '0 : tree3_q.cand),
+      .dval_i        (tree3_q.dval),
+      .index_i       (tree3_q.index),
+      .best_key_i    (best.key),
+      .best_pos_i    (best.pos),
+      .ret_valid_o   (ret_valid_o),
+      .ret_ready_i   (ret_ready_i),
+      .ret_o         (ret_o),
+      .upd_valid_o   (upd_valid_o),
+      .upd_ready_i   (upd_ready_i),
+      .upd_o         (upd_o),
+      .cand_valid_o  (cand_valid_o),
+      .cand_ready_i  (cand_ready_i),
+      .cand_o        (cand_o),
+      .thresh_i      (thresh_i),
+      .retire_valid_o(retire_valid_o),
+      .retire_tag_o  (retire_tag_o),
+      .busy_o        (out_busy)
   );
 
-  // ret and upd of the head record
-  logic ret_done_q;
-  logic upd_done_q;
-  logic ret_fire;
-  logic upd_fire;
-  logic ret_ok;
-  logic upd_ok;
-  logic fps_pop;
-
-  assign ret_valid_o = rec_valid && !ret_done_q;
-  assign ret_o = '{line: rec.line, write: rec.write, dval: rec.dval};
-  assign ret_fire = ret_valid_o && ret_ready_i;
-  assign upd_valid_o = rec_valid && rec.upd && !upd_done_q;
-  assign upd_o = '{page: rec.page, key: rec.best.key, pos: rec.best.pos};
-  assign upd_fire = upd_valid_o && upd_ready_i;
-  assign ret_ok = ret_done_q || ret_fire;
-  assign upd_ok = !rec.upd || upd_done_q || upd_fire;
-
-  // candidate serializer, pick then threshold check then output
-  logic                 item_valid_q;
-  item_t                item_q;
-  logic                 out_valid_q;
-  item_t                out_q;
-  mask_t                picked_q;
-  mask_t                remaining;
-  mask_t                pick_bit;
-  logic  [LaneBits-1:0] pick_lane;
-  logic                 pick_last;
-  logic                 group_pick;
-  logic                 group_pop;
-  logic                 item_free;
-  logic                 item_keep;
-  logic                 item_advance;
-  logic                 item_to_out;
-  logic                 out_leave;
-  logic                 out_free;
-  logic                 ser_retire;
-  logic                 thresh_hit;
-
-  always_comb begin
-    remaining = rec.cand & ~picked_q;
-    pick_lane = '0;
-    for (int i = NumLanes - 1; i >= 0; i--) begin
-      if (remaining[i]) begin
-        pick_lane = LaneBits'(i);
-      end
-    end
-    pick_bit  = remaining & (mask_t'(1) << pick_lane);
-    pick_last = (remaining & ~pick_bit) == '0;
-  end
-
-  // the last item of a page waits for its ret so that retire follows both, and
-  // an FPS page waits for the serializer to empty so that pages retire in order
-  assign group_pick = rec_valid && !rec.fps && item_free && (!pick_last || ret_ok);
-  assign group_pop = group_pick && pick_last;
-  assign fps_pop = rec_valid && rec.fps && ret_ok && upd_ok && !item_valid_q && !out_valid_q;
-  assign rec_pop = fps_pop || group_pop;
-
-  assign thresh_hit = thresh_i.valid[item_q.tag] && !(item_q.key < thresh_i.key[item_q.tag]);
-  assign item_keep = item_q.real_cand && !discard_i && !thresh_hit;
-  assign item_to_out = item_valid_q && (item_keep || item_q.last) && out_free;
-  assign item_advance = item_valid_q && ((!item_keep && !item_q.last) || out_free);
-  assign item_free = !item_valid_q || item_advance;
-
-  assign out_leave = out_valid_q && (!out_q.real_cand || cand_ready_i);
-  assign out_free = !out_valid_q || out_leave;
-  assign ser_retire = out_leave && out_q.last;
-
-  assign cand_valid_o = out_valid_q && out_q.real_cand;
-  assign cand_o = '{tag: out_q.tag, key: out_q.key};
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ret_done_q <= 1'b0;
-      upd_done_q <= 1'b0;
-      picked_q <= '0;
-      item_valid_q <= 1'b0;
-      out_valid_q <= 1'b0;
-    end else if (clear_i) begin
-      ret_done_q <= 1'b0;
-      upd_done_q <= 1'b0;
-      picked_q <= '0;
-      item_valid_q <= 1'b0;
-      out_valid_q <= 1'b0;
-    end else begin
-      if (rec_pop) begin
-        ret_done_q <= 1'b0;
-        upd_done_q <= 1'b0;
-        picked_q   <= '0;
-      end else begin
-        if (ret_fire) begin
-          ret_done_q <= 1'b1;
-        end
-        if (upd_fire) begin
-          upd_done_q <= 1'b1;
-        end
-        if (group_pick) begin
-          picked_q <= picked_q | pick_bit;
-        end
-      end
-
-      if (group_pick) begin
-        item_valid_q <= 1'b1;
-      end else if (item_advance) begin
-        item_valid_q <= 1'b0;
-      end
-
-      if (item_to_out) begin
-        out_valid_q <= 1'b1;
-      end else if (out_leave) begin
-        out_valid_q <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (group_pick) begin
-      item_q.real_cand <= remaining != '0;
-      item_q.last <= pick_last;
-      item_q.tag <= rec.tag;
-      item_q.key <= '{dval: rec.dval[pick_lane], nindex: rec.index[pick_lane]};
-    end
-    if (item_to_out) begin
-      out_q <= item_q;
-      out_q.real_cand <= item_keep;
-    end
-  end
-
-  // retire and evaluation count
-  logic retire_q;
-  tag_t retire_tag_q;
+  // evaluation count
   logic [LaneBits:0] evals_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      retire_q <= 1'b0;
-      retire_tag_q <= '0;
       evals_q <= '0;
     end else if (clear_i) begin
-      retire_q <= 1'b0;
-      evals_q  <= '0;
+      evals_q <= '0;
+    end else if (run && in_valid_q && in_info_q.mode == ModeFps) begin
+      evals_q <= popcount(in_info_q.mask);
     end else begin
-      retire_q <= ser_retire || fps_pop;
-      if (ser_retire) begin
-        retire_tag_q <= out_q.tag;
-      end else if (fps_pop) begin
-        retire_tag_q <= rec.tag;
-      end
-      if (run && in_valid_q && in_info_q.mode == ModeFps) begin
-        evals_q <= popcount(in_info_q.mask);
-      end else begin
-        evals_q <= '0;
-      end
+      evals_q <= '0;
     end
   end
 
-  assign retire_valid_o = retire_q;
-  assign retire_tag_o = retire_tag_q;
   assign evals_o = evals_q;
 
   // registered pulses keep the clock running until they fall
   assign busy_o = in_valid_q || diff_valid_q || mul_valid_q || square_valid_q || sum_valid_q
                || dist_valid_q || cmp_valid_q || tree1_valid_q || tree2_valid_q
-               || tree3_valid_q || rec_count != '0 || item_valid_q || out_valid_q || retire_q
-               || evals_q != '0;
+               || tree3_valid_q || out_busy || evals_q != '0;
 
 `ifndef SYNTHESIS
+  // verilog_format: off
   int unsigned pages_open;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -733,71 +573,27 @@ module hfps_dist
     end else if (clear_i) begin
       pages_open <= 0;
     end else begin
-      pages_open <= pages_open + (dlv_fire ? 1 : 0) - (retire_q ? 1 : 0);
+      pages_open <= pages_open + (dlv_fire ? 1 : 0) - (retire_valid_o ? 1 : 0);
     end
   end
 
   initial begin
-    a_lanes : assert (NumLanes == Lanes && NumLanes == 16);
+    a_lanes: assert (NumLanes == Lanes && NumLanes == 16);
   end
 
-  a_ret_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    ret_valid_o && !ret_ready_i && !clear_i |=> ret_valid_o && $stable(
-      ret_o
-  ));
-  a_upd_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    upd_valid_o && !upd_ready_i && !clear_i |=> upd_valid_o && $stable(
-      upd_o
-  ));
-  a_cand_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    cand_valid_o && !cand_ready_i && !clear_i |=> cand_valid_o && $stable(
-      cand_o
-  ));
-  a_ret_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ret_valid_o |-> !$isunknown(
-      {ret_o.line, ret_o.write}
-  ));
-  a_upd_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) upd_valid_o |-> !$isunknown(upd_o));
-  a_cand_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) cand_valid_o |-> !$isunknown(cand_o));
-  a_ctrl_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
-      {
-        dlv_valid_i,
-        ret_ready_i,
-        upd_ready_i,
-        cand_ready_i,
-        qry_valid_i,
-        clear_i,
-        discard_i,
-        retire_valid_o,
-        evals_o,
-        busy_o
-      }
-  ));
-  a_upd_needs_write :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) upd_valid_o |-> rec.write && rec.fps);
-  a_record_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rec_count <= ($clog2(
-      RecordDepth + 1
-  ))'(RecordDepth));
-  a_one_retire_source :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(fps_pop && ser_retire));
-  a_retire_after_page :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) retire_q |-> pages_open > 0);
-  a_idle_means_retired :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !busy_o |-> pages_open == 0);
-  a_query_first :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_ctrl_known: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !$isunknown({dlv_valid_i, qry_valid_i, clear_i, discard_i, evals_o, busy_o}));
+  a_retire_after_page: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    retire_valid_o |-> pages_open > 0);
+  a_idle_means_retired: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !busy_o |-> pages_open == 0);
+  a_query_first: assert property (@(posedge clk_i) disable iff (!rst_ni)
     qry_valid_i && dlv_valid_i |-> qry_i.tag != dlv_i.tag);
-  a_reset_closed :
-  assert property (@(posedge clk_i) !rst_ni |-> !dlv_ready_o);
-  a_evals_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) evals_o <= (LaneBits + 1)'(NumLanes));
+  a_reset_closed: assert property (@(posedge clk_i)
+    !rst_ni |-> !dlv_ready_o);
+  a_evals_range: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    evals_o <= (LaneBits + 1)'(NumLanes));
+  // verilog_format: on
 `endif
 
 endmodule

@@ -453,6 +453,7 @@ module hfps_max
                || dbg_rsp_valid_q;
 
 `ifndef SYNTHESIS
+  // verilog_format: off
   // shadow copy of every level, checked at each walk against the children
   // of every word written since the last walk
   /* verilator lint_off BLKSEQ */
@@ -596,43 +597,25 @@ module hfps_max
   /* verilator lint_on UNUSEDSIGNAL */
   /* verilator lint_on BLKSEQ */
 
-  a_walk_onehot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    walk_state_q == WalkPick && top_q != '0 |-> $onehot(
-      walk_match
-  ));
-  a_leaf_alone :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
-      {upd_write, walk_leaf_read, dbg_leaf_read}
-  ));
-  a_read_alone :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(walk_read && dbg_level_read));
-  a_sample_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    sample_valid_o && !sample_ready_i && !clear_i |=> sample_valid_o && $stable(
-      sample_o
-  ));
-  a_sample_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) sample_valid_o |-> !$isunknown(sample_o));
-  a_ctrl_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
-      {
-        upd_valid_i,
-        walk_valid_i,
-        sample_ready_i,
-        clear_i,
-        discard_i,
-        dbg_req_valid_i,
-        upd_ready_o,
-        walk_ready_o,
-        sample_valid_o,
-        dbg_rsp_valid_o,
-        busy_o
-      }
-  ));
-  a_no_upd_while_walking :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_reset_closed: assert property (@(posedge clk_i)
+    !rst_ni |-> !upd_ready_o && !walk_ready_o);
+  a_walk_onehot: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    walk_state_q == WalkPick && top_q != '0 |-> $onehot(walk_match));
+  a_leaf_alone: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    $onehot0({upd_write, walk_leaf_read, dbg_leaf_read}));
+  a_read_alone: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(walk_read && dbg_level_read));
+  a_sample_stable: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sample_valid_o && !sample_ready_i && !clear_i |=> sample_valid_o && $stable(sample_o));
+  a_sample_known: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sample_valid_o |-> !$isunknown(sample_o));
+  a_ctrl_known: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !$isunknown({upd_valid_i, walk_valid_i, sample_ready_i, clear_i,
+                 discard_i, dbg_req_valid_i, upd_ready_o, walk_ready_o, sample_valid_o,
+                 dbg_rsp_valid_o, busy_o}));
+  a_no_upd_while_walking: assert property (@(posedge clk_i) disable iff (!rst_ni)
     upd_valid_i && walk_state_q != WalkIdle |-> discard_i || !upd_ready_o);
+  // verilog_format: on
 `endif
 
 endmodule

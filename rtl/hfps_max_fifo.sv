@@ -108,15 +108,14 @@ module hfps_max_fifo #(
   assign empty_o = stored_q == '0 && !fetch_q && head_count == '0;
 
 `ifndef SYNTHESIS
-  a_no_overflow :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  // verilog_format: off
+  a_no_overflow: assert property (@(posedge clk_i) disable iff (!rst_ni)
     !flush_i && store |-> stored_q < CountBits'(DEPTH));
-  a_head_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !flush_i && head_push |-> head_free);
-  a_pop_valid :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pop_i |-> out_valid_o);
-  a_one_source :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(fetch_q && bypass));
+  a_head_room: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !flush_i && head_push |-> head_free);
+  a_pop_valid: assert property (@(posedge clk_i) disable iff (!rst_ni) pop_i |-> out_valid_o);
+  a_one_source: assert property (@(posedge clk_i) disable iff (!rst_ni) !(fetch_q && bypass));
+  // verilog_format: on
 `endif
 
 endmodule

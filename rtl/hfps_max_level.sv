@@ -192,24 +192,22 @@ module hfps_max_level
                && !quarter_valid_q && !pair_valid_q && !clearing_q;
 
 `ifndef SYNTHESIS
+  // verilog_format: off
   initial begin
-    a_lanes : assert (Lanes == 16);
+    a_lanes: assert (Lanes == 16);
   end
 
-  a_read_alone :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(pop && rd_valid_i));
-  a_read_when_idle :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_valid_i |-> idle_o);
-  a_no_write_while_clearing :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) clearing_q |-> !wr_valid_i);
-  a_word_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) wr_valid_i |-> int'(wr_word_i) < WORDS);
-  a_queued_matches :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) queue_empty |-> queued_q == '0);
-  a_pop_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
-      {pop, push, wr_valid_i, rd_valid_i, refresh_en_i}
-  ));
+  a_read_alone: assert property (@(posedge clk_i) disable iff (!rst_ni) !(pop && rd_valid_i));
+  a_read_when_idle: assert property (@(posedge clk_i) disable iff (!rst_ni) rd_valid_i |-> idle_o);
+  a_no_write_while_clearing: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    clearing_q |-> !wr_valid_i);
+  a_word_range: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    wr_valid_i |-> int'(wr_word_i) < WORDS);
+  a_queued_matches: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    queue_empty |-> queued_q == '0);
+  a_pop_known: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !$isunknown({pop, push, wr_valid_i, rd_valid_i, refresh_en_i}));
+  // verilog_format: on
 `endif
 
 endmodule

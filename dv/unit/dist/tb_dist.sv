@@ -713,7 +713,9 @@ module tb_dist;
     if (!$value$plusargs("pages=%d", pages)) begin
       pages = 400;
     end
-    rst_n = 1'b0;
+    // a real falling edge, so the asynchronous reset acts from any start state
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
     clear = 1'b0;
     discard = 1'b0;
     qry_valid = 1'b0;

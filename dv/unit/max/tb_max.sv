@@ -389,7 +389,9 @@ module tb_max;
     if (!$value$plusargs("rounds=%d", rounds)) begin
       rounds = 12;
     end
-    rst_n = 1'b0;
+    // a real falling edge, so the asynchronous reset acts from any start state
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
     clear = 1'b0;
     discard = 1'b0;
     upd_valid = 1'b0;

@@ -135,7 +135,9 @@ module tb_max_fifo;
   endtask
 
   initial begin
-    rst_n = 1'b0;
+    // a real falling edge, so the asynchronous reset acts from any start state
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
     flush = 1'b0;
     cycle = 0;
     errors = 0;

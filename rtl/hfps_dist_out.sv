@@ -1,0 +1,282 @@
+module hfps_dist_out
+  import hfps_pkg::*;
+#(
+    parameter type page_ret_t = hfps_pkg::page_ret_t,
+    parameter type blkmax_t = hfps_pkg::blkmax_t,
+    parameter type cand_t = hfps_pkg::cand_t,
+    parameter type thresh_t = hfps_pkg::thresh_t,
+    parameter int unsigned DEPTH = 2
+) (
+    input  logic                                  clk_i,
+    /* verilator lint_off SYNCASYNCNET */
+    // the assertions sample the reset in disable iff
+    input  logic                                  rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    input  logic                                  clear_i,
+    input  logic                                  discard_i,
+    input  logic                                  push_i,
+    output logic                                  ready_o,
+    input  tag_t                                  tag_i,
+    input  logic      [LineBits-1:0]              line_i,
+    input  page_t                                 page_i,
+    input  logic                                  fps_i,
+    input  logic                                  write_i,
+    input  mask_t                                 cand_i,
+    input  dist_t     [   Lanes-1:0]              dval_i,
+    input  logic      [   Lanes-1:0][IdxBits-1:0] index_i,
+    input  key_t                                  best_key_i,
+    input  coord_t                                best_pos_i,
+    output logic                                  ret_valid_o,
+    input  logic                                  ret_ready_i,
+    output page_ret_t                             ret_o,
+    output logic                                  upd_valid_o,
+    input  logic                                  upd_ready_i,
+    output blkmax_t                               upd_o,
+    output logic                                  cand_valid_o,
+    input  logic                                  cand_ready_i,
+    output cand_t                                 cand_o,
+    input  thresh_t                               thresh_i,
+    output logic                                  retire_valid_o,
+    output tag_t                                  retire_tag_o,
+    output logic                                  busy_o
+);
+
+  typedef logic [IdxBits-1:0] index_t;
+
+  typedef struct packed {
+    tag_t                tag;
+    logic [LineBits-1:0] line;
+    page_t               page;
+    logic                fps;
+    logic                write;
+    mask_t               cand;
+    dist_t [Lanes-1:0]   dval;
+    index_t [Lanes-1:0]  index;
+    key_t                best_key;
+    coord_t              best_pos;
+  } record_t;
+
+  // one serialized candidate or end-of-page marker
+  typedef struct packed {
+    logic real_cand;
+    logic last;
+    tag_t tag;
+    key_t key;
+  } item_t;
+
+  // record queue
+  logic                              rec_valid;
+  logic                              rec_pop;
+  record_t                           rec_in;
+  record_t                           rec;
+  logic    [$clog2(DEPTH + 1) - 1:0] rec_count;
+
+  assign rec_in = '{
+          tag: tag_i,
+          line: line_i,
+          page: page_i,
+          fps: fps_i,
+          write: write_i,
+          cand: cand_i,
+          dval: dval_i,
+          index: index_i,
+          best_key: best_key_i,
+          best_pos: best_pos_i
+      };
+
+  hfps_fifo #(
+      .T    (record_t),
+      .DEPTH(DEPTH)
+  ) u_records (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (clear_i),
+      .in_valid_i (push_i),
+      .in_ready_o (ready_o),
+      .in_data_i  (rec_in),
+      .out_valid_o(rec_valid),
+      .out_ready_i(rec_pop),
+      .out_data_o (rec),
+      .count_o    (rec_count)
+  );
+
+  // ret and upd of the head record
+  logic ret_done_q;
+  logic upd_done_q;
+  logic ret_fire;
+  logic upd_fire;
+  logic ret_ok;
+  logic upd_ok;
+  logic fps_pop;
+
+  assign ret_valid_o = rec_valid && !ret_done_q;
+  assign ret_o = '{line: rec.line, write: rec.write, dval: rec.dval};
+  assign ret_fire = ret_valid_o && ret_ready_i;
+  assign upd_valid_o = rec_valid && rec.write && !upd_done_q;
+  assign upd_o = '{page: rec.page, key: rec.best_key, pos: rec.best_pos};
+  assign upd_fire = upd_valid_o && upd_ready_i;
+  assign ret_ok = ret_done_q || ret_fire;
+  assign upd_ok = !rec.write || upd_done_q || upd_fire;
+
+  // candidate serializer, pick then threshold check then output
+  logic                 item_valid_q;
+  item_t                item_q;
+  logic                 out_valid_q;
+  item_t                out_q;
+  mask_t                picked_q;
+  mask_t                remaining;
+  mask_t                pick_bit;
+  logic  [LaneBits-1:0] pick_lane;
+  logic                 pick_last;
+  logic                 group_pick;
+  logic                 group_pop;
+  logic                 item_free;
+  logic                 item_keep;
+  logic                 item_advance;
+  logic                 item_to_out;
+  logic                 out_leave;
+  logic                 out_free;
+  logic                 ser_retire;
+  logic                 thresh_hit;
+
+  always_comb begin
+    remaining = rec.cand & ~picked_q;
+    pick_lane = '0;
+    for (int i = Lanes - 1; i >= 0; i--) begin
+      if (remaining[i]) begin
+        pick_lane = LaneBits'(i);
+      end
+    end
+    pick_bit  = remaining & (mask_t'(1) << pick_lane);
+    pick_last = (remaining & ~pick_bit) == '0;
+  end
+
+  // the last item of a page waits for its ret so that retire follows both, and
+  // an FPS page waits for the serializer to empty so that pages retire in order
+  assign group_pick = rec_valid && !rec.fps && item_free && (!pick_last || ret_ok);
+  assign group_pop = group_pick && pick_last;
+  assign fps_pop = rec_valid && rec.fps && ret_ok && upd_ok && !item_valid_q && !out_valid_q;
+  assign rec_pop = fps_pop || group_pop;
+
+  assign thresh_hit = thresh_i.valid[item_q.tag] && !(item_q.key < thresh_i.key[item_q.tag]);
+  assign item_keep = item_q.real_cand && !discard_i && !thresh_hit;
+  assign item_to_out = item_valid_q && (item_keep || item_q.last) && out_free;
+  assign item_advance = item_valid_q && ((!item_keep && !item_q.last) || out_free);
+  assign item_free = !item_valid_q || item_advance;
+
+  assign out_leave = out_valid_q && (!out_q.real_cand || cand_ready_i);
+  assign out_free = !out_valid_q || out_leave;
+  assign ser_retire = out_leave && out_q.last;
+
+  assign cand_valid_o = out_valid_q && out_q.real_cand;
+  assign cand_o = '{tag: out_q.tag, key: out_q.key};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ret_done_q <= 1'b0;
+      upd_done_q <= 1'b0;
+      picked_q <= '0;
+      item_valid_q <= 1'b0;
+      out_valid_q <= 1'b0;
+    end else if (clear_i) begin
+      ret_done_q <= 1'b0;
+      upd_done_q <= 1'b0;
+      picked_q <= '0;
+      item_valid_q <= 1'b0;
+      out_valid_q <= 1'b0;
+    end else begin
+      if (rec_pop) begin
+        ret_done_q <= 1'b0;
+        upd_done_q <= 1'b0;
+        picked_q   <= '0;
+      end else begin
+        if (ret_fire) begin
+          ret_done_q <= 1'b1;
+        end
+        if (upd_fire) begin
+          upd_done_q <= 1'b1;
+        end
+        if (group_pick) begin
+          picked_q <= picked_q | pick_bit;
+        end
+      end
+
+      if (group_pick) begin
+        item_valid_q <= 1'b1;
+      end else if (item_advance) begin
+        item_valid_q <= 1'b0;
+      end
+
+      if (item_to_out) begin
+        out_valid_q <= 1'b1;
+      end else if (out_leave) begin
+        out_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (group_pick) begin
+      item_q.real_cand <= remaining != '0;
+      item_q.last <= pick_last;
+      item_q.tag <= rec.tag;
+      item_q.key <= '{dval: rec.dval[pick_lane], nindex: rec.index[pick_lane]};
+    end
+    if (item_to_out) begin
+      out_q <= item_q;
+      out_q.real_cand <= item_keep;
+    end
+  end
+
+  // retire
+  logic retire_q;
+  tag_t retire_tag_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      retire_q <= 1'b0;
+      retire_tag_q <= '0;
+    end else if (clear_i) begin
+      retire_q <= 1'b0;
+    end else begin
+      retire_q <= ser_retire || fps_pop;
+      if (ser_retire) begin
+        retire_tag_q <= out_q.tag;
+      end else if (fps_pop) begin
+        retire_tag_q <= rec.tag;
+      end
+    end
+  end
+
+  assign retire_valid_o = retire_q;
+  assign retire_tag_o = retire_tag_q;
+  assign busy_o = rec_count != '0 || item_valid_q || out_valid_q || retire_q;
+
+`ifndef SYNTHESIS
+  // verilog_format: off
+  a_ret_stable: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ret_valid_o && !ret_ready_i && !clear_i |=> ret_valid_o && $stable(ret_o));
+  a_upd_stable: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    upd_valid_o && !upd_ready_i && !clear_i |=> upd_valid_o && $stable(upd_o));
+  a_cand_stable: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cand_valid_o && !cand_ready_i && !clear_i |=> cand_valid_o && $stable(cand_o));
+  a_ret_known: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ret_valid_o |-> !$isunknown({ret_o.line, ret_o.write}));
+  a_upd_known: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    upd_valid_o |-> !$isunknown(upd_o));
+  a_cand_known: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cand_valid_o |-> !$isunknown(cand_o));
+  a_upd_needs_write: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    upd_valid_o |-> rec.write && rec.fps);
+  a_push_room: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    push_i |-> ready_o);
+  a_record_room: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    int'(rec_count) <= DEPTH);
+  a_one_retire_source: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(fps_pop && ser_retire));
+  a_ctrl_known: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !$isunknown({push_i, ret_ready_i, upd_ready_i, cand_ready_i, retire_valid_o, busy_o}));
+  // verilog_format: on
+`endif
+
+endmodule
