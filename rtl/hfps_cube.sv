@@ -63,6 +63,8 @@ module hfps_cube #(
   localparam int unsigned SettleExtra = 4;
   localparam int unsigned GapBits = 16;
   localparam int unsigned HalfBits = 8;
+  localparam int unsigned LengthBits = 6;
+  localparam int unsigned ReachBits = 17;
 
   typedef logic [TagBits-1:0] qtag_t;
   typedef logic [2:0][AxisBits-1:0] cube_coord_t;
@@ -113,6 +115,33 @@ module hfps_cube #(
     DecCompare
   } dec_state_e;
 
+  function automatic logic [LengthBits-1:0] bit_length(dist_t value);
+    logic [LengthBits-1:0] length;
+    length = '0;
+    for (int i = 0; i < DistBits; i++) begin
+      if (value[i]) begin
+        length = LengthBits'(i + 1);
+      end
+    end
+    return length;
+  endfunction
+
+  // half-width R of the ball's box with R * R >= D, in eighths of the power of two above sqrt(D)
+  function automatic logic [ReachBits-1:0] reach_of(logic [LengthBits-1:0] length, dist_t bound);
+    logic [LengthBits-1:0] half;
+    logic [ ReachBits-1:0] reach;
+    half  = (length + LengthBits'(1)) >> 1;
+    reach = ReachBits'(1) << half;
+    if (half >= LengthBits'(3)) begin
+      for (int step = 7; step >= 4; step--) begin
+        if ({2'b00, bound} <= (34'(step * step) << (2 * half - 6))) begin
+          reach = ReachBits'(step) << (half - 3);
+        end
+      end
+    end
+    return reach;
+  endfunction
+
   function automatic logic [15:0] axis_of(coord_t point, int axis);
     case (axis)
       0: return 16'(point.x);
@@ -142,6 +171,8 @@ module hfps_cube #(
   // queries by tag
   coord_t [Queries-1:0] center_q;
   dist_t [Queries-1:0] bound_q;
+  logic [LengthBits-1:0] length_q[Queries];
+  logic [Queries-1:0][ReachBits-1:0] reach_q;
   logic [Queries-1:0] knn_q;
   logic [KWidth-1:0] k_q[Queries];
   logic [Queries-1:0][2:0][AxisBits-1:0] center_cube_q;
@@ -156,6 +187,9 @@ module hfps_cube #(
   cube_coord_t q1_cube;
   logic [CubeBits-1:0] q1_code;
   logic center_push;
+  logic center_fifo_push;
+  logic center_queued;
+  cube_item_t center_queued_item;
   cube_item_t center_item;
   logic center_valid;
   logic center_ready;
@@ -271,8 +305,10 @@ module hfps_cube #(
       bound_q[qry_i.tag] <= (qry_i.mode == ModeKnn) ? '1 : qry_i.bound;
       knn_q[qry_i.tag] <= (qry_i.mode == ModeKnn);
       k_q[qry_i.tag] <= qry_i.k;
+      length_q[qry_i.tag] <= bit_length(qry_i.bound);
     end
     if (q1_valid_q) begin
+      reach_q[q1_tag_q] <= reach_of(length_q[q1_tag_q], bound_q[q1_tag_q]);
       center_cube_q[q1_tag_q] <= q1_cube;
       center_code_q[q1_tag_q] <= q1_code;
     end
@@ -307,7 +343,18 @@ module hfps_cube #(
 
   // the center cube skips the scan and the cube test; a zero bound visits nothing
   assign center_push = q1_valid_q && !flush && (knn_q[q1_tag_q] || bound_q[q1_tag_q] != '0);
-  assign center_item = '{tag: q1_tag_q, marker: 1'b0, last: 1'b0, code: q1_code, cube: q1_cube};
+  assign center_item = '{
+          tag: q1_tag_q,
+          marker: 1'b0,
+          last: 1'b0,
+          code: q1_code,
+          cube: q1_cube
+      };
+
+  // an empty queue hands the center cube straight to the lookup
+  assign center_fifo_push = center_push && !(!center_queued && center_ready);
+  assign center_valid = center_queued || center_push;
+  assign center_out = center_queued ? center_queued_item : center_item;
 
   hfps_fifo #(
       .T    (cube_item_t),
@@ -316,12 +363,12 @@ module hfps_cube #(
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (flush),
-      .in_valid_i (center_push),
+      .in_valid_i (center_fifo_push),
       .in_ready_o (center_room),
       .in_data_i  (center_item),
-      .out_valid_o(center_valid),
-      .out_ready_i(center_ready),
-      .out_data_o (center_out),
+      .out_valid_o(center_queued),
+      .out_ready_i(center_ready && center_queued),
+      .out_data_o (center_queued_item),
       .count_o    (center_count)
   );
 
@@ -368,6 +415,7 @@ module hfps_cube #(
       .pos_i        (pos_q),
       .center_i     (center_q),
       .bound_i      (bound_q),
+      .reach_i      (reach_q),
       .center_cube_i(center_cube_q),
       .center_code_i(center_code_q),
       .job_valid_i  (job_valid),
@@ -677,7 +725,7 @@ module hfps_cube #(
   a_job_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni || flush) job_push |-> job_room);
   a_center_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || flush) center_push |-> center_room);
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush) center_fifo_push |-> center_room);
   a_request_inflight :
   assert property (@(posedge clk_i) disable iff (!rst_ni || flush)
     page_valid |-> inflight_q[page_item.tag]);

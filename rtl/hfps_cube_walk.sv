@@ -108,6 +108,9 @@ module hfps_cube_walk #(
   page_item_t to_item;
   logic to_pass;
   logic page_push;
+  logic page_fifo_push;
+  logic page_queued;
+  page_item_t page_queued_item;
   logic [PageCountBits-1:0] page_count;
   logic page_room;
 
@@ -302,6 +305,11 @@ module hfps_cube_walk #(
 
   assign page_push = to_valid && (to_item.marker || to_pass) && !flush_i;
 
+  // an empty queue passes the request straight out
+  assign page_fifo_push = page_push && !(!page_queued && page_ready_i);
+  assign page_valid_o = page_queued || page_push;
+  assign page_o = page_queued ? page_queued_item : to_item;
+
   hfps_fifo #(
       .T    (page_item_t),
       .DEPTH(PageDepth)
@@ -309,12 +317,12 @@ module hfps_cube_walk #(
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (flush_i),
-      .in_valid_i (page_push),
+      .in_valid_i (page_fifo_push),
       .in_ready_o (page_room),
       .in_data_i  (to_item),
-      .out_valid_o(page_valid_o),
-      .out_ready_i(page_ready_i),
-      .out_data_o (page_o),
+      .out_valid_o(page_queued),
+      .out_ready_i(page_ready_i && page_queued),
+      .out_data_o (page_queued_item),
       .count_o    (page_count)
   );
 
@@ -325,7 +333,7 @@ module hfps_cube_walk #(
   a_chain_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i) chain_push |-> chain_room);
   a_page_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i) page_push |-> page_room);
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i) page_fifo_push |-> page_room);
   a_first_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
     first_valid_i && !first_ready_o |=> first_valid_i && $stable(

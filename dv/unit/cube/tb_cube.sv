@@ -312,6 +312,8 @@ module tb_cube;
   longint latency_sum = 0;
   int latency_count = 0;
   longint latency_max = 0;
+  longint tag_last_cycle[Queries];
+  longint tag_qdone_cycle[Queries];
   int queries_checked = 0;
   int pages_checked = 0;
   int knn_rings_max = 0;
@@ -506,9 +508,11 @@ module tb_cube;
           fail($sformatf("tag %0d: page %0d requested twice", tag, req.page));
         end else begin
           got_mask[tag][req.page] = req.mask;
+          tag_last_cycle[tag] = cycle;
           if (!tag_first_seen[tag]) begin
             automatic longint latency = cycle - tag_accept_cycle[tag];
             tag_first_seen[tag] = 1'b1;
+            tag_first_latency[tag] = latency;
             latency_sum += latency;
             latency_count++;
             if (latency > latency_max) latency_max = latency;
@@ -544,6 +548,7 @@ module tb_cube;
           fail($sformatf("qdone for idle tag %0d", tag));
         end else begin
           tag_done[tag] = 1'b1;
+          tag_qdone_cycle[tag] = cycle;
           check_query(tag, qdone.pages);
         end
       end
@@ -611,6 +616,12 @@ module tb_cube;
     repeat (5) @(posedge clk);
     if (busy) fail("busy with every query finished");
   endtask
+
+  longint tag_first_latency[Queries];
+
+  function automatic longint first_latency(int tag);
+    return tag_first_latency[tag];
+  endfunction
 
   function automatic longint random_bound();
     int r;
@@ -798,6 +809,11 @@ module tb_cube;
       automatic longint boundary = longint'(256 - 100) ** 2;
       send_query(3, ModeBall, special_a, boundary + 1, 8);
       wait_all();
+      if (split_axis[0] >= 7) begin
+        $display("isolated ball over two cubes: first request %0d, last %0d, qdone %0d cycles",
+                 first_latency(3), tag_last_cycle[3] - tag_accept_cycle[3],
+                 tag_qdone_cycle[3] - tag_accept_cycle[3]);
+      end
       if (split_axis[0] >= 7 && !got_mask[3].exists(
               cube_pages[cube_code_of[morton(
                   '{256>>cube_shift(0), 5000>>cube_shift(1), 100>>cube_shift(2)})]][0]
@@ -806,6 +822,11 @@ module tb_cube;
       end
       send_query(3, ModeBall, special_a, boundary, 8);
       wait_all();
+      if (split_axis[0] >= 7) begin
+        $display("isolated ball over two cubes: first request %0d, last %0d, qdone %0d cycles",
+                 first_latency(3), tag_last_cycle[3] - tag_accept_cycle[3],
+                 tag_qdone_cycle[3] - tag_accept_cycle[3]);
+      end
       if (split_axis[0] >= 7 && got_mask[3].size() != 1)
         fail("page at exactly r^2 taken with bound r^2");
     end
