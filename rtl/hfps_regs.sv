@@ -91,10 +91,8 @@ module hfps_regs
   localparam int unsigned HighBits = BusAddrBits - 32;
   localparam int unsigned DescShift = 6;
   localparam int unsigned CplShift = 5;
-  localparam int unsigned WordShift = 5;
   localparam int unsigned IrqBits = 4;
   localparam int unsigned DbgAddrBits = 20;
-  localparam int unsigned DbgWordSelBits = 3;
   localparam logic [CFG.lid_bits-1:0] FetchId = CFG.lid_bits'(0);
   localparam logic [CFG.lid_bits-1:0] DbgId = CFG.lid_bits'(1);
 
@@ -103,13 +101,6 @@ module hfps_regs
   localparam int unsigned IrqCplError = 1;
   localparam int unsigned IrqPaused = 2;
   localparam int unsigned IrqFetchError = 3;
-
-  typedef enum logic [1:0] {
-    DbgIdle,
-    DbgUnit,
-    DbgPortRequest,
-    DbgPortData
-  } dbg_state_e;
 
   // register interface
   logic        wr_valid;
@@ -294,117 +285,49 @@ module hfps_regs
   );
 
   // debug window
-  dbg_state_e                      dbg_state_q;
-  dbg_req_t                        dbg_req_q;
-  logic                            dbg_req_valid_q;
-  logic                            dbg_from_max_q;
-  logic                            dbg_done_q;
-  logic                            dbg_refused_q;
-  logic                            dbg_bus_error_q;
-  dbg_data_t                       dbg_data_q;
-  logic       [   BusAddrBits-1:0] dbg_rd_addr_q;
-  logic       [DbgWordSelBits-1:0] dbg_word_q;
-  logic                            dbg_answer;
-  dbg_data_t                       dbg_answer_data;
-  logic                            dbg_rd_valid;
-  rd_req_t                         dbg_rd_req;
-  logic                            dbg_rsp_valid;
-  logic                            dbg_refuse;
-  logic       [              31:0] dbg_word_data;
+  logic      dbg_rd_valid;
+  rd_req_t   dbg_rd_req;
+  logic      dbg_done;
+  logic      dbg_refused;
+  logic      dbg_bus_error;
+  dbg_data_t dbg_data;
 
-  assign dbg_start = wr_valid && hit(wr_addr, RegDbgCtrl) && (dbg_state_q == DbgIdle);
-  assign dbg_refuse = job_active_i && !paused_i;
-  assign dbg_busy = (dbg_state_q != DbgIdle);
-  assign dbg_answer = dbg_from_max_q ? dbg_max_valid_i : dbg_build_valid_i;
-  assign dbg_answer_data = dbg_from_max_q ? dbg_max_data_i : dbg_build_data_i;
-  assign dbg_rsp_valid = rd_rsp_valid_i && rd_rsp_i.id == DbgId;
-  assign dbg_word_data = rd_rsp_i.data[32*dbg_word_q+:32];
+  assign dbg_start = wr_valid && hit(wr_addr, RegDbgCtrl) && !dbg_busy;
 
-  logic [3:0] dbg_select;
-  assign dbg_select = wr_new[3:0];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      dbg_state_q     <= DbgIdle;
-      dbg_req_q       <= '0;
-      dbg_req_valid_q <= 1'b0;
-      dbg_from_max_q  <= 1'b0;
-      dbg_done_q      <= 1'b0;
-      dbg_refused_q   <= 1'b0;
-      dbg_bus_error_q <= 1'b0;
-      dbg_data_q      <= '0;
-      dbg_rd_addr_q   <= '0;
-      dbg_word_q      <= '0;
-    end else begin
-      dbg_req_valid_q <= 1'b0;
-      case (dbg_state_q)
-        DbgIdle: begin
-          if (dbg_start) begin
-            dbg_done_q <= 1'b0;
-            dbg_refused_q <= 1'b0;
-            dbg_bus_error_q <= 1'b0;
-            dbg_req_q.table_sel <= dbg_table_e'(dbg_select);
-            dbg_req_q.addr <= dbg_addr_q;
-            dbg_from_max_q <= (dbg_select >= DbgLevel0);
-            dbg_rd_addr_q   <= job_o.page_dist_addr
-                             + BusAddrBits'({dbg_addr_q[DbgAddrBits-1:DbgWordSelBits], WordShift'(0)});
-            dbg_word_q <= dbg_addr_q[DbgWordSelBits-1:0];
-            if (dbg_refuse) begin
-              dbg_refused_q <= 1'b1;
-            end else if (dbg_select == DbgPageDist) begin
-              dbg_state_q <= DbgPortRequest;
-            end else if (dbg_select > DbgPageDist) begin
-              // no such table, answered with zero
-              dbg_done_q <= 1'b1;
-              dbg_data_q <= '0;
-            end else begin
-              dbg_req_valid_q <= 1'b1;
-              dbg_state_q     <= DbgUnit;
-            end
-          end
-        end
-        DbgUnit: begin
-          if (dbg_answer) begin
-            dbg_data_q  <= dbg_answer_data;
-            dbg_done_q  <= 1'b1;
-            dbg_state_q <= DbgIdle;
-          end
-        end
-        DbgPortRequest: begin
-          if (dbg_rd_valid && rd_req_ready_i) begin
-            dbg_state_q <= DbgPortData;
-          end
-        end
-        DbgPortData: begin
-          if (dbg_rsp_valid) begin
-            if (rd_rsp_i.resp[1]) begin
-              dbg_bus_error_q <= 1'b1;
-            end else begin
-              dbg_data_q <= dbg_data_t'(dbg_word_data);
-              dbg_done_q <= 1'b1;
-            end
-            dbg_state_q <= DbgIdle;
-          end
-        end
-        default: begin
-          dbg_state_q <= DbgIdle;
-        end
-      endcase
-    end
-  end
-
-  assign dbg_req_valid_o = dbg_req_valid_q;
-  assign dbg_req_o = dbg_req_q;
+  hfps_regs_dbg #(
+      .CFG      (CFG),
+      .rd_req_t (rd_req_t),
+      .rd_rsp_t (rd_rsp_t),
+      .dbg_req_t(dbg_req_t),
+      .LOCAL_ID (DbgId)
+  ) u_dbg (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .start_i          (dbg_start),
+      .select_i         (wr_new[3:0]),
+      .addr_i           (dbg_addr_q),
+      .refuse_i         (job_active_i && !paused_i),
+      .dist_base_i      (job_o.page_dist_addr),
+      .dbg_req_valid_o  (dbg_req_valid_o),
+      .dbg_req_o        (dbg_req_o),
+      .dbg_build_valid_i(dbg_build_valid_i),
+      .dbg_build_data_i (dbg_build_data_i),
+      .dbg_max_valid_i  (dbg_max_valid_i),
+      .dbg_max_data_i   (dbg_max_data_i),
+      .port_free_i      (!fetch_port_busy),
+      .rd_req_valid_o   (dbg_rd_valid),
+      .rd_req_ready_i   (rd_req_ready_i),
+      .rd_req_o         (dbg_rd_req),
+      .rd_rsp_valid_i   (rd_rsp_valid_i && rd_rsp_i.id == DbgId),
+      .rd_rsp_i         (rd_rsp_i),
+      .busy_o           (dbg_busy),
+      .done_o           (dbg_done),
+      .refused_o        (dbg_refused),
+      .bus_error_o      (dbg_bus_error),
+      .data_o           (dbg_data)
+  );
 
   // read port, shared by fetch and debug
-  assign dbg_rd_valid = (dbg_state_q == DbgPortRequest) && !fetch_port_busy;
-  always_comb begin
-    dbg_rd_req = '0;
-    dbg_rd_req.addr = dbg_rd_addr_q;
-    dbg_rd_req.len = '0;
-    dbg_rd_req.id = DbgId;
-  end
-
   assign rd_req_valid_o = fetch_rd_valid || dbg_rd_valid;
   assign rd_req_o = dbg_rd_valid ? dbg_rd_req : fetch_rd_req;
   assign rd_rsp_ready_o = 1'b1;
@@ -485,7 +408,7 @@ module hfps_regs
           resume_q <= wr_data[0];
         end
         if (hit(wr_addr, RegDbgCtrl)) begin
-          dbg_ctrl_q <= dbg_select;
+          dbg_ctrl_q <= wr_new[3:0];
         end
         if (hit(wr_addr, RegDbgAddr)) begin
           dbg_addr_q <= wr_new[DbgAddrBits-1:0];
@@ -618,13 +541,13 @@ module hfps_regs
     end else if (hit(rd_addr, RegDbgAddr)) begin
       rd_data = 32'(dbg_addr_q);
     end else if (hit(rd_addr, RegDbgStatus)) begin
-      rd_data = 32'({dbg_bus_error_q, dbg_refused_q, dbg_done_q, dbg_busy});
+      rd_data = 32'({dbg_bus_error, dbg_refused, dbg_done, dbg_busy});
     end else if (hit(rd_addr, RegDbgData0)) begin
-      rd_data = dbg_data_q[31:0];
+      rd_data = dbg_data[31:0];
     end else if (hit(rd_addr, RegDbgData1)) begin
-      rd_data = dbg_data_q[63:32];
+      rd_data = dbg_data[63:32];
     end else if (hit(rd_addr, RegDbgData2)) begin
-      rd_data = dbg_data_q[95:64];
+      rd_data = dbg_data[95:64];
     end else if (rd_addr[11:6] == RegPerfBase[11:6]) begin
       rd_data = perf_i[rd_addr[5:2]];
     end
@@ -637,12 +560,9 @@ module hfps_regs
 `ifndef SYNTHESIS
   a_port_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(fetch_rd_valid && dbg_rd_valid));
-  a_port_exclusive :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !(fetch_port_busy && dbg_state_q == DbgPortData));
   a_rsp_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    rd_rsp_valid_i |-> fetch_port_busy || dbg_state_q == DbgPortData);
+    rd_rsp_valid_i |-> fetch_port_busy || dbg_busy);
   a_fetch_one_job :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     fetch_start |-> !job_open_q && !job_active_i);
@@ -653,11 +573,6 @@ module hfps_regs
     job_valid_o && !job_ready_i |=> job_valid_o && $stable(
       job_o
   ));
-  a_dbg_pulse :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) dbg_req_valid_o |=> !dbg_req_valid_o);
-  a_dbg_no_stray :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (dbg_build_valid_i || dbg_max_valid_i) |-> dbg_state_q == DbgUnit);
   a_abort_pulse :
   assert property (@(posedge clk_i) disable iff (!rst_ni) abort_o |=> !abort_o);
   a_resume_pulse :
