@@ -2,6 +2,10 @@
 #include <stdint.h>
 #include <string.h>
 
+#ifdef __cplusplus
+extern "C" {
+#endif
+
 enum { AxisIn = 0, AxisOut = 1, AxisNan = 2 };
 
 /* classify one quantized coordinate against [0, 2^width) */
@@ -40,3 +44,7 @@ int float_bits(double value)
   memcpy(&raw, &narrow, sizeof raw);
   return (int)raw;
 }
+
+#ifdef __cplusplus
+}
+#endif
