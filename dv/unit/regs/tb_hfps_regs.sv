@@ -629,6 +629,10 @@ module tb_hfps_regs;
   bit fetch_ok_prev = 1'b0;
   bit req_seen_prev = 1'b0;
   bit fetch_inflight = 1'b0;
+  bit fetch_open = 1'b0;
+  bit aw_open = 1'b0;
+  bit w_open = 1'b0;
+  bit ar_open = 1'b0;
   int fetch_beats = 0;
   bit fetch_bus_error = 1'b0;
   int dbg_reads = 0;
@@ -645,11 +649,33 @@ module tb_hfps_regs;
       fetch_ok_prev = 1'b0;
       req_seen_prev = 1'b0;
       fetch_inflight = 1'b0;
+      fetch_open = 1'b0;
+      aw_open = 1'b0;
+      w_open = 1'b0;
+      ar_open = 1'b0;
       fetch_beats = 0;
       expected_jobs.delete();
     end else begin
       bit now_ok;
       now_ok = fetch_allowed();
+
+      // activity reported to the power manager
+      if (!write_open) begin
+        expect_eq("desc_pending", desc_pending,
+                  (m_dring_prod != m_dring_cons) || (rd_req_valid && rd_req.len == LenBits'(FetchLen))
+                  || fetch_open || m_job_open);
+      end
+      if ((aw_open || w_open || ar_open) && !regs_busy) begin
+        fail("register access open without regs_busy");
+      end
+      if (s_awvalid && s_awready) aw_open = 1'b1;
+      if (s_wvalid && s_wready) w_open = 1'b1;
+      if (s_bvalid && s_bready) begin
+        aw_open = 1'b0;
+        w_open = 1'b0;
+      end
+      if (s_arvalid && s_arready) ar_open = 1'b1;
+      if (s_rvalid && s_rready) ar_open = 1'b0;
 
       if (rd_req_valid && !req_seen_prev && rd_req.len == LenBits'(FetchLen)) begin
         if (!fetch_ok_prev) begin
@@ -669,6 +695,7 @@ module tb_hfps_regs;
                             || (beat_resp(rd_req.addr + 32) != RespOkay);
           expected_jobs.push_back(expected);
           fetch_inflight = 1'b1;
+          fetch_open = 1'b1;
           fetch_beats = 0;
           m_fetches++;
         end else if (rd_req.len == 0) begin
@@ -706,6 +733,7 @@ module tb_hfps_regs;
           m_job_tag = expected.bus_error ? 0 : expected.words[8];
         end
         m_job_open = 1'b1;
+        fetch_open = 1'b0;
         m_jobs++;
       end
 
