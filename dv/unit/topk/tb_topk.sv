@@ -132,7 +132,7 @@ module tb_topk;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    if (rst_n && !clear) begin
+    if (rst_n && !clear && !discard) begin
       check_thresh_bound();
       if (qry_valid) begin
         model_keys[qry.tag].delete();
@@ -158,7 +158,7 @@ module tb_topk;
         end
       end
     end
-    if (clear) begin
+    if (clear || discard) begin
       expect_rows.delete();
       for (int t = 0; t < Queries; t++) begin
         model_open[t] = 1'b0;
@@ -325,6 +325,39 @@ module tb_topk;
       fail("state left after clear");
     end
     run_round(4, 0, -1, 500, 20, 1'b1);
+
+    // discard in the middle of a row: nothing more is sent, then clear
+    send_query(1, ModeBall, 40);
+    repeat (50) begin
+      @(negedge clk);
+      cand_valid = 1'b1;
+      cand.tag   = tag_t'(1);
+      cand.key   = make_key(1, 1'b0, 0);
+    end
+    @(negedge clk);
+    cand_valid = 1'b0;
+    ready_percent = 30;
+    send_fin(1);
+    wait (row_valid);
+    @(negedge clk);
+    discard = 1'b1;
+    repeat (2) @(negedge clk);
+    for (int i = 0; i < 20; i++) begin
+      @(posedge clk);
+      if (row_valid) fail("row entry while discarding");
+      if (!fin_ready || !cand_ready) fail("input not ready while discarding");
+    end
+    @(negedge clk);
+    clear = 1'b1;
+    @(negedge clk);
+    clear = 1'b0;
+    discard = 1'b0;
+    ready_percent = 100;
+    repeat (3) @(negedge clk);
+    if (thresh.valid != '0 || row_valid || busy) begin
+      fail("state left after discard and clear");
+    end
+    run_round(2, 0, -1, 500, 0, 1'b1);
 
     if (rows_checked == 0 || thresh_checks == 0) begin
       fail("nothing was checked");
