@@ -34,11 +34,24 @@ module tb_mport;
 
   // clock and reset
   logic clk;
+  logic dut_clk;
+  logic dut_wake;
   logic rst_n;
 
+  // the unit runs on a gated clock, woken as the top level wakes it. Both
+  // clocks rise in the same step, because a gate built from a latch and an
+  // AND delays the derived edge past the testbench's drives in Verilator.
   initial begin
     clk = 1'b0;
-    forever #1 clk = !clk;
+    dut_clk = 1'b0;
+    forever begin
+      #1;
+      clk = 1'b1;
+      dut_clk = (dut_wake === 1'b1);
+      #1;
+      clk = 1'b0;
+      dut_clk = 1'b0;
+    end
   end
 
   // dut
@@ -98,6 +111,9 @@ module tb_mport;
   logic     [ByteCountBits-1:0] wr_bytes;
   logic                         busy;
 
+  assign dut_wake = busy || (rd_req_valid != '0) || (wr_req_valid != '0) || (wr_dat_valid != '0)
+      || m_rvalid || m_bvalid || err_clear;
+
   hfps_mport #(
       .CFG     (CFG),
       .rd_req_t(rd_req_t),
@@ -106,7 +122,7 @@ module tb_mport;
       .wr_dat_t(wr_dat_t),
       .wr_rsp_t(wr_rsp_t)
   ) dut (
-      .clk_i         (clk),
+      .clk_i         (dut_clk),
       .rst_ni        (rst_n),
       .m_awvalid_o   (m_awvalid),
       .m_awready_i   (m_awready),
@@ -278,6 +294,7 @@ module tb_mport;
   longint                    w_handshake_bytes;
   longint                    client_bytes;
   longint                    mem_beats_compared;
+  longint                    gated_cycles;
 
   string                     test_name;
 
@@ -443,23 +460,26 @@ module tb_mport;
     wr_model[port]--;
   endfunction
 
-  // the write lands in the order the port issued it
-  // beats still queued for earlier bursts come first
+  // writes land in the order the port issued them, and the beats still
+  // queued for earlier bursts come first
   function automatic void expect_write(int unsigned port, cmd_t cmd);
     int first;
     first = wr_dat_allowed[port];
     for (int unsigned b = 0; b <= cmd.len; b++) begin
-      addr_t addr;
-      beat_t old;
+      addr_t  addr;
+      beat_t  old;
+      wbeat_t beat;
+      int     position;
       addr = cmd.addr + addr_t'(b * BeatBytes);
-      old  = expected_mem.exists(addr) ? expected_mem[addr] : pattern(addr);
-      if (wr_dat_todo[port].size() <= first + int'(b)) begin
+      old = expected_mem.exists(addr) ? expected_mem[addr] : pattern(addr);
+      position = first + int'(b);
+      if (wr_dat_todo[port].size() <= position) begin
         fail($sformatf("write port %0d: data queue short", port));
         return;
       end
+      beat = wr_dat_todo[port][position];
       if (resp_of(addr) == Okay) begin
-        expected_mem[addr] = merge(old, wr_dat_todo[port][first+int'(b)].data,
-                                   wr_dat_todo[port][first+int'(b)].strb);
+        expected_mem[addr] = merge(old, beat.data, beat.strb);
       end
     end
   endfunction
@@ -501,6 +521,10 @@ module tb_mport;
       end
       if (!found_event) begin
         fail($sformatf("bus error %p is not the first error since the clear", bus_err));
+        foreach (err_events[i]) begin
+          $display("  error event %p", err_events[i]);
+        end
+        $display("  last clear in cycle %0d", clear_cycle);
       end
       bus_err_captures++;
     end
@@ -688,6 +712,9 @@ module tb_mport;
     if (m_bready !== 1'b1 && m_bvalid) begin
       fail("bready low while a response waits");
     end
+    if (!dut_wake) begin
+      gated_cycles++;
+    end
     rd_beat_pulses += longint'(rd_beat);
     wr_bytes_sum += longint'(wr_bytes);
     if (rd_beat_pulses > r_handshakes || r_handshakes - rd_beat_pulses > 1) begin
@@ -699,10 +726,10 @@ module tb_mport;
     end
 
     // error capture
+    check_bus_err();
     if (err_clear) begin
       note_clear();
     end
-    check_bus_err();
     bus_err_prev   = bus_err;
     err_clear_prev = err_clear;
 
@@ -765,8 +792,10 @@ module tb_mport;
     err_clear_request = 1'b0;
   endfunction
 
+  bit reset_seen;
+
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || !reset_seen) begin
       rd_req_valid <= '0;
       rd_rsp_ready <= '0;
       wr_req_valid <= '0;
@@ -1196,14 +1225,19 @@ module tb_mport;
     end
   endtask
 
+  // the reset falls after time zero so that a two-state simulator sees the
+  // edge, because the gated clock does not run during reset
   initial begin
-    rst_n  = 1'b0;
+    rst_n  = 1'b1;
     r_hold = 1'b0;
     b_hold = 1'b0;
     set_knobs(100, 100, 0, 0);
     if (!$value$plusargs("TEST=%s", test_name)) begin
       test_name = "basic";
     end
+    @(negedge clk);
+    rst_n = 1'b0;
+    reset_seen = 1'b1;
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
     repeat (2) @(negedge clk);
@@ -1232,6 +1266,10 @@ module tb_mport;
              rd_err_beats, wr_err_rsps, bus_err_captures, err_clears);
     $display("peak outstanding: %0d reads, %0d writes, %0d interleaved beats",
              u_slave.rd_outstanding_max, u_slave.wr_outstanding_max, u_slave.r_interleaves);
+    $display("clock gated in %0d of %0d cycles", gated_cycles, cycle);
+    if (gated_cycles == 0) begin
+      fail("the unit's clock was never gated");
+    end
     if (errors == 0 && u_slave.errors == 0) begin
       $display("TEST PASSED");
     end else begin
