@@ -63,15 +63,10 @@ module hfps_build
   localparam int unsigned CubeW = CFG.cube_bits;
   localparam int unsigned PtrW = CFG.cube_ptr_bits;
   localparam int unsigned PageW = CFG.page_bits;
-  localparam int unsigned WordW = CubeW - BlockBits;
-  localparam int unsigned Words = 1 << WordW;
-  localparam int unsigned Cubes = 1 << CubeW;
   localparam int unsigned CubeLimit = 1 << PtrW;
   localparam int unsigned PageLimit = 1 << PageW;
   localparam int unsigned SlotW = $clog2(CFG.lanes);
   localparam int unsigned FillW = SlotW + 1;
-  localparam int unsigned EntryW = $bits(ptab_entry_t);
-  localparam int unsigned BoxW = $bits(box_t);
   localparam int unsigned QueueDepth = 16;
   localparam int unsigned UsedBits = $clog2(QueueDepth + 1);
   localparam int unsigned PtrQueueDepth = 8;
@@ -81,7 +76,6 @@ module hfps_build
   typedef logic [CubeW-1:0] code_t;
   typedef logic [PtrW-1:0] cptr_t;
   typedef logic [PageW-1:0] pg_t;
-  typedef logic [WordW-1:0] waddr_t;
 
   typedef struct packed {
     point_t             point;
@@ -93,7 +87,6 @@ module hfps_build
 
   typedef enum logic [1:0] {
     StIdle,
-    StClear,
     StRun
   } state_e;
 
@@ -113,9 +106,6 @@ module hfps_build
   status_e                                 status_q;
   logic                                    start_found_q;
   point_t                                  start_q;
-
-  // clear
-  waddr_t                                  clear_addr_q;
 
   // stage 1, Morton code
   logic                                    s1_valid_q;
@@ -194,47 +184,24 @@ module hfps_build
 
   // pointer writes wait for a free cycle of the single-port table
   logic        [        PtrQueueDepth-1:0] ptrq_valid;
-  code_t                                   ptrq_code_q      [PtrQueueDepth];
-  cptr_t                                   ptrq_ptr_q       [PtrQueueDepth];
+  code_t                                   ptrq_code_q   [PtrQueueDepth];
+  cptr_t                                   ptrq_ptr_q    [PtrQueueDepth];
   logic        [         PtrQueueBits-1:0] ptrq_count_q;
   logic        [$clog2(PtrQueueDepth)-1:0] ptrq_tail;
   logic                                    ptrq_push;
   logic                                    ptrq_pop;
 
   // tables
-  logic                                    occ_re;
-  waddr_t                                  occ_raddr;
+  logic                                    clear_busy;
+  logic                                    tables_busy;
   logic        [                     63:0] occ_rdata;
-  logic                                    occ_we;
-  waddr_t                                  occ_waddr;
+  logic                                    occ_write;
   logic        [                     63:0] occ_wdata;
   logic                                    ptr_ce;
   logic                                    ptr_we;
   code_t                                   ptr_addr;
-  cptr_t                                   ptr_wdata;
   cptr_t                                   ptr_rdata;
-  logic                                    ptab_re;
-  cptr_t                                   ptab_raddr;
-  logic                                    ptab_we;
-  logic                                    next_ce;
-  logic                                    next_we;
-  pg_t                                     next_addr;
-  pg_t                                     next_rdata;
-  logic                                    box_ce;
-  logic                                    box_we;
-  pg_t                                     box_addr;
-  box_t                                    box_rdata;
-
-  // debug
-  logic                                    dbg_pending_q;
-  dbg_table_e                              dbg_table_q;
-  code_t                                   dbg_addr_q;
-  logic                                    dbg_issue;
-  logic                                    dbg_read_q;
-  dbg_table_e                              dbg_read_table_q;
-  logic                                    dbg_rsp_valid_q;
-  logic        [          DbgDataBits-1:0] dbg_rsp_q;
-  logic                                    dbg_mine;
+  logic                                    next_write;
 
   // writes
   logic                                    write_open;
@@ -248,27 +215,17 @@ module hfps_build
   assign idle = (state_q == StIdle);
 
   // command and phase
-  assign cmd_ready_o = discard_i || (idle && !done_q);
+  assign cmd_ready_o = discard_i || (idle && !done_q && !clear_busy);
   assign cmd_fire = cmd_valid_i && cmd_ready_o && !discard_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q      <= StIdle;
-      clear_addr_q <= '0;
-      in_done_q    <= 1'b0;
-      done_q       <= 1'b0;
+      state_q   <= StIdle;
+      in_done_q <= 1'b0;
+      done_q    <= 1'b0;
     end else begin
       done_q <= finish;
-      if (clear_i) begin
-        state_q      <= StClear;
-        clear_addr_q <= '0;
-        in_done_q    <= 1'b0;
-      end else if (state_q == StClear) begin
-        clear_addr_q <= clear_addr_q + 1'b1;
-        if (clear_addr_q == waddr_t'(Words - 1)) begin
-          state_q <= StIdle;
-        end
-      end else if (discard_i) begin
+      if (clear_i || discard_i) begin
         state_q   <= StIdle;
         in_done_q <= 1'b0;
       end else if (cmd_fire) begin
@@ -282,7 +239,7 @@ module hfps_build
     end
   end
 
-  assign clear_busy_o = (state_q == StClear);
+  assign clear_busy_o = clear_busy;
   assign done_o = done_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -566,219 +523,81 @@ module hfps_build
     assign ptrq_valid[i] = (PtrQueueBits'(i) < ptrq_count_q);
   end
 
-  // table ports: the build owns them while it runs, the cube unit and debug otherwise
-  assign dbg_issue = dbg_pending_q && idle && !dbg_read_q
-                     && !(dbg_table_q == DbgOccBitmap && occ_re_i)
-                     && !(dbg_table_q == DbgOccPointer && ptr_re_i)
-                     && !(dbg_table_q == DbgPageTable && ptab_re_i)
-                     && !(dbg_table_q == DbgNextPage && next_re_i)
-                     && !(dbg_table_q == DbgPageBox && box_re_i);
+  // tables, shared with cube enumeration and debug while no build runs
+  assign occ_write  = commit && want_cube;
+  assign occ_wdata  = s5_word | (64'd1 << bit_index);
+  assign next_write = commit && !want_cube && full_tail;
 
   always_comb begin
-    occ_re    = 1'b0;
-    occ_raddr = s2_q.code[CubeW-1:BlockBits];
-    if (running) begin
-      occ_re = s2_valid_q;
-    end else if (idle && occ_re_i) begin
-      occ_re    = 1'b1;
-      occ_raddr = occ_addr_i;
-    end else if (dbg_issue && dbg_table_q == DbgOccBitmap) begin
-      occ_re    = 1'b1;
-      occ_raddr = dbg_addr_q[WordW-1:0];
-    end
-  end
-
-  always_comb begin
-    occ_we    = 1'b0;
-    occ_waddr = s5_q.code[CubeW-1:BlockBits];
-    occ_wdata = s5_word | (64'd1 << bit_index);
-    if (state_q == StClear) begin
-      occ_we    = 1'b1;
-      occ_waddr = clear_addr_q;
-      occ_wdata = '0;
-    end else if (commit && want_cube) begin
-      occ_we = 1'b1;
-    end
-  end
-
-  always_comb begin
-    ptr_ce    = 1'b0;
-    ptr_we    = 1'b0;
-    ptr_addr  = s2_q.code;
-    ptr_wdata = ptrq_ptr_q[0];
-    if (running) begin
-      if (s2_valid_q) begin
-        ptr_ce = 1'b1;
-      end else if (ptrq_pop) begin
-        ptr_ce   = 1'b1;
-        ptr_we   = 1'b1;
-        ptr_addr = ptrq_code_q[0];
-      end
-    end else if (idle && ptr_re_i) begin
+    ptr_ce   = 1'b0;
+    ptr_we   = 1'b0;
+    ptr_addr = s2_q.code;
+    if (s2_valid_q) begin
+      ptr_ce = 1'b1;
+    end else if (ptrq_pop) begin
       ptr_ce   = 1'b1;
-      ptr_addr = ptr_addr_i;
-    end else if (dbg_issue && dbg_table_q == DbgOccPointer) begin
-      ptr_ce   = 1'b1;
-      ptr_addr = dbg_addr_q;
+      ptr_we   = 1'b1;
+      ptr_addr = ptrq_code_q[0];
     end
   end
 
-  always_comb begin
-    ptab_re    = 1'b0;
-    ptab_raddr = s4_ptr;
-    if (running) begin
-      ptab_re = s4_valid_q && s4_exists;
-    end else if (idle && ptab_re_i) begin
-      ptab_re    = 1'b1;
-      ptab_raddr = ptab_addr_i;
-    end else if (dbg_issue && dbg_table_q == DbgPageTable) begin
-      ptab_re    = 1'b1;
-      ptab_raddr = dbg_addr_q[PtrW-1:0];
-    end
-  end
-
-  assign ptab_we = commit;
-
-  always_comb begin
-    next_ce   = 1'b0;
-    next_we   = 1'b0;
-    next_addr = s5_entry.tail;
-    if (running) begin
-      next_ce = commit && !want_cube && full_tail;
-      next_we = next_ce;
-    end else if (idle && next_re_i) begin
-      next_ce   = 1'b1;
-      next_addr = next_addr_i;
-    end else if (dbg_issue && dbg_table_q == DbgNextPage) begin
-      next_ce   = 1'b1;
-      next_addr = dbg_addr_q[PageW-1:0];
-    end
-  end
-
-  always_comb begin
-    box_ce   = 1'b0;
-    box_we   = 1'b0;
-    box_addr = new_entry.tail;
-    if (running) begin
-      box_ce = commit;
-      box_we = commit;
-    end else if (idle && box_re_i) begin
-      box_ce   = 1'b1;
-      box_addr = box_addr_i;
-    end else if (dbg_issue && dbg_table_q == DbgPageBox) begin
-      box_ce   = 1'b1;
-      box_addr = dbg_addr_q[PageW-1:0];
-    end
-  end
-
-  hfps_ram_1r1w #(
-      .DEPTH(Words),
-      .WIDTH(64)
-  ) u_occ (
-      .clk_i  (clk_i),
-      .re_i   (occ_re),
-      .raddr_i(occ_raddr),
-      .rdata_o(occ_rdata),
-      .we_i   (occ_we),
-      .waddr_i(occ_waddr),
-      .wdata_i(occ_wdata)
+  hfps_build_tables #(
+      .CUBE_BITS   (CubeW),
+      .PTR_BITS    (PtrW),
+      .PAGE_BITS   (PageW),
+      .ptab_entry_t(ptab_entry_t),
+      .dbg_req_t   (dbg_req_t)
+  ) u_tables (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .clear_i         (clear_i),
+      .clear_busy_o    (clear_busy),
+      .run_i           (running),
+      .busy_o          (tables_busy),
+      .bld_occ_re_i    (s2_valid_q),
+      .bld_occ_raddr_i (s2_q.code[CubeW-1:BlockBits]),
+      .bld_occ_we_i    (occ_write),
+      .bld_occ_waddr_i (s5_q.code[CubeW-1:BlockBits]),
+      .bld_occ_wdata_i (occ_wdata),
+      .bld_ptr_ce_i    (ptr_ce),
+      .bld_ptr_we_i    (ptr_we),
+      .bld_ptr_addr_i  (ptr_addr),
+      .bld_ptr_wdata_i (ptrq_ptr_q[0]),
+      .bld_ptab_re_i   (s4_valid_q && s4_exists),
+      .bld_ptab_raddr_i(s4_ptr),
+      .bld_ptab_we_i   (commit),
+      .bld_ptab_waddr_i(s5_ptr_final),
+      .bld_ptab_wdata_i(new_entry),
+      .bld_next_we_i   (next_write),
+      .bld_next_addr_i (s5_entry.tail),
+      .bld_next_wdata_i(pg_t'(page_count_q)),
+      .bld_box_we_i    (commit),
+      .bld_box_addr_i  (new_entry.tail),
+      .bld_box_wdata_i (new_entry.box),
+      .occ_re_i        (occ_re_i),
+      .occ_addr_i      (occ_addr_i),
+      .occ_rdata_o     (occ_rdata),
+      .ptr_re_i        (ptr_re_i),
+      .ptr_addr_i      (ptr_addr_i),
+      .ptr_rdata_o     (ptr_rdata),
+      .ptab_re_i       (ptab_re_i),
+      .ptab_addr_i     (ptab_addr_i),
+      .ptab_rdata_o    (ptab_rdata),
+      .next_re_i       (next_re_i),
+      .next_addr_i     (next_addr_i),
+      .next_rdata_o    (next_rdata_o),
+      .box_re_i        (box_re_i),
+      .box_addr_i      (box_addr_i),
+      .box_rdata_o     (box_rdata_o),
+      .dbg_req_valid_i (dbg_req_valid_i),
+      .dbg_req_i       (dbg_req_i),
+      .dbg_rsp_valid_o (dbg_rsp_valid_o),
+      .dbg_rsp_o       (dbg_rsp_o)
   );
 
-  hfps_ram_sp #(
-      .DEPTH(Cubes),
-      .WIDTH(PtrW)
-  ) u_ptr (
-      .clk_i  (clk_i),
-      .ce_i   (ptr_ce),
-      .we_i   (ptr_we),
-      .addr_i (ptr_addr),
-      .wdata_i(ptr_wdata),
-      .rdata_o(ptr_rdata)
-  );
-
-  hfps_ram_1r1w #(
-      .DEPTH(CubeLimit),
-      .WIDTH(EntryW)
-  ) u_ptab (
-      .clk_i  (clk_i),
-      .re_i   (ptab_re),
-      .raddr_i(ptab_raddr),
-      .rdata_o(ptab_rdata),
-      .we_i   (ptab_we),
-      .waddr_i(s5_ptr_final),
-      .wdata_i(new_entry)
-  );
-
-  hfps_ram_sp #(
-      .DEPTH(PageLimit),
-      .WIDTH(PageW)
-  ) u_next (
-      .clk_i  (clk_i),
-      .ce_i   (next_ce),
-      .we_i   (next_we),
-      .addr_i (next_addr),
-      .wdata_i(pg_t'(page_count_q)),
-      .rdata_o(next_rdata)
-  );
-
-  hfps_ram_sp #(
-      .DEPTH(PageLimit),
-      .WIDTH(BoxW)
-  ) u_box (
-      .clk_i  (clk_i),
-      .ce_i   (box_ce),
-      .we_i   (box_we),
-      .addr_i (box_addr),
-      .wdata_i(new_entry.box),
-      .rdata_o(box_rdata)
-  );
-
-  assign occ_rdata_o = occ_rdata;
-  assign ptr_rdata_o = ptr_rdata;
+  assign occ_rdata_o  = occ_rdata;
+  assign ptr_rdata_o  = ptr_rdata;
   assign ptab_rdata_o = ptab_rdata;
-  assign next_rdata_o = next_rdata;
-  assign box_rdata_o = box_rdata;
-
-  // debug reads of the five tables
-  assign dbg_mine = dbg_req_i.table_sel inside {DbgOccBitmap, DbgOccPointer, DbgPageTable,
-                                                DbgNextPage, DbgPageBox};
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      dbg_pending_q    <= 1'b0;
-      dbg_table_q      <= DbgOccBitmap;
-      dbg_addr_q       <= '0;
-      dbg_read_q       <= 1'b0;
-      dbg_read_table_q <= DbgOccBitmap;
-      dbg_rsp_valid_q  <= 1'b0;
-      dbg_rsp_q        <= '0;
-    end else begin
-      if (dbg_req_valid_i && dbg_mine) begin
-        dbg_pending_q <= 1'b1;
-        dbg_table_q   <= dbg_req_i.table_sel;
-        dbg_addr_q    <= code_t'(dbg_req_i.addr);
-      end else if (dbg_issue) begin
-        dbg_pending_q <= 1'b0;
-      end
-      dbg_read_q <= dbg_issue;
-      if (dbg_issue) begin
-        dbg_read_table_q <= dbg_table_q;
-      end
-      dbg_rsp_valid_q <= dbg_read_q;
-      if (dbg_read_q) begin
-        case (dbg_read_table_q)
-          DbgOccBitmap: dbg_rsp_q <= DbgDataBits'(occ_rdata);
-          DbgOccPointer: dbg_rsp_q <= DbgDataBits'(ptr_rdata);
-          DbgPageTable: dbg_rsp_q <= DbgDataBits'(ptab_rdata);
-          DbgNextPage: dbg_rsp_q <= DbgDataBits'(next_rdata);
-          default: dbg_rsp_q <= DbgDataBits'(box_rdata);
-        endcase
-      end
-    end
-  end
-
-  assign dbg_rsp_valid_o = dbg_rsp_valid_q;
-  assign dbg_rsp_o = dbg_rsp_q;
 
   // memory writes
   hfps_build_write #(
@@ -824,7 +643,7 @@ module hfps_build
                   && !s5_valid_q && !w_valid_q && write_idle && (ptrq_count_q == '0)
                   && !discard_i;
 
-  assign busy_o = !idle || done_q || write_busy || dbg_pending_q || dbg_read_q || dbg_rsp_valid_q;
+  assign busy_o = !idle || done_q || write_busy || tables_busy;
 
 `ifndef SYNTHESIS
   // assertions sample the reset synchronously through disable iff
@@ -848,9 +667,6 @@ module hfps_build
   assert property (@(posedge clk_i) disable iff (!rst_ni) s3_valid_q |-> $onehot0(ptrq_hits()));
   a_queue_hit_exists :
   assert property (@(posedge clk_i) disable iff (!rst_ni) s3_valid_q && s3_queue_hit |-> s3_exists);
-  a_tables_idle :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    running |-> !occ_re_i && !ptr_re_i && !ptab_re_i && !next_re_i && !box_re_i);
   a_pt_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pt_valid_i |-> !$isunknown(pt_i));
   a_done_pulse :

@@ -11,6 +11,7 @@ dv/macros/fakeregfile_128x64.sv
 dv/macros/fakeregfile_64x64.sv
 rtl/hfps_build_morton.sv
 rtl/hfps_build_write.sv
+rtl/hfps_build_tables.sv
 rtl/hfps_build.sv
 dv/unit/build/build_model.sv
 dv/unit/build/tb_build.sv

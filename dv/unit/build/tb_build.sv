@@ -6,6 +6,18 @@ module tb_build;
   localparam longint DistBase = 40'h20_0000_1000;
   localparam int StallLimit = 20_000;
 
+  // splits that fill the configured code width, the default one first
+  localparam bit Small = (CubeBits == 14);
+  localparam int Sx = Small ? 6 : 7;
+  localparam int Sy = Small ? 6 : 7;
+  localparam int Sz = Small ? 2 : 3;
+  localparam int Ax = Small ? 7 : 8;
+  localparam int Ay = Small ? 6 : 8;
+  localparam int Az = 1;
+  localparam int Bx = Small ? 5 : 6;
+  localparam int By = Small ? 5 : 6;
+  localparam int Bz = Small ? 4 : 5;
+
   logic clk;
   logic rst_n;
   logic clear;
@@ -574,9 +586,9 @@ module tb_build;
     int sent = 0;
     random_walk(model, 3000, 300, 2);
     clear_tables();
-    c.split.sx = 4'd7;
-    c.split.sy = 4'd7;
-    c.split.sz = 4'd3;
+    c.split.sx = 4'(Sx);
+    c.split.sy = 4'(Sy);
+    c.split.sz = 4'(Sz);
     c.start = '0;
     c.page_coord_addr = AddrBits'(CoordBase);
     c.page_dist_addr = AddrBits'(DistBase);
@@ -641,7 +653,7 @@ module tb_build;
     aw_ready_pct = 70;
     w_ready_pct = 70;
     if (!$value$plusargs("scenario=%s", scenario)) scenario = "mixed";
-    model = new(7, 7, 3);
+    model = new(Sx, Sy, Sz);
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     repeat (2) @(posedge clk);
@@ -649,71 +661,71 @@ module tb_build;
     case (scenario)
       "mixed": begin
         random_walk(model, 3000, 200, 1);
-        run_build(7, 7, 3, 1234, "random walk 7/7/3", 1);
+        run_build(Sx, Sy, Sz, 1234, "random walk", 1);
         recent_cubes(model, 3000);
-        run_build(7, 7, 3, 5, "recent cubes 7/7/3", 1);
+        run_build(Sx, Sy, Sz, 5, "recent cubes", 1);
         one_cube(model, 1000);
-        run_build(7, 7, 3, 999, "one cube", 1);
+        run_build(Sx, Sy, Sz, 999, "one cube", 1);
         block_fill(model, 6);
-        run_build(7, 7, 3, 70000, "whole blocks", 1);
+        run_build(Sx, Sy, Sz, 70000, "whole blocks", 1);
         in_valid_pct = 100;
         aw_ready_pct = 100;
         w_ready_pct  = 100;
         distinct_cubes(model, 3000, 1);
-        run_build(7, 7, 3, 2999, "new cube every cycle", 1);
+        run_build(Sx, Sy, Sz, 2999, "new cube every cycle", 1);
         block_fill(model, 4);
-        run_build(7, 7, 3, 3, "whole blocks back to back", 1);
+        run_build(Sx, Sy, Sz, 3, "whole blocks back to back", 1);
         in_valid_pct = 80;
         aw_ready_pct = 30;
         w_ready_pct  = 40;
         recent_cubes(model, 2000);
-        run_build(7, 7, 3, 1999, "recent cubes, slow memory", 1);
+        run_build(Sx, Sy, Sz, 1999, "recent cubes, slow memory", 1);
         aw_ready_pct = 70;
         w_ready_pct  = 70;
         run_discard();
         random_walk(model, 1500, 300, 1);
-        run_build(7, 7, 3, 17, "after discard", 1);
+        run_build(Sx, Sy, Sz, 17, "after discard", 1);
       end
       "splits": begin
         build_model shape;
-        shape = new(8, 8, 1);
+        shape = new(Ax, Ay, Az);
         random_walk(shape, 2500, 100, 1);
-        run_build(8, 8, 1, 100, "random walk 8/8/1", 1);
+        run_build(Ax, Ay, Az, 100, "random walk split A", 1);
         recent_cubes(shape, 2000);
-        run_build(8, 8, 1, 100, "recent cubes 8/8/1", 1);
-        shape = new(6, 6, 5);
+        run_build(Ax, Ay, Az, 100, "recent cubes split A", 1);
+        shape = new(Bx, By, Bz);
         random_walk(shape, 2500, 400, 1);
-        run_build(6, 6, 5, 7, "random walk 6/6/5", 1);
+        run_build(Bx, By, Bz, 7, "random walk split B", 1);
         recent_cubes(shape, 2000);
-        run_build(6, 6, 5, 7, "recent cubes 6/6/5", 1);
-        shape = new(7, 7, 3);
+        run_build(Bx, By, Bz, 7, "recent cubes split B", 1);
+        shape = new(Sx, Sy, Sz);
         block_fill(shape, 3);
-        run_build(7, 7, 3, 7, "blocks 7/7/3", 1);
+        run_build(Sx, Sy, Sz, 7, "blocks", 1);
       end
       "cube_limit": begin
         in_valid_pct = 100;
         distinct_cubes(model, MaxCubes, 1);
-        run_build(7, 7, 3, 8191, "cube limit", 1);
+        run_build(Sx, Sy, Sz, 8191, "cube limit", 1);
         distinct_cubes(model, MaxCubes + 1, 1);
-        run_build(7, 7, 3, 8192, "cube limit plus one", 0);
+        run_build(Sx, Sy, Sz, 8192, "cube limit plus one", 0);
         distinct_cubes(model, MaxCubes + 3, 2);
-        run_build(7, 7, 3, 1, "cube limit plus three, two points each", 0);
+        run_build(Sx, Sy, Sz, 1, "cube limit plus three, two points each", 0);
       end
       "page_limit": begin
         in_valid_pct = 100;
         aw_ready_pct = 100;
         w_ready_pct  = 100;
         many_pages(model, MaxCubes, MaxPages);
-        run_build(7, 7, 3, 100000, "page limit", 1);
+        run_build(Sx, Sy, Sz, 100000, "page limit", 1);
         many_pages(model, MaxCubes, MaxPages + 1);
-        run_build(7, 7, 3, 100000, "page limit plus one", 0);
+        run_build(Sx, Sy, Sz, 100000, "page limit plus one", 0);
       end
       "rate": begin
         in_valid_pct = 100;
         aw_ready_pct = 100;
         w_ready_pct  = 100;
         random_walk(model, 120000, 12, 0);
-        run_build(7, 7, 3, 0, "rate", 0);
+        run_build(Sx, Sy, Sz, 0, "rate", 0);
         if (build_cycles > 300000) fail($sformatf("120,000 points took %0d cycles", build_cycles));
       end
       default: fail($sformatf("unknown scenario %s", scenario));
