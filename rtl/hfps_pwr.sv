@@ -100,7 +100,7 @@ module hfps_pwr
   assign qdeny_o = (state_q == QDenied);
   assign qstopped_o = (state_q == QStopped);
 
-  // the register inputs are sampled without a clock, so a stopped block can be woken
+  // the slave valids pass without a clock edge, so a stopped block can be woken
   assign qactive_o = job_active_i || desc_pending_i || rd_pending_i || wr_pending_i || regs_busy_i
                   || axil_pending_i;
 
