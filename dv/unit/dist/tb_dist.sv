@@ -277,11 +277,11 @@ module tb_dist;
           end
           // the ret of this page must have been taken already
           if (exp_ret.size() > 0 && exp_ret[0].seq <= e.seq) begin
-            $error("retire of page %0d before its ret", e.seq);
+            $error("retire of page %0d cands_before its ret", e.seq);
             errors++;
           end
           if (exp_upd.size() > 0 && exp_upd[0].seq <= e.seq) begin
-            $error("retire of page %0d before its upd", e.seq);
+            $error("retire of page %0d cands_before its upd", e.seq);
             errors++;
           end
           retire_cands_seen[e.seq] = got_cands.size();
@@ -485,7 +485,7 @@ module tb_dist;
     end
     foreach (last_index[seq]) begin
       if (!retire_cands_seen.exists(seq) || retire_cands_seen[seq] < last_index[seq] + 1) begin
-        $error("page %0d retired before its candidates were taken", seq);
+        $error("page %0d retired cands_before its candidates were taken", seq);
         errors++;
       end
     end
@@ -706,6 +706,30 @@ module tb_dist;
     check_cands();
   endtask
 
+  // kNN pages of sixteen candidates stream at one candidate per cycle
+  task automatic measure_group_rate();
+    int start;
+    int cands_before;
+    set_ready(100, 100, 100);
+    thresh = '0;
+    new_queries(ModeKnn, 0, 1'b0);
+    cands_before = cands_seen;
+    start = cycle;
+    for (int n = 0; n < 40; n++) begin
+      page_dlv_t p;
+      p = make_page(tag_t'(n % Queries), 0);
+      p.mask = '1;
+      send_page(p);
+    end
+    dlv_valid = 1'b0;
+    wait_idle();
+    check_cands();
+    if (cands_seen - cands_before != 40 * Lanes || cycle - start > 40 * Lanes + 40) begin
+      $error("%0d candidates took %0d cycles", cands_seen - cands_before, cycle - start);
+      errors++;
+    end
+  endtask
+
   int unsigned seed;
   int pages;
 
@@ -747,6 +771,7 @@ module tb_dist;
     measure_rate();
     directed_pages();
     threshold_ties();
+    measure_group_rate();
 
     // FPS over each coordinate style and backpressure level
     for (int style = 0; style < 3; style++) begin
