@@ -167,6 +167,8 @@ module tb_build;
       wr_rsp_valid <= 1'b0;
       wr_rsp <= '0;
       beat_in_burst = 0;
+      aw_q.delete();
+      rsp_due.delete();
     end else begin
       if (expect_quiet && (wr_req_valid || wr_dat_valid)) fail("write after done");
       if (wr_req_valid && wr_req_ready) begin
@@ -581,6 +583,39 @@ module tb_build;
     end
   endfunction
 
+  // reset in the middle of a build, with writes on the way
+  task automatic run_reset();
+    build_cmd_t c;
+    int sent = 0;
+    random_walk(model, 2000, 300, 2);
+    clear_tables();
+    c.split.sx = 4'(Sx);
+    c.split.sy = 4'(Sy);
+    c.split.sz = 4'(Sz);
+    c.start = '0;
+    c.page_coord_addr = AddrBits'(CoordBase);
+    c.page_dist_addr = AddrBits'(DistBase);
+    @(posedge clk);
+    cmd_valid <= 1'b1;
+    cmd <= c;
+    do @(posedge clk); while (!cmd_ready);
+    cmd_valid <= 1'b0;
+    while (sent < 700) begin
+      pt_valid <= 1'b1;
+      pt <= points[sent];
+      @(posedge clk);
+      if (pt_valid && pt_ready) sent++;
+    end
+    pt_valid <= 1'b0;
+    rst_n <= 1'b0;
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (2) @(posedge clk);
+    if (busy || wr_req_valid || wr_dat_valid || done || fault) fail("state left after reset");
+    if (!cmd_ready) fail("command not ready after reset");
+    $display("%0t: reset after %0d points", $time, sent);
+  endtask
+
   task automatic run_discard();
     build_cmd_t c;
     int sent = 0;
@@ -685,6 +720,11 @@ module tb_build;
         run_discard();
         random_walk(model, 1500, 300, 1);
         run_build(Sx, Sy, Sz, 17, "after discard", 1);
+        aw_ready_pct = 40;
+        run_reset();
+        aw_ready_pct = 70;
+        random_walk(model, 1500, 300, 1);
+        run_build(Sx, Sy, Sz, 23, "after reset", 1);
       end
       "splits": begin
         build_model shape;

@@ -100,6 +100,7 @@ module tb_ingest;
   int latency_min;
   int latency_max;
   int sink_ready_pct;
+  int error_pct;
 
   typedef struct {
     longint addr;
@@ -134,6 +135,7 @@ module tb_ingest;
       rd_rsp <= '0;
       beat_in_burst  = 0;
       req_valid_prev = 1'b0;
+      bursts.delete();
     end else begin
       // request channel
       if (rd_req_valid && !req_valid_prev && count_rises) begin
@@ -179,7 +181,8 @@ module tb_ingest;
         rd_rsp_valid <= 1'b1;
         rd_rsp.data <= beat_data(bursts[0].addr + 32 * beat_in_burst);
         rd_rsp.id <= '0;
-        rd_rsp.resp <= RespOkay;
+        // an error beat still carries data, and the unit keeps consuming
+        rd_rsp.resp <= ($urandom_range(99) < error_pct) ? RespSlvErr : RespOkay;
         rd_rsp.last <= (beat_in_burst == bursts[0].beats - 1);
         beat_in_burst++;
         if (beat_in_burst == bursts[0].beats) begin
@@ -482,6 +485,25 @@ module tb_ingest;
         exp_admitted, exp_crop, exp_nan, cycle - start);
   endtask
 
+  // reset with bursts in flight; the memory side is reset with the unit
+  task automatic run_reset(input ingest_cmd_t c, input int after_points);
+    make_records(c, 0);
+    load_memory(c);
+    make_expected(c);
+    send_cmd(c);
+    while (exp_q.size() > exp_admitted - after_points) @(posedge clk);
+    in_discard = 1;
+    rst_n <= 1'b0;
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (2) @(posedge clk);
+    in_discard = 0;
+    exp_q.delete();
+    if (busy || pt_valid || rd_req_valid || done) fail("state left after reset");
+    if (!cmd_ready) fail("command not ready after reset");
+    $display("%0t: reset after %0d points", $time, after_points);
+  endtask
+
   task automatic run_discard(input ingest_cmd_t c, input int after_points);
     int hold;
     make_records(c, 0);
@@ -530,6 +552,7 @@ module tb_ingest;
     latency_min = 5;
     latency_max = 60;
     sink_ready_pct = 75;
+    error_pct = 0;
     perf = $test$plusargs("perf");
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
@@ -586,6 +609,13 @@ module tb_ingest;
       run_discard(new_cmd(40'h00_000E_0000, 2000, FmtInt16, 0, 0, 0, 0, 1'b0), 3);
       sink_ready_pct = 75;
       run_cmd(new_cmd(40'h00_000F_0000, 257, FmtInt16, 0, 0, 0, 0, 1'b0), 1);
+
+      // error responses and a reset under traffic
+      error_pct = 5;
+      run_cmd(new_cmd(40'h00_0010_0000, 700, FmtFp32, 3, -50, -60, -70, 1'b0), 0);
+      error_pct = 0;
+      run_reset(new_cmd(40'h00_0011_0000, 2000, FmtFp32, 0, 0, 0, 0, 1'b0), 40);
+      run_cmd(new_cmd(40'h00_0012_0000, 333, FmtFp32, -2, 0, 0, 0, 1'b0), 0);
 
       // random commands
       for (int n = 0; n < 6; n++) begin
