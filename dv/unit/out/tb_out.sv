@@ -292,11 +292,76 @@ module tb_out;
   job_rec_t job;
   bit stop_drivers;
 
+  // stream drivers: tasks fill the queues, one block drives the ports
+  out_sample_t smp_queue[$];
+  row_entry_t row_queue[$];
+  out_cmd_t cmd_next;
+  bit cmd_request;
+  bit cpl_request;
+  cpl_t cpl_record;
+  bit discard_request;
+  int smp_gap;
+  int row_gap;
+  int smps_taken;
+  int rows_taken;
+  int cmds_taken;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cmd_valid <= 1'b0;
+      smp_valid <= 1'b0;
+      row_valid <= 1'b0;
+      cpl_valid <= 1'b0;
+      discard   <= 1'b0;
+    end else begin
+      if (cmd_valid && cmd_ready) begin
+        cmd_request = 1'b0;
+        cmds_taken++;
+        if (!discard) cmd_seen_since_cpl = 1'b1;
+      end
+      if (smp_valid && smp_ready) begin
+        void'(smp_queue.pop_front());
+        smps_taken++;
+        smp_gap = chance(25) ? $urandom_range(6) : 0;
+      end else if (!smp_valid && smp_gap > 0) begin
+        smp_gap--;
+      end
+      if (row_valid && row_ready) begin
+        void'(row_queue.pop_front());
+        rows_taken++;
+        row_gap = chance(25) ? $urandom_range(4) : 0;
+      end else if (!row_valid && row_gap > 0) begin
+        row_gap--;
+      end
+      if (cpl_valid && cpl_ready) begin
+        cpl_request = 1'b0;
+        cpl_handed = 1'b1;
+        cmd_seen_since_cpl = 1'b0;
+      end
+      if (discard) begin
+        smp_queue.delete();
+        row_queue.delete();
+        cmd_request = 1'b0;
+      end
+
+      cmd_valid <= cmd_request;
+      cmd <= cmd_next;
+      smp_valid <= (smp_queue.size() > 0) && (smp_gap == 0);
+      if (smp_queue.size() > 0) smp <= smp_queue[0];
+      row_valid <= (row_queue.size() > 0) && (row_gap == 0);
+      if (row_queue.size() > 0) row <= row_queue[0];
+      cpl_valid <= cpl_request;
+      cpl <= cpl_record;
+      discard <= discard_request;
+    end
+  end
+
   task automatic drive_samples(job_rec_t j, int signed ox, int signed oy, int signed oz);
+    int target;
+    if (stop_drivers) return;
+    target = smps_taken + j.m;
     for (int i = 0; i < j.m; i++) begin
       out_sample_t s;
-      if (stop_drivers) break;
-      repeat ($urandom_range(3) == 0 ? $urandom_range(6) : 0) @(posedge clk);
       s.index = IdxBits'($urandom());
       s.pos.x = XBits'($urandom());
       s.pos.y = YBits'($urandom());
@@ -305,40 +370,36 @@ module tb_out;
       expect_word(j.coord_addr + 8 * i, 8, {
                   16'd0, 16'(int'(s.pos.z) + oz), 16'(int'(s.pos.y) + oy), 16'(int'(s.pos.x) + ox)
                   });
-      if (stop_drivers) break;
-      smp <= s;
-      smp_valid <= 1'b1;
-      do @(posedge clk); while (!(smp_ready || stop_drivers));
-      smp_valid <= 1'b0;
+      smp_queue.push_back(s);
     end
+    while (smps_taken < target && !stop_drivers) @(posedge clk);
   endtask
 
   task automatic drive_rows(job_rec_t j);
+    int target;
+    if (stop_drivers) return;
+    target = rows_taken + j.m * j.k;
     for (int r = 0; r < j.m; r++) begin
       for (int p = 0; p < j.k; p++) begin
         row_entry_t e;
-        if (stop_drivers) return;
-        if ($urandom_range(3) == 0) repeat ($urandom_range(4)) @(posedge clk);
         e.tag   = tag_t'(r);
         e.pos   = KBits'(p);
         e.index = IdxBits'($urandom());
         e.last  = (p == j.k - 1);
         expect_word(j.group_addr + 4 * (longint'(j.k) * r + p), 4, longint'(e.index));
-        if (stop_drivers) return;
-        row <= e;
-        row_valid <= 1'b1;
-        do @(posedge clk); while (!(row_ready || stop_drivers));
-        row_valid <= 1'b0;
+        row_queue.push_back(e);
       end
     end
+    while (rows_taken < target && !stop_drivers) @(posedge clk);
   endtask
 
-  task automatic send_cmd();
+  task automatic send_cmd(mode_e mode);
+    int target;
     if (stop_drivers) return;
-    cmd_valid <= 1'b1;
-    do @(posedge clk); while (!cmd_ready);
-    cmd_valid <= 1'b0;
-    cmd_seen_since_cpl = 1'b1;
+    target = cmds_taken + 1;
+    cmd_next.mode = mode;
+    cmd_request = 1'b1;
+    while (cmds_taken < target && !stop_drivers) @(posedge clk);
   endtask
 
   task automatic check_complete(job_rec_t j);
@@ -389,16 +450,16 @@ module tb_out;
     oy = -$urandom_range(32768);
     oz = $urandom_range(63488) - 32768;
 
-    cmd = '0;
-    cmd.mode = job.mode;
-    cmd.m = CountBits'(job.m);
-    cmd.k = KBits'(job.k);
-    cmd.ox = 16'(ox);
-    cmd.oy = 16'(oy);
-    cmd.oz = 16'(oz);
-    cmd.sample_addr = AddrBits'(job.sample_addr);
-    cmd.coord_out_addr = AddrBits'(job.coord_addr);
-    cmd.group_addr = AddrBits'(job.group_addr);
+    cmd_next = '0;
+    cmd_next.mode = job.mode;
+    cmd_next.m = CountBits'(job.m);
+    cmd_next.k = KBits'(job.k);
+    cmd_next.ox = 16'(ox);
+    cmd_next.oy = 16'(oy);
+    cmd_next.oz = 16'(oz);
+    cmd_next.sample_addr = AddrBits'(job.sample_addr);
+    cmd_next.coord_out_addr = AddrBits'(job.coord_addr);
+    cmd_next.group_addr = AddrBits'(job.group_addr);
     cpl_target = region + 64'h30_0000 + longint'($urandom_range(127)) * 32;
     cpl_addr <= AddrBits'(cpl_target);
     cpl_resp = chance(cpl_err_pct) ? (chance(50) ? RespSlvErr : RespDecErr) : RespOkay;
@@ -412,15 +473,13 @@ module tb_out;
     // sample streams, then the group stream, with a discard at a random point
     fork
       begin
-        cmd.mode <= ModeFps;
-        send_cmd();
+        send_cmd(ModeFps);
         streams_open <= 1'b1;
         drive_samples(job, ox, oy, oz);
         streams_open <= 1'b0;
         if (job.mode != ModeFps && !stop_drivers) begin
           // the group command is the fence on the sample writes
-          cmd.mode <= job.mode;
-          send_cmd();
+          send_cmd(job.mode);
           if (!stop_drivers) begin
             if (data_open != 0) fail("group command taken with sample writes unanswered");
             check_samples(job);
@@ -432,10 +491,10 @@ module tb_out;
       end
       if (job.discard_job) begin
         repeat ($urandom_range(job.m * 3 + 20)) @(posedge clk);
-        discard <= 1'b1;
         stop_drivers = 1'b1;
+        discard_request = 1'b1;
         repeat ($urandom_range(40, 1)) @(posedge clk);
-        discard <= 1'b0;
+        discard_request = 1'b0;
       end
     join
     @(posedge clk);
@@ -444,12 +503,9 @@ module tb_out;
     repeat ($urandom_range(3) == 0 ? $urandom_range(30) : 0) @(posedge clk);
     for (int w = 0; w < 8; w++) record[32*w+:32] = $urandom();
     for (int b = 0; b < CplBytes; b++) expect_mem[cpl_target+b] = record[8*b+:8];
-    cpl <= record;
-    cpl_valid <= 1'b1;
-    do @(posedge clk); while (!cpl_ready);
-    cpl_valid <= 1'b0;
-    cpl_handed = 1'b1;
-    cmd_seen_since_cpl = 1'b0;
+    cpl_record  = record;
+    cpl_request = 1'b1;
+    while (cpl_request) @(posedge clk);
     if (!job.discard_job) check_complete(job);
 
     wait_start = cycle;
@@ -489,15 +545,16 @@ module tb_out;
     cycle = 0;
     bursts = 0;
     rst_n = 1'b0;
-    discard = 1'b0;
-    cmd_valid = 1'b0;
-    smp_valid = 1'b0;
-    row_valid = 1'b0;
-    cpl_valid = 1'b0;
-    cmd = '0;
-    smp = '0;
-    row = '0;
-    cpl = '0;
+    discard_request = 1'b0;
+    cmd_request = 1'b0;
+    cpl_request = 1'b0;
+    cmd_next = '0;
+    cpl_record = '0;
+    smp_gap = 0;
+    row_gap = 0;
+    smps_taken = 0;
+    rows_taken = 0;
+    cmds_taken = 0;
     cpl_addr = '0;
     cpl_handed = 1'b0;
     cmd_seen_since_cpl = 1'b0;

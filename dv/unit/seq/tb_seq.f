@@ -1,0 +1,3 @@
+rtl/hfps_pkg.sv
+rtl/hfps_seq.sv
+dv/unit/seq/tb_seq.sv
