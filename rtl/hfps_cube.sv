@@ -59,10 +59,6 @@ module hfps_cube #(
   localparam int unsigned CenterCountBits = $clog2(CenterDepth + 1);
   localparam int unsigned CountWidth = PageBits + 1;
   localparam int unsigned KWidth = $clog2(CFG.k_max + 1);
-  localparam int unsigned SettleBits = KWidth + 1;
-  localparam int unsigned SettleExtra = 4;
-  localparam int unsigned GapBits = 16;
-  localparam int unsigned HalfBits = 8;
   localparam int unsigned LengthBits = 6;
   localparam int unsigned ReachBits = 17;
 
@@ -86,34 +82,23 @@ module hfps_cube #(
   } cube_item_t;
 
   typedef struct packed {
+    qtag_t                    tag;
+    logic                     marker;
+    logic                     last;
+    logic                     ring_scan;
+    logic [RingBits-1:0]      ring;
+    logic [OccWordBits-1:0]   word_addr;
+    logic [2:0][AxisBits-1:0] block;
+    logic [63:0]              word;
+  } block_word_t;
+
+  typedef struct packed {
     qtag_t               tag;
     logic                marker;
     logic                last;
     logic [PageBits-1:0] page;
     logic [Lanes-1:0]    mask;
   } page_item_t;
-
-  typedef enum logic [2:0] {
-    KnnIdle,
-    KnnRing,
-    KnnRetire,
-    KnnSettle,
-    KnnDecide,
-    KnnPush,
-    KnnFinish
-  } knn_state_e;
-
-  typedef enum logic [3:0] {
-    DecIdle,
-    DecEdge,
-    DecGap,
-    DecMinAxis,
-    DecMinPair,
-    DecMinAll,
-    DecSquareParts,
-    DecSquare,
-    DecCompare
-  } dec_state_e;
 
   function automatic logic [LengthBits-1:0] bit_length(dist_t value);
     logic [LengthBits-1:0] length;
@@ -167,6 +152,7 @@ module hfps_cube #(
   logic [2:0][4:0] block_shift_q;
   logic [2:0][2:0] box_shift_q;
   logic [2:0][AxisBits-1:0] grid_max_q;
+  logic [63:0][2:0][2:0] bit_offset;
 
   // queries by tag
   coord_t [Queries-1:0] center_q;
@@ -174,12 +160,12 @@ module hfps_cube #(
   logic [LengthBits-1:0] length_q[Queries];
   logic [Queries-1:0][ReachBits-1:0] reach_q;
   logic [Queries-1:0] knn_q;
-  logic [KWidth-1:0] k_q[Queries];
+  logic [Queries-1:0][KWidth-1:0] k_q;
   logic [Queries-1:0][2:0][AxisBits-1:0] center_cube_q;
   logic [Queries-1:0][CubeBits-1:0] center_code_q;
   logic [Queries-1:0] inflight_q;
-  logic [CountWidth-1:0] req_count_q[Queries];
-  logic [CountWidth-1:0] retire_count_q[Queries];
+  logic [Queries-1:0][CountWidth-1:0] req_count_q;
+  logic [Queries-1:0][CountWidth-1:0] retire_count_q;
 
   // second query stage, center cube
   logic q1_valid_q;
@@ -207,11 +193,15 @@ module hfps_cube #(
   logic [JobCountBits-1:0] job_count;
   logic job_room;
 
-  // stream between scan and walk
+  // bitmap words and cubes between the units
+  logic word_valid;
+  logic word_ready;
+  block_word_t word_item;
+  logic block_busy;
+  logic bits_busy;
   logic scan_valid;
   logic scan_ready;
   cube_item_t scan_item;
-  logic scan_busy;
   logic walk_busy;
 
   // output
@@ -224,30 +214,10 @@ module hfps_cube #(
   qdone_t qdone_q;
 
   // kNN rings
-  knn_state_e knn_state_q[Queries];
-  logic [RingBits-1:0] ring_q[Queries];
-  logic [SettleBits-1:0] settle_q[Queries];
-  logic [Queries-1:0] stop_q;
-  logic [Queries-1:0] want_decide;
-  logic [Queries-1:0] want_push;
-  logic dec_start;
-  qtag_t dec_pick;
-  dec_state_e dec_state_q;
-  qtag_t dec_tag_q;
-  logic signed [AxisBits+1:0] dec_lo_q[3];
-  logic [AxisBits+1:0] dec_hi_q[3];
-  logic [2:0] dec_has_lo_q;
-  logic [2:0] dec_has_hi_q;
-  logic [GapBits-1:0] dec_gap_lo_q[3];
-  logic [GapBits-1:0] dec_gap_hi_q[3];
-  logic [GapBits-1:0] dec_min_q[3];
-  logic dec_covered_q;
-  logic [2*GapBits-1:0] dec_low_part_q;
-  logic [2*GapBits-1:0] dec_high_part_q;
-  logic [2*GapBits-1:0] dec_square_q;
-  logic push_grant;
-  qtag_t push_pick;
-  job_t push_job;
+  logic ring_push_valid;
+  logic ring_push_ready;
+  job_t ring_job;
+  logic ring_busy;
 
   assign flush = clear_i || discard_i;
 
@@ -282,6 +252,22 @@ module hfps_cube #(
       block_shift[a] = 5'(block_bits[a]) + 5'(shift[a]);
       box_shift[a] = (shift[a] > 4'(BoxBits)) ? 3'(shift[a] - 4'(BoxBits)) : '0;
       grid_max[a] = AxisBits'((9'(1) << split_axis[a]) - 9'(1));
+    end
+  end
+
+  // in-block offsets of each bitmap bit, from the low Morton bits
+  always_comb begin
+    for (int c = 0; c < 64; c++) begin
+      logic [5:0] code_bits;
+      code_bits = 6'(c);
+      for (int a = 0; a < 3; a++) begin
+        bit_offset[c][a] = '0;
+        for (int i = 0; i < 3; i++) begin
+          if (pos_q[a][i] < PosBits'(BlockBits)) begin
+            bit_offset[c][a][i] = code_bits[pos_q[a][i][2:0]];
+          end
+        end
+      end
     end
   end
 
@@ -381,8 +367,8 @@ module hfps_cube #(
     q1_job.last = !knn_q[q1_tag_q];
   end
 
-  assign job_push = (q1_valid_q || push_grant) && !flush;
-  assign job_push_data = q1_valid_q ? q1_job : push_job;
+  assign job_push = (q1_valid_q || (ring_push_valid && ring_push_ready)) && !flush;
+  assign job_push_data = q1_valid_q ? q1_job : ring_job;
 
   hfps_fifo #(
       .T    (job_t),
@@ -400,11 +386,11 @@ module hfps_cube #(
       .count_o    (job_count)
   );
 
-  hfps_cube_scan #(
-      .CFG        (CFG),
-      .job_t      (job_t),
-      .cube_item_t(cube_item_t)
-  ) u_scan (
+  hfps_cube_block #(
+      .CFG         (CFG),
+      .job_t       (job_t),
+      .block_word_t(block_word_t)
+  ) u_block (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .flush_i      (flush),
@@ -413,21 +399,45 @@ module hfps_cube #(
       .block_shift_i(block_shift_q),
       .grid_max_i   (grid_max_q),
       .pos_i        (pos_q),
+      .bit_offset_i (bit_offset),
       .center_i     (center_q),
       .bound_i      (bound_q),
       .reach_i      (reach_q),
       .center_cube_i(center_cube_q),
-      .center_code_i(center_code_q),
       .job_valid_i  (job_valid),
       .job_ready_o  (job_ready),
       .job_i        (job_out),
       .occ_re_o     (occ_re_o),
       .occ_addr_o   (occ_addr_o),
       .occ_rdata_i  (occ_rdata_i),
+      .block_valid_o(word_valid),
+      .block_ready_i(word_ready),
+      .block_o      (word_item),
+      .busy_o       (block_busy)
+  );
+
+  hfps_cube_bits #(
+      .CFG         (CFG),
+      .block_word_t(block_word_t),
+      .cube_item_t (cube_item_t)
+  ) u_bits (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .flush_i      (flush),
+      .shift_i      (shift_q),
+      .block_bits_i (block_bits_q),
+      .bit_offset_i (bit_offset),
+      .center_i     (center_q),
+      .bound_i      (bound_q),
+      .center_cube_i(center_cube_q),
+      .center_code_i(center_code_q),
+      .block_valid_i(word_valid),
+      .block_ready_o(word_ready),
+      .block_i      (word_item),
       .cube_valid_o (scan_valid),
       .cube_ready_i (scan_ready),
       .cube_o       (scan_item),
-      .busy_o       (scan_busy)
+      .busy_o       (bits_busy)
   );
 
   hfps_cube_walk #(
@@ -528,185 +538,38 @@ module hfps_cube #(
   end
 
   // kNN ring control by tag
-  always_comb begin
-    for (int t = 0; t < Queries; t++) begin
-      want_decide[t] = (knn_state_q[t] == KnnDecide);
-      want_push[t]   = (knn_state_q[t] == KnnPush);
-    end
-    dec_pick  = '0;
-    push_pick = '0;
-    for (int t = Queries - 1; t >= 0; t--) begin
-      if (want_decide[t]) begin
-        dec_pick = qtag_t'(t);
-      end
-      if (want_push[t]) begin
-        push_pick = qtag_t'(t);
-      end
-    end
-  end
+  assign ring_push_ready = !q1_valid_q && !accept && !flush && job_room;
 
-  assign dec_start = (dec_state_q == DecIdle) && (|want_decide) && !flush;
-
-  // a decided ring yields to a new query for the job queue
-  assign push_grant = (|want_push) && !q1_valid_q && !accept && !flush
-      && (job_count < JobCountBits'(JobDepth));
-
-  always_comb begin
-    push_job.tag = push_pick;
-    push_job.mark_only = stop_q[push_pick];
-    push_job.ring_scan = !stop_q[push_pick];
-    push_job.ring = ring_q[push_pick] + RingBits'(1);
-    push_job.last = stop_q[push_pick];
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int t = 0; t < Queries; t++) begin
-        knn_state_q[t] <= KnnIdle;
-        ring_q[t] <= '0;
-        settle_q[t] <= '0;
-        stop_q[t] <= 1'b0;
-      end
-    end else if (flush) begin
-      for (int t = 0; t < Queries; t++) begin
-        knn_state_q[t] <= KnnIdle;
-      end
-    end else begin
-      for (int t = 0; t < Queries; t++) begin
-        unique case (knn_state_q[t])
-          KnnIdle: begin
-            if (q1_valid_q && q1_tag_q == qtag_t'(t) && knn_q[t]) begin
-              knn_state_q[t] <= KnnRing;
-              ring_q[t] <= '0;
-            end
-          end
-          KnnRing: begin
-            if (marker_pop && !page_item.last && page_item.tag == qtag_t'(t)) begin
-              knn_state_q[t] <= KnnRetire;
-            end
-          end
-          KnnRetire: begin
-            if (retire_count_q[t] == req_count_q[t]) begin
-              knn_state_q[t] <= KnnSettle;
-              settle_q[t] <= SettleBits'(k_q[t]) + SettleBits'(SettleExtra);
-            end
-          end
-          KnnSettle: begin
-            settle_q[t] <= settle_q[t] - SettleBits'(1);
-            if (settle_q[t] == '0) begin
-              knn_state_q[t] <= KnnDecide;
-            end
-          end
-          KnnDecide: begin
-            if (dec_state_q == DecCompare && dec_tag_q == qtag_t'(t)) begin
-              knn_state_q[t] <= KnnPush;
-            end
-          end
-          KnnPush: begin
-            if (push_grant && push_pick == qtag_t'(t)) begin
-              knn_state_q[t] <= stop_q[t] ? KnnFinish : KnnRing;
-              ring_q[t] <= ring_q[t] + RingBits'(1);
-            end
-          end
-          KnnFinish: begin
-            if (marker_pop && page_item.last && page_item.tag == qtag_t'(t)) begin
-              knn_state_q[t] <= KnnIdle;
-            end
-          end
-          default: knn_state_q[t] <= KnnIdle;
-        endcase
-        if (dec_state_q == DecCompare && dec_tag_q == qtag_t'(t)) begin
-          stop_q[t] <= dec_covered_q || (thresh_i.valid[t]
-              && ({1'b0, thresh_i.key[t].dval} < {1'b0, dec_square_q}));
-        end
-      end
-    end
-  end
-
-  // stop test: squared distance from the center to the nearest cube outside the rings
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      dec_state_q <= DecIdle;
-      dec_tag_q   <= '0;
-    end else if (flush) begin
-      dec_state_q <= DecIdle;
-    end else begin
-      unique case (dec_state_q)
-        DecIdle: begin
-          if (dec_start) begin
-            dec_state_q <= DecEdge;
-            dec_tag_q   <= dec_pick;
-          end
-        end
-        DecEdge: dec_state_q <= DecGap;
-        DecGap: dec_state_q <= DecMinAxis;
-        DecMinAxis: dec_state_q <= DecMinPair;
-        DecMinPair: dec_state_q <= DecMinAll;
-        DecMinAll: dec_state_q <= DecSquareParts;
-        DecSquareParts: dec_state_q <= DecSquare;
-        DecSquare: dec_state_q <= DecCompare;
-        DecCompare: dec_state_q <= DecIdle;
-        default: dec_state_q <= DecIdle;
-      endcase
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    unique case (dec_state_q)
-      DecEdge: begin
-        for (int a = 0; a < 3; a++) begin
-          dec_lo_q[a] <= $signed(
-              {2'b00, center_cube_q[dec_tag_q][a]}
-          ) - $signed(
-              {2'b00, ring_q[dec_tag_q]}
-          );
-          dec_hi_q[a] <= (AxisBits + 2)'(center_cube_q[dec_tag_q][a])
-              + (AxisBits + 2)'(ring_q[dec_tag_q]) + (AxisBits + 2)'(1);
-          dec_has_lo_q[a] <= (center_cube_q[dec_tag_q][a] > ring_q[dec_tag_q]);
-          dec_has_hi_q[a] <= ((AxisBits + 1)'(center_cube_q[dec_tag_q][a])
-              + (AxisBits + 1)'(ring_q[dec_tag_q])) < (AxisBits + 1)'(grid_max_q[a]);
-        end
-      end
-      DecGap: begin
-        for (int a = 0; a < 3; a++) begin
-          logic [GapBits:0] lo_edge;
-          logic [GapBits:0] hi_edge;
-          lo_edge = (GapBits + 1)'(dec_lo_q[a]) << shift_q[a];
-          hi_edge = (GapBits + 1)'(dec_hi_q[a]) << shift_q[a];
-          dec_gap_lo_q[a] <= dec_has_lo_q[a] ? GapBits'((GapBits + 1)'(axis_of(
-              center_q[dec_tag_q], a
-          )) + (GapBits + 1)'(1) - lo_edge) : '1;
-          dec_gap_hi_q[a] <= dec_has_hi_q[a] ? GapBits'(hi_edge - (GapBits + 1)'(axis_of(
-              center_q[dec_tag_q], a
-          ))) : '1;
-        end
-      end
-      DecMinAxis: begin
-        for (int a = 0; a < 3; a++) begin
-          dec_min_q[a] <= (dec_gap_lo_q[a] < dec_gap_hi_q[a]) ? dec_gap_lo_q[a] : dec_gap_hi_q[a];
-        end
-        dec_covered_q <= !(|dec_has_lo_q) && !(|dec_has_hi_q);
-      end
-      DecMinPair: begin
-        dec_min_q[0] <= (dec_min_q[0] < dec_min_q[1]) ? dec_min_q[0] : dec_min_q[1];
-      end
-      DecMinAll: begin
-        dec_min_q[0] <= (dec_min_q[0] < dec_min_q[2]) ? dec_min_q[0] : dec_min_q[2];
-      end
-      DecSquareParts: begin
-        dec_low_part_q  <= (2 * GapBits)'(dec_min_q[0][HalfBits-1:0] * dec_min_q[0]);
-        dec_high_part_q <= (2 * GapBits)'(dec_min_q[0][GapBits-1:HalfBits] * dec_min_q[0]);
-      end
-      DecSquare: begin
-        dec_square_q <= dec_low_part_q + (dec_high_part_q << HalfBits);
-      end
-      default: begin
-      end
-    endcase
-  end
+  hfps_cube_ring #(
+      .CFG     (CFG),
+      .job_t   (job_t),
+      .thresh_t(thresh_t)
+  ) u_ring (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .flush_i           (flush),
+      .shift_i           (shift_q),
+      .grid_max_i        (grid_max_q),
+      .center_i          (center_q),
+      .center_cube_i     (center_cube_q),
+      .k_i               (k_q),
+      .start_valid_i     (q1_valid_q && knn_q[q1_tag_q]),
+      .start_tag_i       (q1_tag_q),
+      .ring_done_valid_i (marker_pop && !page_item.last),
+      .ring_done_tag_i   (page_item.tag),
+      .query_done_valid_i(marker_pop && page_item.last),
+      .query_done_tag_i  (page_item.tag),
+      .req_count_i       (req_count_q),
+      .retire_count_i    (retire_count_q),
+      .thresh_i          (thresh_i),
+      .push_valid_o      (ring_push_valid),
+      .push_ready_i      (ring_push_ready),
+      .push_job_o        (ring_job),
+      .busy_o            (ring_busy)
+  );
 
   assign busy_o = (|inflight_q) || q1_valid_q || (job_count != '0) || (center_count != '0)
-      || scan_busy || walk_busy || qdone_valid_q || (dec_state_q != DecIdle);
+      || block_busy || bits_busy || walk_busy || qdone_valid_q || ring_busy;
 
 `ifndef SYNTHESIS
   a_req_stable :
@@ -732,11 +595,6 @@ module hfps_cube #(
   a_mask_low :
   assert property (@(posedge clk_i) disable iff (!rst_ni || flush)
     req_valid_o |-> req_o.mask[0] && ((req_o.mask & (req_o.mask + 1'b1)) == '0));
-  for (genvar t = 0; t < Queries; t++) begin : g_count
-    a_retire_bound :
-    assert property (@(posedge clk_i) disable iff (!rst_ni || flush)
-      retire_count_q[t] <= req_count_q[t]);
-  end
   a_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
       {qry_valid_i, req_ready_i, retire_valid_i, clear_i, discard_i}

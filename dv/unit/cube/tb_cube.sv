@@ -312,6 +312,7 @@ module tb_cube;
   longint latency_sum = 0;
   int latency_count = 0;
   longint latency_max = 0;
+  longint tag_first_latency[Queries];
   longint tag_last_cycle[Queries];
   longint tag_qdone_cycle[Queries];
   int queries_checked = 0;
@@ -492,11 +493,6 @@ module tb_cube;
     if (trace && qry_valid && qry_ready) $display("%0d: query tag %0d", cycle, qry.tag);
     if (trace && req_valid && req_ready)
       $display("%0d: request tag %0d page %0d", cycle, req.tag, req.page);
-    if (trace && dut.dec_state_q == dut.DecCompare) begin
-      $display("%0d: decide tag %0d ring %0d outside %0d covered %0d thresh %0d/%0d", cycle,
-               dut.dec_tag_q, dut.ring_q[dut.dec_tag_q], dut.dec_square_q, dut.dec_covered_q,
-               thresh.valid[dut.dec_tag_q], thresh.key[dut.dec_tag_q].dval);
-    end
     if (trace && qdone_valid)
       $display("%0d: qdone tag %0d pages %0d", cycle, qdone.tag, qdone.pages);
     if (rst_n && !clear && !discard) begin
@@ -616,8 +612,6 @@ module tb_cube;
     repeat (5) @(posedge clk);
     if (busy) fail("busy with every query finished");
   endtask
-
-  longint tag_first_latency[Queries];
 
   function automatic longint first_latency(int tag);
     return tag_first_latency[tag];

@@ -1,9 +1,9 @@
 // disable iff samples the reset, which is also the flops' asynchronous reset
 /* verilator lint_off SYNCASYNCNET */
-module hfps_cube_scan #(
+module hfps_cube_block #(
     parameter hfps_pkg::cfg_t CFG = hfps_pkg::CFG,
     parameter type job_t = logic,
-    parameter type cube_item_t = logic,
+    parameter type block_word_t = logic,
     localparam int unsigned CubeBits = CFG.cube_bits,
     localparam int unsigned OccWordBits = CFG.cube_bits - 6,
     localparam int unsigned Queries = 1 << CFG.tag_bits,
@@ -20,20 +20,20 @@ module hfps_cube_scan #(
     input  logic             [            2:0][          4:0]               block_shift_i,
     input  logic             [            2:0][ AxisBits-1:0]               grid_max_i,
     input  logic             [            2:0][ AxisBits-1:0][ PosBits-1:0] pos_i,
+    input  logic             [           63:0][          2:0][         2:0] bit_offset_i,
     input  hfps_pkg::coord_t [    Queries-1:0]                              center_i,
     input  hfps_pkg::dist_t  [    Queries-1:0]                              bound_i,
     input  logic             [    Queries-1:0][ReachBits-1:0]               reach_i,
     input  logic             [    Queries-1:0][          2:0][AxisBits-1:0] center_cube_i,
-    input  logic             [    Queries-1:0][ CubeBits-1:0]               center_code_i,
     input  logic                                                            job_valid_i,
     output logic                                                            job_ready_o,
     input  job_t                                                            job_i,
     output logic                                                            occ_re_o,
     output logic             [OccWordBits-1:0]                              occ_addr_o,
     input  logic             [           63:0]                              occ_rdata_i,
-    output logic                                                            cube_valid_o,
-    input  logic                                                            cube_ready_i,
-    output cube_item_t                                                      cube_o,
+    output logic                                                            block_valid_o,
+    input  logic                                                            block_ready_i,
+    output block_word_t                                                     block_o,
     output logic                                                            busy_o
 );
 
@@ -43,9 +43,7 @@ module hfps_cube_scan #(
   localparam int unsigned SpanBits = 18;
   localparam int unsigned CubeSpanBits = 10;
   localparam int unsigned BlockDepth = 8;
-  localparam int unsigned CubeDepth = 8;
   localparam int unsigned BlockCountBits = $clog2(BlockDepth + 1);
-  localparam int unsigned CubeCountBits = $clog2(CubeDepth + 1);
   localparam int unsigned BlockSide = 8;
 
   typedef logic [TagBits-1:0] qtag_t;
@@ -64,32 +62,6 @@ module hfps_cube_scan #(
     logic [2:0][BlockSide-1:0] outer;
     logic [2:0][BlockSide-1:0] inner;
   } block_item_t;
-
-  typedef struct packed {
-    qtag_t                    tag;
-    logic                     marker;
-    logic                     last;
-    logic                     ring_scan;
-    logic [RingBits-1:0]      ring;
-    logic [OccWordBits-1:0]   word_addr;
-    logic [2:0][AxisBits-1:0] block;
-    logic [63:0]              word;
-  } block_word_t;
-
-  typedef struct packed {
-    qtag_t                    tag;
-    logic                     marker;
-    logic                     last;
-    logic                     ring_scan;
-    logic [RingBits-1:0]      ring;
-    logic [CubeBits-1:0]      code;
-    logic [2:0][AxisBits-1:0] cube;
-  } scan_cube_t;
-
-  typedef struct packed {
-    scan_cube_t    cube;
-    logic exclude;
-  } cube_test_t;
 
   typedef enum logic [1:0] {
     StIdle,
@@ -157,7 +129,6 @@ module hfps_cube_scan #(
   block_item_t oc_next;
   logic oc_valid_q;
   block_item_t oc_item_q;
-  logic [2:0][2:0] bit_offset[64];
   logic [63:0] cube_mask;
   logic [63:0] masked_word;
   logic [BlockCountBits-1:0] block_inflight_q;
@@ -169,37 +140,6 @@ module hfps_cube_scan #(
   block_word_t block_out;
   logic [BlockCountBits-1:0] block_count;
   logic block_room;
-
-  // bit scan
-  logic scan_valid_q;
-  block_word_t scan_q;
-  logic [5:0] low_index;
-  logic [63:0] word_rest;
-  logic scan_done;
-  logic scan_emit;
-  logic scan_load;
-  logic load_valid;
-  block_word_t load_data;
-  logic cube_credit;
-  logic [2:0][AxisBits-1:0] scan_cube;
-  logic e_valid_q;
-  scan_cube_t e_q;
-
-  // cube test
-  cube_test_t cube_test;
-  coord_t cube_lo;
-  coord_t cube_hi;
-  logic co_valid;
-  cube_test_t co_item;
-  logic co_pass;
-  logic cube_push;
-  logic cube_fifo_push;
-  cube_item_t cube_push_data;
-  logic [CubeCountBits-1:0] cube_inflight_q;
-  logic cube_out_valid;
-  cube_item_t cube_out;
-  logic [CubeCountBits-1:0] cube_count;
-  logic cube_room;
 
   // box of the ball from its half-width, or of the ring
   assign bx_ready = !bx_valid_q || st_load;
@@ -424,31 +364,15 @@ module hfps_cube_scan #(
     end
   end
 
-  // in-block offsets of each bitmap bit, from the low Morton bits
-  always_comb begin
-    for (int c = 0; c < 64; c++) begin
-      logic [5:0] code_bits;
-      code_bits = 6'(c);
-      for (int a = 0; a < 3; a++) begin
-        bit_offset[c][a] = '0;
-        for (int i = 0; i < 3; i++) begin
-          if (pos_i[a][i] < PosBits'(6)) begin
-            bit_offset[c][a][i] = code_bits[pos_i[a][i][2:0]];
-          end
-        end
-      end
-    end
-  end
-
   // cubes outside the box of a ball, or off the shell of a ring, are never scanned
   always_comb begin
     for (int c = 0; c < 64; c++) begin
       logic in_outer;
       logic in_inner;
-      in_outer = oc_item_q.outer[0][bit_offset[c][0]] && oc_item_q.outer[1][bit_offset[c][1]]
-          && oc_item_q.outer[2][bit_offset[c][2]];
-      in_inner = oc_item_q.inner[0][bit_offset[c][0]] && oc_item_q.inner[1][bit_offset[c][1]]
-          && oc_item_q.inner[2][bit_offset[c][2]];
+      in_outer = oc_item_q.outer[0][bit_offset_i[c][0]] && oc_item_q.outer[1][bit_offset_i[c][1]]
+          && oc_item_q.outer[2][bit_offset_i[c][2]];
+      in_inner = oc_item_q.inner[0][bit_offset_i[c][0]] && oc_item_q.inner[1][bit_offset_i[c][1]]
+          && oc_item_q.inner[2][bit_offset_i[c][2]];
       cube_mask[c] = in_outer && !(oc_item_q.ring_scan && in_inner);
     end
     masked_word = occ_rdata_i & cube_mask;
@@ -479,7 +403,7 @@ module hfps_cube_scan #(
   end
 
   // an empty queue passes the word straight to the scanner
-  assign block_fifo_push = block_push && !(scan_load && !block_out_valid);
+  assign block_fifo_push = block_push && !(block_ready_i && !block_out_valid);
 
   hfps_fifo #(
       .T    (block_word_t),
@@ -497,183 +421,19 @@ module hfps_cube_scan #(
       .count_o    (block_count)
   );
 
-  // lowest occupied cube of the word, in two levels of eight
-  always_comb begin
-    logic [7:0] group_any;
-    logic [7:0] group_bits;
-    logic [2:0] group;
-    logic [2:0] bit_in_group;
-    for (int g = 0; g < 8; g++) begin
-      group_any[g] = |scan_q.word[8*g+:8];
-    end
-    group = '0;
-    for (int g = 7; g >= 0; g--) begin
-      if (group_any[g]) begin
-        group = 3'(g);
-      end
-    end
-    group_bits   = scan_q.word[8*group+:8];
-    bit_in_group = '0;
-    for (int i = 7; i >= 0; i--) begin
-      if (group_bits[i]) begin
-        bit_in_group = 3'(i);
-      end
-    end
-    low_index = {group, bit_in_group};
-    word_rest = scan_q.word & ~(64'(1) << low_index);
-  end
-
-  // cube coordinates of the bit
-  always_comb begin
-    for (int a = 0; a < 3; a++) begin
-      scan_cube[a] = (scan_q.block[a] << block_bits_i[a]) | AxisBits'(bit_offset[low_index][a]);
-    end
-  end
-
-  assign cube_credit = (CubeCountBits + 1)'(cube_count) + (CubeCountBits + 1)'(cube_inflight_q)
-      < (CubeCountBits + 1)'(CubeDepth);
-  assign scan_emit = scan_valid_q && cube_credit && !flush_i;
-  assign scan_done = scan_q.marker || (word_rest == '0);
-  assign scan_load = !scan_valid_q || (scan_emit && scan_done);
-  assign load_valid = block_out_valid || block_push;
-  assign load_data = block_out_valid ? block_out : block_push_data;
-  assign block_pop = scan_load && block_out_valid;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      scan_valid_q <= 1'b0;
-      e_valid_q    <= 1'b0;
-    end else if (flush_i) begin
-      scan_valid_q <= 1'b0;
-      e_valid_q    <= 1'b0;
-    end else begin
-      if (scan_load) begin
-        scan_valid_q <= load_valid;
-      end
-      e_valid_q <= scan_emit;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (scan_load && load_valid) begin
-      scan_q <= load_data;
-    end else if (scan_emit) begin
-      scan_q.word <= word_rest;
-    end
-    if (scan_emit) begin
-      e_q.tag       <= scan_q.tag;
-      e_q.marker    <= scan_q.marker;
-      e_q.last      <= scan_q.last;
-      e_q.ring_scan <= scan_q.ring_scan;
-      e_q.ring      <= scan_q.ring;
-      e_q.code      <= {scan_q.word_addr, low_index};
-      e_q.cube      <= scan_cube;
-    end
-  end
-
-  // exact cube test of a ball; the mask already keeps ring cubes to their shell
-  always_comb begin
-    logic [15:0] lo[3];
-    logic [15:0] hi[3];
-    for (int a = 0; a < 3; a++) begin
-      lo[a] = 16'(e_q.cube[a]) << shift_i[a];
-      hi[a] = lo[a] | ((16'(1) << shift_i[a]) - 16'(1));
-    end
-    cube_lo = '{z: ZBits'(lo[2]), y: YBits'(lo[1]), x: XBits'(lo[0])};
-    cube_hi = '{z: ZBits'(hi[2]), y: YBits'(hi[1]), x: XBits'(hi[0])};
-    cube_test.cube = e_q;
-    cube_test.exclude = (e_q.code == center_code_i[e_q.tag]);
-  end
-
-  hfps_cube_mindist #(
-      .payload_t(cube_test_t)
-  ) u_cube_test (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .flush_i      (flush_i),
-      .in_valid_i   (e_valid_q),
-      .in_payload_i (cube_test),
-      .center_i     (center_i[e_q.tag]),
-      .lo_i         (cube_lo),
-      .hi_i         (cube_hi),
-      .bound_i      (bound_i[e_q.tag]),
-      .out_valid_o  (co_valid),
-      .out_payload_o(co_item),
-      .out_pass_o   (co_pass)
-  );
-
-  // the center cube of a ball is requested on its own path
-  assign cube_push = co_valid && !flush_i && (co_item.cube.marker || co_item.cube.ring_scan
-      || (co_pass && !co_item.exclude));
-
-  always_comb begin
-    cube_push_data.tag = co_item.cube.tag;
-    cube_push_data.marker = co_item.cube.marker;
-    cube_push_data.last = co_item.cube.last;
-    cube_push_data.code = co_item.cube.code;
-    cube_push_data.cube = co_item.cube.cube;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cube_inflight_q <= '0;
-    end else if (flush_i) begin
-      cube_inflight_q <= '0;
-    end else begin
-      cube_inflight_q <= cube_inflight_q + CubeCountBits'(scan_emit) - CubeCountBits'(co_valid);
-    end
-  end
-
-  assign cube_fifo_push = cube_push && !(!cube_out_valid && cube_ready_i);
-
-  hfps_fifo #(
-      .T    (cube_item_t),
-      .DEPTH(CubeDepth)
-  ) u_cube_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (flush_i),
-      .in_valid_i (cube_fifo_push),
-      .in_ready_o (cube_room),
-      .in_data_i  (cube_push_data),
-      .out_valid_o(cube_out_valid),
-      .out_ready_i(cube_ready_i),
-      .out_data_o (cube_out),
-      .count_o    (cube_count)
-  );
-
-  assign cube_valid_o = cube_out_valid || cube_push;
-  assign cube_o = cube_out_valid ? cube_out : cube_push_data;
+  assign block_pop = block_ready_i && block_out_valid;
+  assign block_valid_o = block_out_valid || block_push;
+  assign block_o = block_out_valid ? block_out : block_push_data;
 
   assign busy_o = bx_valid_q || (st_state_q != StIdle) || (block_inflight_q != '0)
-      || (block_count != '0) || scan_valid_q || e_valid_q || (cube_inflight_q != '0)
-      || (cube_count != '0);
+      || (block_count != '0);
 
 `ifndef SYNTHESIS
-  logic [AxisBits-1:0] ring_distance;
-
-  always_comb begin
-    ring_distance = '0;
-    for (int a = 0; a < 3; a++) begin
-      logic [AxisBits-1:0] distance;
-      if (co_item.cube.cube[a] >= center_cube_i[co_item.cube.tag][a]) begin
-        distance = co_item.cube.cube[a] - center_cube_i[co_item.cube.tag][a];
-      end else begin
-        distance = center_cube_i[co_item.cube.tag][a] - co_item.cube.cube[a];
-      end
-      if (distance > ring_distance) begin
-        ring_distance = distance;
-      end
-    end
-  end
-
   a_occ_one :
   assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i) !(bypass_emit && bo_valid));
   a_block_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
     block_fifo_push |-> block_room);
-  a_cube_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i) cube_fifo_push |-> cube_room);
   a_mark_only :
   assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
     st_state_q == StBlocks |-> !st_job_q.mark_only);
@@ -685,22 +445,18 @@ module hfps_cube_scan #(
     job_valid_i && !job_ready_o |=> job_valid_i && $stable(
       job_i
   ));
-  a_cube_stable :
+  a_block_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
-    cube_valid_o && !cube_ready_i |=> cube_valid_o && $stable(
-      cube_o
+    block_valid_o && !block_ready_i |=> block_valid_o && $stable(
+      block_o
   ));
-  a_scan_word :
+  a_word_occupied :
   assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
-    scan_valid_q && !scan_q.marker |-> scan_q.word != '0);
+    block_valid_o && !block_o.marker |-> block_o.word != '0);
   a_step_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
     st_state_q == StBlocks |-> st_cur_q[1] <= st_hi_q[1] && st_cur_q[2] <= st_hi_q[2]
       && st_cur_q[0] <= st_hi_q[0]);
-  a_ring_shell :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
-    co_valid && co_item.cube.ring_scan && !co_item.cube.marker |->
-      ring_distance == co_item.cube.ring);
 `endif
 
 endmodule
