@@ -11,23 +11,28 @@ module hfps_mport_arb #(
 
   logic [IndexBits-1:0] start_q;
   logic [IndexBits-1:0] grant_index;
+  logic [        N-1:0] upper;
+  logic [        N-1:0] upper_req;
+  logic [        N-1:0] pick_from;
   logic                 found;
 
-  // first request at or after the start index
+  // lowest request at or above the start index, else the lowest of all
   always_comb begin
-    grant_o = '0;
-    grant_index = start_q;
-    found = 1'b0;
-    for (int unsigned step = 0; step < N; step++) begin
-      int unsigned index;
-      index = int'(start_q) + step;
-      if (index >= N) begin
-        index = index - N;
-      end
-      if (!found && req_i[index]) begin
-        found = 1'b1;
-        grant_o[index] = 1'b1;
-        grant_index = IndexBits'(index);
+    for (int unsigned i = 0; i < N; i++) begin
+      upper[i] = (i >= int'(start_q));
+    end
+  end
+
+  assign upper_req = req_i & upper;
+  assign pick_from = (upper_req != '0) ? upper_req : req_i;
+  assign grant_o = pick_from & (~pick_from + 1'b1);
+  assign found = (req_i != '0);
+
+  always_comb begin
+    grant_index = '0;
+    for (int unsigned i = 0; i < N; i++) begin
+      if (grant_o[i]) begin
+        grant_index = grant_index | IndexBits'(i);
       end
     end
   end

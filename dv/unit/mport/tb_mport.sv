@@ -575,6 +575,31 @@ module tb_mport;
     end
   endfunction
 
+  int rd_waits[RdPorts];
+  int wr_waits[WrPorts];
+
+  function automatic void check_fair(bit reads, logic [2:0] valid, logic [2:0] ready);
+    logic [2:0] taken;
+    taken = valid & ready;
+    for (int unsigned p = 0; p < 3; p++) begin
+      int waits;
+      waits = reads ? rd_waits[p] : wr_waits[p];
+      if (!valid[p] || taken[p]) begin
+        waits = 0;
+      end else if (taken != '0) begin
+        waits++;
+        if (waits > 2) begin
+          fail($sformatf("%s port %0d passed over %0d times", reads ? "read" : "write", p, waits));
+        end
+      end
+      if (reads) begin
+        rd_waits[p] = waits;
+      end else begin
+        wr_waits[p] = waits;
+      end
+    end
+  endfunction
+
   // sample every handshake of the cycle that ends at this edge
   function automatic void sample ();
     bit progress;
@@ -582,6 +607,10 @@ module tb_mport;
 
     check_pending();
     check_busy();
+
+    // round robin: a waiting port sees at most one grant to each other port
+    check_fair(1'b1, rd_req_valid, rd_req_ready);
+    check_fair(1'b0, wr_req_valid, wr_req_ready);
 
     // read requests
     for (int unsigned p = 0; p < RdPorts; p++) begin
