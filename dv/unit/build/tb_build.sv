@@ -695,6 +695,8 @@ module tb_build;
 
     case (scenario)
       "mixed": begin
+        points.delete();
+        run_build(Sx, Sy, Sz, 0, "no points", 1);
         random_walk(model, 3000, 200, 1);
         run_build(Sx, Sy, Sz, 1234, "random walk", 1);
         recent_cubes(model, 3000);

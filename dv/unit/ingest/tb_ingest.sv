@@ -579,6 +579,7 @@ module tb_ingest;
       if (cycles > 8192 + 300) fail($sformatf("8192 int16 records took %0d cycles", cycles));
     end else begin
       // directed corners first
+      run_cmd(new_cmd(40'h00_0000_0000, 0, FmtFp32, 0, 0, 0, 0, 1'b0), 0);
       run_cmd(new_cmd(40'h00_0000_0100, 1, FmtFp32, 0, 0, 0, 0, 1'b0), 0);
       run_cmd(new_cmd(40'h00_0001_0F00, 3, FmtFp32, 0, 0, 0, 0, 1'b0), 1);
       run_cmd(new_cmd(40'h00_0002_0000, 401, FmtFp32, 0, 0, 0, 0, 1'b0), 1);
