@@ -282,8 +282,18 @@ module hfps_seq #(
 
   // query tags and their page counts
   for (genvar t = 0; t < Tags; t++) begin : g_tag
-    assign tag_complete[t] = tag_busy_q[t] && tag_qdone_q[t]
-                          && (tag_retires_q[t] == tag_pages_q[t]);
+    logic                     qdone_hit;
+    logic                     retire_hit;
+    logic [PageCountBits-1:0] pages_next;
+    logic [PageCountBits-1:0] retires_next;
+
+    // complete already in the cycle of the last page event, to save a cycle per iteration
+    assign qdone_hit = qdone_valid_i && (qdone_i.tag == seq_tag_t'(t));
+    assign retire_hit = retire_valid_i && (retire_tag_i == seq_tag_t'(t));
+    assign pages_next = qdone_hit ? qdone_i.pages : tag_pages_q[t];
+    assign retires_next = tag_retires_q[t] + PageCountBits'(retire_hit);
+    assign tag_complete[t] = tag_busy_q[t] && (tag_qdone_q[t] || qdone_hit)
+                          && (retires_next == pages_next);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -303,12 +313,12 @@ module hfps_seq #(
         if (tag_release[t]) begin
           tag_busy_q[t] <= 1'b0;
         end
-        if (qdone_valid_i && (qdone_i.tag == seq_tag_t'(t))) begin
+        if (qdone_hit) begin
           tag_qdone_q[t] <= 1'b1;
           tag_pages_q[t] <= qdone_i.pages;
         end
-        if (retire_valid_i && (retire_tag_i == seq_tag_t'(t))) begin
-          tag_retires_q[t] <= tag_retires_q[t] + 1'b1;
+        if (retire_hit) begin
+          tag_retires_q[t] <= retires_next;
         end
       end
     end

@@ -1114,8 +1114,8 @@ module tb_seq;
     $display(
         "seq latency: walk %0d cycles after the last page event, query %0d cycles after the sample",
         walk_latency_max, query_latency_max);
-    if (walk_latency_max > 3) fail("walk request too late");
-    if (query_latency_max > 2) fail("next query too late");
+    if (walk_latency_max > 2) fail("walk request too late");
+    if (query_latency_max > 1) fail("next query too late");
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
