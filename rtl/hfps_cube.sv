@@ -221,7 +221,7 @@ module hfps_cube #(
 
   assign flush = clear_i || discard_i;
 
-  // geometry; the Morton code takes one bit a round from each axis still within its split
+  // the Morton code takes one bit a round from each axis still within its split
   always_comb begin
     split_axis[0] = split_i.sx;
     split_axis[1] = split_i.sy;
@@ -327,7 +327,7 @@ module hfps_cube #(
       .code_o(q1_code)
   );
 
-  // the center cube skips the scan and the cube test; a zero bound visits nothing
+  // the center cube skips the scan and the cube test, and a zero bound visits nothing
   assign center_push = q1_valid_q && !flush && (knn_q[q1_tag_q] || bound_q[q1_tag_q] != '0);
   assign center_item = '{
           tag: q1_tag_q,
@@ -477,7 +477,7 @@ module hfps_cube #(
       .busy_o       (walk_busy)
   );
 
-  // page requests; a marker closes a ring or a query
+  // page requests, with a marker closing each ring or query
   assign req_valid_o = page_valid && !page_item.marker && !discard_i;
   assign marker_pop = page_valid && page_item.marker && !flush;
   assign page_ready = page_item.marker || req_ready_i || flush;
@@ -537,7 +537,7 @@ module hfps_cube #(
     end
   end
 
-  // kNN ring control by tag
+  // a decided ring yields the job queue to a new query
   assign ring_push_ready = !q1_valid_q && !accept && !flush && job_room;
 
   hfps_cube_ring #(

@@ -152,7 +152,7 @@ module hfps_cube_bits #(
     end
   end
 
-  // exact cube test of a ball; the mask already keeps ring cubes to their shell
+  // exact cube test of a ball, as the mask already keeps ring cubes to their shell
   always_comb begin
     logic [15:0] lo[3];
     logic [15:0] hi[3];

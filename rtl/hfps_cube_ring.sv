@@ -73,7 +73,7 @@ module hfps_cube_ring #(
     endcase
   endfunction
 
-  // kNN rings
+  // ring state and stop test
   knn_state_e knn_state_q[Queries];
   logic [RingBits-1:0] ring_q[Queries];
   logic [SettleBits-1:0] settle_q[Queries];
@@ -98,7 +98,7 @@ module hfps_cube_ring #(
   logic push_grant;
   qtag_t push_pick;
 
-  // kNN ring control by tag
+  // ring state by tag
   always_comb begin
     for (int t = 0; t < Queries; t++) begin
       want_decide[t] = (knn_state_q[t] == KnnDecide);
@@ -118,7 +118,6 @@ module hfps_cube_ring #(
 
   assign dec_start = (dec_state_q == DecIdle) && (|want_decide) && !flush_i;
 
-  // a decided ring yields to a new query for the job queue
   assign push_valid_o = |want_push;
   assign push_grant = push_valid_o && push_ready_i && !flush_i;
 

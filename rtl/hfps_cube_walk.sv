@@ -196,7 +196,8 @@ module hfps_cube_walk #(
       .count_o    (chain_count)
   );
 
-  // one page a cycle; the next-page data addresses the next read directly
+  // one page a cycle, with the next-page read data addressing the next read through a mux
+  // because there is no cycle to register it
   assign read_tail = (read_page_q == cur_q.tail);
   assign chain_next = read_valid_q && !cur_q.marker && !read_tail;
   assign credit_walk = (PageCountBits + 1)'(page_count) + (PageCountBits + 1)'(walk_inflight_q)
