@@ -77,6 +77,7 @@ module hfps_cube_ring #(
   knn_state_e knn_state_q[Queries];
   logic [RingBits-1:0] ring_q[Queries];
   logic [SettleBits-1:0] settle_q[Queries];
+  logic [CountWidth-1:0] ring_base_q[Queries];
   logic [Queries-1:0] stop_q;
   logic [Queries-1:0] want_decide;
   logic [Queries-1:0] want_push;
@@ -135,6 +136,7 @@ module hfps_cube_ring #(
         knn_state_q[t] <= KnnIdle;
         ring_q[t] <= '0;
         settle_q[t] <= '0;
+        ring_base_q[t] <= '0;
         stop_q[t] <= 1'b0;
       end
     end else if (flush_i) begin
@@ -148,6 +150,7 @@ module hfps_cube_ring #(
             if (start_valid_i && start_tag_i == qtag_t'(t)) begin
               knn_state_q[t] <= KnnRing;
               ring_q[t] <= '0;
+              ring_base_q[t] <= '0;
             end
           end
           KnnRing: begin
@@ -156,8 +159,9 @@ module hfps_cube_ring #(
             end
           end
           KnnRetire: begin
+            // a ring without pages leaves the threshold as it was
             if (retire_count_i[t] == req_count_i[t]) begin
-              knn_state_q[t] <= KnnSettle;
+              knn_state_q[t] <= (req_count_i[t] == ring_base_q[t]) ? KnnDecide : KnnSettle;
               settle_q[t] <= SettleBits'(k_i[t]) + SettleBits'(SettleExtra);
             end
           end
@@ -176,6 +180,7 @@ module hfps_cube_ring #(
             if (push_grant && push_pick == qtag_t'(t)) begin
               knn_state_q[t] <= stop_q[t] ? KnnFinish : KnnRing;
               ring_q[t] <= ring_q[t] + RingBits'(1);
+              ring_base_q[t] <= req_count_i[t];
             end
           end
           KnnFinish: begin
