@@ -631,6 +631,12 @@ module hfps_out #(
   a_row_tag :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     row_take && row_pos_q != '0 |-> row_i.tag == row_tag_q);
+  a_cmd_aligned :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cmd_take |-> cmd_i.sample_addr[7:0] == '0 && cmd_i.coord_out_addr[7:0] == '0
+                 && cmd_i.group_addr[7:0] == '0);
+  a_cmd_or_cpl :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(cmd_take && cpl_take));
   a_single_write :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(grant));
   a_ring_bound :

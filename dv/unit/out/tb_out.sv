@@ -19,6 +19,20 @@ module tb_out;
   bit streams_open;
   longint watchdog;
 
+  // job
+  typedef struct {
+    int     m;
+    int     k;
+    mode_e  mode;
+    bit     discard_job;
+    longint sample_addr;
+    longint coord_addr;
+    longint group_addr;
+  } job_rec_t;
+
+  job_rec_t job;
+  bit stop_drivers;
+
   initial begin
     clk = 1'b0;
     forever #5 clk = !clk;
@@ -199,6 +213,9 @@ module tb_out;
               mem[a] = v;
             end
           end
+          if (!aw_queue[0].is_cpl && wr_dat.strb != '1 && base + BeatBytes < stream_end(base)) begin
+            fail($sformatf("partial beat at %h inside a stream", base));
+          end
           if (wr_dat.last != (aw_queue[0].beat == aw_queue[0].len)) begin
             fail($sformatf(
                  "last %0d on beat %0d of len %0d", wr_dat.last, aw_queue[0].beat, aw_queue[0].len
@@ -206,7 +223,16 @@ module tb_out;
           end
           aw_queue[0].beat++;
           if (aw_queue[0].beat > aw_queue[0].len) begin
+            automatic
+            longint
+            burst_end = aw_queue[0].addr + longint'(aw_queue[0].len + 1) * BeatBytes;
             b_rec_t r;
+            if (!aw_queue[0].is_cpl && !job.discard_job && burst_end % 512 != 0
+                && burst_end < stream_end(
+                    aw_queue[0].addr
+                )) begin
+              fail($sformatf("short burst at %h inside a stream", aw_queue[0].addr));
+            end
             r.id = aw_queue[0].id;
             r.is_cpl = aw_queue[0].is_cpl;
             r.due = cycle + $urandom_range(rsp_delay_max);
@@ -278,19 +304,24 @@ module tb_out;
     if (rst_n && cpl_err && !cpl_done) fail("cpl_err without cpl_done");
   end
 
-  // job
-  typedef struct {
-    int     m;
-    int     k;
-    mode_e  mode;
-    bit     discard_job;
-    longint sample_addr;
-    longint coord_addr;
-    longint group_addr;
-  } job_rec_t;
 
-  job_rec_t job;
-  bit stop_drivers;
+  // end of the stream that holds a byte, rounded up to a beat
+  function automatic longint stream_end(longint a);
+    longint base [3];
+    longint bytes[3];
+    base[0]  = job.sample_addr;
+    base[1]  = job.coord_addr;
+    base[2]  = job.group_addr;
+    bytes[0] = 4 * longint'(job.m);
+    bytes[1] = 8 * longint'(job.m);
+    bytes[2] = 4 * longint'(job.m) * job.k;
+    for (int s = 0; s < 3; s++) begin
+      if (a >= base[s] && a < base[s] + bytes[s]) begin
+        return base[s] + ((bytes[s] + BeatBytes - 1) / BeatBytes) * BeatBytes;
+      end
+    end
+    return 0;
+  endfunction
 
   // stream drivers: tasks fill the queues, one block drives the ports
   out_sample_t smp_queue[$];
