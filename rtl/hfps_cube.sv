@@ -157,6 +157,7 @@ module hfps_cube #(
   // queries by tag
   coord_t [Queries-1:0] center_q;
   dist_t [Queries-1:0] bound_q;
+  dist_t [Queries-1:0] test_bound_q;
   logic [LengthBits-1:0] length_q[Queries];
   logic [Queries-1:0][ReachBits-1:0] reach_q;
   logic [Queries-1:0] knn_q;
@@ -327,6 +328,17 @@ module hfps_cube #(
       .code_o(q1_code)
   );
 
+  // a kNN query tests cubes and pages against its published K-th distance
+  always_ff @(posedge clk_i) begin
+    for (int t = 0; t < Queries; t++) begin
+      if (knn_q[t] && thresh_i.valid[t]) begin
+        test_bound_q[t] <= thresh_i.key[t].dval + DistBits'(1);
+      end else begin
+        test_bound_q[t] <= bound_q[t];
+      end
+    end
+  end
+
   // the center cube skips the scan and the cube test, and a zero bound visits nothing
   assign center_push = q1_valid_q && !flush && (knn_q[q1_tag_q] || bound_q[q1_tag_q] != '0);
   assign center_item = '{
@@ -401,7 +413,7 @@ module hfps_cube #(
       .pos_i        (pos_q),
       .bit_offset_i (bit_offset),
       .center_i     (center_q),
-      .bound_i      (bound_q),
+      .bound_i      (test_bound_q),
       .reach_i      (reach_q),
       .center_cube_i(center_cube_q),
       .job_valid_i  (job_valid),
@@ -428,7 +440,7 @@ module hfps_cube #(
       .block_bits_i (block_bits_q),
       .bit_offset_i (bit_offset),
       .center_i     (center_q),
-      .bound_i      (bound_q),
+      .bound_i      (test_bound_q),
       .center_cube_i(center_cube_q),
       .center_code_i(center_code_q),
       .block_valid_i(word_valid),
@@ -452,7 +464,7 @@ module hfps_cube #(
       .shift_i      (shift_q),
       .box_shift_i  (box_shift_q),
       .center_i     (center_q),
-      .bound_i      (bound_q),
+      .bound_i      (test_bound_q),
       .first_valid_i(center_valid),
       .first_ready_o(center_ready),
       .first_i      (center_out),

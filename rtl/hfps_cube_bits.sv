@@ -152,7 +152,7 @@ module hfps_cube_bits #(
     end
   end
 
-  // exact cube test of a ball, as the mask already keeps ring cubes to their shell
+  // exact cube test, as the mask already keeps ring cubes to their shell
   always_comb begin
     logic [15:0] lo[3];
     logic [15:0] hi[3];
@@ -184,8 +184,8 @@ module hfps_cube_bits #(
   );
 
   // the center cube of a ball is requested on its own path
-  assign cube_push = co_valid && !flush_i && (co_item.cube.marker || co_item.cube.ring_scan
-      || (co_pass && !co_item.exclude));
+  assign cube_push = co_valid && !flush_i && (co_item.cube.marker || (co_pass
+      && (co_item.cube.ring_scan || !co_item.exclude)));
 
   always_comb begin
     cube_push_data.tag = co_item.cube.tag;

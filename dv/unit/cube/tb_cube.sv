@@ -304,6 +304,7 @@ module tb_cube;
   int tag_center_id[Queries];
   longint tag_bound[Queries];
   int expect_mask[Queries][int];
+  int required_mask[Queries][int];
   int got_mask[Queries][int];
   bit tag_done[Queries];
   int tag_retire_left[Queries];
@@ -325,13 +326,15 @@ module tb_cube;
 
   function automatic void expect_ball(int tag);
     expect_mask[tag].delete();
+    required_mask[tag].delete();
     if (tag_bound[tag] == 0) return;
     for (int cube = 0; cube < cube_count; cube++) begin
       if (cube_dist(tag_center[tag], cube_coord[cube]) < tag_bound[tag]) begin
         for (int i = 0; i < cube_pages[cube].size(); i++) begin
           int page = cube_pages[cube][i];
           if (page_dist(tag_center[tag], page) < tag_bound[tag]) begin
-            expect_mask[tag][page] = page_mask(page);
+            expect_mask[tag][page]   = page_mask(page);
+            required_mask[tag][page] = page_mask(page);
           end
         end
       end
@@ -385,6 +388,21 @@ module tb_cube;
       if (keys.size() >= tag_k[tag] && (keys[tag_k[tag]-1] >> IdxBits) < outside) break;
     end
     if (rings > knn_rings_max) knn_rings_max = rings;
+
+    // a page may be skipped once the published K-th distance is below its box, and the
+    // published distance never falls below the final one
+    required_mask[tag].delete();
+    keys.sort();
+    begin
+      int pages[int] = expect_mask[tag];
+      foreach (pages[page]) begin
+        if (keys.size() < tag_k[tag] || page_dist(
+                tag_center[tag], page
+            ) <= (keys[tag_k[tag]-1] >> IdxBits)) begin
+          required_mask[tag][page] = pages[page];
+        end
+      end
+    end
   endfunction
 
   // every point the query must see lies in a requested page
@@ -412,7 +430,7 @@ module tb_cube;
   endfunction
 
   function automatic void check_query(int tag, int pages);
-    int expected[int] = expect_mask[tag];
+    int expected[int] = required_mask[tag];
     int got[int] = got_mask[tag];
     int errors_before = errors;
     queries_checked++;
@@ -436,6 +454,10 @@ module tb_cube;
     foreach (got[page]) begin
       if (!expect_mask[tag].exists(page)) begin
         fail($sformatf("tag %0d: page %0d requested, not expected", tag, page));
+      end else if (got[page] != expect_mask[tag][page]) begin
+        fail($sformatf(
+             "tag %0d: page %0d mask %h, expected %h", tag, page, got[page], expect_mask[tag][page]
+             ));
       end
     end
     pages_checked += got_mask[tag].size();
