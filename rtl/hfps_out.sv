@@ -253,6 +253,7 @@ module hfps_out #(
   end
 
   // ram write arbitration, one beat per cycle
+  // a burst closes at a 512-byte boundary, so it never crosses 4 KiB
   for (genvar s = 0; s < Streams; s++) begin : g_request
     assign closes[s] = last_q[s] || (addr_q[s][RingSlotBits-1:0] == '1);
     assign request[s] = full_q[s] && !discard_i && (ring_count_q[s] != RingCountBits'(RingDepth))
