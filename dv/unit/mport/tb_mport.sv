@@ -1124,11 +1124,14 @@ module tb_mport;
       end
       if (phase == 5) begin
         b_hold = 1'b1;
+        dat_pct = 100;
+        w_ready_pct = 100;
       end
       while (bursts < 240) begin
         @(negedge clk);
         if (chance(40)) begin
-          if (chance(50)) begin
+          // the phase that holds write responses issues mostly writes
+          if (chance((phase == 5) ? 10 : 50)) begin
             random_read($urandom_range(RdPorts - 1), lid_span, err_pct);
           end else begin
             random_write($urandom_range(WrPorts - 1), lid_span, err_pct);
@@ -1138,8 +1141,11 @@ module tb_mport;
         if (err_pct != 0 && chance(1)) begin
           err_clear_request = 1'b1;
         end
-        if (bursts == 120) begin
+        // hold responses until the limit is reached or half the phase is issued
+        if (u_slave.rd_outstanding == CFG.rd_outstanding || (phase != 2 && bursts >= 120)) begin
           r_hold = 1'b0;
+        end
+        if (u_slave.wr_outstanding == CFG.wr_outstanding || (phase != 5 && bursts >= 120)) begin
           b_hold = 1'b0;
         end
       end
@@ -1153,6 +1159,9 @@ module tb_mport;
     compare_memory();
     if (u_slave.rd_outstanding_max != CFG.rd_outstanding) begin
       fail($sformatf("read outstanding peaked at %0d", u_slave.rd_outstanding_max));
+    end
+    if (u_slave.wr_outstanding_max != CFG.wr_outstanding) begin
+      fail($sformatf("write outstanding peaked at %0d", u_slave.wr_outstanding_max));
     end
   endtask
 
