@@ -25,6 +25,7 @@ module tb_out;
     int     k;
     mode_e  mode;
     bit     discard_job;
+    bit     record_only;
     longint sample_addr;
     longint coord_addr;
     longint group_addr;
@@ -467,6 +468,7 @@ module tb_out;
     longint region;
     cpl_t record;
     longint wait_start;
+    int bursts_before;
 
     region = 64'h10_0000_0000 + longint'(n) * 64'h100_0000;
     job.m  = chance(10) ? $urandom_range(m_max * 4, 1) : $urandom_range(m_max, 1);
@@ -474,6 +476,7 @@ module tb_out;
     job.k = $urandom_range(64, 1);
     job.mode = mode_e'($urandom_range(2));
     job.discard_job = chance(discard_pct);
+    job.record_only = chance(10) && !job.discard_job;
     job.sample_addr = region + longint'($urandom_range(63)) * 256;
     job.coord_addr = region + 64'h10_0000 + longint'($urandom_range(63)) * 256;
     job.group_addr = region + 64'h20_0000 + longint'($urandom_range(63)) * 256;
@@ -502,8 +505,9 @@ module tb_out;
     streams_open <= 1'b0;
 
     // sample streams, then the group stream, with a discard at a random point
+    bursts_before = bursts;
     fork
-      begin
+      if (!job.record_only) begin
         send_cmd(ModeFps);
         streams_open <= 1'b1;
         drive_samples(job, ox, oy, oz);
@@ -537,7 +541,11 @@ module tb_out;
     cpl_record  = record;
     cpl_request = 1'b1;
     while (cpl_request) @(posedge clk);
-    if (!job.discard_job) check_complete(job);
+    if (job.record_only) begin
+      if (bursts != bursts_before) fail("data written for a job without a command");
+    end else if (!job.discard_job) begin
+      check_complete(job);
+    end
 
     wait_start = cycle;
     while (done_count == 0) begin
@@ -559,8 +567,8 @@ module tb_out;
     end
     if (busy) fail("busy after the completion");
     if (data_open != 0 || b_queue.size() != 0) fail("writes left after the completion");
-    $display("job %0d: mode %0d m %0d k %0d discard %0d cpl resp %0d, %0d bursts so far", n,
-             job.mode, job.m, job.k, job.discard_job, cpl_resp, bursts);
+    $display("job %0d: mode %0d m %0d k %0d discard %0d record only %0d cpl resp %0d, %0d bursts",
+             n, job.mode, job.m, job.k, job.discard_job, job.record_only, cpl_resp, bursts);
   endtask
 
   initial begin
