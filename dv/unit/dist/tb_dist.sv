@@ -30,6 +30,24 @@ module tb_dist;
   logic [LaneBits:0] evals;
   logic busy;
 
+  // with +gated the lanes run on a gated clock, woken as at the top level
+  logic gated;
+  logic gate_en;
+  logic dut_clk;
+
+  initial begin
+    gated = $test$plusargs("gated");
+  end
+
+  assign gate_en = !gated || busy || dlv_valid || qry_valid || clear || discard;
+
+  hfps_clkgate u_gate (
+      .clk_i    (clk),
+      .en_i     (gate_en),
+      .test_en_i(1'b0),
+      .clk_o    (dut_clk)
+  );
+
   hfps_dist #(
       .CFG       (CFG),
       .query_t   (query_t),
@@ -39,7 +57,7 @@ module tb_dist;
       .cand_t    (cand_t),
       .thresh_t  (thresh_t)
   ) dut (
-      .clk_i         (clk),
+      .clk_i         (dut_clk),
       .rst_ni        (rst_n),
       .clear_i       (clear),
       .discard_i     (discard),

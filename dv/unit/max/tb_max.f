@@ -2,6 +2,7 @@ rtl/hfps_pkg.sv
 rtl/common/hfps_ram_sp.sv
 rtl/common/hfps_ram_1r1w.sv
 rtl/common/hfps_fifo.sv
+rtl/common/hfps_clkgate.sv
 dv/macros/fakeram7_128x64.sv
 dv/macros/fakeram7_2048x39.sv
 dv/macros/fakeram7_256x256.sv

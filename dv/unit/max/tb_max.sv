@@ -27,13 +27,31 @@ module tb_max;
   dbg_data_t dbg_rsp;
   logic busy;
 
+  // with +gated the hierarchy runs on a gated clock, woken as at the top level
+  logic gated;
+  logic gate_en;
+  logic dut_clk;
+
+  initial begin
+    gated = $test$plusargs("gated");
+  end
+
+  assign gate_en = !gated || busy || upd_valid || walk_valid || clear || discard || dbg_valid;
+
+  hfps_clkgate u_gate (
+      .clk_i    (clk),
+      .en_i     (gate_en),
+      .test_en_i(1'b0),
+      .clk_o    (dut_clk)
+  );
+
   hfps_max #(
       .CFG      (CFG),
       .blkmax_t (blkmax_t),
       .sample_t (sample_t),
       .dbg_req_t(dbg_req_t)
   ) dut (
-      .clk_i          (clk),
+      .clk_i          (dut_clk),
       .rst_ni         (rst_n),
       .clear_i        (clear),
       .discard_i      (discard),
