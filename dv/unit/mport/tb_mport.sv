@@ -1127,7 +1127,7 @@ module tb_mport;
         dat_pct = 100;
         w_ready_pct = 100;
       end
-      while (bursts < 240) begin
+      while (bursts < 500) begin
         @(negedge clk);
         if (chance(40)) begin
           // the phase that holds write responses issues mostly writes
@@ -1142,10 +1142,10 @@ module tb_mport;
           err_clear_request = 1'b1;
         end
         // hold responses until the limit is reached or half the phase is issued
-        if (u_slave.rd_outstanding == CFG.rd_outstanding || (phase != 2 && bursts >= 120)) begin
+        if (u_slave.rd_outstanding == CFG.rd_outstanding || (phase != 2 && bursts >= 250)) begin
           r_hold = 1'b0;
         end
-        if (u_slave.wr_outstanding == CFG.wr_outstanding || (phase != 5 && bursts >= 120)) begin
+        if (u_slave.wr_outstanding == CFG.wr_outstanding || (phase != 5 && bursts >= 250)) begin
           b_hold = 1'b0;
         end
       end
