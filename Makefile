@@ -6,7 +6,7 @@ UNIT_LISTS := $(sort $(wildcard dv/unit/*/tests.list))
 TOP_LISTS := $(wildcard dv/tb/tests.list)
 TEST_LISTS ?= $(UNIT_LISTS) $(TOP_LISTS)
 
-VERILATOR_LINT := verilator --lint-only -Wall --top-module hfps_top
+VERILATOR_LINT := verilator --lint-only -Wall --top-module hfps_top rtl/hfps.vlt
 SLANG_LINT := slang --top hfps_top -Wextra
 
 .PHONY: ci lint lint-default lint-16k test test-model elab model long perf clean

@@ -139,7 +139,9 @@ module hfps_ram_sp #(
   end
 
 `ifndef SYNTHESIS
-  a_addr_range: assert property (@(posedge clk_i) ce_i |-> addr_i <= AddrBits'(DEPTH - 1));
+  if (DEPTH != (1 << AddrBits)) begin : g_range
+    a_addr_range: assert property (@(posedge clk_i) ce_i |-> addr_i <= AddrBits'(DEPTH - 1));
+  end
   a_ce_known: assert property (@(posedge clk_i) !$isunknown(ce_i));
   a_ctrl_known: assert property (@(posedge clk_i) ce_i |-> !$isunknown({we_i, addr_i}));
 `endif

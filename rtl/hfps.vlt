@@ -1,0 +1,3 @@
+`verilator_config
+// the package carries constants for both configurations, the register header and the testbench, so no single build reads them all
+lint_off -rule UNUSEDPARAM -file "*hfps_pkg.sv"
