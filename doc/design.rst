@@ -94,10 +94,14 @@ In FPS the new value of a slot's D is ``d + 1`` where ``d + 1 < D``, zero where 
 
 In grouping each filled slot becomes a candidate. In ball mode a slot is a candidate when ``d < D`` and its key is ``{0, index}``. In kNN mode every filled slot is a candidate with key ``{d, index}``. Note that in ``cand_t`` the index field holds the index itself, not its complement. A candidate is dropped when the threshold of its tag is valid and the candidate's key is not below it. ``evals_o`` counts the filled slots of each page processed in FPS.
 
+Under discard every delivered page still returns its line (``write`` clear) and pulses ``retire``, so the cache unpins it, but no new ``upd`` or candidate leaves. An update already queued before discard rose is sent and dropped by ``hfps_max``. A page is never delivered in the cycle its query is accepted, and a tag's query is not replaced while pages of that tag are in flight.
+
 Max hierarchy (hfps_max)
 ------------------------
 
 Level 0 holds the block maximum key of every page, 16 keys to a word. Each higher level holds the maxima of the words below it (1,024, 64, 4 and 1 words of 16 keys for the default configuration), and the top key is the maximum of the last word. An update writes the level-0 key and the leaf point table entry of its page and queues the word for refresh.
+
+Refresh of a level waits until the level below has drained, so a continuous stream of level-0 updates delays the upper levels until a gap. Under discard updates and walks are accepted and dropped, and a sample already presented is held until it is taken.
 
 ``walk`` is requested once every update of an iteration has been taken. The unit then finishes the refresh of every level, walks from the top down to the page whose key equals the top key and answers on ``sample`` with the key, the coordinates from the leaf point table and the page.
 
@@ -109,11 +113,15 @@ Each tag has a selector of up to 64 entries, allocated when a query of that tag 
 Sequencer (hfps_seq)
 --------------------
 
-The sequencer runs one job at a time: clear, build, fence on the build writes, iterations, grouping in ball and kNN modes, fences on the output writes, and completion. An FPS iteration sends a query with the newest sample as center and its D as bound, waits for ``qdone`` and for as many ``retire`` pulses of the tag as pages were requested, requests the walk and takes the new sample. The build command (split in particular) and the cache command stay stable for the whole job.
+The sequencer runs one job at a time: clear, build, fence on the build writes, iterations, grouping in ball and kNN modes, fences on the output writes, and completion. The build command is accepted before the ingest command is sent, so the builder never misses the end of an input that admits nothing. An FPS iteration sends a query with the newest sample as center and its D as bound, waits for ``qdone`` and for as many ``retire`` pulses of the tag as pages were requested, requests the walk and takes the new sample. It adds one cycle between the last retire and the walk request and one between the sample and the next query.
 
-A fatal cause (bus error, overflow, abort) raises ``discard``. Once the memory port has no read or write outstanding, the sequencer pulses ``clear``, lowers ``discard`` and hands the completion record to ``hfps_out``. An abort has no effect once the completion record has been handed over.
+The build command (split in particular) stays stable for the whole job. The cache command is sent at job start in FPS mode and again at the start of grouping with the job's mode. The output command is also sent per phase: the FPS command after the build fence opens the sample list and coordinates, and the grouping command opens the group table. The grouping command's handshake is the fence before the sample coordinates are read back, because ``hfps_out`` accepts it only when the sample streams are complete and answered.
+
+A checkpoint flushes the cache and waits for ``idle_o`` and the cache's write port to drain before it reports the pause. After the last iteration the cache's dirty records are dropped, again after any flush.
+
+A fatal cause (bus error, overflow, abort) raises ``discard``. Once the memory port has reported no read or write outstanding for five consecutive cycles, the sequencer pulses ``clear``, lowers ``discard`` and hands the completion record to ``hfps_out``. An abort has no effect once the completion record has been handed over. A bus error from the descriptor client is not a job fault, because the register block fetches no descriptor during a job and a debug read while paused uses that client. Descriptor error and fetch error jobs go straight to completion, with no clear and no other memory access.
 
 Output (hfps_out)
 -----------------
 
-The output unit writes the sample list (32-bit indices), the sample coordinates (int16 records ``{x + ox, y + oy, z + oz, 0}``) and the group table (K 32-bit indices per row), each coalesced into full beats and bursts. The completion record goes to the slot address given by ``hfps_regs`` once every earlier write of the unit has its response. ``cpl_done_o`` pulses on the record's write response, with ``cpl_err_o`` set if the response was an error.
+The output unit writes the sample list (32-bit indices), the sample coordinates (int16 records ``{x + ox, y + oy, z + oz, 0}``) and the group table (K 32-bit indices per row), each coalesced into full beats and bursts. Bursts end at a 512-byte boundary or at the end of a stream. The completion record goes to the slot address given by ``hfps_regs`` once every earlier write of the unit has its response, and ``cpl_ready_o`` is high only in that state (every opened stream complete and answered, no discard). ``cpl_done_o`` pulses on the record's write response, with ``cpl_err_o`` set if the response was an error.
