@@ -5,9 +5,12 @@ module tb_hfps_pwr;
   localparam int unsigned EvalBits = $clog2(CFG.lanes) + 1;
 
   logic clk_i = 1'b0;
-  logic rst_ni = 1'b0;
+  logic rst_ni = 1'b1;
 
   always #5 clk_i = !clk_i;
+
+  // a falling edge before the first clock, so flops that start at random values are reset
+  initial #1 rst_ni = 1'b0;
 
   logic                qreqn = 1'b1;
   logic                qacceptn;

@@ -5,9 +5,12 @@ module tb_hfps_pwr_regs;
   localparam int unsigned EvalBits = $clog2(CFG.lanes) + 1;
 
   logic clk_i = 1'b0;
-  logic rst_ni = 1'b0;
+  logic rst_ni = 1'b1;
 
   always #5 clk_i = !clk_i;
+
+  // a falling edge before the first clock, so flops that start at random values are reset
+  initial #1 rst_ni = 1'b0;
 
   logic        s_awvalid = 1'b0;
   logic        s_awready;
@@ -260,7 +263,7 @@ module tb_hfps_pwr_regs;
   initial begin : host
     logic [15:0] prod;
     prod = 0;
-    wait (rst_ni);
+    @(posedge rst_ni);
     // size zero wraps at 65,536, so the rings never fill here
     host_write(RegDringSize, 0);
     host_write(RegCringSize, 0);
@@ -324,7 +327,7 @@ module tb_hfps_pwr_regs;
   int denies = 0;
 
   initial begin : controller
-    wait (rst_ni);
+    @(posedge rst_ni);
     repeat (20) @(negedge clk_i);
     for (int i = 0; i < 300; i++) begin
       repeat ($urandom_range(0, 60)) @(negedge clk_i);

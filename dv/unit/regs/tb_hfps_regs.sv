@@ -5,9 +5,12 @@ module tb_hfps_regs;
   localparam int unsigned FetchLen = 1;
 
   logic clk_i = 1'b0;
-  logic rst_ni = 1'b0;
+  logic rst_ni = 1'b1;
 
   always #5 clk_i = !clk_i;
+
+  // a falling edge before the first clock, so flops that start at random values are reset
+  initial #1 rst_ni = 1'b0;
 
   // register slave
   logic        s_awvalid = 1'b0;
