@@ -106,7 +106,7 @@ Every register is 32 bits wide at a 4-byte aligned offset. A write with ``wstrb`
      - ``DRING_SIZE``
      - RW
      - 0
-     - number of descriptor slots, 1 to 65,536 in bits 16:0
+     - number of descriptor slots, 2 to 65,536 in bits 16:0
    * - 0x01C
      - ``DRING_PROD``
      - RW
@@ -243,7 +243,7 @@ Every register is 32 bits wide at a 4-byte aligned offset. A write with ``wstrb`
      - 0
      - performance counters, cleared when a job starts, frozen when it ends
 
-The interrupt ``irq_o`` is the OR of ``IRQ_STATUS`` and ``IRQ_ENABLE``, bit by bit.
+The interrupt ``irq_o`` is the OR over the bits of ``IRQ_STATUS`` and ``IRQ_ENABLE``, registered, so it follows a change of either one cycle later.
 
 Descriptor ring
 ---------------
@@ -415,7 +415,7 @@ Writing 1 to ``ABORT`` while a job runs ends it with the aborted status. The blo
 
 When ``CHECKPOINT`` is enabled with iteration number c, the job pauses after its c-th FPS iteration (the iteration that selects sample c, 1 to M - 1). Before it reports the pause, every modified distance record held on chip is written back to the page distance region. While paused, ``STATUS`` bit 1 and ``IRQ_STATUS`` bit 2 are set and the debug window may be used. Writing ``RESUME`` continues the job. A checkpoint at the last iteration pauses before the job's distance records are discarded, so it shows the final state.
 
-A debug read is started by writing ``DBG_CTRL`` with a table select, after setting ``DBG_ADDR``. It is served while no job runs or while the job is paused. Otherwise it completes at once with the refused bit set. Data are right-aligned in ``DBG_DATA0`` to ``DBG_DATA2``.
+A debug read is started by any write to ``DBG_CTRL`` (whatever its strobes), after setting ``DBG_ADDR``. It is served while no job runs or while the job is paused. Otherwise it completes at once with the refused bit set. A write to ``DBG_CTRL`` while a read is busy updates the select but starts nothing. Selects 12 to 15 complete at once with the done bit set and zero data. A bus error on a page distance read sets only bit 3 of ``DBG_STATUS`` and leaves the data registers unchanged. Data are right-aligned in ``DBG_DATA0`` to ``DBG_DATA2``. The page distance read uses the page distance region of the running or last job, and no region (address zero) after a descriptor fetch error.
 
 .. list-table:: Debug tables
    :header-rows: 1
@@ -482,7 +482,7 @@ The block gates the clock of each internal unit while it has no work. While no j
 
 ``QACTIVE`` is high while a descriptor is pending (``DRING_PROD`` differs from ``DRING_CONS``), a job runs, a debug read or any memory transaction is outstanding, or any of ``s_axil_awvalid``, ``s_axil_wvalid`` and ``s_axil_arvalid`` is high. The last term is combinational from the inputs, so a register write arriving while the clock is stopped raises ``QACTIVE`` without a clock edge.
 
-``QREQn`` is synchronized inside the block by two flops, and every decision below uses the synchronized value. From the cycle the synchronized request is low, no new descriptor fetch starts. The block then answers once: it accepts (``QACCEPTn`` low) when no job runs, no descriptor is pending or being fetched, no memory transaction is outstanding, no debug read is open and no register access is in progress, and otherwise denies (``QDENY`` high). In the stopped state (accepted) the AXI4-Lite ready outputs are held low, so an access waits without being lost, and the host's controller is expected to restart the clock when it sees ``QACTIVE``. The handshake then follows the Q-Channel protocol: after ``QREQn`` rises, ``QACCEPTn`` rises (or ``QDENY`` falls) and the block runs again. A doorbell written in the same cycle in which the synchronized request falls is registered but fetched only after the request is withdrawn, and it keeps ``QACTIVE`` high.
+``QREQn`` is synchronized inside the block by two flops, and every decision below uses the synchronized value. From the cycle the synchronized request is low, no new descriptor fetch starts. The block then answers once: it accepts (``QACCEPTn`` low) when no job runs, no descriptor is pending or being fetched, no memory transaction is outstanding, no debug read is open, no register access is in progress and no AXI4-Lite valid is high, and otherwise denies (``QDENY`` high). In the stopped state (accepted) the AXI4-Lite ready outputs are held low, so an access waits without being lost, and the host's controller is expected to restart the clock when it sees ``QACTIVE``. The handshake then follows the Q-Channel protocol: after ``QREQn`` rises, ``QACCEPTn`` rises (or ``QDENY`` falls) and the block runs again. A doorbell written in the same cycle in which the synchronized request falls is registered but fetched only after the request is withdrawn, and it keeps ``QACTIVE`` high.
 
 Input records and quantization
 ------------------------------
@@ -550,7 +550,7 @@ The max hierarchy key of a page is ``{D, ~index}`` (49 bits) of its slot with th
 Performance counters
 --------------------
 
-The counters are cleared when a job starts, count while it runs and hold their values after it ends.
+The counters are cleared when a job starts, count only while it runs (phase not idle), hold their values after it ends and wrap at 2^32.
 
 .. list-table::
    :header-rows: 1
@@ -560,7 +560,7 @@ The counters are cleared when a job starts, count while it runs and hold their v
      - counts
    * - 0
      - 0x100
-     - cycles in the build phase
+     - cycles in the clear and build phases
    * - 1
      - 0x104
      - cycles in the sampling phase
@@ -569,10 +569,10 @@ The counters are cleared when a job starts, count while it runs and hold their v
      - cycles in the grouping phase
    * - 3
      - 0x10C
-     - cycles in the completion phase
+     - cycles in the finish and drain phases
    * - 4
      - 0x110
-     - bytes read in the build phase
+     - bytes read in the clear and build phases
    * - 5
      - 0x114
      - bytes read in the sampling phase
@@ -581,7 +581,7 @@ The counters are cleared when a job starts, count while it runs and hold their v
      - bytes read in the grouping phase
    * - 7
      - 0x11C
-     - bytes written in the build phase
+     - bytes written in the clear and build phases
    * - 8
      - 0x120
      - bytes written in the sampling phase
@@ -590,7 +590,7 @@ The counters are cleared when a job starts, count while it runs and hold their v
      - bytes written in the grouping phase
    * - 10
      - 0x128
-     - distance evaluations (filled lanes processed in FPS)
+     - distance evaluations (filled slots processed by the lanes in FPS)
    * - 11
      - 0x12C
      - page cache hits
@@ -599,15 +599,15 @@ The counters are cleared when a job starts, count while it runs and hold their v
      - page cache misses
    * - 13
      - 0x134
-     - FPS iterations
+     - FPS iterations completed
    * - 14
      - 0x138
      - cycles of the job
    * - 15
      - 0x13C
-     - bytes written in the completion phase
+     - bytes written in the finish and drain phases
 
-Bytes read count 32 per read beat, and bytes written count the strobed bytes of each write beat. The sampling phase runs from the first iteration's start to the last sample, so counter 5 is the DRAM traffic of the sampling loop.
+Bytes read count 32 per read beat, and bytes written count the strobed bytes of each write beat. Reads in the finish and drain phases are not counted. The sampling phase runs from the end of the build fence to the last sample, so counter 5 is the memory traffic of the sampling loop.
 
 Requests that meet
 ------------------
