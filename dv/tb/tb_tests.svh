@@ -234,6 +234,14 @@
       reg_expect(offset, 0, $sformatf("unlisted offset %h", offset));
     end
 
+    // debug selects 12 to 15 answer at once with zero data
+    for (int select = 12; select < 16; select++) begin
+      logic [95:0] data;
+      reg_write(REG_DBG_DATA0, 32'h0);
+      dbg_expect(select, $urandom_range(1000), data);
+      check(data[31:0] == 0, $sformatf("debug select %0d returns %h", select, data[31:0]));
+    end
+
     // the register state is lost in reset, and the first cycle after it is served
     reg_write(REG_IRQ_ENABLE, 32'hf);
     apply_reset(5);

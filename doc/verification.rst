@@ -1,0 +1,179 @@
+Haslemere-FPS verification
+==========================
+
+The block is verified at its ports. The top-level testbench ``tb_top`` plays the host, the memory and the Q-Channel controller around ``hfps_top`` and compares every output with a brute-force C reference model called over DPI. The model and the testbench were written from the interface specification (``interface.rst``) and the requirements, without reading the RTL, and share no code with it. Where the specification and the design disagree, the specification decides.
+
+Reference model
+---------------
+
+``dv/model/hfps_ref.c`` holds the model. It quantizes the input records exactly as the specification states (``nearbyint(ldexp(v, s)) - o`` for fp32, ``v - o`` for int16, NaN and infinity drops counted apart from crop drops), keeps every squared distance as a 64-bit integer and computes:
+
+.. list-table::
+   :header-rows: 1
+
+   * - function
+     - result
+   * - ``ref_fps``
+     - sample list, each sample the admitted, unsampled point with the largest distance to the samples so far, ties to the lowest index
+   * - ``ref_ball``
+     - for each sample the K smallest indices within squared distance r², ascending, padded with the first
+   * - ``ref_knn``
+     - for each sample the K nearest points by distance and then index, padded with the first
+   * - ``ref_biased_prepare``
+     - biased distance D of every point after a given number of centers (0 for a used center, ``d + 1`` otherwise)
+   * - ``ref_layout``
+     - non-empty cubes and pages of a split, counted in arrival order as the build allocates them, and which overflow is reached first
+   * - ``ref_expected_status``
+     - the completion status of a descriptor: descriptor error, cube or page overflow, not enough points, completed with drops or completed
+
+The sampling loop keeps one running minimum per live point and compares keys ``{distance, ~index}``, so it is exact and fast enough for the 120,000-point target run (about ten seconds for 30,000 samples).
+
+``dv/model/test_ckdtree.py`` checks the model against independent implementations on seven scenes. Quantization is redone in NumPy, squared distances are compared with SciPy's ``cKDTree`` neighbors and with NumPy, the sample list with a naive NumPy FPS, ball membership with ``query_ball_point`` and kNN distances with ``query``. It prints one PASS or FAIL line per check and exits non-zero on any failure. It needs NumPy and SciPy from PyPI.
+
+.. code-block:: sh
+
+   python3 dv/model/test_ckdtree.py --build build/model
+
+Scene generator
+---------------
+
+``dv/model/scene.c`` makes fixed-seed scenes. It is linked into the testbench and, with ``-DSCENE_MAIN``, builds a small command-line program that writes the records of one scene to a file. A street scene is seen by a sensor of 64 rings from +2 to -24.9 degrees at 1.8 m height, which spins column by column. Each ray is cast against the ground, building facades on both sides of the street with gaps for side streets, poles and parked and moving cars, with 1.5 cm of range noise and a 60 m range limit. Density therefore falls with range as on a real sensor. One return in a hundred is duplicated, and the records are in scan order. The scale exponent is 8 (1/256 m) and the origin is (-16384, -16384, -512), so the scene fits the quantized box without drops.
+
+.. list-table::
+   :header-rows: 1
+
+   * - kind
+     - content
+   * - ``street``
+     - the street scene, 1,000 to 131,072 points
+   * - ``one_cube``
+     - every point in one 128 x 128 x 64 box that is a single cube at every split from 6/6/5 to 8/8/1, a fifth of them repeated
+   * - ``duplicates``
+     - N/16 distinct points, each repeated about 16 times in shuffled order, for M greater than the distinct count
+   * - ``limits``
+     - the box corners first, then points on the faces and edges of the box, where squared distances approach 2,151,542,787. In fp32 it adds rounding ties on both sides of every box limit (for example 32767.5 rounds to 32768 and is cropped)
+   * - ``radius_edge``
+     - a start point 300 units below the cube boundary x = 10240, and points at squared distance exactly 90,000 (on the boundary face, diagonally and along every axis) and at 90,001, with r² = 90,000 as the suggested radius
+   * - ``uniform``
+     - uniform points over the whole box, which overflow the cube table beyond about 8,500 points at 7/7/3
+   * - ``drops``
+     - a street scene with one record in forty spoiled by a NaN, an infinity or an out-of-range coordinate
+
+The 120,000-point street scene of seed 1 has 2,176 non-empty cubes and 8,692 pages at 7/7/3, 4,182 cubes and 9,774 pages at 8/8/1, and 1,935 cubes and 8,649 pages at 6/6/5.
+
+Testbench
+---------
+
+``tb_top`` instantiates ``hfps_top`` by its ports and the following components. Every test has a cycle watchdog (``+timeout``, 3,000,000 cycles by default) that fails it on a hang, and ends with ``TEST PASSED`` or ``TEST FAILED``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - component
+     - behavior
+   * - ``axi_dram``
+     - AXI4 memory slave backed by a sparse store in C. The first read beat comes 100 cycles after the address handshake and at most one 32-byte beat moves per cycle across reads and writes. Ready and valid of every channel can be throttled by a percentage, read data of different IDs reordered and interleaved beat by beat, and write responses reordered across IDs. SLVERR or DECERR is injected by address range, by client, from a given cycle and for a given count. It counts beats and bursts per client, strobed bytes written and bytes read from probe ranges, and records the first error response it returns
+   * - ``axil_host``
+     - AXI4-Lite master with random delays between address, data and response, checking every response is OKAY and every read is free of unknown bits
+   * - ``qchan_ctrl``
+     - Q-Channel controller that requests, withdraws after a deny, stops the block's clock in the stopped state and restarts it and leaves when ``QACTIVE`` rises
+   * - host tasks in ``tb_top``
+     - program the rings, write descriptors and the doorbell, wait for the interrupt, read completion records, advance the consumer index and read the debug window
+
+These checks run in every test:
+
+- no AXI4-Lite ready and no memory valid is high while the reset is low or in the two cycles after it,
+- every memory burst is INCR, 32-byte, at most 16 beats, ``cache`` 0011 and ``prot`` 000, does not cross 4 KiB, has as many data beats as its length, and keeps valid and payload until ready,
+- at most 32 read and 64 write bursts are outstanding,
+- the completion record is written only when no other write of the block awaits its response,
+- no memory request starts while the Q-Channel is stopped, and a quiescence request is accepted only with no transfer outstanding and every job that has been doorbelled completed,
+- the Q-Channel handshake order, and no unknown value on a control output after reset.
+
+For a completed job the sample list, the sample coordinates and, in the grouping modes, the group table are compared word by word with the model, together with the record's tag, status, counts and sample count. The output arrays are filled with 0xDEADBEEF before the job, and the word after each array must keep it. The record's cycle count must lie within the cycles the testbench saw.
+
+Checkpoint invariants
+---------------------
+
+With ``+checkpoints=c1,c2,...`` the job pauses after each named iteration, and ``tb_top`` checks the three invariants of the requirements through the debug window and the paused page regions before it resumes the job:
+
+1. The occupancy bitmap equals the model's set of cubes. Each cube's page-table entry leads through the next-page table from the head to the tail page, and the slots of these pages hold exactly the cube's admitted points, each once, with the model's coordinates. No page belongs to two chains, and the tail box in the page table equals the tail page's box.
+2. Each page's box equals the box of its points, the level-0 key of each page equals the largest ``{D, ~index}`` of its slots, and each entry of levels 1 to 3 and the top equals the maximum of its 16 children. Unused pages have key zero. The top key equals the key of the model's next sample, and the leaf point table gives that point's coordinates.
+3. Every cached D equals the model's biased distance for the samples used as centers so far. D is read from the page distance region, and 64 random slots are read again through the debug window's memory path.
+
+Tests
+-----
+
+Tests are selected by ``+test=NAME`` and listed one to a line in ``dv/tb/tests.list`` (continuous integration), ``dv/tb/long.list`` and ``dv/tb/perf.list`` as ``NAME TOP FILELIST SEED [+plusargs]``. The random stream is fixed by the seed of the line.
+
+.. code-block:: sh
+
+   SIM_SCRIPT=tools/sim.sh BUILD_DIR=build/verif dv/run_tests.sh dv/tb/tests.list
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - checks
+   * - ``dram_selftest``
+     - the memory model alone: data through reads and writes with strobes, the 100-cycle latency, ID order, reordering and interleaving under backpressure, error injection by range and by time, backdoor access and the byte counters
+   * - ``regs``
+     - reset value of every register, read and write masks, byte strobes, read-only, write-only and unlisted offsets, reset of the register state, and a read and a write presented in the first cycle after reset
+   * - ``fps_*``
+     - FPS on street scenes at 7/7/3, 8/8/1 and 6/6/5 in both formats, a random admitted start, M from 1 to N, and the corner scenes (one cube, duplicates with M above the distinct count, quantization limits, radius equality), with ``JOB_TAG``, ``ITERATION`` and the iteration counter after the job
+   * - ``fps_street_backpressure``
+     - FPS with every memory channel throttled to 60 %, reordered and interleaved, and random host delays
+   * - ``drops_*``
+     - crop and NaN drops in both formats: status completed with drops, exact counts and exact output over the admitted points
+   * - ``checkpoint_*``
+     - pauses at iterations 1, 37 and the last (and 5 and the last under backpressure) with the three invariants
+   * - ``bus_error_*``
+     - SLVERR or DECERR on each client: descriptor fetch (record with tag zero, ``IRQ_STATUS`` bit 3, consumer index advanced), input read, build write, page fill in mid-iteration with the cache thrashed under backpressure, write-back and output write. The record's status and client, ``BUSERR_INFO`` and ``BUSERR_ADDR`` against the failing burst, then an exact job and ``BUSERR_INFO`` cleared
+   * - ``cpl_error``
+     - a failed completion-record write: producer index held, ``CPL_ERR_*``, ``IRQ_STATUS`` bit 1, interrupt and halted queue, no fetch while halted, the next job's record in the same slot after the flag is cleared
+   * - ``desc_errors``
+     - fifteen descriptors with one field out of range each: descriptor status, and exactly the two fetch beats read and the one record beat written
+   * - ``faults``
+     - cube overflow, a dropped start point, M above the admitted count, each followed by an exact job
+   * - ``abort``
+     - abort during the build, during sampling, at a random point and right after the doorbell: one record with aborted status (or, late, the normal one), no second record, abort while idle without effect, then an exact job
+   * - ``mix40``
+     - 40 random FPS jobs (both formats, three splits, drop scenes, M from 1 to 121) through rings of 8 slots with batched doorbells, records in ring order and every output exact
+   * - ``cring_full``
+     - a completion ring of two slots: no descriptor fetch until the host frees the slot, then the remaining jobs, and the interrupt low once every record is read
+   * - ``qchan``
+     - accept when idle, deny at random points of a job, accept after it, clock stopped, a doorbell raising ``QACTIVE`` while the clock is stopped and waking the block, and doorbells at six offsets around a request
+   * - ``idle_toggle``
+     - a value-change dump of the whole block over 2,000 idle cycles: no change outside the register block and the Q-Channel logic (instances whose names contain ``u_regs`` or ``u_pwr``), and every SRAM macro enable low
+   * - ``reset_mid``
+     - reset of the block and the memory at random points of a job, then a read in the first cycle after reset, register state after reset and an exact job
+   * - ``random_init``
+     - the smoke job from a random initial state of the block
+   * - ``chain``
+     - three jobs doorbelled together, the second and third reading the previous job's sample coordinates as int16 input
+   * - ``ball_*``, ``knn_*``, ``mix40_grouping``
+     - group tables of ball query (including the radius-equality scene) and kNN, and the random mix with grouping jobs
+   * - ``perf_16k``, ``perf_street_120k``
+     - the performance targets below
+
+Performance targets
+-------------------
+
+``dv/tb/perf.list`` runs the targets with the memory at full speed. The testbench measures cycles from the doorbell to the completion record's response and bytes read from the two page regions at the memory port, and compares them with the block's counters.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - figure
+     - limit
+   * - 120,000 points to 30,000 samples, street scene of seed 1
+     - cycles including the build
+     - 9,000,000
+   * - 16,384 points to 4,096 samples
+     - bytes read in the sampling loop
+     - 3 % of 12NM, 24,159,191
+   * - same run
+     - distance evaluations (``PERF[10]``)
+     - 4 % of NM, 2,684,354
+
+Distance evaluations cannot be seen at the ports, so that figure is the block's own counter.
