@@ -332,7 +332,7 @@ module hfps_cube #(
   always_ff @(posedge clk_i) begin
     for (int t = 0; t < Queries; t++) begin
       if (knn_q[t] && thresh_i.valid[t]) begin
-        test_bound_q[t] <= thresh_i.key[t].dval + DistBits'(1);
+        test_bound_q[t] <= thresh_i.key[t].dval + 1'b1;
       end else begin
         test_bound_q[t] <= bound_q[t];
       end

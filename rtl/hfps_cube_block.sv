@@ -233,7 +233,7 @@ module hfps_cube_block #(
     end else if (flush_i) begin
       st_state_q <= StIdle;
     end else begin
-      unique case (st_state_q)
+      case (st_state_q)
         StIdle: begin
           if (st_load) begin
             st_state_q <= bx_empty_q ? StMark : StBlocks;

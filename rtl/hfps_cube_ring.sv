@@ -145,7 +145,7 @@ module hfps_cube_ring #(
       end
     end else begin
       for (int t = 0; t < Queries; t++) begin
-        unique case (knn_state_q[t])
+        case (knn_state_q[t])
           KnnIdle: begin
             if (start_valid_i && start_tag_i == qtag_t'(t)) begin
               knn_state_q[t] <= KnnRing;
@@ -206,7 +206,7 @@ module hfps_cube_ring #(
     end else if (flush_i) begin
       dec_state_q <= DecIdle;
     end else begin
-      unique case (dec_state_q)
+      case (dec_state_q)
         DecIdle: begin
           if (dec_start) begin
             dec_state_q <= DecEdge;
@@ -227,7 +227,7 @@ module hfps_cube_ring #(
   end
 
   always_ff @(posedge clk_i) begin
-    unique case (dec_state_q)
+    case (dec_state_q)
       DecEdge: begin
         for (int a = 0; a < 3; a++) begin
           dec_lo_q[a] <= $signed(

@@ -207,7 +207,7 @@ module hfps_topk #(
     end else if (clear_i || discard_i) begin
       fin_state_q <= FinIdle;
     end else begin
-      unique case (fin_state_q)
+      case (fin_state_q)
         FinIdle: begin
           if (fin_take) begin
             fin_tag_q   <= fin_tag_i;
