@@ -8,7 +8,10 @@ module tb_cube;
   localparam int unsigned FillBits = LaneBits + 1;
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
+
+  // a falling reset edge resets a random start state before the first clock
+  initial #1 rst_n = 1'b0;
   always #5 clk = ~clk;
 
   logic clear;
@@ -231,18 +234,19 @@ module tb_cube;
     box_rdata  <= 'x;
     if (occ_re) occ_rdata <= occ_mem[occ_addr];
     if (ptr_re) begin
-      if (!occ_mem[ptr_addr>>6][ptr_addr&63])
+      if (rst_n && !occ_mem[ptr_addr>>6][ptr_addr&63])
         fail($sformatf("pointer read of empty cube %0h", ptr_addr));
       ptr_rdata <= ptr_mem[ptr_addr];
     end
     if (ptab_re) begin
-      if (ptab_addr >= cube_count)
+      if (rst_n && ptab_addr >= cube_count)
         fail($sformatf("page table read past the cubes: %0d", ptab_addr));
       ptab_rdata <= ptab_mem[ptab_addr];
     end
     if (next_re) next_rdata <= next_mem[next_addr];
     if (box_re) begin
-      if (box_addr >= page_count) fail($sformatf("box read past the pages: %0d", box_addr));
+      if (rst_n && box_addr >= page_count)
+        fail($sformatf("box read past the pages: %0d", box_addr));
       box_rdata <= box_mem[box_addr];
     end
     if (rst_n && $isunknown({occ_re, ptr_re, ptab_re, next_re, box_re}))

@@ -6,7 +6,10 @@ module tb_topk;
   localparam int unsigned Settle = 80;
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
+
+  // a falling reset edge resets a random start state before the first clock
+  initial #1 rst_n = 1'b0;
   always #5 clk = ~clk;
 
   logic clear;
