@@ -614,3 +614,4 @@ module hfps_cube #(
 `endif
 
 endmodule
+/* verilator lint_on SYNCASYNCNET */

@@ -268,3 +268,4 @@ module hfps_cube_bits #(
 `endif
 
 endmodule
+/* verilator lint_on SYNCASYNCNET */

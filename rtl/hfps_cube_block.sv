@@ -460,3 +460,4 @@ module hfps_cube_block #(
 `endif
 
 endmodule
+/* verilator lint_on SYNCASYNCNET */

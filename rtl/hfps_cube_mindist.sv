@@ -135,3 +135,4 @@ module hfps_cube_mindist #(
 `endif
 
 endmodule
+/* verilator lint_on SYNCASYNCNET */

@@ -300,3 +300,4 @@ module hfps_cube_ring #(
 `endif
 
 endmodule
+/* verilator lint_on SYNCASYNCNET */

@@ -363,3 +363,4 @@ module hfps_cube_walk #(
 `endif
 
 endmodule
+/* verilator lint_on SYNCASYNCNET */

@@ -295,3 +295,4 @@ module hfps_topk #(
 `endif
 
 endmodule
+/* verilator lint_on SYNCASYNCNET */

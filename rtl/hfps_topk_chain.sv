@@ -116,3 +116,4 @@ module hfps_topk_chain #(
 `endif
 
 endmodule
+/* verilator lint_on SYNCASYNCNET */
