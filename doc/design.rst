@@ -74,6 +74,8 @@ A query carries the tag, mode, center point, bound D and K. In FPS and ball mode
 
 Each visited page is requested once with its filled-slot mask (all sixteen for a page that is not the tail of its cube, the low ``fill`` slots for the tail). After the last request of a query has been taken, ``qdone`` pulses with the tag and the number of requests. The next query may be accepted while earlier queries' pages are still in flight.
 
+Tags in flight are distinct, and a tag is used again only after its ``qdone`` and, in grouping, after its row has left the selector. The split input stays stable for the whole job. The first page request of a query follows the query handshake by about 11 cycles, and pages of a neighbouring cube by about 23.
+
 In kNN mode the cubes are visited in rings of growing Chebyshev distance around the center cube. After a ring's pages have retired, enumeration stops when the selector of the tag holds K entries and its K-th distance is strictly below the smallest squared distance from the center to any cube outside the visited rings, or when the rings cover the grid.
 
 Page cache (hfps_pcache)
@@ -108,7 +110,7 @@ Refresh of a level waits until the level below has drained, so a continuous stre
 Selectors (hfps_topk)
 ---------------------
 
-Each tag has a selector of up to 64 entries, allocated when a query of that tag is accepted, which keeps the K smallest candidate keys. Once it holds K entries it publishes its K-th key on ``thresh_o``. ``fin`` names a tag whose pages have all retired. The selector then drains and sends K ``row`` entries in ascending key order, padding a short row with its first entry, with ``last`` on the final one.
+Each tag has a selector of up to 64 entries, allocated when a query of that tag is accepted, which keeps the K smallest candidate keys. Once it holds K entries it publishes its K-th key on ``thresh_o``, and it withdraws that key from the cycle after a new query of its tag is accepted, so the kNN pruning in ``hfps_cube`` never uses a stale key. A row with no candidates at all is K copies of index 0. ``fin`` names a tag whose pages have all retired. The selector then drains and sends K ``row`` entries in ascending key order, padding a short row with its first entry, with ``last`` on the final one.
 
 Sequencer (hfps_seq)
 --------------------
