@@ -1,5 +1,6 @@
 rtl/hfps_pkg.sv
 rtl/common/hfps_fifo.sv
+rtl/common/hfps_clkgate.sv
 rtl/hfps_mport_skid.sv
 rtl/hfps_mport_arb.sv
 rtl/hfps_mport_track.sv

@@ -38,21 +38,18 @@ module tb_mport;
   logic dut_wake;
   logic rst_n;
 
-  // the unit runs on a gated clock, woken as the top level wakes it. Both
-  // clocks rise in the same step, because a gate built from a latch and an
-  // AND delays the derived edge past the testbench's drives in Verilator.
   initial begin
     clk = 1'b0;
-    dut_clk = 1'b0;
-    forever begin
-      #1;
-      clk = 1'b1;
-      dut_clk = (dut_wake === 1'b1);
-      #1;
-      clk = 1'b0;
-      dut_clk = 1'b0;
-    end
+    forever #1 clk = !clk;
   end
+
+  // the unit runs on a gated clock, woken as the top level wakes it
+  hfps_clkgate u_gate (
+      .clk_i    (clk),
+      .en_i     (dut_wake),
+      .test_en_i(1'b0),
+      .clk_o    (dut_clk)
+  );
 
   // dut
   logic                         m_awvalid;
@@ -111,7 +108,9 @@ module tb_mport;
   logic     [ByteCountBits-1:0] wr_bytes;
   logic                         busy;
 
-  assign dut_wake = busy || (rd_req_valid != '0) || (wr_req_valid != '0) || (wr_dat_valid != '0)
+  // the clock also runs in reset, because a two-state simulator sees no
+  // reset edge at time zero
+  assign dut_wake = !rst_n || busy || (rd_req_valid != '0) || (wr_req_valid != '0) || (wr_dat_valid != '0)
       || m_rvalid || m_bvalid || err_clear;
 
   hfps_mport #(
@@ -821,10 +820,8 @@ module tb_mport;
     err_clear_request = 1'b0;
   endfunction
 
-  bit reset_seen;
-
   always @(posedge clk) begin
-    if (!rst_n || !reset_seen) begin
+    if (!rst_n) begin
       rd_req_valid <= '0;
       rd_rsp_ready <= '0;
       wr_req_valid <= '0;
@@ -1263,19 +1260,14 @@ module tb_mport;
     end
   endtask
 
-  // the reset falls after time zero so that a two-state simulator sees the
-  // edge, because the gated clock does not run during reset
   initial begin
-    rst_n  = 1'b1;
+    rst_n  = 1'b0;
     r_hold = 1'b0;
     b_hold = 1'b0;
     set_knobs(100, 100, 0, 0);
     if (!$value$plusargs("TEST=%s", test_name)) begin
       test_name = "basic";
     end
-    @(negedge clk);
-    rst_n = 1'b0;
-    reset_seen = 1'b1;
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
     repeat (2) @(negedge clk);
