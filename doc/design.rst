@@ -43,7 +43,9 @@ The memory port serves three read ports (descriptor fetch and debug, ingest, cac
    * - ``bus_err_o``
      - the first SLVERR or DECERR since ``err_clear_i``, with client code, response and burst address.
 
-At most 32 read bursts and 64 write bursts are outstanding. Write data follow the order of the write addresses.
+At most 32 read bursts and 64 write bursts are outstanding. Write data follow the order of the write addresses across all ports, as AXI4 requires, so a port whose data arrive slowly holds up the others' data, and at most 8 accepted bursts may wait for their data before new write addresses stall. A burst's data may reach the bus before its address. The port generates ``WLAST`` from the burst length and asserts that the client's ``last`` agrees.
+
+The counting outputs ``rd_beat_o`` and ``wr_bytes_o`` follow the handshake they count by one cycle. ``rd_pending_o`` falls in the cycle after the last beat is delivered and ``wr_pending_o`` in the cycle after the write response. ``bus_err_o`` becomes valid two to three cycles after the failing response reaches the client. An error that completes in the cycle of ``err_clear_i`` is kept as the new first error, and of a read and a write error completing together the read is kept. A response whose ID names no client is dropped so that the bus keeps moving, and an assertion reports it.
 
 Ingest (hfps_ingest)
 --------------------

@@ -260,7 +260,7 @@ module hfps_top
 
   // a unit is clocked while busy or while something waits at its inputs
   assign unit_wake[UnitMport] = |rd_req_valid || |wr_req_valid || |wr_dat_valid
-                              || m_axi_rvalid || m_axi_bvalid;
+                              || m_axi_rvalid || m_axi_bvalid || err_clear;
   assign unit_wake[UnitIngest] = ing_cmd_valid || rd_rsp_valid[RdPortIngest] || discard;
   assign unit_wake[UnitBuild] = bld_cmd_valid || pt_valid || wr_rsp_valid[WrPortBuild] || clear
                               || discard || dbg_req_valid || occ_re || ptr_re || ptab_re
