@@ -20,40 +20,40 @@ package hfps_pkg;
   } cfg_t;
 
   localparam cfg_t CFG_DEFAULT = '{
-    max_points:     131072,
-    cube_bits:      17,
-    cube_ptr_bits:  13,
-    page_bits:      14,
-    lanes:          16,
-    k_max:          64,
-    tag_bits:       2,
-    addr_bits:      40,
-    data_bits:      256,
-    id_bits:        8,
-    lid_bits:       5,
-    rd_outstanding: 32,
-    wr_outstanding: 64,
-    cache_lines:    64,
-    mshrs:          16
+      max_points: 131072,
+      cube_bits: 17,
+      cube_ptr_bits: 13,
+      page_bits: 14,
+      lanes: 16,
+      k_max: 64,
+      tag_bits: 2,
+      addr_bits: 40,
+      data_bits: 256,
+      id_bits: 8,
+      lid_bits: 5,
+      rd_outstanding: 32,
+      wr_outstanding: 64,
+      cache_lines: 64,
+      mshrs: 16
   };
 
   // tables for 16K points, used by the layout build
   localparam cfg_t CFG_16K = '{
-    max_points:     16384,
-    cube_bits:      14,
-    cube_ptr_bits:  10,
-    page_bits:      11,
-    lanes:          16,
-    k_max:          64,
-    tag_bits:       2,
-    addr_bits:      40,
-    data_bits:      256,
-    id_bits:        8,
-    lid_bits:       5,
-    rd_outstanding: 32,
-    wr_outstanding: 64,
-    cache_lines:    64,
-    mshrs:          16
+      max_points: 16384,
+      cube_bits: 14,
+      cube_ptr_bits: 10,
+      page_bits: 11,
+      lanes: 16,
+      k_max: 64,
+      tag_bits: 2,
+      addr_bits: 40,
+      data_bits: 256,
+      id_bits: 8,
+      lid_bits: 5,
+      rd_outstanding: 32,
+      wr_outstanding: 64,
+      cache_lines: 64,
+      mshrs: 16
   };
 
 `ifdef HFPS_CFG_16K
@@ -121,14 +121,14 @@ package hfps_pkg;
   } fmt_e;
 
   typedef enum logic [7:0] {
-    StatusOk          = 8'd0,
-    StatusOkDrops     = 8'd1,
-    StatusDescError   = 8'd2,
-    StatusBusError    = 8'd3,
+    StatusOk           = 8'd0,
+    StatusOkDrops      = 8'd1,
+    StatusDescError    = 8'd2,
+    StatusBusError     = 8'd3,
     StatusCubeOverflow = 8'd4,
     StatusPageOverflow = 8'd5,
-    StatusFewPoints   = 8'd6,
-    StatusAborted     = 8'd7
+    StatusFewPoints    = 8'd6,
+    StatusAborted      = 8'd7
   } status_e;
 
   // bus clients, also the upper field of the AXI ID
@@ -203,10 +203,10 @@ package hfps_pkg;
   typedef logic [Lanes-1:0] mask_t;
 
   typedef struct packed {
-    page_t               head;
-    page_t               tail;
-    logic [LaneBits:0]   fill;
-    box_t                box;
+    page_t             head;
+    page_t             tail;
+    logic [LaneBits:0] fill;
+    box_t              box;
   } ptab_entry_t;
 
   // descriptor as stored in memory, word 0 at the lowest address
@@ -244,26 +244,26 @@ package hfps_pkg;
 
   // decoded job handed from the register block to the sequencer
   typedef struct packed {
-    logic [7:0]          status;
-    mode_e               mode;
-    fmt_e                format;
-    split_t              split;
-    logic signed [7:0]   scale;
+    logic [7:0]           status;
+    mode_e                mode;
+    fmt_e                 format;
+    split_t               split;
+    logic signed [7:0]    scale;
     logic [CountBits-1:0] n;
     logic [CountBits-1:0] m;
-    logic [IdxBits-1:0]  start;
-    logic [KBits-1:0]    k;
-    dist_t               radius_sq;
-    logic signed [15:0]  ox;
-    logic signed [15:0]  oy;
-    logic signed [15:0]  oz;
-    logic [31:0]         tag;
-    logic [AddrBits-1:0] input_addr;
-    logic [AddrBits-1:0] page_coord_addr;
-    logic [AddrBits-1:0] page_dist_addr;
-    logic [AddrBits-1:0] sample_addr;
-    logic [AddrBits-1:0] coord_out_addr;
-    logic [AddrBits-1:0] group_addr;
+    logic [IdxBits-1:0]   start;
+    logic [KBits-1:0]     k;
+    dist_t                radius_sq;
+    logic signed [15:0]   ox;
+    logic signed [15:0]   oy;
+    logic signed [15:0]   oz;
+    logic [31:0]          tag;
+    logic [AddrBits-1:0]  input_addr;
+    logic [AddrBits-1:0]  page_coord_addr;
+    logic [AddrBits-1:0]  page_dist_addr;
+    logic [AddrBits-1:0]  sample_addr;
+    logic [AddrBits-1:0]  coord_out_addr;
+    logic [AddrBits-1:0]  group_addr;
   } job_t;
 
   // completion record as stored in memory, word 0 at the lowest address
@@ -334,12 +334,12 @@ package hfps_pkg;
   } page_req_t;
 
   typedef struct packed {
-    tag_t                 tag;
-    logic [LineBits-1:0]  line;
-    page_t                page;
-    mask_t                mask;
-    point_t [Lanes-1:0]   slot;
-    dist_t [Lanes-1:0]    dval;
+    tag_t                tag;
+    logic [LineBits-1:0] line;
+    page_t               page;
+    mask_t               mask;
+    point_t [Lanes-1:0]  slot;
+    dist_t [Lanes-1:0]   dval;
   } page_dlv_t;
 
   typedef struct packed {
@@ -361,8 +361,8 @@ package hfps_pkg;
   } sample_t;
 
   typedef struct packed {
-    tag_t                 tag;
-    logic [PageBits:0]    pages;
+    tag_t              tag;
+    logic [PageBits:0] pages;
   } qdone_t;
 
   typedef struct packed {
@@ -490,38 +490,38 @@ package hfps_pkg;
   localparam int unsigned Units = 10;
 
   // register offsets
-  localparam logic [11:0] RegId          = 12'h000;
-  localparam logic [11:0] RegVersion     = 12'h004;
+  localparam logic [11:0] RegId = 12'h000;
+  localparam logic [11:0] RegVersion = 12'h004;
   localparam logic [11:0] RegDringBaseLo = 12'h010;
   localparam logic [11:0] RegDringBaseHi = 12'h014;
-  localparam logic [11:0] RegDringSize   = 12'h018;
-  localparam logic [11:0] RegDringProd   = 12'h01C;
-  localparam logic [11:0] RegDringCons   = 12'h020;
+  localparam logic [11:0] RegDringSize = 12'h018;
+  localparam logic [11:0] RegDringProd = 12'h01C;
+  localparam logic [11:0] RegDringCons = 12'h020;
   localparam logic [11:0] RegCringBaseLo = 12'h030;
   localparam logic [11:0] RegCringBaseHi = 12'h034;
-  localparam logic [11:0] RegCringSize   = 12'h038;
-  localparam logic [11:0] RegCringProd   = 12'h03C;
-  localparam logic [11:0] RegCringCons   = 12'h040;
-  localparam logic [11:0] RegIrqStatus   = 12'h050;
-  localparam logic [11:0] RegIrqEnable   = 12'h054;
-  localparam logic [11:0] RegStatus      = 12'h058;
-  localparam logic [11:0] RegAbort       = 12'h060;
-  localparam logic [11:0] RegCheckpoint  = 12'h064;
-  localparam logic [11:0] RegResume      = 12'h068;
-  localparam logic [11:0] RegCplErrTag   = 12'h070;
+  localparam logic [11:0] RegCringSize = 12'h038;
+  localparam logic [11:0] RegCringProd = 12'h03C;
+  localparam logic [11:0] RegCringCons = 12'h040;
+  localparam logic [11:0] RegIrqStatus = 12'h050;
+  localparam logic [11:0] RegIrqEnable = 12'h054;
+  localparam logic [11:0] RegStatus = 12'h058;
+  localparam logic [11:0] RegAbort = 12'h060;
+  localparam logic [11:0] RegCheckpoint = 12'h064;
+  localparam logic [11:0] RegResume = 12'h068;
+  localparam logic [11:0] RegCplErrTag = 12'h070;
   localparam logic [11:0] RegCplErrStatus = 12'h074;
-  localparam logic [11:0] RegBusErrInfo  = 12'h080;
+  localparam logic [11:0] RegBusErrInfo = 12'h080;
   localparam logic [11:0] RegBusErrAddrLo = 12'h084;
   localparam logic [11:0] RegBusErrAddrHi = 12'h088;
-  localparam logic [11:0] RegJobTag      = 12'h090;
-  localparam logic [11:0] RegIteration   = 12'h094;
-  localparam logic [11:0] RegDbgCtrl     = 12'h0A0;
-  localparam logic [11:0] RegDbgAddr     = 12'h0A4;
-  localparam logic [11:0] RegDbgStatus   = 12'h0A8;
-  localparam logic [11:0] RegDbgData0    = 12'h0B0;
-  localparam logic [11:0] RegDbgData1    = 12'h0B4;
-  localparam logic [11:0] RegDbgData2    = 12'h0B8;
-  localparam logic [11:0] RegPerfBase    = 12'h100;
+  localparam logic [11:0] RegJobTag = 12'h090;
+  localparam logic [11:0] RegIteration = 12'h094;
+  localparam logic [11:0] RegDbgCtrl = 12'h0A0;
+  localparam logic [11:0] RegDbgAddr = 12'h0A4;
+  localparam logic [11:0] RegDbgStatus = 12'h0A8;
+  localparam logic [11:0] RegDbgData0 = 12'h0B0;
+  localparam logic [11:0] RegDbgData1 = 12'h0B4;
+  localparam logic [11:0] RegDbgData2 = 12'h0B8;
+  localparam logic [11:0] RegPerfBase = 12'h100;
 
   localparam logic [31:0] IdValue = 32'h4846_5053;
   localparam logic [31:0] VersionValue = 32'h0001_0000;

@@ -1,75 +1,75 @@
 module hfps_top
   import hfps_pkg::*;
 #(
-  parameter cfg_t CFG = hfps_pkg::CFG
+    parameter cfg_t CFG = hfps_pkg::CFG
 ) (
-  input  logic                       clk_i,
-  input  logic                       rst_ni,
-  input  logic                       test_en_i,
+    input logic clk_i,
+    input logic rst_ni,
+    input logic test_en_i,
 
-  // register slave
-  input  logic                       s_axil_awvalid,
-  output logic                       s_axil_awready,
-  input  logic [11:0]                s_axil_awaddr,
-  input  logic [2:0]                 s_axil_awprot,
-  input  logic                       s_axil_wvalid,
-  output logic                       s_axil_wready,
-  input  logic [31:0]                s_axil_wdata,
-  input  logic [3:0]                 s_axil_wstrb,
-  output logic                       s_axil_bvalid,
-  input  logic                       s_axil_bready,
-  output logic [1:0]                 s_axil_bresp,
-  input  logic                       s_axil_arvalid,
-  output logic                       s_axil_arready,
-  input  logic [11:0]                s_axil_araddr,
-  input  logic [2:0]                 s_axil_arprot,
-  output logic                       s_axil_rvalid,
-  input  logic                       s_axil_rready,
-  output logic [31:0]                s_axil_rdata,
-  output logic [1:0]                 s_axil_rresp,
+    // register slave
+    input  logic        s_axil_awvalid,
+    output logic        s_axil_awready,
+    input  logic [11:0] s_axil_awaddr,
+    input  logic [ 2:0] s_axil_awprot,
+    input  logic        s_axil_wvalid,
+    output logic        s_axil_wready,
+    input  logic [31:0] s_axil_wdata,
+    input  logic [ 3:0] s_axil_wstrb,
+    output logic        s_axil_bvalid,
+    input  logic        s_axil_bready,
+    output logic [ 1:0] s_axil_bresp,
+    input  logic        s_axil_arvalid,
+    output logic        s_axil_arready,
+    input  logic [11:0] s_axil_araddr,
+    input  logic [ 2:0] s_axil_arprot,
+    output logic        s_axil_rvalid,
+    input  logic        s_axil_rready,
+    output logic [31:0] s_axil_rdata,
+    output logic [ 1:0] s_axil_rresp,
 
-  // memory master
-  output logic                       m_axi_awvalid,
-  input  logic                       m_axi_awready,
-  output logic [CFG.id_bits-1:0]     m_axi_awid,
-  output logic [CFG.addr_bits-1:0]   m_axi_awaddr,
-  output logic [7:0]                 m_axi_awlen,
-  output logic [2:0]                 m_axi_awsize,
-  output logic [1:0]                 m_axi_awburst,
-  output logic [3:0]                 m_axi_awcache,
-  output logic [2:0]                 m_axi_awprot,
-  output logic                       m_axi_wvalid,
-  input  logic                       m_axi_wready,
-  output logic [CFG.data_bits-1:0]   m_axi_wdata,
-  output logic [CFG.data_bits/8-1:0] m_axi_wstrb,
-  output logic                       m_axi_wlast,
-  input  logic                       m_axi_bvalid,
-  output logic                       m_axi_bready,
-  input  logic [CFG.id_bits-1:0]     m_axi_bid,
-  input  logic [1:0]                 m_axi_bresp,
-  output logic                       m_axi_arvalid,
-  input  logic                       m_axi_arready,
-  output logic [CFG.id_bits-1:0]     m_axi_arid,
-  output logic [CFG.addr_bits-1:0]   m_axi_araddr,
-  output logic [7:0]                 m_axi_arlen,
-  output logic [2:0]                 m_axi_arsize,
-  output logic [1:0]                 m_axi_arburst,
-  output logic [3:0]                 m_axi_arcache,
-  output logic [2:0]                 m_axi_arprot,
-  input  logic                       m_axi_rvalid,
-  output logic                       m_axi_rready,
-  input  logic [CFG.id_bits-1:0]     m_axi_rid,
-  input  logic [CFG.data_bits-1:0]   m_axi_rdata,
-  input  logic [1:0]                 m_axi_rresp,
-  input  logic                       m_axi_rlast,
+    // memory master
+    output logic                       m_axi_awvalid,
+    input  logic                       m_axi_awready,
+    output logic [    CFG.id_bits-1:0] m_axi_awid,
+    output logic [  CFG.addr_bits-1:0] m_axi_awaddr,
+    output logic [                7:0] m_axi_awlen,
+    output logic [                2:0] m_axi_awsize,
+    output logic [                1:0] m_axi_awburst,
+    output logic [                3:0] m_axi_awcache,
+    output logic [                2:0] m_axi_awprot,
+    output logic                       m_axi_wvalid,
+    input  logic                       m_axi_wready,
+    output logic [  CFG.data_bits-1:0] m_axi_wdata,
+    output logic [CFG.data_bits/8-1:0] m_axi_wstrb,
+    output logic                       m_axi_wlast,
+    input  logic                       m_axi_bvalid,
+    output logic                       m_axi_bready,
+    input  logic [    CFG.id_bits-1:0] m_axi_bid,
+    input  logic [                1:0] m_axi_bresp,
+    output logic                       m_axi_arvalid,
+    input  logic                       m_axi_arready,
+    output logic [    CFG.id_bits-1:0] m_axi_arid,
+    output logic [  CFG.addr_bits-1:0] m_axi_araddr,
+    output logic [                7:0] m_axi_arlen,
+    output logic [                2:0] m_axi_arsize,
+    output logic [                1:0] m_axi_arburst,
+    output logic [                3:0] m_axi_arcache,
+    output logic [                2:0] m_axi_arprot,
+    input  logic                       m_axi_rvalid,
+    output logic                       m_axi_rready,
+    input  logic [    CFG.id_bits-1:0] m_axi_rid,
+    input  logic [  CFG.data_bits-1:0] m_axi_rdata,
+    input  logic [                1:0] m_axi_rresp,
+    input  logic                       m_axi_rlast,
 
-  output logic                       irq_o,
+    output logic irq_o,
 
-  // quiescence
-  input  logic                       qreqn_i,
-  output logic                       qacceptn_o,
-  output logic                       qdeny_o,
-  output logic                       qactive_o
+    // quiescence
+    input  logic qreqn_i,
+    output logic qacceptn_o,
+    output logic qdeny_o,
+    output logic qactive_o
 );
 
   // reset and clocks
@@ -80,181 +80,181 @@ module hfps_top
   logic [Units-1:0] unit_clk;
 
   hfps_rst_sync u_rst_sync (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
-    .test_en_i(test_en_i),
-    .rst_no   (rst_n)
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .test_en_i(test_en_i),
+      .rst_no   (rst_n)
   );
 
   for (genvar u = 0; u < Units; u++) begin : g_gate
     hfps_clkgate u_gate (
-      .clk_i    (clk_i),
-      .en_i     (unit_en[u]),
-      .test_en_i(test_en_i),
-      .clk_o    (unit_clk[u])
+        .clk_i    (clk_i),
+        .en_i     (unit_en[u]),
+        .test_en_i(test_en_i),
+        .clk_o    (unit_clk[u])
     );
   end
 
   // memory port clients
-  logic    [RdPorts-1:0] rd_req_valid;
-  logic    [RdPorts-1:0] rd_req_ready;
-  rd_req_t [RdPorts-1:0] rd_req;
-  logic    [RdPorts-1:0] rd_rsp_valid;
-  logic    [RdPorts-1:0] rd_rsp_ready;
-  rd_rsp_t               rd_rsp;
-  logic    [WrPorts-1:0] wr_req_valid;
-  logic    [WrPorts-1:0] wr_req_ready;
-  wr_req_t [WrPorts-1:0] wr_req;
-  logic    [WrPorts-1:0] wr_dat_valid;
-  logic    [WrPorts-1:0] wr_dat_ready;
-  wr_dat_t [WrPorts-1:0] wr_dat;
-  logic    [WrPorts-1:0] wr_rsp_valid;
-  wr_rsp_t               wr_rsp;
-  logic    [WrPorts-1:0] wr_pending;
-  logic                  rd_pending;
-  logic                  rd_beat;
-  logic [5:0]            wr_bytes;
-  bus_err_t              bus_err;
+  logic        [    RdPorts-1:0] rd_req_valid;
+  logic        [    RdPorts-1:0] rd_req_ready;
+  rd_req_t     [    RdPorts-1:0] rd_req;
+  logic        [    RdPorts-1:0] rd_rsp_valid;
+  logic        [    RdPorts-1:0] rd_rsp_ready;
+  rd_rsp_t                       rd_rsp;
+  logic        [    WrPorts-1:0] wr_req_valid;
+  logic        [    WrPorts-1:0] wr_req_ready;
+  wr_req_t     [    WrPorts-1:0] wr_req;
+  logic        [    WrPorts-1:0] wr_dat_valid;
+  logic        [    WrPorts-1:0] wr_dat_ready;
+  wr_dat_t     [    WrPorts-1:0] wr_dat;
+  logic        [    WrPorts-1:0] wr_rsp_valid;
+  wr_rsp_t                       wr_rsp;
+  logic        [    WrPorts-1:0] wr_pending;
+  logic                          rd_pending;
+  logic                          rd_beat;
+  logic        [            5:0] wr_bytes;
+  bus_err_t                      bus_err;
 
   // sequencer control
-  logic     job_valid;
-  logic     job_ready;
-  job_t     job;
-  logic     job_active;
-  logic     job_start;
-  logic     paused;
-  phase_e   phase;
-  logic [CountBits-1:0] iteration;
-  logic     iteration_done;
-  logic     abort;
-  logic     checkpoint_valid;
-  logic [CountBits-1:0] checkpoint;
-  logic     resume;
-  logic     clear;
-  logic     discard;
-  logic     err_clear;
+  logic                          job_valid;
+  logic                          job_ready;
+  job_t                          job;
+  logic                          job_active;
+  logic                          job_start;
+  logic                          paused;
+  phase_e                        phase;
+  logic        [  CountBits-1:0] iteration;
+  logic                          iteration_done;
+  logic                          abort;
+  logic                          checkpoint_valid;
+  logic        [  CountBits-1:0] checkpoint;
+  logic                          resume;
+  logic                          clear;
+  logic                          discard;
+  logic                          err_clear;
 
   // ingest and build
-  logic        ing_cmd_valid;
-  logic        ing_cmd_ready;
-  ingest_cmd_t ing_cmd;
-  logic        ing_done;
-  logic [CountBits-1:0] ing_admitted;
-  logic [CountBits-1:0] ing_crop;
-  logic [CountBits-1:0] ing_nan;
-  logic        pt_valid;
-  logic        pt_ready;
-  point_t      pt;
-  logic        ctr_valid;
-  logic        ctr_ready;
-  point_t      ctr;
-  logic        bld_cmd_valid;
-  logic        bld_cmd_ready;
-  build_cmd_t  bld_cmd;
-  logic        bld_done;
-  logic        bld_fault;
-  status_e     bld_status;
-  logic        bld_start_found;
-  point_t      bld_start;
-  logic        bld_clear_busy;
+  logic                          ing_cmd_valid;
+  logic                          ing_cmd_ready;
+  ingest_cmd_t                   ing_cmd;
+  logic                          ing_done;
+  logic        [  CountBits-1:0] ing_admitted;
+  logic        [  CountBits-1:0] ing_crop;
+  logic        [  CountBits-1:0] ing_nan;
+  logic                          pt_valid;
+  logic                          pt_ready;
+  point_t                        pt;
+  logic                          ctr_valid;
+  logic                          ctr_ready;
+  point_t                        ctr;
+  logic                          bld_cmd_valid;
+  logic                          bld_cmd_ready;
+  build_cmd_t                    bld_cmd;
+  logic                          bld_done;
+  logic                          bld_fault;
+  status_e                       bld_status;
+  logic                          bld_start_found;
+  point_t                        bld_start;
+  logic                          bld_clear_busy;
 
   // build tables read by cube enumeration
-  logic                   occ_re;
-  logic [OccWordBits-1:0] occ_addr;
-  logic [63:0]            occ_rdata;
-  logic                   ptr_re;
-  cube_t                  ptr_addr;
-  cube_ptr_t              ptr_rdata;
-  logic                   ptab_re;
-  cube_ptr_t              ptab_addr;
-  ptab_entry_t            ptab_rdata;
-  logic                   next_re;
-  page_t                  next_addr;
-  page_t                  next_rdata;
-  logic                   box_re;
-  page_t                  box_addr;
-  box_t                   box_rdata;
+  logic                          occ_re;
+  logic        [OccWordBits-1:0] occ_addr;
+  logic        [           63:0] occ_rdata;
+  logic                          ptr_re;
+  cube_t                         ptr_addr;
+  cube_ptr_t                     ptr_rdata;
+  logic                          ptab_re;
+  cube_ptr_t                     ptab_addr;
+  ptab_entry_t                   ptab_rdata;
+  logic                          next_re;
+  page_t                         next_addr;
+  page_t                         next_rdata;
+  logic                          box_re;
+  page_t                         box_addr;
+  box_t                          box_rdata;
 
   // queries and pages
-  logic       qry_valid;
-  logic       qry_ready;
-  query_t     qry;
-  logic       qdone_valid;
-  qdone_t     qdone;
-  logic       preq_valid;
-  logic       preq_ready;
-  page_req_t  preq;
-  logic       dlv_valid;
-  logic       dlv_ready;
-  page_dlv_t  dlv;
-  logic       pret_valid;
-  logic       pret_ready;
-  page_ret_t  pret;
-  logic       retire_valid;
-  tag_t       retire_tag;
-  logic       cache_cmd_valid;
-  cache_cmd_t cache_cmd;
-  logic       cache_flush;
-  logic       cache_drop;
-  logic       cache_idle;
-  logic       cache_clear_busy;
-  logic       cache_hit;
-  logic       cache_miss;
-  logic [LaneBits:0] dist_evals;
+  logic                          qry_valid;
+  logic                          qry_ready;
+  query_t                        qry;
+  logic                          qdone_valid;
+  qdone_t                        qdone;
+  logic                          preq_valid;
+  logic                          preq_ready;
+  page_req_t                     preq;
+  logic                          dlv_valid;
+  logic                          dlv_ready;
+  page_dlv_t                     dlv;
+  logic                          pret_valid;
+  logic                          pret_ready;
+  page_ret_t                     pret;
+  logic                          retire_valid;
+  tag_t                          retire_tag;
+  logic                          cache_cmd_valid;
+  cache_cmd_t                    cache_cmd;
+  logic                          cache_flush;
+  logic                          cache_drop;
+  logic                          cache_idle;
+  logic                          cache_clear_busy;
+  logic                          cache_hit;
+  logic                          cache_miss;
+  logic        [     LaneBits:0] dist_evals;
 
   // hierarchy
-  logic       upd_valid;
-  logic       upd_ready;
-  blkmax_t    upd;
-  logic       walk_valid;
-  logic       walk_ready;
-  logic       sample_valid;
-  logic       sample_ready;
-  sample_t    sample;
-  logic       max_clear_busy;
+  logic                          upd_valid;
+  logic                          upd_ready;
+  blkmax_t                       upd;
+  logic                          walk_valid;
+  logic                          walk_ready;
+  logic                          sample_valid;
+  logic                          sample_ready;
+  sample_t                       sample;
+  logic                          max_clear_busy;
 
   // selectors
-  logic       cand_valid;
-  logic       cand_ready;
-  cand_t      cand;
-  thresh_t    thresh;
-  logic       fin_valid;
-  logic       fin_ready;
-  tag_t       fin_tag;
-  logic       row_valid;
-  logic       row_ready;
-  row_entry_t row;
-  logic       topk_clear_busy;
+  logic                          cand_valid;
+  logic                          cand_ready;
+  cand_t                         cand;
+  thresh_t                       thresh;
+  logic                          fin_valid;
+  logic                          fin_ready;
+  tag_t                          fin_tag;
+  logic                          row_valid;
+  logic                          row_ready;
+  row_entry_t                    row;
+  logic                          topk_clear_busy;
 
   // output
-  logic        out_cmd_valid;
-  logic        out_cmd_ready;
-  out_cmd_t    out_cmd;
-  logic        smp_valid;
-  logic        smp_ready;
-  out_sample_t smp;
-  logic        cpl_valid;
-  logic        cpl_ready;
-  cpl_t        cpl;
-  logic [AddrBits-1:0] cpl_addr;
-  logic        cpl_done;
-  logic        cpl_err;
+  logic                          out_cmd_valid;
+  logic                          out_cmd_ready;
+  out_cmd_t                      out_cmd;
+  logic                          smp_valid;
+  logic                          smp_ready;
+  out_sample_t                   smp;
+  logic                          cpl_valid;
+  logic                          cpl_ready;
+  cpl_t                          cpl;
+  logic        [   AddrBits-1:0] cpl_addr;
+  logic                          cpl_done;
+  logic                          cpl_err;
 
   // debug window
-  logic      dbg_req_valid;
-  dbg_req_t  dbg_req;
-  logic      dbg_build_valid;
-  dbg_data_t dbg_build_data;
-  logic      dbg_max_valid;
-  dbg_data_t dbg_max_data;
+  logic                          dbg_req_valid;
+  dbg_req_t                      dbg_req;
+  logic                          dbg_build_valid;
+  dbg_data_t                     dbg_build_data;
+  logic                          dbg_max_valid;
+  dbg_data_t                     dbg_max_data;
 
   // power
-  perf_t perf;
-  logic  regs_busy;
-  logic  desc_pending;
-  logic  fetch_block;
-  logic  qstopped;
-  logic  axil_pending;
+  perf_t                         perf;
+  logic                          regs_busy;
+  logic                          desc_pending;
+  logic                          fetch_block;
+  logic                          qstopped;
+  logic                          axil_pending;
 
   assign axil_pending = s_axil_awvalid || s_axil_wvalid || s_axil_arvalid;
 
@@ -277,564 +277,567 @@ module hfps_top
                             || wr_rsp_valid[WrPortOut] || discard;
 
   hfps_regs #(
-    .CFG      (CFG),
-    .job_t    (job_t),
-    .rd_req_t (rd_req_t),
-    .rd_rsp_t (rd_rsp_t),
-    .dbg_req_t(dbg_req_t)
+      .CFG      (CFG),
+      .job_t    (job_t),
+      .rd_req_t (rd_req_t),
+      .rd_rsp_t (rd_rsp_t),
+      .dbg_req_t(dbg_req_t)
   ) u_regs (
-    .clk_i             (clk_i),
-    .rst_ni            (rst_n),
-    .s_awvalid_i       (s_axil_awvalid),
-    .s_awready_o       (s_axil_awready),
-    .s_awaddr_i        (s_axil_awaddr),
-    .s_wvalid_i        (s_axil_wvalid),
-    .s_wready_o        (s_axil_wready),
-    .s_wdata_i         (s_axil_wdata),
-    .s_wstrb_i         (s_axil_wstrb),
-    .s_bvalid_o        (s_axil_bvalid),
-    .s_bready_i        (s_axil_bready),
-    .s_bresp_o         (s_axil_bresp),
-    .s_arvalid_i       (s_axil_arvalid),
-    .s_arready_o       (s_axil_arready),
-    .s_araddr_i        (s_axil_araddr),
-    .s_rvalid_o        (s_axil_rvalid),
-    .s_rready_i        (s_axil_rready),
-    .s_rdata_o         (s_axil_rdata),
-    .s_rresp_o         (s_axil_rresp),
-    .irq_o             (irq_o),
-    .rd_req_valid_o    (rd_req_valid[RdPortDesc]),
-    .rd_req_ready_i    (rd_req_ready[RdPortDesc]),
-    .rd_req_o          (rd_req[RdPortDesc]),
-    .rd_rsp_valid_i    (rd_rsp_valid[RdPortDesc]),
-    .rd_rsp_ready_o    (rd_rsp_ready[RdPortDesc]),
-    .rd_rsp_i          (rd_rsp),
-    .job_valid_o       (job_valid),
-    .job_ready_i       (job_ready),
-    .job_o             (job),
-    .job_active_i      (job_active),
-    .paused_i          (paused),
-    .phase_i           (phase),
-    .iteration_i       (iteration),
-    .abort_o           (abort),
-    .checkpoint_valid_o(checkpoint_valid),
-    .checkpoint_o      (checkpoint),
-    .resume_o          (resume),
-    .cpl_addr_o        (cpl_addr),
-    .cpl_done_i        (cpl_done),
-    .cpl_err_i         (cpl_err),
-    .cpl_i             (cpl),
-    .bus_err_i         (bus_err),
-    .dbg_req_valid_o   (dbg_req_valid),
-    .dbg_req_o         (dbg_req),
-    .dbg_build_valid_i (dbg_build_valid),
-    .dbg_build_data_i  (dbg_build_data),
-    .dbg_max_valid_i   (dbg_max_valid),
-    .dbg_max_data_i    (dbg_max_data),
-    .perf_i            (perf),
-    .fetch_block_i     (fetch_block),
-    .qstopped_i        (qstopped),
-    .regs_busy_o       (regs_busy),
-    .desc_pending_o    (desc_pending)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_n),
+      .s_awvalid_i       (s_axil_awvalid),
+      .s_awready_o       (s_axil_awready),
+      .s_awaddr_i        (s_axil_awaddr),
+      .s_wvalid_i        (s_axil_wvalid),
+      .s_wready_o        (s_axil_wready),
+      .s_wdata_i         (s_axil_wdata),
+      .s_wstrb_i         (s_axil_wstrb),
+      .s_bvalid_o        (s_axil_bvalid),
+      .s_bready_i        (s_axil_bready),
+      .s_bresp_o         (s_axil_bresp),
+      .s_arvalid_i       (s_axil_arvalid),
+      .s_arready_o       (s_axil_arready),
+      .s_araddr_i        (s_axil_araddr),
+      .s_rvalid_o        (s_axil_rvalid),
+      .s_rready_i        (s_axil_rready),
+      .s_rdata_o         (s_axil_rdata),
+      .s_rresp_o         (s_axil_rresp),
+      .irq_o             (irq_o),
+      .rd_req_valid_o    (rd_req_valid[RdPortDesc]),
+      .rd_req_ready_i    (rd_req_ready[RdPortDesc]),
+      .rd_req_o          (rd_req[RdPortDesc]),
+      .rd_rsp_valid_i    (rd_rsp_valid[RdPortDesc]),
+      .rd_rsp_ready_o    (rd_rsp_ready[RdPortDesc]),
+      .rd_rsp_i          (rd_rsp),
+      .job_valid_o       (job_valid),
+      .job_ready_i       (job_ready),
+      .job_o             (job),
+      .job_active_i      (job_active),
+      .paused_i          (paused),
+      .phase_i           (phase),
+      .iteration_i       (iteration),
+      .abort_o           (abort),
+      .checkpoint_valid_o(checkpoint_valid),
+      .checkpoint_o      (checkpoint),
+      .resume_o          (resume),
+      .cpl_addr_o        (cpl_addr),
+      .cpl_done_i        (cpl_done),
+      .cpl_err_i         (cpl_err),
+      .cpl_i             (cpl),
+      .bus_err_i         (bus_err),
+      .dbg_req_valid_o   (dbg_req_valid),
+      .dbg_req_o         (dbg_req),
+      .dbg_build_valid_i (dbg_build_valid),
+      .dbg_build_data_i  (dbg_build_data),
+      .dbg_max_valid_i   (dbg_max_valid),
+      .dbg_max_data_i    (dbg_max_data),
+      .perf_i            (perf),
+      .fetch_block_i     (fetch_block),
+      .qstopped_i        (qstopped),
+      .regs_busy_o       (regs_busy),
+      .desc_pending_o    (desc_pending)
   );
 
   hfps_pwr #(
-    .CFG(CFG)
+      .CFG(CFG)
   ) u_pwr (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_n),
-    .qreqn_i         (qreqn_i),
-    .qacceptn_o      (qacceptn_o),
-    .qdeny_o         (qdeny_o),
-    .qactive_o       (qactive_o),
-    .axil_pending_i  (axil_pending),
-    .regs_busy_i     (regs_busy),
-    .desc_pending_i  (desc_pending),
-    .job_active_i    (job_active),
-    .wr_pending_i    (|wr_pending),
-    .rd_pending_i    (rd_pending),
-    .fetch_block_o   (fetch_block),
-    .qstopped_o      (qstopped),
-    .unit_busy_i     (unit_busy),
-    .unit_wake_i     (unit_wake),
-    .unit_en_o       (unit_en),
-    .job_start_i     (job_start),
-    .phase_i         (phase),
-    .rd_beat_i       (rd_beat),
-    .wr_bytes_i      (wr_bytes),
-    .dist_evals_i    (dist_evals),
-    .cache_hit_i     (cache_hit),
-    .cache_miss_i    (cache_miss),
-    .iteration_i     (iteration_done),
-    .perf_o          (perf)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .qreqn_i       (qreqn_i),
+      .qacceptn_o    (qacceptn_o),
+      .qdeny_o       (qdeny_o),
+      .qactive_o     (qactive_o),
+      .axil_pending_i(axil_pending),
+      .regs_busy_i   (regs_busy),
+      .desc_pending_i(desc_pending),
+      .job_active_i  (job_active),
+      .wr_pending_i  (|wr_pending),
+      .rd_pending_i  (rd_pending),
+      .fetch_block_o (fetch_block),
+      .qstopped_o    (qstopped),
+      .unit_busy_i   (unit_busy),
+      .unit_wake_i   (unit_wake),
+      .unit_en_o     (unit_en),
+      .job_start_i   (job_start),
+      .phase_i       (phase),
+      .rd_beat_i     (rd_beat),
+      .wr_bytes_i    (wr_bytes),
+      .dist_evals_i  (dist_evals),
+      .cache_hit_i   (cache_hit),
+      .cache_miss_i  (cache_miss),
+      .iteration_i   (iteration_done),
+      .perf_o        (perf)
   );
 
   hfps_mport #(
-    .CFG     (CFG),
-    .rd_req_t(rd_req_t),
-    .rd_rsp_t(rd_rsp_t),
-    .wr_req_t(wr_req_t),
-    .wr_dat_t(wr_dat_t),
-    .wr_rsp_t(wr_rsp_t)
+      .CFG     (CFG),
+      .rd_req_t(rd_req_t),
+      .rd_rsp_t(rd_rsp_t),
+      .wr_req_t(wr_req_t),
+      .wr_dat_t(wr_dat_t),
+      .wr_rsp_t(wr_rsp_t)
   ) u_mport (
-    .clk_i          (unit_clk[UnitMport]),
-    .rst_ni         (rst_n),
-    .m_awvalid_o    (m_axi_awvalid),
-    .m_awready_i    (m_axi_awready),
-    .m_awid_o       (m_axi_awid),
-    .m_awaddr_o     (m_axi_awaddr),
-    .m_awlen_o      (m_axi_awlen),
-    .m_awsize_o     (m_axi_awsize),
-    .m_awburst_o    (m_axi_awburst),
-    .m_awcache_o    (m_axi_awcache),
-    .m_awprot_o     (m_axi_awprot),
-    .m_wvalid_o     (m_axi_wvalid),
-    .m_wready_i     (m_axi_wready),
-    .m_wdata_o      (m_axi_wdata),
-    .m_wstrb_o      (m_axi_wstrb),
-    .m_wlast_o      (m_axi_wlast),
-    .m_bvalid_i     (m_axi_bvalid),
-    .m_bready_o     (m_axi_bready),
-    .m_bid_i        (m_axi_bid),
-    .m_bresp_i      (m_axi_bresp),
-    .m_arvalid_o    (m_axi_arvalid),
-    .m_arready_i    (m_axi_arready),
-    .m_arid_o       (m_axi_arid),
-    .m_araddr_o     (m_axi_araddr),
-    .m_arlen_o      (m_axi_arlen),
-    .m_arsize_o     (m_axi_arsize),
-    .m_arburst_o    (m_axi_arburst),
-    .m_arcache_o    (m_axi_arcache),
-    .m_arprot_o     (m_axi_arprot),
-    .m_rvalid_i     (m_axi_rvalid),
-    .m_rready_o     (m_axi_rready),
-    .m_rid_i        (m_axi_rid),
-    .m_rdata_i      (m_axi_rdata),
-    .m_rresp_i      (m_axi_rresp),
-    .m_rlast_i      (m_axi_rlast),
-    .rd_req_valid_i (rd_req_valid),
-    .rd_req_ready_o (rd_req_ready),
-    .rd_req_i       (rd_req),
-    .rd_rsp_valid_o (rd_rsp_valid),
-    .rd_rsp_ready_i (rd_rsp_ready),
-    .rd_rsp_o       (rd_rsp),
-    .wr_req_valid_i (wr_req_valid),
-    .wr_req_ready_o (wr_req_ready),
-    .wr_req_i       (wr_req),
-    .wr_dat_valid_i (wr_dat_valid),
-    .wr_dat_ready_o (wr_dat_ready),
-    .wr_dat_i       (wr_dat),
-    .wr_rsp_valid_o (wr_rsp_valid),
-    .wr_rsp_o       (wr_rsp),
-    .err_clear_i    (err_clear),
-    .bus_err_o      (bus_err),
-    .rd_pending_o   (rd_pending),
-    .wr_pending_o   (wr_pending),
-    .rd_beat_o      (rd_beat),
-    .wr_bytes_o     (wr_bytes),
-    .busy_o         (unit_busy[UnitMport])
+      .clk_i         (unit_clk[UnitMport]),
+      .rst_ni        (rst_n),
+      .m_awvalid_o   (m_axi_awvalid),
+      .m_awready_i   (m_axi_awready),
+      .m_awid_o      (m_axi_awid),
+      .m_awaddr_o    (m_axi_awaddr),
+      .m_awlen_o     (m_axi_awlen),
+      .m_awsize_o    (m_axi_awsize),
+      .m_awburst_o   (m_axi_awburst),
+      .m_awcache_o   (m_axi_awcache),
+      .m_awprot_o    (m_axi_awprot),
+      .m_wvalid_o    (m_axi_wvalid),
+      .m_wready_i    (m_axi_wready),
+      .m_wdata_o     (m_axi_wdata),
+      .m_wstrb_o     (m_axi_wstrb),
+      .m_wlast_o     (m_axi_wlast),
+      .m_bvalid_i    (m_axi_bvalid),
+      .m_bready_o    (m_axi_bready),
+      .m_bid_i       (m_axi_bid),
+      .m_bresp_i     (m_axi_bresp),
+      .m_arvalid_o   (m_axi_arvalid),
+      .m_arready_i   (m_axi_arready),
+      .m_arid_o      (m_axi_arid),
+      .m_araddr_o    (m_axi_araddr),
+      .m_arlen_o     (m_axi_arlen),
+      .m_arsize_o    (m_axi_arsize),
+      .m_arburst_o   (m_axi_arburst),
+      .m_arcache_o   (m_axi_arcache),
+      .m_arprot_o    (m_axi_arprot),
+      .m_rvalid_i    (m_axi_rvalid),
+      .m_rready_o    (m_axi_rready),
+      .m_rid_i       (m_axi_rid),
+      .m_rdata_i     (m_axi_rdata),
+      .m_rresp_i     (m_axi_rresp),
+      .m_rlast_i     (m_axi_rlast),
+      .rd_req_valid_i(rd_req_valid),
+      .rd_req_ready_o(rd_req_ready),
+      .rd_req_i      (rd_req),
+      .rd_rsp_valid_o(rd_rsp_valid),
+      .rd_rsp_ready_i(rd_rsp_ready),
+      .rd_rsp_o      (rd_rsp),
+      .wr_req_valid_i(wr_req_valid),
+      .wr_req_ready_o(wr_req_ready),
+      .wr_req_i      (wr_req),
+      .wr_dat_valid_i(wr_dat_valid),
+      .wr_dat_ready_o(wr_dat_ready),
+      .wr_dat_i      (wr_dat),
+      .wr_rsp_valid_o(wr_rsp_valid),
+      .wr_rsp_o      (wr_rsp),
+      .err_clear_i   (err_clear),
+      .bus_err_o     (bus_err),
+      .rd_pending_o  (rd_pending),
+      .wr_pending_o  (wr_pending),
+      .rd_beat_o     (rd_beat),
+      .wr_bytes_o    (wr_bytes),
+      .busy_o        (unit_busy[UnitMport])
   );
 
   hfps_ingest #(
-    .CFG         (CFG),
-    .cmd_t       (ingest_cmd_t),
-    .point_t     (point_t),
-    .rd_req_t    (rd_req_t),
-    .rd_rsp_t    (rd_rsp_t)
+      .CFG     (CFG),
+      .cmd_t   (ingest_cmd_t),
+      .point_t (point_t),
+      .rd_req_t(rd_req_t),
+      .rd_rsp_t(rd_rsp_t)
   ) u_ingest (
-    .clk_i         (unit_clk[UnitIngest]),
-    .rst_ni        (rst_n),
-    .discard_i     (discard),
-    .cmd_valid_i   (ing_cmd_valid),
-    .cmd_ready_o   (ing_cmd_ready),
-    .cmd_i         (ing_cmd),
-    .rd_req_valid_o(rd_req_valid[RdPortIngest]),
-    .rd_req_ready_i(rd_req_ready[RdPortIngest]),
-    .rd_req_o      (rd_req[RdPortIngest]),
-    .rd_rsp_valid_i(rd_rsp_valid[RdPortIngest]),
-    .rd_rsp_ready_o(rd_rsp_ready[RdPortIngest]),
-    .rd_rsp_i      (rd_rsp),
-    .pt_valid_o    (pt_valid),
-    .pt_ready_i    (pt_ready),
-    .pt_o          (pt),
-    .ctr_valid_o   (ctr_valid),
-    .ctr_ready_i   (ctr_ready),
-    .ctr_o         (ctr),
-    .done_o        (ing_done),
-    .admitted_o    (ing_admitted),
-    .crop_o        (ing_crop),
-    .nan_o         (ing_nan),
-    .busy_o        (unit_busy[UnitIngest])
+      .clk_i         (unit_clk[UnitIngest]),
+      .rst_ni        (rst_n),
+      .discard_i     (discard),
+      .cmd_valid_i   (ing_cmd_valid),
+      .cmd_ready_o   (ing_cmd_ready),
+      .cmd_i         (ing_cmd),
+      .rd_req_valid_o(rd_req_valid[RdPortIngest]),
+      .rd_req_ready_i(rd_req_ready[RdPortIngest]),
+      .rd_req_o      (rd_req[RdPortIngest]),
+      .rd_rsp_valid_i(rd_rsp_valid[RdPortIngest]),
+      .rd_rsp_ready_o(rd_rsp_ready[RdPortIngest]),
+      .rd_rsp_i      (rd_rsp),
+      .pt_valid_o    (pt_valid),
+      .pt_ready_i    (pt_ready),
+      .pt_o          (pt),
+      .ctr_valid_o   (ctr_valid),
+      .ctr_ready_i   (ctr_ready),
+      .ctr_o         (ctr),
+      .done_o        (ing_done),
+      .admitted_o    (ing_admitted),
+      .crop_o        (ing_crop),
+      .nan_o         (ing_nan),
+      .busy_o        (unit_busy[UnitIngest])
   );
 
   hfps_build #(
-    .CFG         (CFG),
-    .cmd_t       (build_cmd_t),
-    .point_t     (point_t),
-    .ptab_entry_t(ptab_entry_t),
-    .wr_req_t    (wr_req_t),
-    .wr_dat_t    (wr_dat_t),
-    .wr_rsp_t    (wr_rsp_t),
-    .dbg_req_t   (dbg_req_t)
+      .CFG         (CFG),
+      .cmd_t       (build_cmd_t),
+      .point_t     (point_t),
+      .ptab_entry_t(ptab_entry_t),
+      .wr_req_t    (wr_req_t),
+      .wr_dat_t    (wr_dat_t),
+      .wr_rsp_t    (wr_rsp_t),
+      .dbg_req_t   (dbg_req_t)
   ) u_build (
-    .clk_i          (unit_clk[UnitBuild]),
-    .rst_ni         (rst_n),
-    .clear_i        (clear),
-    .discard_i      (discard),
-    .clear_busy_o   (bld_clear_busy),
-    .cmd_valid_i    (bld_cmd_valid),
-    .cmd_ready_o    (bld_cmd_ready),
-    .cmd_i          (bld_cmd),
-    .pt_valid_i     (pt_valid),
-    .pt_ready_o     (pt_ready),
-    .pt_i           (pt),
-    .in_done_i      (ing_done),
-    .done_o         (bld_done),
-    .fault_o        (bld_fault),
-    .status_o       (bld_status),
-    .start_found_o  (bld_start_found),
-    .start_o        (bld_start),
-    .wr_req_valid_o (wr_req_valid[WrPortBuild]),
-    .wr_req_ready_i (wr_req_ready[WrPortBuild]),
-    .wr_req_o       (wr_req[WrPortBuild]),
-    .wr_dat_valid_o (wr_dat_valid[WrPortBuild]),
-    .wr_dat_ready_i (wr_dat_ready[WrPortBuild]),
-    .wr_dat_o       (wr_dat[WrPortBuild]),
-    .wr_rsp_valid_i (wr_rsp_valid[WrPortBuild]),
-    .wr_rsp_i       (wr_rsp),
-    .occ_re_i       (occ_re),
-    .occ_addr_i     (occ_addr),
-    .occ_rdata_o    (occ_rdata),
-    .ptr_re_i       (ptr_re),
-    .ptr_addr_i     (ptr_addr),
-    .ptr_rdata_o    (ptr_rdata),
-    .ptab_re_i      (ptab_re),
-    .ptab_addr_i    (ptab_addr),
-    .ptab_rdata_o   (ptab_rdata),
-    .next_re_i      (next_re),
-    .next_addr_i    (next_addr),
-    .next_rdata_o   (next_rdata),
-    .box_re_i       (box_re),
-    .box_addr_i     (box_addr),
-    .box_rdata_o    (box_rdata),
-    .dbg_req_valid_i(dbg_req_valid),
-    .dbg_req_i      (dbg_req),
-    .dbg_rsp_valid_o(dbg_build_valid),
-    .dbg_rsp_o      (dbg_build_data),
-    .busy_o         (unit_busy[UnitBuild])
+      .clk_i          (unit_clk[UnitBuild]),
+      .rst_ni         (rst_n),
+      .clear_i        (clear),
+      .discard_i      (discard),
+      .clear_busy_o   (bld_clear_busy),
+      .cmd_valid_i    (bld_cmd_valid),
+      .cmd_ready_o    (bld_cmd_ready),
+      .cmd_i          (bld_cmd),
+      .pt_valid_i     (pt_valid),
+      .pt_ready_o     (pt_ready),
+      .pt_i           (pt),
+      .in_done_i      (ing_done),
+      .done_o         (bld_done),
+      .fault_o        (bld_fault),
+      .status_o       (bld_status),
+      .start_found_o  (bld_start_found),
+      .start_o        (bld_start),
+      .wr_req_valid_o (wr_req_valid[WrPortBuild]),
+      .wr_req_ready_i (wr_req_ready[WrPortBuild]),
+      .wr_req_o       (wr_req[WrPortBuild]),
+      .wr_dat_valid_o (wr_dat_valid[WrPortBuild]),
+      .wr_dat_ready_i (wr_dat_ready[WrPortBuild]),
+      .wr_dat_o       (wr_dat[WrPortBuild]),
+      .wr_rsp_valid_i (wr_rsp_valid[WrPortBuild]),
+      .wr_rsp_i       (wr_rsp),
+      .occ_re_i       (occ_re),
+      .occ_addr_i     (occ_addr),
+      .occ_rdata_o    (occ_rdata),
+      .ptr_re_i       (ptr_re),
+      .ptr_addr_i     (ptr_addr),
+      .ptr_rdata_o    (ptr_rdata),
+      .ptab_re_i      (ptab_re),
+      .ptab_addr_i    (ptab_addr),
+      .ptab_rdata_o   (ptab_rdata),
+      .next_re_i      (next_re),
+      .next_addr_i    (next_addr),
+      .next_rdata_o   (next_rdata),
+      .box_re_i       (box_re),
+      .box_addr_i     (box_addr),
+      .box_rdata_o    (box_rdata),
+      .dbg_req_valid_i(dbg_req_valid),
+      .dbg_req_i      (dbg_req),
+      .dbg_rsp_valid_o(dbg_build_valid),
+      .dbg_rsp_o      (dbg_build_data),
+      .busy_o         (unit_busy[UnitBuild])
   );
 
   hfps_cube #(
-    .CFG         (CFG),
-    .query_t     (query_t),
-    .page_req_t  (page_req_t),
-    .qdone_t     (qdone_t),
-    .ptab_entry_t(ptab_entry_t),
-    .thresh_t    (thresh_t)
+      .CFG         (CFG),
+      .query_t     (query_t),
+      .page_req_t  (page_req_t),
+      .qdone_t     (qdone_t),
+      .ptab_entry_t(ptab_entry_t),
+      .thresh_t    (thresh_t)
   ) u_cube (
-    .clk_i        (unit_clk[UnitCube]),
-    .rst_ni       (rst_n),
-    .clear_i      (clear),
-    .discard_i    (discard),
-    .split_i      (bld_cmd.split),
-    .qry_valid_i  (qry_valid),
-    .qry_ready_o  (qry_ready),
-    .qry_i        (qry),
-    .occ_re_o     (occ_re),
-    .occ_addr_o   (occ_addr),
-    .occ_rdata_i  (occ_rdata),
-    .ptr_re_o     (ptr_re),
-    .ptr_addr_o   (ptr_addr),
-    .ptr_rdata_i  (ptr_rdata),
-    .ptab_re_o    (ptab_re),
-    .ptab_addr_o  (ptab_addr),
-    .ptab_rdata_i (ptab_rdata),
-    .next_re_o    (next_re),
-    .next_addr_o  (next_addr),
-    .next_rdata_i (next_rdata),
-    .box_re_o     (box_re),
-    .box_addr_o   (box_addr),
-    .box_rdata_i  (box_rdata),
-    .req_valid_o  (preq_valid),
-    .req_ready_i  (preq_ready),
-    .req_o        (preq),
-    .qdone_valid_o(qdone_valid),
-    .qdone_o      (qdone),
-    .retire_valid_i(retire_valid),
-    .retire_tag_i (retire_tag),
-    .thresh_i     (thresh),
-    .busy_o       (unit_busy[UnitCube])
+      .clk_i         (unit_clk[UnitCube]),
+      .rst_ni        (rst_n),
+      .clear_i       (clear),
+      .discard_i     (discard),
+      .split_i       (bld_cmd.split),
+      .qry_valid_i   (qry_valid),
+      .qry_ready_o   (qry_ready),
+      .qry_i         (qry),
+      .occ_re_o      (occ_re),
+      .occ_addr_o    (occ_addr),
+      .occ_rdata_i   (occ_rdata),
+      .ptr_re_o      (ptr_re),
+      .ptr_addr_o    (ptr_addr),
+      .ptr_rdata_i   (ptr_rdata),
+      .ptab_re_o     (ptab_re),
+      .ptab_addr_o   (ptab_addr),
+      .ptab_rdata_i  (ptab_rdata),
+      .next_re_o     (next_re),
+      .next_addr_o   (next_addr),
+      .next_rdata_i  (next_rdata),
+      .box_re_o      (box_re),
+      .box_addr_o    (box_addr),
+      .box_rdata_i   (box_rdata),
+      .req_valid_o   (preq_valid),
+      .req_ready_i   (preq_ready),
+      .req_o         (preq),
+      .qdone_valid_o (qdone_valid),
+      .qdone_o       (qdone),
+      .retire_valid_i(retire_valid),
+      .retire_tag_i  (retire_tag),
+      .thresh_i      (thresh),
+      .busy_o        (unit_busy[UnitCube])
   );
 
   hfps_pcache #(
-    .CFG        (CFG),
-    .cmd_t      (cache_cmd_t),
-    .page_req_t (page_req_t),
-    .page_dlv_t (page_dlv_t),
-    .page_ret_t (page_ret_t),
-    .rd_req_t   (rd_req_t),
-    .rd_rsp_t   (rd_rsp_t),
-    .wr_req_t   (wr_req_t),
-    .wr_dat_t   (wr_dat_t),
-    .wr_rsp_t   (wr_rsp_t)
+      .CFG       (CFG),
+      .cmd_t     (cache_cmd_t),
+      .page_req_t(page_req_t),
+      .page_dlv_t(page_dlv_t),
+      .page_ret_t(page_ret_t),
+      .rd_req_t  (rd_req_t),
+      .rd_rsp_t  (rd_rsp_t),
+      .wr_req_t  (wr_req_t),
+      .wr_dat_t  (wr_dat_t),
+      .wr_rsp_t  (wr_rsp_t)
   ) u_pcache (
-    .clk_i         (unit_clk[UnitCache]),
-    .rst_ni        (rst_n),
-    .clear_i       (clear),
-    .discard_i     (discard),
-    .clear_busy_o  (cache_clear_busy),
-    .cmd_valid_i   (cache_cmd_valid),
-    .cmd_i         (cache_cmd),
-    .flush_i       (cache_flush),
-    .drop_i        (cache_drop),
-    .idle_o        (cache_idle),
-    .req_valid_i   (preq_valid),
-    .req_ready_o   (preq_ready),
-    .req_i         (preq),
-    .dlv_valid_o   (dlv_valid),
-    .dlv_ready_i   (dlv_ready),
-    .dlv_o         (dlv),
-    .ret_valid_i   (pret_valid),
-    .ret_ready_o   (pret_ready),
-    .ret_i         (pret),
-    .rd_req_valid_o(rd_req_valid[RdPortCache]),
-    .rd_req_ready_i(rd_req_ready[RdPortCache]),
-    .rd_req_o      (rd_req[RdPortCache]),
-    .rd_rsp_valid_i(rd_rsp_valid[RdPortCache]),
-    .rd_rsp_ready_o(rd_rsp_ready[RdPortCache]),
-    .rd_rsp_i      (rd_rsp),
-    .wr_req_valid_o(wr_req_valid[WrPortCache]),
-    .wr_req_ready_i(wr_req_ready[WrPortCache]),
-    .wr_req_o      (wr_req[WrPortCache]),
-    .wr_dat_valid_o(wr_dat_valid[WrPortCache]),
-    .wr_dat_ready_i(wr_dat_ready[WrPortCache]),
-    .wr_dat_o      (wr_dat[WrPortCache]),
-    .wr_rsp_valid_i(wr_rsp_valid[WrPortCache]),
-    .wr_rsp_i      (wr_rsp),
-    .hit_o         (cache_hit),
-    .miss_o        (cache_miss),
-    .busy_o        (unit_busy[UnitCache])
+      .clk_i         (unit_clk[UnitCache]),
+      .rst_ni        (rst_n),
+      .clear_i       (clear),
+      .discard_i     (discard),
+      .clear_busy_o  (cache_clear_busy),
+      .cmd_valid_i   (cache_cmd_valid),
+      .cmd_i         (cache_cmd),
+      .flush_i       (cache_flush),
+      .drop_i        (cache_drop),
+      .idle_o        (cache_idle),
+      .req_valid_i   (preq_valid),
+      .req_ready_o   (preq_ready),
+      .req_i         (preq),
+      .dlv_valid_o   (dlv_valid),
+      .dlv_ready_i   (dlv_ready),
+      .dlv_o         (dlv),
+      .ret_valid_i   (pret_valid),
+      .ret_ready_o   (pret_ready),
+      .ret_i         (pret),
+      .rd_req_valid_o(rd_req_valid[RdPortCache]),
+      .rd_req_ready_i(rd_req_ready[RdPortCache]),
+      .rd_req_o      (rd_req[RdPortCache]),
+      .rd_rsp_valid_i(rd_rsp_valid[RdPortCache]),
+      .rd_rsp_ready_o(rd_rsp_ready[RdPortCache]),
+      .rd_rsp_i      (rd_rsp),
+      .wr_req_valid_o(wr_req_valid[WrPortCache]),
+      .wr_req_ready_i(wr_req_ready[WrPortCache]),
+      .wr_req_o      (wr_req[WrPortCache]),
+      .wr_dat_valid_o(wr_dat_valid[WrPortCache]),
+      .wr_dat_ready_i(wr_dat_ready[WrPortCache]),
+      .wr_dat_o      (wr_dat[WrPortCache]),
+      .wr_rsp_valid_i(wr_rsp_valid[WrPortCache]),
+      .wr_rsp_i      (wr_rsp),
+      .hit_o         (cache_hit),
+      .miss_o        (cache_miss),
+      .busy_o        (unit_busy[UnitCache])
   );
 
   hfps_dist #(
-    .CFG       (CFG),
-    .query_t   (query_t),
-    .page_dlv_t(page_dlv_t),
-    .page_ret_t(page_ret_t),
-    .blkmax_t  (blkmax_t),
-    .cand_t    (cand_t),
-    .thresh_t  (thresh_t)
+      .CFG       (CFG),
+      .query_t   (query_t),
+      .page_dlv_t(page_dlv_t),
+      .page_ret_t(page_ret_t),
+      .blkmax_t  (blkmax_t),
+      .cand_t    (cand_t),
+      .thresh_t  (thresh_t)
   ) u_dist (
-    .clk_i         (unit_clk[UnitDist]),
-    .rst_ni        (rst_n),
-    .clear_i       (clear),
-    .discard_i     (discard),
-    .qry_valid_i   (qry_valid && qry_ready),
-    .qry_i         (qry),
-    .dlv_valid_i   (dlv_valid),
-    .dlv_ready_o   (dlv_ready),
-    .dlv_i         (dlv),
-    .ret_valid_o   (pret_valid),
-    .ret_ready_i   (pret_ready),
-    .ret_o         (pret),
-    .upd_valid_o   (upd_valid),
-    .upd_ready_i   (upd_ready),
-    .upd_o         (upd),
-    .retire_valid_o(retire_valid),
-    .retire_tag_o  (retire_tag),
-    .cand_valid_o  (cand_valid),
-    .cand_ready_i  (cand_ready),
-    .cand_o        (cand),
-    .thresh_i      (thresh),
-    .evals_o       (dist_evals),
-    .busy_o        (unit_busy[UnitDist])
+      .clk_i         (unit_clk[UnitDist]),
+      .rst_ni        (rst_n),
+      .clear_i       (clear),
+      .discard_i     (discard),
+      .qry_valid_i   (qry_valid && qry_ready),
+      .qry_i         (qry),
+      .dlv_valid_i   (dlv_valid),
+      .dlv_ready_o   (dlv_ready),
+      .dlv_i         (dlv),
+      .ret_valid_o   (pret_valid),
+      .ret_ready_i   (pret_ready),
+      .ret_o         (pret),
+      .upd_valid_o   (upd_valid),
+      .upd_ready_i   (upd_ready),
+      .upd_o         (upd),
+      .retire_valid_o(retire_valid),
+      .retire_tag_o  (retire_tag),
+      .cand_valid_o  (cand_valid),
+      .cand_ready_i  (cand_ready),
+      .cand_o        (cand),
+      .thresh_i      (thresh),
+      .evals_o       (dist_evals),
+      .busy_o        (unit_busy[UnitDist])
   );
 
   hfps_max #(
-    .CFG      (CFG),
-    .blkmax_t (blkmax_t),
-    .sample_t (sample_t),
-    .dbg_req_t(dbg_req_t)
+      .CFG      (CFG),
+      .blkmax_t (blkmax_t),
+      .sample_t (sample_t),
+      .dbg_req_t(dbg_req_t)
   ) u_max (
-    .clk_i          (unit_clk[UnitMax]),
-    .rst_ni         (rst_n),
-    .clear_i        (clear),
-    .discard_i      (discard),
-    .clear_busy_o   (max_clear_busy),
-    .upd_valid_i    (upd_valid),
-    .upd_ready_o    (upd_ready),
-    .upd_i          (upd),
-    .walk_valid_i   (walk_valid),
-    .walk_ready_o   (walk_ready),
-    .sample_valid_o (sample_valid),
-    .sample_ready_i (sample_ready),
-    .sample_o       (sample),
-    .dbg_req_valid_i(dbg_req_valid),
-    .dbg_req_i      (dbg_req),
-    .dbg_rsp_valid_o(dbg_max_valid),
-    .dbg_rsp_o      (dbg_max_data),
-    .busy_o         (unit_busy[UnitMax])
+      .clk_i          (unit_clk[UnitMax]),
+      .rst_ni         (rst_n),
+      .clear_i        (clear),
+      .discard_i      (discard),
+      .clear_busy_o   (max_clear_busy),
+      .upd_valid_i    (upd_valid),
+      .upd_ready_o    (upd_ready),
+      .upd_i          (upd),
+      .walk_valid_i   (walk_valid),
+      .walk_ready_o   (walk_ready),
+      .sample_valid_o (sample_valid),
+      .sample_ready_i (sample_ready),
+      .sample_o       (sample),
+      .dbg_req_valid_i(dbg_req_valid),
+      .dbg_req_i      (dbg_req),
+      .dbg_rsp_valid_o(dbg_max_valid),
+      .dbg_rsp_o      (dbg_max_data),
+      .busy_o         (unit_busy[UnitMax])
   );
 
   hfps_topk #(
-    .CFG        (CFG),
-    .query_t    (query_t),
-    .cand_t     (cand_t),
-    .thresh_t   (thresh_t),
-    .row_entry_t(row_entry_t)
+      .CFG        (CFG),
+      .query_t    (query_t),
+      .cand_t     (cand_t),
+      .thresh_t   (thresh_t),
+      .row_entry_t(row_entry_t)
   ) u_topk (
-    .clk_i       (unit_clk[UnitTopk]),
-    .rst_ni      (rst_n),
-    .clear_i     (clear),
-    .discard_i   (discard),
-    .clear_busy_o(topk_clear_busy),
-    .qry_valid_i (qry_valid && qry_ready),
-    .qry_i       (qry),
-    .cand_valid_i(cand_valid),
-    .cand_ready_o(cand_ready),
-    .cand_i      (cand),
-    .fin_valid_i (fin_valid),
-    .fin_ready_o (fin_ready),
-    .fin_tag_i   (fin_tag),
-    .thresh_o    (thresh),
-    .row_valid_o (row_valid),
-    .row_ready_i (row_ready),
-    .row_o       (row),
-    .busy_o      (unit_busy[UnitTopk])
+      .clk_i       (unit_clk[UnitTopk]),
+      .rst_ni      (rst_n),
+      .clear_i     (clear),
+      .discard_i   (discard),
+      .clear_busy_o(topk_clear_busy),
+      .qry_valid_i (qry_valid && qry_ready),
+      .qry_i       (qry),
+      .cand_valid_i(cand_valid),
+      .cand_ready_o(cand_ready),
+      .cand_i      (cand),
+      .fin_valid_i (fin_valid),
+      .fin_ready_o (fin_ready),
+      .fin_tag_i   (fin_tag),
+      .thresh_o    (thresh),
+      .row_valid_o (row_valid),
+      .row_ready_i (row_ready),
+      .row_o       (row),
+      .busy_o      (unit_busy[UnitTopk])
   );
 
   hfps_seq #(
-    .CFG         (CFG),
-    .job_t       (job_t),
-    .ingest_cmd_t(ingest_cmd_t),
-    .build_cmd_t (build_cmd_t),
-    .cache_cmd_t (cache_cmd_t),
-    .out_cmd_t   (out_cmd_t),
-    .query_t     (query_t),
-    .qdone_t     (qdone_t),
-    .sample_t    (sample_t),
-    .out_sample_t(out_sample_t),
-    .cpl_t       (cpl_t)
+      .CFG         (CFG),
+      .job_t       (job_t),
+      .ingest_cmd_t(ingest_cmd_t),
+      .build_cmd_t (build_cmd_t),
+      .cache_cmd_t (cache_cmd_t),
+      .out_cmd_t   (out_cmd_t),
+      .query_t     (query_t),
+      .qdone_t     (qdone_t),
+      .sample_t    (sample_t),
+      .out_sample_t(out_sample_t),
+      .cpl_t       (cpl_t)
   ) u_seq (
-    .clk_i             (unit_clk[UnitSeq]),
-    .rst_ni            (rst_n),
-    .job_valid_i       (job_valid),
-    .job_ready_o       (job_ready),
-    .job_i             (job),
-    .abort_i           (abort),
-    .checkpoint_valid_i(checkpoint_valid),
-    .checkpoint_i      (checkpoint),
-    .resume_i          (resume),
-    .job_active_o      (job_active),
-    .job_start_o       (job_start),
-    .paused_o          (paused),
-    .phase_o           (phase),
-    .iteration_o       (iteration),
-    .iteration_done_o  (iteration_done),
-    .clear_o           (clear),
-    .discard_o         (discard),
-    .err_clear_o       (err_clear),
-    .bld_clear_busy_i  (bld_clear_busy),
-    .cache_clear_busy_i(cache_clear_busy),
-    .max_clear_busy_i  (max_clear_busy),
-    .topk_clear_busy_i (topk_clear_busy),
-    .ing_cmd_valid_o   (ing_cmd_valid),
-    .ing_cmd_ready_i   (ing_cmd_ready),
-    .ing_cmd_o         (ing_cmd),
-    .ing_done_i        (ing_done),
-    .ing_admitted_i    (ing_admitted),
-    .ing_crop_i        (ing_crop),
-    .ing_nan_i         (ing_nan),
-    .ctr_valid_i       (ctr_valid),
-    .ctr_ready_o       (ctr_ready),
-    .ctr_i             (ctr),
-    .bld_cmd_valid_o   (bld_cmd_valid),
-    .bld_cmd_ready_i   (bld_cmd_ready),
-    .bld_cmd_o         (bld_cmd),
-    .bld_done_i        (bld_done),
-    .bld_fault_i       (bld_fault),
-    .bld_status_i      (bld_status),
-    .bld_start_found_i (bld_start_found),
-    .bld_start_i       (bld_start),
-    .qry_valid_o       (qry_valid),
-    .qry_ready_i       (qry_ready),
-    .qry_o             (qry),
-    .qdone_valid_i     (qdone_valid),
-    .qdone_i           (qdone),
-    .retire_valid_i    (retire_valid),
-    .retire_tag_i      (retire_tag),
-    .walk_valid_o      (walk_valid),
-    .walk_ready_i      (walk_ready),
-    .sample_valid_i    (sample_valid),
-    .sample_ready_o    (sample_ready),
-    .sample_i          (sample),
-    .fin_valid_o       (fin_valid),
-    .fin_ready_i       (fin_ready),
-    .fin_tag_o         (fin_tag),
-    .cache_cmd_valid_o (cache_cmd_valid),
-    .cache_cmd_o       (cache_cmd),
-    .cache_flush_o     (cache_flush),
-    .cache_drop_o      (cache_drop),
-    .cache_idle_i      (cache_idle),
-    .out_cmd_valid_o   (out_cmd_valid),
-    .out_cmd_ready_i   (out_cmd_ready),
-    .out_cmd_o         (out_cmd),
-    .smp_valid_o       (smp_valid),
-    .smp_ready_i       (smp_ready),
-    .smp_o             (smp),
-    .cpl_valid_o       (cpl_valid),
-    .cpl_ready_i       (cpl_ready),
-    .cpl_o             (cpl),
-    .cpl_done_i        (cpl_done),
-    .bus_err_i         (bus_err),
-    .rd_pending_i      (rd_pending),
-    .wr_pending_i      (wr_pending),
-    .busy_o            (unit_busy[UnitSeq])
+      .clk_i             (unit_clk[UnitSeq]),
+      .rst_ni            (rst_n),
+      .job_valid_i       (job_valid),
+      .job_ready_o       (job_ready),
+      .job_i             (job),
+      .abort_i           (abort),
+      .checkpoint_valid_i(checkpoint_valid),
+      .checkpoint_i      (checkpoint),
+      .resume_i          (resume),
+      .job_active_o      (job_active),
+      .job_start_o       (job_start),
+      .paused_o          (paused),
+      .phase_o           (phase),
+      .iteration_o       (iteration),
+      .iteration_done_o  (iteration_done),
+      .clear_o           (clear),
+      .discard_o         (discard),
+      .err_clear_o       (err_clear),
+      .bld_clear_busy_i  (bld_clear_busy),
+      .cache_clear_busy_i(cache_clear_busy),
+      .max_clear_busy_i  (max_clear_busy),
+      .topk_clear_busy_i (topk_clear_busy),
+      .ing_cmd_valid_o   (ing_cmd_valid),
+      .ing_cmd_ready_i   (ing_cmd_ready),
+      .ing_cmd_o         (ing_cmd),
+      .ing_done_i        (ing_done),
+      .ing_admitted_i    (ing_admitted),
+      .ing_crop_i        (ing_crop),
+      .ing_nan_i         (ing_nan),
+      .ctr_valid_i       (ctr_valid),
+      .ctr_ready_o       (ctr_ready),
+      .ctr_i             (ctr),
+      .bld_cmd_valid_o   (bld_cmd_valid),
+      .bld_cmd_ready_i   (bld_cmd_ready),
+      .bld_cmd_o         (bld_cmd),
+      .bld_done_i        (bld_done),
+      .bld_fault_i       (bld_fault),
+      .bld_status_i      (bld_status),
+      .bld_start_found_i (bld_start_found),
+      .bld_start_i       (bld_start),
+      .qry_valid_o       (qry_valid),
+      .qry_ready_i       (qry_ready),
+      .qry_o             (qry),
+      .qdone_valid_i     (qdone_valid),
+      .qdone_i           (qdone),
+      .retire_valid_i    (retire_valid),
+      .retire_tag_i      (retire_tag),
+      .walk_valid_o      (walk_valid),
+      .walk_ready_i      (walk_ready),
+      .sample_valid_i    (sample_valid),
+      .sample_ready_o    (sample_ready),
+      .sample_i          (sample),
+      .fin_valid_o       (fin_valid),
+      .fin_ready_i       (fin_ready),
+      .fin_tag_o         (fin_tag),
+      .cache_cmd_valid_o (cache_cmd_valid),
+      .cache_cmd_o       (cache_cmd),
+      .cache_flush_o     (cache_flush),
+      .cache_drop_o      (cache_drop),
+      .cache_idle_i      (cache_idle),
+      .out_cmd_valid_o   (out_cmd_valid),
+      .out_cmd_ready_i   (out_cmd_ready),
+      .out_cmd_o         (out_cmd),
+      .smp_valid_o       (smp_valid),
+      .smp_ready_i       (smp_ready),
+      .smp_o             (smp),
+      .cpl_valid_o       (cpl_valid),
+      .cpl_ready_i       (cpl_ready),
+      .cpl_o             (cpl),
+      .cpl_done_i        (cpl_done),
+      .bus_err_i         (bus_err),
+      .rd_pending_i      (rd_pending),
+      .wr_pending_i      (wr_pending),
+      .busy_o            (unit_busy[UnitSeq])
   );
 
   hfps_out #(
-    .CFG         (CFG),
-    .cmd_t       (out_cmd_t),
-    .out_sample_t(out_sample_t),
-    .row_entry_t (row_entry_t),
-    .cpl_t       (cpl_t),
-    .wr_req_t    (wr_req_t),
-    .wr_dat_t    (wr_dat_t),
-    .wr_rsp_t    (wr_rsp_t)
+      .CFG         (CFG),
+      .cmd_t       (out_cmd_t),
+      .out_sample_t(out_sample_t),
+      .row_entry_t (row_entry_t),
+      .cpl_t       (cpl_t),
+      .wr_req_t    (wr_req_t),
+      .wr_dat_t    (wr_dat_t),
+      .wr_rsp_t    (wr_rsp_t)
   ) u_out (
-    .clk_i         (unit_clk[UnitOut]),
-    .rst_ni        (rst_n),
-    .discard_i     (discard),
-    .cmd_valid_i   (out_cmd_valid),
-    .cmd_ready_o   (out_cmd_ready),
-    .cmd_i         (out_cmd),
-    .smp_valid_i   (smp_valid),
-    .smp_ready_o   (smp_ready),
-    .smp_i         (smp),
-    .row_valid_i   (row_valid),
-    .row_ready_o   (row_ready),
-    .row_i         (row),
-    .cpl_valid_i   (cpl_valid),
-    .cpl_ready_o   (cpl_ready),
-    .cpl_i         (cpl),
-    .cpl_addr_i    (cpl_addr),
-    .cpl_done_o    (cpl_done),
-    .cpl_err_o     (cpl_err),
-    .wr_req_valid_o(wr_req_valid[WrPortOut]),
-    .wr_req_ready_i(wr_req_ready[WrPortOut]),
-    .wr_req_o      (wr_req[WrPortOut]),
-    .wr_dat_valid_o(wr_dat_valid[WrPortOut]),
-    .wr_dat_ready_i(wr_dat_ready[WrPortOut]),
-    .wr_dat_o      (wr_dat[WrPortOut]),
-    .wr_rsp_valid_i(wr_rsp_valid[WrPortOut]),
-    .wr_rsp_i      (wr_rsp),
-    .busy_o        (unit_busy[UnitOut])
+      .clk_i         (unit_clk[UnitOut]),
+      .rst_ni        (rst_n),
+      .discard_i     (discard),
+      .cmd_valid_i   (out_cmd_valid),
+      .cmd_ready_o   (out_cmd_ready),
+      .cmd_i         (out_cmd),
+      .smp_valid_i   (smp_valid),
+      .smp_ready_o   (smp_ready),
+      .smp_i         (smp),
+      .row_valid_i   (row_valid),
+      .row_ready_o   (row_ready),
+      .row_i         (row),
+      .cpl_valid_i   (cpl_valid),
+      .cpl_ready_o   (cpl_ready),
+      .cpl_i         (cpl),
+      .cpl_addr_i    (cpl_addr),
+      .cpl_done_o    (cpl_done),
+      .cpl_err_o     (cpl_err),
+      .wr_req_valid_o(wr_req_valid[WrPortOut]),
+      .wr_req_ready_i(wr_req_ready[WrPortOut]),
+      .wr_req_o      (wr_req[WrPortOut]),
+      .wr_dat_valid_o(wr_dat_valid[WrPortOut]),
+      .wr_dat_ready_i(wr_dat_ready[WrPortOut]),
+      .wr_dat_o      (wr_dat[WrPortOut]),
+      .wr_rsp_valid_i(wr_rsp_valid[WrPortOut]),
+      .wr_rsp_i      (wr_rsp),
+      .busy_o        (unit_busy[UnitOut])
   );
 
 `ifndef SYNTHESIS
-  a_rd_rsp_onehot: assert property (@(posedge clk_i) disable iff (!rst_n) $onehot0(rd_rsp_valid));
-  a_wr_rsp_onehot: assert property (@(posedge clk_i) disable iff (!rst_n) $onehot0(wr_rsp_valid));
-  a_idle_gated: assert property (@(posedge clk_i) disable iff (!rst_n)
+  a_rd_rsp_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_n) $onehot0(rd_rsp_valid));
+  a_wr_rsp_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_n) $onehot0(wr_rsp_valid));
+  a_idle_gated :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
     !job_active && !(|unit_busy) && !(|unit_wake) |-> unit_en == '0);
 `endif
 

@@ -1,16 +1,16 @@
 module hfps_clkgate (
-  input  logic clk_i,
-  input  logic en_i,
-  input  logic test_en_i,
-  output logic clk_o
+    input  logic clk_i,
+    input  logic en_i,
+    input  logic test_en_i,
+    output logic clk_o
 );
 
 `ifdef SYNTHESIS
   ICGx1_ASAP7_75t_R u_icg (
-    .CLK (clk_i),
-    .ENA (en_i),
-    .SE  (test_en_i),
-    .GCLK(clk_o)
+      .CLK (clk_i),
+      .ENA (en_i),
+      .SE  (test_en_i),
+      .GCLK(clk_o)
   );
 `else
   logic en_latched;

@@ -1,19 +1,19 @@
 module hfps_fifo #(
-  parameter type         T = logic [7:0],
-  parameter int unsigned DEPTH = 4,
-  localparam int unsigned PtrBits = (DEPTH > 1) ? $clog2(DEPTH) : 1,
-  localparam int unsigned CountBits = $clog2(DEPTH + 1)
+    parameter  type         T         = logic                           [7:0],
+    parameter  int unsigned DEPTH     = 4,
+    localparam int unsigned PtrBits   = (DEPTH > 1) ? $clog2(DEPTH) : 1,
+    localparam int unsigned CountBits = $clog2(DEPTH + 1)
 ) (
-  input  logic                 clk_i,
-  input  logic                 rst_ni,
-  input  logic                 flush_i,
-  input  logic                 in_valid_i,
-  output logic                 in_ready_o,
-  input  T                     in_data_i,
-  output logic                 out_valid_o,
-  input  logic                 out_ready_i,
-  output T                     out_data_o,
-  output logic [CountBits-1:0] count_o
+    input  logic                 clk_i,
+    input  logic                 rst_ni,
+    input  logic                 flush_i,
+    input  logic                 in_valid_i,
+    output logic                 in_ready_o,
+    input  T                     in_data_i,
+    output logic                 out_valid_o,
+    input  logic                 out_ready_i,
+    output T                     out_data_o,
+    output logic [CountBits-1:0] count_o
 );
 
   T mem_q[DEPTH];
@@ -68,10 +68,17 @@ module hfps_fifo #(
   end
 
 `ifndef SYNTHESIS
-  a_no_overflow: assert property (@(posedge clk_i) disable iff (!rst_ni) count_q <= CountBits'(DEPTH));
-  a_out_stable: assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
-    out_valid_o && !out_ready_i |=> out_valid_o && $stable(out_data_o));
-  a_in_known: assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown({in_valid_i, out_ready_i, flush_i}));
+  a_no_overflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) count_q <= CountBits'(DEPTH));
+  a_out_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+    out_valid_o && !out_ready_i |=> out_valid_o && $stable(
+      out_data_o
+  ));
+  a_in_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+      {in_valid_i, out_ready_i, flush_i}
+  ));
 `endif
 
 endmodule

@@ -1,15 +1,15 @@
 module hfps_ram_1r1w #(
-  parameter int unsigned DEPTH = 64,
-  parameter int unsigned WIDTH = 64,
-  localparam int unsigned AddrBits = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter int unsigned DEPTH = 64,
+    parameter int unsigned WIDTH = 64,
+    localparam int unsigned AddrBits = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
-  input  logic                clk_i,
-  input  logic                re_i,
-  input  logic [AddrBits-1:0] raddr_i,
-  output logic [WIDTH-1:0]    rdata_o,
-  input  logic                we_i,
-  input  logic [AddrBits-1:0] waddr_i,
-  input  logic [WIDTH-1:0]    wdata_i
+    input  logic                clk_i,
+    input  logic                re_i,
+    input  logic [AddrBits-1:0] raddr_i,
+    output logic [   WIDTH-1:0] rdata_o,
+    input  logic                we_i,
+    input  logic [AddrBits-1:0] waddr_i,
+    input  logic [   WIDTH-1:0] wdata_i
 );
 
   localparam int unsigned Bits = DEPTH * WIDTH;
@@ -67,27 +67,27 @@ module hfps_ram_1r1w #(
         assign tile_rdata[r][c*TileWidth+:TileWidth] = rd;
         if (TileDepth == 64) begin : g_m
           fakeregfile_64x64 u_macro (
-            .rclk     (clk_i),
-            .wclk     (clk_i),
-            .ren_in   (re_i && rrow == RowBits'(r)),
-            .raddr_in (TileAddrBits'(raddr_i)),
-            .rdata_out(rd),
-            .wen_in   (we_i && wrow == RowBits'(r)),
-            .waddr_in (TileAddrBits'(waddr_i)),
-            .wdata_in (wdata_pad[c*TileWidth+:TileWidth]),
-            .wmask_in ('1)
+              .rclk     (clk_i),
+              .wclk     (clk_i),
+              .ren_in   (re_i && rrow == RowBits'(r)),
+              .raddr_in (TileAddrBits'(raddr_i)),
+              .rdata_out(rd),
+              .wen_in   (we_i && wrow == RowBits'(r)),
+              .waddr_in (TileAddrBits'(waddr_i)),
+              .wdata_in (wdata_pad[c*TileWidth+:TileWidth]),
+              .wmask_in ('1)
           );
         end else begin : g_m
           fakeregfile_128x64 u_macro (
-            .rclk     (clk_i),
-            .wclk     (clk_i),
-            .ren_in   (re_i && rrow == RowBits'(r)),
-            .raddr_in (TileAddrBits'(raddr_i)),
-            .rdata_out(rd),
-            .wen_in   (we_i && wrow == RowBits'(r)),
-            .waddr_in (TileAddrBits'(waddr_i)),
-            .wdata_in (wdata_pad[c*TileWidth+:TileWidth]),
-            .wmask_in ('1)
+              .rclk     (clk_i),
+              .wclk     (clk_i),
+              .ren_in   (re_i && rrow == RowBits'(r)),
+              .raddr_in (TileAddrBits'(raddr_i)),
+              .rdata_out(rd),
+              .wen_in   (we_i && wrow == RowBits'(r)),
+              .waddr_in (TileAddrBits'(waddr_i)),
+              .wdata_in (wdata_pad[c*TileWidth+:TileWidth]),
+              .wmask_in ('1)
           );
         end
       end
@@ -95,9 +95,12 @@ module hfps_ram_1r1w #(
   end
 
 `ifndef SYNTHESIS
-  a_ctrl_known: assert property (@(posedge clk_i) !$isunknown({re_i, we_i}));
-  a_raddr_known: assert property (@(posedge clk_i) re_i |-> !$isunknown(raddr_i));
-  a_waddr_known: assert property (@(posedge clk_i) we_i |-> !$isunknown(waddr_i));
+  a_ctrl_known :
+  assert property (@(posedge clk_i) !$isunknown({re_i, we_i}));
+  a_raddr_known :
+  assert property (@(posedge clk_i) re_i |-> !$isunknown(raddr_i));
+  a_waddr_known :
+  assert property (@(posedge clk_i) we_i |-> !$isunknown(waddr_i));
 `endif
 
 endmodule

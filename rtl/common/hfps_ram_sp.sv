@@ -1,14 +1,14 @@
 module hfps_ram_sp #(
-  parameter int unsigned DEPTH = 256,
-  parameter int unsigned WIDTH = 32,
-  localparam int unsigned AddrBits = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter int unsigned DEPTH = 256,
+    parameter int unsigned WIDTH = 32,
+    localparam int unsigned AddrBits = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
-  input  logic                clk_i,
-  input  logic                ce_i,
-  input  logic                we_i,
-  input  logic [AddrBits-1:0] addr_i,
-  input  logic [WIDTH-1:0]    wdata_i,
-  output logic [WIDTH-1:0]    rdata_o
+    input  logic                clk_i,
+    input  logic                ce_i,
+    input  logic                we_i,
+    input  logic [AddrBits-1:0] addr_i,
+    input  logic [   WIDTH-1:0] wdata_i,
+    output logic [   WIDTH-1:0] rdata_o
 );
 
   localparam int unsigned Bits = DEPTH * WIDTH;
@@ -90,48 +90,48 @@ module hfps_ram_sp #(
         assign tile_rdata[r][c*TileWidth+:TileWidth] = rd;
         if (Kind == Kind2048x39) begin : g_m
           fakeram7_2048x39 u_macro (
-            .clk    (clk_i),
-            .ce_in  (tile_ce),
-            .we_in  (we_i),
-            .addr_in(tile_addr),
-            .wd_in  (wd),
-            .rd_out (rd)
+              .clk    (clk_i),
+              .ce_in  (tile_ce),
+              .we_in  (we_i),
+              .addr_in(tile_addr),
+              .wd_in  (wd),
+              .rd_out (rd)
           );
         end else if (Kind == Kind256x32) begin : g_m
           fakeram7_256x32 u_macro (
-            .clk    (clk_i),
-            .ce_in  (tile_ce),
-            .we_in  (we_i),
-            .addr_in(tile_addr),
-            .wd_in  (wd),
-            .rd_out (rd)
+              .clk    (clk_i),
+              .ce_in  (tile_ce),
+              .we_in  (we_i),
+              .addr_in(tile_addr),
+              .wd_in  (wd),
+              .rd_out (rd)
           );
         end else if (Kind == Kind128x64) begin : g_m
           fakeram7_128x64 u_macro (
-            .clk    (clk_i),
-            .ce_in  (tile_ce),
-            .we_in  (we_i),
-            .addr_in(tile_addr),
-            .wd_in  (wd),
-            .rd_out (rd)
+              .clk    (clk_i),
+              .ce_in  (tile_ce),
+              .we_in  (we_i),
+              .addr_in(tile_addr),
+              .wd_in  (wd),
+              .rd_out (rd)
           );
         end else if (Kind == Kind64x256) begin : g_m
           fakeram7_64x256 u_macro (
-            .clk    (clk_i),
-            .ce_in  (tile_ce),
-            .we_in  (we_i),
-            .addr_in(tile_addr),
-            .wd_in  (wd),
-            .rd_out (rd)
+              .clk    (clk_i),
+              .ce_in  (tile_ce),
+              .we_in  (we_i),
+              .addr_in(tile_addr),
+              .wd_in  (wd),
+              .rd_out (rd)
           );
         end else begin : g_m
           fakeram7_256x256 u_macro (
-            .clk    (clk_i),
-            .ce_in  (tile_ce),
-            .we_in  (we_i),
-            .addr_in(tile_addr),
-            .wd_in  (wd),
-            .rd_out (rd)
+              .clk    (clk_i),
+              .ce_in  (tile_ce),
+              .we_in  (we_i),
+              .addr_in(tile_addr),
+              .wd_in  (wd),
+              .rd_out (rd)
           );
         end
       end
@@ -140,10 +140,13 @@ module hfps_ram_sp #(
 
 `ifndef SYNTHESIS
   if (DEPTH != (1 << AddrBits)) begin : g_range
-    a_addr_range: assert property (@(posedge clk_i) ce_i |-> addr_i <= AddrBits'(DEPTH - 1));
+    a_addr_range :
+    assert property (@(posedge clk_i) ce_i |-> addr_i <= AddrBits'(DEPTH - 1));
   end
-  a_ce_known: assert property (@(posedge clk_i) !$isunknown(ce_i));
-  a_ctrl_known: assert property (@(posedge clk_i) ce_i |-> !$isunknown({we_i, addr_i}));
+  a_ce_known :
+  assert property (@(posedge clk_i) !$isunknown(ce_i));
+  a_ctrl_known :
+  assert property (@(posedge clk_i) ce_i |-> !$isunknown({we_i, addr_i}));
 `endif
 
 endmodule

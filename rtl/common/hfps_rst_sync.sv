@@ -1,8 +1,8 @@
 module hfps_rst_sync (
-  input  logic clk_i,
-  input  logic rst_ni,
-  input  logic test_en_i,
-  output logic rst_no
+    input  logic clk_i,
+    input  logic rst_ni,
+    input  logic test_en_i,
+    output logic rst_no
 );
 
   logic meta_q;

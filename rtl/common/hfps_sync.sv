@@ -1,10 +1,10 @@
 module hfps_sync #(
-  parameter bit RESET_VALUE = 1'b0
+    parameter bit RESET_VALUE = 1'b0
 ) (
-  input  logic clk_i,
-  input  logic rst_ni,
-  input  logic d_i,
-  output logic q_o
+    input  logic clk_i,
+    input  logic rst_ni,
+    input  logic d_i,
+    output logic q_o
 );
 
   logic meta_q;
