@@ -67,7 +67,7 @@ The master issues INCR bursts of 32-byte beats (``arsize`` = ``awsize`` = 5) of 
    * - 5
      - output writes and completion records
 
-A response of SLVERR or DECERR to any read or write of a job ends that job with the bus error status. The first such response after the job starts is captured in the bus error registers with its client and the start address of its burst. The block keeps accepting every read beat and write response, so an error never stalls the bus.
+A response of SLVERR or DECERR to any read or write of a job ends that job with the bus error status. The first such response after the job starts is captured in the bus error registers with its client and the start address of its burst. Responses to descriptor fetches and debug reads (client 0) are not job faults and are not captured there, because they are reported in the completion record and in ``DBG_STATUS``. The block keeps accepting every read beat and write response, so an error never stalls the bus.
 
 Registers
 ---------

@@ -326,6 +326,11 @@ module hfps_mport
     rd_rsp_o.last = r_out.last;
   end
 
+  logic r_err;
+  logic b_err;
+  logic err_inflight;
+  logic err_stage_valid_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rd_count_q <= '0;
@@ -374,7 +379,9 @@ module hfps_mport
       .empty_o    (rd_track_empty)
   );
 
-  assign rd_pending_o = (rd_count_q != '0);
+  // an error response keeps the pending flags up until it is captured, so that no fence passes it
+  assign err_inflight = r_err || b_err || err_stage_valid_q;
+  assign rd_pending_o = (rd_count_q != '0) || err_inflight;
   assign rd_beat_o = rd_beat_q;
 
   // writes
@@ -647,22 +654,21 @@ module hfps_mport
       end
     end
 
-    assign wr_pending_o[p] = (wr_port_count_q[p] != '0);
+    assign wr_pending_o[p] = (wr_port_count_q[p] != '0) || err_inflight;
   end
 
   // error capture
 
   // the burst address is looked up one cycle after the retire stage
-  logic               r_err;
-  logic               b_err;
   logic               err_open;
-  logic               err_stage_valid_q;
   logic               err_stage_write_q;
   client_code_t       err_stage_client_q;
   logic         [1:0] err_stage_resp_q;
   bus_err_t           bus_err_q;
 
-  assign r_err = r_ret_valid_q && r_ret_q.resp[1];
+  // descriptor fetch and debug read errors are reported by the register block, not as job faults
+  assign r_err = r_ret_valid_q && r_ret_q.resp[1]
+              && (r_ret_q.id[AxiIdBits-1-:ClientCodeBits] != ClientCodeBits'(ClientDesc));
   assign b_err = b_valid_q && b_q.resp[1];
   assign err_open = err_clear_i || (!bus_err_q.valid && !err_stage_valid_q);
 

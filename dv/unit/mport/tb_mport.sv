@@ -260,6 +260,7 @@ module tb_mport;
 
   // bus error model
   err_event_t                err_events         [                 $];
+  longint                    all_err_events     [                 $];
   longint                    clear_cycle;
   bit                        cleared_once;
   bus_err_t                  bus_err_prev;
@@ -419,7 +420,11 @@ module tb_mport;
            ));
     end
     if (rd_rsp.resp[1] === 1'b1) begin
-      err_events.push_back('{cycle, rd_client_of(port), rd_rsp.resp, cmd.addr});
+      all_err_events.push_back(cycle);
+      // descriptor and debug read errors are left to the register block
+      if (rd_client_of(port) != 3'(ClientDesc)) begin
+        err_events.push_back('{cycle, rd_client_of(port), rd_rsp.resp, cmd.addr});
+      end
       rd_err_beats++;
     end
     rd_beats_checked++;
@@ -452,6 +457,7 @@ module tb_mport;
            ));
     end
     if (wr_rsp.resp[1] === 1'b1) begin
+      all_err_events.push_back(cycle);
       err_events.push_back('{cycle, wr_client_of(port), wr_rsp.resp, expected.cmd.addr});
       wr_err_rsps++;
     end
@@ -546,7 +552,22 @@ module tb_mport;
     err_clears++;
   endfunction
 
+  // an error response holds every pending flag up for up to three cycles, until it is captured
   function automatic void check_pending();
+    bit error_hold;
+    error_hold = ((rd_rsp_valid & rd_rsp_ready) != '0 && rd_rsp.resp[1] === 1'b1)
+              || (wr_rsp_valid != '0 && wr_rsp.resp[1] === 1'b1);
+    foreach (all_err_events[i]) begin
+      if (all_err_events[i] >= cycle - 3) begin
+        error_hold = 1'b1;
+      end
+    end
+    if (error_hold) begin
+      if (rd_model_prev1 > 0 && rd_model_prev2 > 0 && rd_pending !== 1'b1) begin
+        fail("rd_pending fell with a burst outstanding");
+      end
+      return;
+    end
     bool_check(rd_pending, rd_model_prev1 > 0, rd_model_prev2 > 0, "rd_pending");
     for (int unsigned p = 0; p < WrPorts; p++) begin
       bool_check(wr_pending[p], wr_model_prev1[p] > 0, wr_model_prev2[p] > 0, $sformatf(
@@ -1221,7 +1242,9 @@ module tb_mport;
     cmd = '{page_addr(ReadBase, int'(PageDecErr), 32), LenBits'(0), 0};
     push_read(RdPortDesc, cmd);
     drain("descriptor error");
-    expect_bus_err(3'(ClientDesc), DecErr, cmd.addr);
+    if (bus_err.valid !== 1'b0) begin
+      fail($sformatf("descriptor client error captured as a job fault: %p", bus_err));
+    end
     clear_errors();
     cmd = '{page_addr(WriteBase + RegionBytes, int'(PageMidSlvErr), 0), LenBits'(15), 9};
     push_write(WrPortCache, cmd);
