@@ -299,14 +299,28 @@ module hfps_mport
     r_in.last = m_rlast_i;
   end
 
+  // response readies stay low until the first cycle after reset
+  logic running_q;
+  logic r_skid_ready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      running_q <= 1'b0;
+    end else begin
+      running_q <= 1'b1;
+    end
+  end
+
+  assign m_rready_o = r_skid_ready && running_q;
+
   // rready comes from the skid register, never from a client's ready
   hfps_mport_skid #(
       .T(rbeat_t)
   ) u_r_skid (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (m_rvalid_i),
-      .in_ready_o (m_rready_o),
+      .in_valid_i (m_rvalid_i && running_q),
+      .in_ready_o (r_skid_ready),
       .in_data_i  (r_in),
       .out_valid_o(r_out_valid),
       .out_ready_i(r_fire),
@@ -581,13 +595,13 @@ module hfps_mport
   logic                     wr_track_empty;
   logic   [AxiAddrBits-1:0] wr_err_addr;
 
-  assign m_bready_o = 1'b1;
+  assign m_bready_o = running_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       b_valid_q <= 1'b0;
     end else begin
-      b_valid_q <= m_bvalid_i;
+      b_valid_q <= m_bvalid_i && running_q;
     end
   end
 
