@@ -1,0 +1,564 @@
+-- page cache and memory port, one message per rule
+
+const
+  LINES: 2;
+  MSHRS: 2;
+  PAGES: 3;
+  WBS: 2;
+  SLOTS: 2;
+  -- set to false to remove the wait on a write-back response before a refill
+  WAIT_WB_BEFORE_REFILL: true;
+  -- set to false to allow two write-backs of one page on the bus at once
+  ONE_WB_PER_PAGE: true;
+
+type
+  page_t: scalarset(PAGES);
+  line_t: scalarset(LINES);
+  mshr_t: scalarset(MSHRS);
+  wb_t: scalarset(WBS);
+  slot_t: scalarset(SLOTS);
+  pos_t: 0..SLOTS-1;
+  count_t: 0..SLOTS;
+  kind_t: enum { Coord, Dist };
+  client_t: enum { ClientFill, ClientWb, ClientOther };
+
+  line_state_t: enum { LineInvalid, LineFilling, LineValid };
+
+  line_rec: record
+    state: line_state_t;
+    page: page_t;
+    dirty: boolean;
+    pin: count_t;
+    copying: boolean;
+    -- contents of the distance banks, which change only on a fill or a ret
+    data_page: page_t;
+    data_fresh: boolean;
+  end;
+
+  mshr_rec: record
+    busy: boolean;
+    line: line_t;
+    page: page_t;
+    issued: array [kind_t] of boolean;
+    done: array [kind_t] of boolean;
+    wait_wb: array [wb_t] of boolean;
+    fresh: boolean;
+  end;
+
+  wb_state_t: enum { WbFree, WbCopy, WbReady, WbIssued };
+  bus_state_t: enum { BusIdle, BusPending };
+
+  wb_rec: record
+    state: wb_state_t;
+    page: page_t;
+    line: line_t;
+    fresh: boolean;
+    wait_wb: array [wb_t] of boolean;
+  end;
+
+  slot_state_t: enum { SlotFree, SlotWaiting, SlotReady, SlotDelivered };
+
+  slot_rec: record
+    state: slot_state_t;
+    line: line_t;
+    page: page_t;
+  end;
+
+  -- one read burst on the bus, identified by client and local ID
+  rd_rec: record
+    busy: boolean;
+    page: page_t;
+  end;
+
+  -- one write burst on the bus, by local ID of the write-back client
+  wr_rec: record
+    state: bus_state_t;
+    page: page_t;
+    fresh: boolean;
+  end;
+
+var
+  line: array [line_t] of line_rec;
+  mshr: array [mshr_t] of mshr_rec;
+  wb: array [wb_t] of wb_rec;
+  slot: array [slot_t] of slot_rec;
+  dlv_order: array [pos_t] of slot_t;
+  dlv_count: count_t;
+  flushing: boolean;
+  -- bus: reads of the fill client by local ID (mshr, kind)
+  fill_rd: array [mshr_t] of array [kind_t] of rd_rec;
+  wr_bus: array [wb_t] of wr_rec;
+  dram_fresh: array [page_t] of boolean;
+  -- a dropped dirty record is given up, so its page is not checked until the next ret writes it
+  lost: array [page_t] of boolean;
+
+function line_of(p: page_t): line_t;
+begin
+  for l: line_t do
+    if line[l].state != LineInvalid & line[l].page = p then
+      return l;
+    end;
+  end;
+  error "line_of called for a page that is not cached";
+end;
+
+function cached(p: page_t): boolean;
+begin
+  return exists l: line_t do line[l].state != LineInvalid & line[l].page = p end;
+end;
+
+function holders(l: line_t): count_t;
+var n: count_t;
+begin
+  n := 0;
+  for s: slot_t do
+    if slot[s].state != SlotFree & slot[s].line = l then
+      n := n + 1;
+    end;
+  end;
+  return n;
+end;
+
+function victim_ok(l: line_t): boolean;
+begin
+  return line[l].state != LineFilling & line[l].pin = 0 & !line[l].copying;
+end;
+
+function free_mshr(): boolean;
+begin
+  return exists m: mshr_t do !mshr[m].busy end;
+end;
+
+function free_wb(): boolean;
+begin
+  return exists w: wb_t do wb[w].state = WbFree end;
+end;
+
+-- every other copy of a page becomes stale when a ret writes it
+procedure make_stale(p: page_t; keep: line_t);
+begin
+  dram_fresh[p] := false;
+  for l: line_t do
+    if l != keep & !isundefined(line[l].data_page) then
+      if line[l].data_page = p then
+        line[l].data_fresh := false;
+      end;
+    end;
+  end;
+  for w: wb_t do
+    if wb[w].state != WbFree & wb[w].page = p then
+      wb[w].fresh := false;
+    end;
+    if wr_bus[w].state != BusIdle & wr_bus[w].page = p then
+      wr_bus[w].fresh := false;
+    end;
+  end;
+  for m: mshr_t do
+    if mshr[m].busy & mshr[m].page = p then
+      mshr[m].fresh := false;
+    end;
+  end;
+end;
+
+-- allocate a write-back of line l, whose record belongs to page p
+procedure wb_alloc(l: line_t; p: page_t);
+var found: boolean;
+begin
+  found := false;
+  for w: wb_t do
+    if !found & wb[w].state = WbFree then
+      found := true;
+      wb[w].state := WbCopy;
+      wb[w].page := p;
+      wb[w].line := l;
+      undefine wb[w].fresh;
+      for o: wb_t do
+        wb[w].wait_wb[o] := ONE_WB_PER_PAGE & o != w & wb[o].state != WbFree & wb[o].page = p;
+      end;
+    end;
+  end;
+  assert found "write-back allocated without a free entry";
+  line[l].copying := true;
+end;
+
+procedure slot_free(s: slot_t);
+begin
+  slot[s].state := SlotFree;
+  undefine slot[s].line;
+  undefine slot[s].page;
+end;
+
+procedure mshr_free(m: mshr_t);
+begin
+  mshr[m].busy := false;
+  undefine mshr[m].line;
+  undefine mshr[m].page;
+  undefine mshr[m].fresh;
+  for k: kind_t do
+    mshr[m].issued[k] := false;
+    mshr[m].done[k] := false;
+  end;
+  for w: wb_t do
+    mshr[m].wait_wb[w] := false;
+  end;
+end;
+
+procedure rd_free(var r: rd_rec);
+begin
+  r.busy := false;
+  undefine r.page;
+end;
+
+procedure wb_free(w: wb_t);
+begin
+  wb[w].state := WbFree;
+  undefine wb[w].page;
+  undefine wb[w].line;
+  undefine wb[w].fresh;
+  for o: wb_t do
+    wb[w].wait_wb[o] := false;
+  end;
+end;
+
+startstate "reset"
+begin
+  for l: line_t do
+    line[l].state := LineInvalid;
+    undefine line[l].page;
+    line[l].dirty := false;
+    line[l].pin := 0;
+    line[l].copying := false;
+    undefine line[l].data_page;
+    undefine line[l].data_fresh;
+  end;
+  for m: mshr_t do
+    mshr_free(m);
+    for k: kind_t do
+      rd_free(fill_rd[m][k]);
+    end;
+  end;
+  for w: wb_t do
+    wb_free(w);
+    wr_bus[w].state := BusIdle;
+    undefine wr_bus[w].page;
+    undefine wr_bus[w].fresh;
+  end;
+  for s: slot_t do
+    slot_free(s);
+  end;
+  for i: pos_t do
+    undefine dlv_order[i];
+  end;
+  dlv_count := 0;
+  flushing := false;
+  for p: page_t do
+    dram_fresh[p] := true;
+    lost[p] := false;
+  end;
+end;
+
+-- requests
+
+ruleset s: slot_t; p: page_t do
+  rule "request hits"
+    slot[s].state = SlotFree & cached(p) & line[line_of(p)].state = LineValid
+      & line[line_of(p)].pin < SLOTS
+  ==>
+  var l: line_t;
+  begin
+    l := line_of(p);
+    line[l].pin := line[l].pin + 1;
+    slot[s].state := SlotReady;
+    slot[s].line := l;
+    slot[s].page := p;
+  end;
+
+  rule "request joins a pending fill"
+    slot[s].state = SlotFree & cached(p) & line[line_of(p)].state = LineFilling
+      & line[line_of(p)].pin < SLOTS
+  ==>
+  var l: line_t;
+  begin
+    l := line_of(p);
+    line[l].pin := line[l].pin + 1;
+    slot[s].state := SlotWaiting;
+    slot[s].line := l;
+    slot[s].page := p;
+  end;
+end;
+
+ruleset s: slot_t; p: page_t; v: line_t; m: mshr_t do
+  rule "request misses"
+    slot[s].state = SlotFree & !cached(p) & !mshr[m].busy & victim_ok(v)
+      & !(line[v].state = LineValid & line[v].dirty & !free_wb())
+  ==>
+  begin
+    if line[v].state = LineValid & line[v].dirty then
+      wb_alloc(v, line[v].page);
+    end;
+    mshr[m].busy := true;
+    mshr[m].line := v;
+    mshr[m].page := p;
+    undefine mshr[m].fresh;
+    for w: wb_t do
+      mshr[m].wait_wb[w] := WAIT_WB_BEFORE_REFILL & wb[w].state != WbFree & wb[w].page = p;
+    end;
+    line[v].state := LineFilling;
+    line[v].page := p;
+    line[v].dirty := false;
+    line[v].pin := 1;
+    slot[s].state := SlotWaiting;
+    slot[s].line := v;
+    slot[s].page := p;
+  end;
+end;
+
+-- fills
+
+ruleset m: mshr_t; k: kind_t do
+  rule "read issued"
+    mshr[m].busy & !mshr[m].issued[k] & !line[mshr[m].line].copying
+      & (forall w: wb_t do !mshr[m].wait_wb[w] end)
+  ==>
+  begin
+    if fill_rd[m][k].busy then
+      error "local read ID reused while its burst is outstanding";
+    end;
+    mshr[m].issued[k] := true;
+    fill_rd[m][k].busy := true;
+    fill_rd[m][k].page := mshr[m].page;
+  end;
+
+  -- the memory serves the read as it responds, in any order across IDs
+  rule "fill response"
+    fill_rd[m][k].busy
+  ==>
+  var l: line_t;
+  var fresh: boolean;
+  begin
+    fresh := dram_fresh[fill_rd[m][k].page];
+    if !mshr[m].busy | !mshr[m].issued[k] | mshr[m].done[k] then
+      error "fill response for an MSHR that expects none";
+    end;
+    l := mshr[m].line;
+    if line[l].state != LineFilling | line[l].page != mshr[m].page then
+      error "fill response for a line that is not filling its page";
+    end;
+    if line[l].copying then
+      error "fill overwrites a record before its write-back copy";
+    end;
+    mshr[m].done[k] := true;
+    if k = Dist then
+      line[l].data_page := fill_rd[m][k].page;
+      line[l].data_fresh := fresh;
+      mshr[m].fresh := fresh;
+    end;
+    rd_free(fill_rd[m][k]);
+    if mshr[m].done[Coord] & mshr[m].done[Dist] then
+      if !lost[mshr[m].page] then
+        assert mshr[m].fresh "refill saw a stale distance record";
+      end;
+      line[l].state := LineValid;
+      for s: slot_t do
+        if slot[s].state = SlotWaiting & slot[s].line = l then
+          slot[s].state := SlotReady;
+        end;
+      end;
+      mshr_free(m);
+    end;
+  end;
+end;
+
+-- deliveries and returns
+
+ruleset s: slot_t do
+  rule "delivery"
+    slot[s].state = SlotReady
+  ==>
+  var l: line_t;
+  begin
+    l := slot[s].line;
+    if line[l].state != LineValid | line[l].page != slot[s].page | line[l].pin = 0 then
+      error "delivery from a line that does not hold its page";
+    end;
+    if line[l].data_page != slot[s].page then
+      error "delivery carries another page's record";
+    end;
+    if !lost[slot[s].page] then
+      assert line[l].data_fresh "delivery carries a stale distance record";
+    end;
+    slot[s].state := SlotDelivered;
+    dlv_order[dlv_count] := s;
+    dlv_count := dlv_count + 1;
+  end;
+end;
+
+ruleset write: boolean do
+  rule "ret"
+    dlv_count > 0
+  ==>
+  var s: slot_t;
+  var l: line_t;
+  begin
+    s := dlv_order[0];
+    l := slot[s].line;
+    if slot[s].state != SlotDelivered | line[l].pin = 0 | line[l].state != LineValid
+        | line[l].page != slot[s].page then
+      error "ret for a line that is not pinned by a delivery";
+    end;
+    line[l].pin := line[l].pin - 1;
+    if write then
+      line[l].dirty := true;
+      line[l].data_fresh := true;
+      lost[slot[s].page] := false;
+      make_stale(slot[s].page, l);
+    end;
+    for i: pos_t do
+      if i + 1 < dlv_count then
+        dlv_order[i] := dlv_order[i + 1];
+      end;
+    end;
+    dlv_count := dlv_count - 1;
+    undefine dlv_order[dlv_count];
+    slot_free(s);
+  end;
+end;
+
+-- write-backs
+
+ruleset w: wb_t do
+  rule "write-back copy"
+    wb[w].state = WbCopy
+  ==>
+  var l: line_t;
+  begin
+    l := wb[w].line;
+    if line[l].data_page != wb[w].page then
+      error "write-back copied another page's record";
+    end;
+    wb[w].fresh := line[l].data_fresh;
+    wb[w].state := WbReady;
+    line[l].copying := false;
+  end;
+
+  rule "write-back issued"
+    wb[w].state = WbReady & (forall o: wb_t do !wb[w].wait_wb[o] end)
+  ==>
+  begin
+    if wr_bus[w].state != BusIdle then
+      error "local write ID reused while its burst is outstanding";
+    end;
+    wb[w].state := WbIssued;
+    wr_bus[w].state := BusPending;
+    wr_bus[w].page := wb[w].page;
+    wr_bus[w].fresh := wb[w].fresh;
+  end;
+
+  -- the memory commits a write as it responds, in any order across IDs
+  rule "write response"
+    wr_bus[w].state = BusPending
+  ==>
+  begin
+    dram_fresh[wr_bus[w].page] := wr_bus[w].fresh;
+    if wb[w].state != WbIssued then
+      error "write response for an entry that expects none";
+    end;
+    wr_bus[w].state := BusIdle;
+    undefine wr_bus[w].page;
+    undefine wr_bus[w].fresh;
+    for o: wb_t do
+      wb[o].wait_wb[w] := false;
+    end;
+    for m: mshr_t do
+      mshr[m].wait_wb[w] := false;
+    end;
+    wb_free(w);
+  end;
+end;
+
+-- flush and drop
+
+rule "flush starts"
+  !flushing
+==>
+begin
+  flushing := true;
+end;
+
+ruleset l: line_t do
+  rule "flush writes back a line"
+    flushing & line[l].state = LineValid & line[l].dirty & !line[l].copying & free_wb()
+  ==>
+  begin
+    wb_alloc(l, line[l].page);
+    line[l].dirty := false;
+  end;
+end;
+
+rule "flush ends"
+  flushing & !(exists l: line_t do line[l].state = LineValid & line[l].dirty & !line[l].copying end)
+==>
+begin
+  flushing := false;
+end;
+
+-- drop comes between phases, with nothing pinned and no fill pending
+rule "drop"
+  (forall l: line_t do line[l].pin = 0 & line[l].state != LineFilling end)
+  & (exists l: line_t do line[l].state = LineValid end)
+==>
+begin
+  for l: line_t do
+    if line[l].state = LineValid then
+      if line[l].dirty then
+        lost[line[l].page] := true;
+      end;
+      line[l].state := LineInvalid;
+      undefine line[l].page;
+      line[l].dirty := false;
+    end;
+  end;
+end;
+
+-- properties
+
+invariant "a page is held by at most one line"
+  forall a: line_t do forall b: line_t do
+    (a != b & line[a].state != LineInvalid & line[b].state != LineInvalid) -> line[a].page != line[b].page
+  end end;
+
+invariant "a filling line has exactly one MSHR"
+  forall l: line_t do
+    (line[l].state = LineFilling) = (exists m: mshr_t do mshr[m].busy & mshr[m].line = l end)
+  end;
+
+invariant "an MSHR fills the page its line is tagged with"
+  forall m: mshr_t do
+    mshr[m].busy -> (line[mshr[m].line].state = LineFilling & line[mshr[m].line].page = mshr[m].page)
+  end;
+
+invariant "pin count equals the requests holding the line"
+  forall l: line_t do
+    line[l].pin = holders(l)
+  end;
+
+invariant "a dirty line is valid"
+  forall l: line_t do line[l].dirty -> line[l].state = LineValid end;
+
+invariant "a valid line holds the latest record of its page"
+  forall l: line_t do
+    (line[l].state = LineValid & !lost[line[l].page]) -> (line[l].data_page = line[l].page & line[l].data_fresh)
+  end;
+
+invariant "memory is up to date for a page with no dirty line and no write-back"
+  forall p: page_t do
+    (!lost[p]
+      & !(exists l: line_t do line[l].state = LineValid & line[l].page = p & line[l].dirty end)
+      & !(exists w: wb_t do wb[w].state != WbFree & wb[w].page = p end))
+    -> dram_fresh[p]
+  end;
+
+liveness "every request, fill and write-back completes"
+  (forall s: slot_t do slot[s].state = SlotFree end)
+  & (forall m: mshr_t do !mshr[m].busy end)
+  & (forall w: wb_t do wb[w].state = WbFree end);
