@@ -1,0 +1,764 @@
+module hfps_pcache
+  import hfps_pkg::*;
+#(
+    /* verilator lint_off VARHIDDEN */
+    // same name as the package default, as every unit of the top level
+    parameter cfg_t CFG        = hfps_pkg::CFG,
+    /* verilator lint_on VARHIDDEN */
+    parameter type  cmd_t      = hfps_pkg::cache_cmd_t,
+    parameter type  page_req_t = hfps_pkg::page_req_t,
+    parameter type  page_dlv_t = hfps_pkg::page_dlv_t,
+    parameter type  page_ret_t = hfps_pkg::page_ret_t,
+    parameter type  rd_req_t   = hfps_pkg::rd_req_t,
+    parameter type  rd_rsp_t   = hfps_pkg::rd_rsp_t,
+    parameter type  wr_req_t   = hfps_pkg::wr_req_t,
+    parameter type  wr_dat_t   = hfps_pkg::wr_dat_t,
+    parameter type  wr_rsp_t   = hfps_pkg::wr_rsp_t
+) (
+    input  logic clk_i,
+    input  logic rst_ni,
+    input  logic clear_i,
+    input  logic discard_i,
+    output logic clear_busy_o,
+
+    input  logic cmd_valid_i,
+    input  cmd_t cmd_i,
+    input  logic flush_i,
+    input  logic drop_i,
+    output logic idle_o,
+
+    input  logic      req_valid_i,
+    output logic      req_ready_o,
+    input  page_req_t req_i,
+    output logic      dlv_valid_o,
+    input  logic      dlv_ready_i,
+    output page_dlv_t dlv_o,
+    input  logic      ret_valid_i,
+    output logic      ret_ready_o,
+    input  page_ret_t ret_i,
+
+    output logic    rd_req_valid_o,
+    input  logic    rd_req_ready_i,
+    output rd_req_t rd_req_o,
+    input  logic    rd_rsp_valid_i,
+    output logic    rd_rsp_ready_o,
+    input  rd_rsp_t rd_rsp_i,
+    output logic    wr_req_valid_o,
+    input  logic    wr_req_ready_i,
+    output wr_req_t wr_req_o,
+    output logic    wr_dat_valid_o,
+    input  logic    wr_dat_ready_i,
+    output wr_dat_t wr_dat_o,
+    input  logic    wr_rsp_valid_i,
+    input  wr_rsp_t wr_rsp_i,
+
+    output logic hit_o,
+    output logic miss_o,
+    output logic busy_o
+);
+
+  localparam int unsigned Lines = CFG.cache_lines;
+  localparam int unsigned LineIdBits = $clog2(CFG.cache_lines);
+  localparam int unsigned Wbs = 16;
+  localparam int unsigned Waiters = 32;
+  localparam int unsigned WaiterIdBits = $clog2(Waiters);
+  localparam int unsigned PinBits = 6;
+  localparam logic [PinBits-1:0] PinMax = '1;
+  localparam int unsigned HitDepth = 4;
+  localparam int unsigned OutDepth = 2;
+  localparam int unsigned OutCountBits = $clog2(OutDepth + 1);
+  localparam int unsigned CoordBeats = PageCoordBytes / (DataBits / 8);
+  localparam int unsigned DistBeats = PageDistBytes / (DataBits / 8);
+  localparam int unsigned SlotsPerBeat = Lanes / CoordBeats;
+  localparam int unsigned DistsPerBeat = Lanes / DistBeats;
+  localparam int unsigned RecordBits = 8 * PageDistBytes;
+
+  typedef struct packed {
+    tag_t                  tag;
+    logic [LineIdBits-1:0] line;
+    mask_t                 mask;
+  } pending_t;
+
+  typedef struct packed {
+    tag_t                  tag;
+    logic [LineIdBits-1:0] line;
+    page_t                 page;
+    mask_t                 mask;
+  } meta_t;
+
+  // command
+  mode_e                mode_q;
+  logic  [AddrBits-1:0] coord_base_q;
+  logic  [AddrBits-1:0] dist_base_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mode_q       <= ModeFps;
+      coord_base_q <= '0;
+      dist_base_q  <= '0;
+    end else if (cmd_valid_i) begin
+      mode_q       <= cmd_i.mode;
+      coord_base_q <= cmd_i.page_coord_addr;
+      dist_base_q  <= cmd_i.page_dist_addr;
+    end
+  end
+
+  // line table
+  logic  [Lines-1:0]              line_valid_q;
+  logic  [Lines-1:0]              line_filling_q;
+  logic  [Lines-1:0]              line_dirty_q;
+  logic  [Lines-1:0]              line_copying_q;
+  logic  [Lines-1:0][PinBits-1:0] line_pin_q;
+  page_t [Lines-1:0]              line_page_q;
+  logic  [Lines-1:0]              pinned;
+
+  always_comb begin
+    for (int l = 0; l < Lines; l++) begin
+      pinned[l] = (line_pin_q[l] != '0);
+    end
+  end
+
+  // requests
+  logic      req_fifo_ready;
+  logic      look_valid;
+  page_req_t look;
+  logic      look_pop;
+
+  assign req_ready_o = req_fifo_ready || discard_i;
+
+  hfps_fifo #(
+      .T    (page_req_t),
+      .DEPTH(2)
+  ) u_req_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (clear_i || discard_i),
+      .in_valid_i (req_valid_i && !discard_i),
+      .in_ready_o (req_fifo_ready),
+      .in_data_i  (req_i),
+      .out_valid_o(look_valid),
+      .out_ready_i(look_pop),
+      .out_data_o (look),
+      /* verilator lint_off PINCONNECTEMPTY */
+      // the fill level is not needed here
+      .count_o    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  // lookup
+  logic [     Lines-1:0] match;
+  logic                  look_found;
+  logic [LineIdBits-1:0] look_line;
+  logic                  look_filling;
+  logic                  look_pin_full;
+  logic                  look_hit;
+  logic                  look_join;
+  logic                  look_miss;
+  logic                  look_done;
+
+  always_comb begin
+    for (int l = 0; l < Lines; l++) begin
+      match[l] = line_valid_q[l] && line_page_q[l] == look.page;
+    end
+  end
+
+  always_comb begin
+    look_found = 1'b0;
+    look_line  = '0;
+    for (int l = 0; l < Lines; l++) begin
+      if (match[l]) begin
+        look_found = 1'b1;
+        look_line  = LineIdBits'(l);
+      end
+    end
+    look_filling  = line_filling_q[look_line];
+    look_pin_full = (line_pin_q[look_line] == PinMax);
+  end
+
+  // victim, preferring invalid, then clean, then dirty lines
+  logic [     Lines-1:0] replaceable;
+  logic [     Lines-1:0] victim_pool;
+  logic                  victim_found;
+  logic [LineIdBits-1:0] victim;
+  logic                  victim_dirty;
+
+  always_comb begin
+    for (int l = 0; l < Lines; l++) begin
+      replaceable[l] = !line_filling_q[l] && !pinned[l] && !line_copying_q[l];
+    end
+    if ((replaceable & ~line_valid_q) != '0) begin
+      victim_pool = replaceable & ~line_valid_q;
+    end else if ((replaceable & ~line_dirty_q) != '0) begin
+      victim_pool = replaceable & ~line_dirty_q;
+    end else begin
+      victim_pool = replaceable;
+    end
+  end
+
+  always_comb begin
+    victim_found = 1'b0;
+    victim       = '0;
+    for (int l = Lines - 1; l >= 0; l--) begin
+      if (victim_pool[l]) begin
+        victim_found = 1'b1;
+        victim       = LineIdBits'(l);
+      end
+    end
+    victim_dirty = line_valid_q[victim] && line_dirty_q[victim];
+  end
+
+  // the units that take a miss
+  logic           mshr_free;
+  logic           waiter_free;
+  logic           wb_ready;
+  logic           hit_fifo_ready;
+  logic           miss_alloc;
+  logic           miss_wb;
+  logic [Wbs-1:0] wb_match;
+  logic [Wbs-1:0] wb_done;
+
+  assign look_hit  = look_found && !look_filling;
+  assign look_join = look_found && look_filling;
+  assign look_miss = !look_found;
+
+  always_comb begin
+    look_done = 1'b0;
+    if (look_valid && !discard_i) begin
+      if (look_hit) begin
+        look_done = hit_fifo_ready && !look_pin_full;
+      end else if (look_join) begin
+        look_done = waiter_free && !look_pin_full;
+      end else begin
+        look_done = mshr_free && waiter_free && victim_found && (!victim_dirty || wb_ready);
+      end
+    end
+  end
+
+  assign look_pop   = look_done;
+  assign miss_alloc = look_done && look_miss;
+  assign miss_wb    = miss_alloc && victim_dirty;
+  assign hit_o      = look_done && look_hit;
+  assign miss_o     = look_done && !look_hit;
+
+  // flush scan, in cycles where the lookup allocates no write-back
+  logic                  flush_q;
+  logic [     Lines-1:0] flush_pool;
+  logic                  flush_found;
+  logic [LineIdBits-1:0] flush_line;
+  logic                  flush_alloc;
+
+  always_comb begin
+    for (int l = 0; l < Lines; l++) begin
+      flush_pool[l] = line_valid_q[l] && line_dirty_q[l] && !line_filling_q[l] && !line_copying_q[l];
+    end
+    flush_found = 1'b0;
+    flush_line  = '0;
+    for (int l = Lines - 1; l >= 0; l--) begin
+      if (flush_pool[l]) begin
+        flush_found = 1'b1;
+        flush_line  = LineIdBits'(l);
+      end
+    end
+  end
+
+  assign flush_alloc = flush_q && flush_found && wb_ready && !miss_wb && !discard_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flush_q <= 1'b0;
+    end else if (clear_i || discard_i) begin
+      flush_q <= 1'b0;
+    end else if (flush_i) begin
+      flush_q <= 1'b1;
+    end else if (!flush_found) begin
+      flush_q <= 1'b0;
+    end
+  end
+
+  // fills
+  logic                  fill_we;
+  logic [LineIdBits-1:0] fill_line;
+  logic                  fill_dist;
+  logic [           1:0] fill_beat;
+  logic [  DataBits-1:0] fill_data;
+  logic                  done_valid;
+  logic [LineIdBits-1:0] done_line;
+  logic                  mshr_busy;
+  logic                  mshr_bus_busy;
+  logic                  copy_valid;
+  logic [LineIdBits-1:0] copy_line;
+
+  hfps_pcache_mshr #(
+      .CFG     (CFG),
+      .rd_req_t(rd_req_t),
+      .rd_rsp_t(rd_rsp_t),
+      .WBS     (Wbs)
+  ) u_mshr (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .clear_i          (clear_i),
+      .discard_i        (discard_i),
+      .coord_base_i     (coord_base_q),
+      .dist_base_i      (dist_base_q),
+      .free_o           (mshr_free),
+      .alloc_valid_i    (miss_alloc),
+      .alloc_line_i     (victim),
+      .alloc_page_i     (look.page),
+      .alloc_dist_i     (mode_q == ModeFps),
+      .alloc_wait_wb_i  (wb_match),
+      .alloc_wait_copy_i(victim_dirty),
+      .copy_valid_i     (copy_valid),
+      .copy_line_i      (copy_line),
+      .wb_done_i        (wb_done),
+      .rd_req_valid_o   (rd_req_valid_o),
+      .rd_req_ready_i   (rd_req_ready_i),
+      .rd_req_o         (rd_req_o),
+      .rd_rsp_valid_i   (rd_rsp_valid_i),
+      .rd_rsp_ready_o   (rd_rsp_ready_o),
+      .rd_rsp_i         (rd_rsp_i),
+      .fill_we_o        (fill_we),
+      .fill_line_o      (fill_line),
+      .fill_dist_o      (fill_dist),
+      .fill_beat_o      (fill_beat),
+      .fill_data_o      (fill_data),
+      .done_valid_o     (done_valid),
+      .done_line_o      (done_line),
+      .busy_o           (mshr_busy),
+      .bus_busy_o       (mshr_bus_busy)
+  );
+
+  // write-backs
+  logic                   wb_alloc;
+  page_t                  wb_page;
+  logic  [LineIdBits-1:0] wb_line;
+  logic  [RecordBits-1:0] dist_rdata_all;
+  logic                   wb_busy;
+  logic                   wb_bus_busy;
+
+  assign wb_alloc = miss_wb || flush_alloc;
+  assign wb_page  = miss_wb ? line_page_q[victim] : line_page_q[flush_line];
+  assign wb_line  = miss_wb ? victim : flush_line;
+
+  hfps_pcache_wb #(
+      .CFG     (CFG),
+      .wr_req_t(wr_req_t),
+      .wr_dat_t(wr_dat_t),
+      .wr_rsp_t(wr_rsp_t),
+      .WBS     (Wbs)
+  ) u_wb (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .clear_i       (clear_i),
+      .discard_i     (discard_i),
+      .dist_base_i   (dist_base_q),
+      .alloc_ready_o (wb_ready),
+      .alloc_valid_i (wb_alloc),
+      .alloc_page_i  (wb_page),
+      .alloc_line_i  (wb_line),
+      .match_page_i  (look.page),
+      .match_o       (wb_match),
+      .done_o        (wb_done),
+      .copy_valid_o  (copy_valid),
+      .copy_line_o   (copy_line),
+      .copy_data_i   (dist_rdata_all),
+      .wr_req_valid_o(wr_req_valid_o),
+      .wr_req_ready_i(wr_req_ready_i),
+      .wr_req_o      (wr_req_o),
+      .wr_dat_valid_o(wr_dat_valid_o),
+      .wr_dat_ready_i(wr_dat_ready_i),
+      .wr_dat_o      (wr_dat_o),
+      .wr_rsp_valid_i(wr_rsp_valid_i),
+      .wr_rsp_i      (wr_rsp_i),
+      .busy_o        (wb_busy),
+      .bus_busy_o    (wb_bus_busy)
+  );
+
+  // ret stage, which yields the distance banks' write port to a fill beat
+  logic      ret_valid_q;
+  page_ret_t ret_q;
+  logic      ret_apply;
+  logic      ret_write;
+
+  assign ret_apply   = ret_valid_q && !(fill_we && fill_dist);
+  assign ret_write   = ret_apply && ret_q.write && !discard_i;
+  assign ret_ready_o = !ret_valid_q || ret_apply;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ret_valid_q <= 1'b0;
+    end else if (clear_i) begin
+      ret_valid_q <= 1'b0;
+    end else if (ret_ready_o) begin
+      ret_valid_q <= ret_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ret_ready_o && ret_valid_i) begin
+      ret_q <= ret_i;
+    end
+  end
+
+  // hits, in arrival order
+  logic     hit_push;
+  logic     hit_valid;
+  pending_t hit_head;
+  pending_t hit_entry;
+  logic     hit_pop;
+
+  assign hit_push       = look_done && look_hit;
+  assign hit_entry.tag  = look.tag;
+  assign hit_entry.line = look_line;
+  assign hit_entry.mask = look.mask;
+
+  hfps_fifo #(
+      .T    (pending_t),
+      .DEPTH(HitDepth)
+  ) u_hit_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (clear_i),
+      .in_valid_i (hit_push),
+      .in_ready_o (hit_fifo_ready),
+      .in_data_i  (hit_entry),
+      .out_valid_o(hit_valid),
+      .out_ready_i(hit_pop),
+      .out_data_o (hit_head),
+      /* verilator lint_off PINCONNECTEMPTY */
+      // the fill level is not needed here
+      .count_o    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  // requests waiting for a fill
+  logic     [     Waiters-1:0] waiter_valid_q;
+  logic     [     Waiters-1:0] waiter_ready_q;
+  pending_t [     Waiters-1:0] waiter_q;
+  logic     [WaiterIdBits-1:0] waiter_free_id;
+  logic                        waiter_push;
+  pending_t                    waiter_entry;
+
+  always_comb begin
+    waiter_free    = 1'b0;
+    waiter_free_id = '0;
+    for (int w = Waiters - 1; w >= 0; w--) begin
+      if (!waiter_valid_q[w]) begin
+        waiter_free    = 1'b1;
+        waiter_free_id = WaiterIdBits'(w);
+      end
+    end
+  end
+
+  assign waiter_push       = look_done && !look_hit;
+  assign waiter_entry.tag  = look.tag;
+  assign waiter_entry.line = look_miss ? victim : look_line;
+  assign waiter_entry.mask = look.mask;
+
+  // delivery choice. A line whose accepted ret has not been written yet is not read.
+  logic                        hit_ok;
+  logic     [     Waiters-1:0] waiter_ok;
+  logic                        waiter_sel_valid;
+  logic     [WaiterIdBits-1:0] waiter_sel;
+  logic                        prefer_waiter_q;
+  logic                        take_waiter;
+  logic                        take_hit;
+  logic                        read_slot;
+  logic                        d_valid_q;
+  meta_t                       d_meta_q;
+  logic     [OutCountBits-1:0] out_count;
+  logic                        out_ready;
+  logic                        out_pop;
+  pending_t                    sel;
+  logic                        ret_pending;
+
+  assign ret_pending = ret_valid_q && ret_q.write;
+  assign hit_ok = hit_valid && !(ret_pending && ret_q.line == hit_head.line);
+
+  always_comb begin
+    for (int w = 0; w < Waiters; w++) begin
+      waiter_ok[w] = waiter_valid_q[w] && waiter_ready_q[w]
+          && !(ret_pending && ret_q.line == waiter_q[w].line);
+    end
+    waiter_sel_valid = 1'b0;
+    waiter_sel       = '0;
+    for (int w = Waiters - 1; w >= 0; w--) begin
+      if (waiter_ok[w]) begin
+        waiter_sel_valid = 1'b1;
+        waiter_sel       = WaiterIdBits'(w);
+      end
+    end
+  end
+
+  assign out_pop = dlv_valid_o && dlv_ready_i;
+  assign read_slot = !copy_valid && !discard_i
+      && (32'(out_count) + 32'(d_valid_q) < OutDepth || out_pop);
+  assign take_waiter = read_slot && waiter_sel_valid && (prefer_waiter_q || !hit_ok);
+  assign take_hit = read_slot && hit_ok && !take_waiter;
+  assign hit_pop = take_hit;
+  assign sel = take_waiter ? waiter_q[waiter_sel] : hit_head;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prefer_waiter_q <= 1'b0;
+      d_valid_q       <= 1'b0;
+    end else if (clear_i) begin
+      prefer_waiter_q <= 1'b0;
+      d_valid_q       <= 1'b0;
+    end else begin
+      if (take_waiter || take_hit) begin
+        prefer_waiter_q <= take_hit;
+      end
+      d_valid_q <= take_waiter || take_hit;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (take_waiter || take_hit) begin
+      d_meta_q.tag  <= sel.tag;
+      d_meta_q.line <= sel.line;
+      d_meta_q.page <= line_page_q[sel.line];
+      d_meta_q.mask <= sel.mask;
+    end
+  end
+
+  // waiter table
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      waiter_valid_q <= '0;
+      waiter_ready_q <= '0;
+    end else if (clear_i) begin
+      waiter_valid_q <= '0;
+      waiter_ready_q <= '0;
+    end else begin
+      if (done_valid) begin
+        for (int w = 0; w < Waiters; w++) begin
+          if (waiter_q[w].line == done_line) begin
+            waiter_ready_q[w] <= 1'b1;
+          end
+        end
+      end
+      if (take_waiter) begin
+        waiter_valid_q[waiter_sel] <= 1'b0;
+        waiter_ready_q[waiter_sel] <= 1'b0;
+      end
+      if (waiter_push) begin
+        waiter_valid_q[waiter_free_id] <= 1'b1;
+        waiter_ready_q[waiter_free_id] <= look_join && done_valid && done_line == look_line;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (waiter_push) begin
+      waiter_q[waiter_free_id] <= waiter_entry;
+    end
+  end
+
+  // line banks, one per beat of each record
+  logic [CoordBeats-1:0][DataBits-1:0] coord_rdata;
+  logic [ DistBeats-1:0][DataBits-1:0] dist_rdata;
+
+  for (genvar b = 0; b < CoordBeats; b++) begin : g_coord_bank
+    hfps_ram_1r1w #(
+        .DEPTH(Lines),
+        .WIDTH(DataBits)
+    ) u_bank (
+        .clk_i  (clk_i),
+        .re_i   (take_waiter || take_hit),
+        .raddr_i(sel.line),
+        .rdata_o(coord_rdata[b]),
+        .we_i   (fill_we && !fill_dist && fill_beat == 2'(b)),
+        .waddr_i(fill_line),
+        .wdata_i(fill_data)
+    );
+  end
+
+  for (genvar b = 0; b < DistBeats; b++) begin : g_dist_bank
+    logic                  fill_here;
+    logic                  dist_we;
+    logic [LineIdBits-1:0] dist_waddr;
+    logic [  DataBits-1:0] dist_wdata;
+    logic [LineIdBits-1:0] dist_raddr;
+
+    assign fill_here  = fill_we && fill_dist && fill_beat == 2'(b);
+    assign dist_we    = fill_here || ret_write;
+    assign dist_waddr = fill_here ? fill_line : ret_q.line;
+    assign dist_wdata = fill_here ? fill_data : ret_q.dval[b*DistsPerBeat+:DistsPerBeat];
+    assign dist_raddr = copy_valid ? copy_line : sel.line;
+
+    hfps_ram_1r1w #(
+        .DEPTH(Lines),
+        .WIDTH(DataBits)
+    ) u_bank (
+        .clk_i  (clk_i),
+        .re_i   (copy_valid || take_waiter || take_hit),
+        .raddr_i(dist_raddr),
+        .rdata_o(dist_rdata[b]),
+        .we_i   (dist_we),
+        .waddr_i(dist_waddr),
+        .wdata_i(dist_wdata)
+    );
+  end
+
+  assign dist_rdata_all = dist_rdata;
+
+  // deliveries
+  page_dlv_t out_entry;
+
+  always_comb begin
+    out_entry.tag  = d_meta_q.tag;
+    out_entry.line = d_meta_q.line;
+    out_entry.page = d_meta_q.page;
+    out_entry.mask = d_meta_q.mask;
+    for (int i = 0; i < Lanes; i++) begin
+      out_entry.slot[i] = coord_rdata[i/SlotsPerBeat][(i%SlotsPerBeat)*SlotBits+:$bits(point_t)];
+      out_entry.dval[i] = dist_rdata[i/DistsPerBeat][(i%DistsPerBeat)*DistBits+:DistBits];
+    end
+  end
+
+  hfps_fifo #(
+      .T    (page_dlv_t),
+      .DEPTH(OutDepth)
+  ) u_out_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (clear_i),
+      .in_valid_i (d_valid_q),
+      .in_ready_o (out_ready),
+      .in_data_i  (out_entry),
+      .out_valid_o(dlv_valid_o),
+      .out_ready_i(dlv_ready_i),
+      .out_data_o (dlv_o),
+      .count_o    (out_count)
+  );
+
+  // line table updates
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      line_valid_q   <= '0;
+      line_filling_q <= '0;
+      line_dirty_q   <= '0;
+      line_copying_q <= '0;
+      line_pin_q     <= '0;
+    end else if (clear_i) begin
+      line_valid_q   <= '0;
+      line_filling_q <= '0;
+      line_dirty_q   <= '0;
+      line_copying_q <= '0;
+      line_pin_q     <= '0;
+    end else begin
+      for (int l = 0; l < Lines; l++) begin
+        logic inc;
+        logic dec;
+        inc = look_done && !look_miss && look_line == LineIdBits'(l);
+        dec = ret_apply && ret_q.line == LineIdBits'(l);
+        if (miss_alloc && victim == LineIdBits'(l)) begin
+          line_pin_q[l] <= PinBits'(1);
+        end else if (inc && !dec) begin
+          line_pin_q[l] <= line_pin_q[l] + 1'b1;
+        end else if (dec && !inc) begin
+          line_pin_q[l] <= line_pin_q[l] - 1'b1;
+        end
+      end
+
+      if (drop_i) begin
+        line_valid_q <= line_valid_q & line_filling_q;
+        line_dirty_q <= line_dirty_q & line_filling_q;
+      end
+
+      if (copy_valid) begin
+        line_copying_q[copy_line] <= 1'b0;
+      end
+
+      if (flush_alloc) begin
+        line_dirty_q[flush_line]   <= 1'b0;
+        line_copying_q[flush_line] <= 1'b1;
+      end
+
+      if (miss_alloc) begin
+        line_valid_q[victim]   <= 1'b1;
+        line_filling_q[victim] <= 1'b1;
+        line_dirty_q[victim]   <= 1'b0;
+        line_copying_q[victim] <= victim_dirty;
+      end
+
+      if (done_valid) begin
+        line_filling_q[done_line] <= 1'b0;
+      end
+
+      // a ret lands after any flush copy of this cycle, so the line must stay dirty
+      if (ret_write) begin
+        line_dirty_q[ret_q.line] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (miss_alloc) begin
+      line_page_q[victim] <= look.page;
+    end
+  end
+
+  // status
+  logic work;
+  logic bus_work;
+
+  assign work = look_valid || hit_valid || (waiter_valid_q != '0) || d_valid_q || dlv_valid_o
+      || ret_valid_q || flush_q || mshr_busy || wb_busy;
+  assign bus_work = mshr_bus_busy || wb_bus_busy || d_valid_q || dlv_valid_o || ret_valid_q;
+
+  assign idle_o = !work && (pinned == '0);
+  assign busy_o = discard_i ? bus_work : work;
+  assign clear_busy_o = 1'b0;
+
+`ifndef SYNTHESIS
+  a_req_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+    dlv_valid_o && !dlv_ready_i |=> dlv_valid_o && $stable(
+      dlv_o
+  ));
+  a_out_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i) d_valid_q |-> out_ready);
+  a_page_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i) look_valid |-> $onehot0(
+      match
+  ));
+  a_victim_unpinned :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+    miss_alloc |-> !pinned[victim] && !line_filling_q[victim] && !line_copying_q[victim]);
+  a_ret_pinned :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+    ret_apply |-> pinned[ret_q.line] && line_valid_q[ret_q.line] && !line_filling_q[ret_q.line]);
+  a_fill_target :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+    fill_we |-> line_filling_q[fill_line] && !line_copying_q[fill_line]);
+  a_done_target :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+    done_valid |-> line_filling_q[done_line]);
+  a_filling_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+    (line_filling_q & ~line_valid_q) == '0);
+  a_dirty_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+    (line_dirty_q & ~line_valid_q) == '0 && (line_dirty_q & line_filling_q) == '0);
+  a_read_known_line :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+    (take_hit || take_waiter) |-> pinned[sel.line] && !line_filling_q[sel.line]);
+  a_waiter_pinned :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i) waiter_push |-> waiter_free);
+  a_drop_quiet :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+    drop_i |-> !look_valid && !mshr_busy && pinned == '0);
+  a_ret_fill_port :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+    !(ret_write && fill_we && fill_dist));
+  a_copy_port :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+    copy_valid |-> !(take_hit || take_waiter));
+  a_req_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+      {req_valid_i, ret_valid_i, dlv_ready_i, flush_i, drop_i, clear_i, discard_i}
+  ));
+`endif
+
+endmodule

@@ -1,0 +1,355 @@
+module hfps_pcache_mshr
+  import hfps_pkg::*;
+#(
+    /* verilator lint_off VARHIDDEN */
+    // same name as the package default, as every unit of the top level
+    parameter  cfg_t        CFG        = hfps_pkg::CFG,
+    /* verilator lint_on VARHIDDEN */
+    parameter  type         rd_req_t   = hfps_pkg::rd_req_t,
+    parameter  type         rd_rsp_t   = hfps_pkg::rd_rsp_t,
+    parameter  int unsigned WBS        = 16,
+    localparam int unsigned Mshrs      = CFG.mshrs,
+    localparam int unsigned MshrIdBits = $clog2(CFG.mshrs),
+    localparam int unsigned LineIdBits = $clog2(CFG.cache_lines)
+) (
+    input logic                clk_i,
+    input logic                rst_ni,
+    input logic                clear_i,
+    input logic                discard_i,
+    input logic [AddrBits-1:0] coord_base_i,
+    input logic [AddrBits-1:0] dist_base_i,
+
+    // allocation from the lookup
+    output logic                   free_o,
+    input  logic                   alloc_valid_i,
+    input  logic  [LineIdBits-1:0] alloc_line_i,
+    input  page_t                  alloc_page_i,
+    input  logic                   alloc_dist_i,
+    input  logic  [       WBS-1:0] alloc_wait_wb_i,
+    input  logic                   alloc_wait_copy_i,
+
+    // dependencies resolved
+    input logic                  copy_valid_i,
+    input logic [LineIdBits-1:0] copy_line_i,
+    input logic [       WBS-1:0] wb_done_i,
+
+    // memory port
+    output logic    rd_req_valid_o,
+    input  logic    rd_req_ready_i,
+    output rd_req_t rd_req_o,
+    input  logic    rd_rsp_valid_i,
+    output logic    rd_rsp_ready_o,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // the memory port captures error responses, and a fill keeps the data it is given
+    input  rd_rsp_t rd_rsp_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // line bank writes
+    output logic                  fill_we_o,
+    output logic [LineIdBits-1:0] fill_line_o,
+    output logic                  fill_dist_o,
+    output logic [           1:0] fill_beat_o,
+    output logic [  DataBits-1:0] fill_data_o,
+    output logic                  done_valid_o,
+    output logic [LineIdBits-1:0] done_line_o,
+
+    output logic busy_o,
+    output logic bus_busy_o
+);
+
+  localparam int unsigned CoordBeats = PageCoordBytes / (DataBits / 8);
+  localparam int unsigned DistBeats = PageDistBytes / (DataBits / 8);
+  localparam int unsigned BeatBits = 2;
+  localparam int unsigned OutstandingBits = $clog2(2 * CFG.mshrs + 1);
+  localparam int unsigned CoordShift = $clog2(PageCoordBytes);
+  localparam int unsigned DistShift = $clog2(PageDistBytes);
+
+  typedef struct packed {
+    logic                  distance;
+    logic [DataBits-1:0]   data;
+    logic                  last;
+    logic [MshrIdBits-1:0] mshr;
+  } fill_beat_t;
+
+  // table
+  logic  [     Mshrs-1:0]                 busy_q;
+  logic  [     Mshrs-1:0][LineIdBits-1:0] line_q;
+  page_t [     Mshrs-1:0]                 page_q;
+  logic  [     Mshrs-1:0]                 need_coord_q;
+  logic  [     Mshrs-1:0]                 need_dist_q;
+  logic  [     Mshrs-1:0]                 coord_done_q;
+  logic  [     Mshrs-1:0]                 dist_done_q;
+  logic  [     Mshrs-1:0][  BeatBits-1:0] coord_beat_q;
+  logic  [     Mshrs-1:0][  BeatBits-1:0] dist_beat_q;
+  logic  [     Mshrs-1:0][       WBS-1:0] wait_wb_q;
+  logic  [     Mshrs-1:0]                 wait_copy_q;
+
+  // free entry
+  logic  [MshrIdBits-1:0]                 free_id;
+
+  always_comb begin
+    free_o  = 1'b0;
+    free_id = '0;
+    for (int m = Mshrs - 1; m >= 0; m--) begin
+      if (!busy_q[m]) begin
+        free_o  = 1'b1;
+        free_id = MshrIdBits'(m);
+      end
+    end
+  end
+
+  // issue choice
+  logic [     Mshrs-1:0] eligible;
+  logic                  pick_valid;
+  logic [MshrIdBits-1:0] pick_id;
+  logic                  pick_dist;
+
+  always_comb begin
+    for (int m = 0; m < Mshrs; m++) begin
+      eligible[m] = busy_q[m] && (need_coord_q[m] || need_dist_q[m]) && !wait_copy_q[m]
+          && (wait_wb_q[m] == '0);
+    end
+  end
+
+  always_comb begin
+    pick_valid = 1'b0;
+    pick_id    = '0;
+    for (int m = Mshrs - 1; m >= 0; m--) begin
+      if (eligible[m]) begin
+        pick_valid = 1'b1;
+        pick_id    = MshrIdBits'(m);
+      end
+    end
+    pick_dist = !need_coord_q[pick_id];
+  end
+
+  // issue stages
+  logic                     sel_valid_q;
+  logic    [MshrIdBits-1:0] sel_id_q;
+  logic                     sel_dist_q;
+  page_t                    sel_page_q;
+  logic                     req_valid_q;
+  rd_req_t                  req_q;
+  logic                     req_take;
+  logic                     req_load;
+  logic                     sel_load;
+
+  assign req_take = req_valid_q && rd_req_ready_i;
+  assign req_load = sel_valid_q && !discard_i && (!req_valid_q || req_take);
+  assign sel_load = pick_valid && !discard_i && (!sel_valid_q || req_load);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sel_valid_q <= 1'b0;
+      req_valid_q <= 1'b0;
+    end else if (clear_i) begin
+      sel_valid_q <= 1'b0;
+      req_valid_q <= 1'b0;
+    end else begin
+      if (sel_load) begin
+        sel_valid_q <= 1'b1;
+      end else if (req_load || discard_i) begin
+        sel_valid_q <= 1'b0;
+      end
+      if (req_load) begin
+        req_valid_q <= 1'b1;
+      end else if (req_take) begin
+        req_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (sel_load) begin
+      sel_id_q   <= pick_id;
+      sel_dist_q <= pick_dist;
+      sel_page_q <= page_q[pick_id];
+    end
+    if (req_load) begin
+      if (sel_dist_q) begin
+        req_q.addr <= dist_base_i + (AddrBits'(sel_page_q) << DistShift);
+        req_q.len  <= LenBits'(DistBeats - 1);
+      end else begin
+        req_q.addr <= coord_base_i + (AddrBits'(sel_page_q) << CoordShift);
+        req_q.len  <= LenBits'(CoordBeats - 1);
+      end
+      req_q.id <= LidBits'({sel_id_q, sel_dist_q});
+    end
+  end
+
+  assign rd_req_valid_o = req_valid_q;
+  assign rd_req_o       = req_q;
+
+  // fill beats
+  logic       beat_valid_q;
+  fill_beat_t beat_q;
+  logic       beat_write;
+  logic       beat_last_coord;
+  logic       beat_last_dist;
+  logic       beat_done;
+
+  assign rd_rsp_ready_o = 1'b1;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat_valid_q <= 1'b0;
+    end else if (clear_i) begin
+      beat_valid_q <= 1'b0;
+    end else begin
+      beat_valid_q <= rd_rsp_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rd_rsp_valid_i) begin
+      beat_q.distance <= rd_rsp_i.id[0];
+      beat_q.mshr <= rd_rsp_i.id[MshrIdBits:1];
+      beat_q.data <= rd_rsp_i.data;
+      beat_q.last <= rd_rsp_i.last;
+    end
+  end
+
+  assign beat_write = beat_valid_q && !discard_i;
+  assign beat_last_coord = beat_write && !beat_q.distance && beat_q.last;
+  assign beat_last_dist = beat_write && beat_q.distance && beat_q.last;
+  // a grouping fill has its distance record marked done at allocation
+  assign beat_done = (beat_last_coord && dist_done_q[beat_q.mshr])
+      || (beat_last_dist && coord_done_q[beat_q.mshr]);
+
+  assign fill_we_o = beat_write;
+  assign fill_line_o = line_q[beat_q.mshr];
+  assign fill_dist_o = beat_q.distance;
+  assign fill_beat_o = beat_q.distance ? dist_beat_q[beat_q.mshr] : coord_beat_q[beat_q.mshr];
+  assign fill_data_o = beat_q.data;
+  assign done_valid_o = beat_done;
+  assign done_line_o = line_q[beat_q.mshr];
+
+  // table updates
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q       <= '0;
+      need_coord_q <= '0;
+      need_dist_q  <= '0;
+      coord_done_q <= '0;
+      dist_done_q  <= '0;
+      coord_beat_q <= '0;
+      dist_beat_q  <= '0;
+      wait_wb_q    <= '0;
+      wait_copy_q  <= '0;
+    end else if (clear_i) begin
+      busy_q       <= '0;
+      need_coord_q <= '0;
+      need_dist_q  <= '0;
+      coord_done_q <= '0;
+      dist_done_q  <= '0;
+      coord_beat_q <= '0;
+      dist_beat_q  <= '0;
+      wait_wb_q    <= '0;
+      wait_copy_q  <= '0;
+    end else begin
+      for (int m = 0; m < Mshrs; m++) begin
+        wait_wb_q[m] <= wait_wb_q[m] & ~wb_done_i;
+        if (copy_valid_i && line_q[m] == copy_line_i) begin
+          wait_copy_q[m] <= 1'b0;
+        end
+      end
+
+      if (sel_load) begin
+        if (pick_dist) begin
+          need_dist_q[pick_id] <= 1'b0;
+        end else begin
+          need_coord_q[pick_id] <= 1'b0;
+        end
+      end
+
+      if (beat_write) begin
+        if (beat_q.distance) begin
+          dist_beat_q[beat_q.mshr] <= dist_beat_q[beat_q.mshr] + 1'b1;
+          if (beat_q.last) begin
+            dist_done_q[beat_q.mshr] <= 1'b1;
+          end
+        end else begin
+          coord_beat_q[beat_q.mshr] <= coord_beat_q[beat_q.mshr] + 1'b1;
+          if (beat_q.last) begin
+            coord_done_q[beat_q.mshr] <= 1'b1;
+          end
+        end
+      end
+
+      if (beat_done) begin
+        busy_q[beat_q.mshr] <= 1'b0;
+      end
+
+      if (alloc_valid_i) begin
+        busy_q[free_id]       <= 1'b1;
+        need_coord_q[free_id] <= 1'b1;
+        need_dist_q[free_id]  <= alloc_dist_i;
+        coord_done_q[free_id] <= 1'b0;
+        dist_done_q[free_id]  <= !alloc_dist_i;
+        coord_beat_q[free_id] <= '0;
+        dist_beat_q[free_id]  <= '0;
+        wait_wb_q[free_id]    <= alloc_wait_wb_i & ~wb_done_i;
+        wait_copy_q[free_id]  <= alloc_wait_copy_i;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (alloc_valid_i) begin
+      line_q[free_id] <= alloc_line_i;
+      page_q[free_id] <= alloc_page_i;
+    end
+  end
+
+  // bursts on the bus
+  logic [OutstandingBits-1:0] outstanding_q;
+  logic                       rsp_last;
+
+  assign rsp_last = rd_rsp_valid_i && rd_rsp_i.last;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      outstanding_q <= '0;
+    end else if (clear_i) begin
+      outstanding_q <= '0;
+    end else if (req_take && !rsp_last) begin
+      outstanding_q <= outstanding_q + 1'b1;
+    end else if (rsp_last && !req_take) begin
+      outstanding_q <= outstanding_q - 1'b1;
+    end
+  end
+
+  assign busy_o = (busy_q != '0) || sel_valid_q || bus_busy_o;
+  assign bus_busy_o = req_valid_q || beat_valid_q || (outstanding_q != '0);
+
+  if (MshrIdBits + 1 > LidBits) begin : g_lid_check
+    $error("local read ID too narrow for the MSHR number and record kind");
+  end
+
+`ifndef SYNTHESIS
+  a_req_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+    rd_req_valid_o && !rd_req_ready_i |=> rd_req_valid_o && $stable(
+      rd_req_o
+  ));
+  a_alloc_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i) alloc_valid_i |-> free_o);
+  a_beat_owner :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+    beat_write |-> busy_q[beat_q.mshr]);
+  a_beat_expected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+    beat_write |-> (beat_q.distance ? !dist_done_q[beat_q.mshr] : !coord_done_q[beat_q.mshr]));
+  a_last_in_place :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+    beat_write |-> beat_q.last == (beat_q.distance ? dist_beat_q[beat_q.mshr] == BeatBits'(DistBeats - 1)
+                                                : coord_beat_q[beat_q.mshr] == BeatBits'(CoordBeats - 1)));
+  a_no_underflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+    rsp_last |-> outstanding_q != '0 || req_take);
+  a_issue_after_copy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+    sel_load |-> !wait_copy_q[pick_id] && wait_wb_q[pick_id] == '0);
+`endif
+
+endmodule

@@ -1,0 +1,296 @@
+module hfps_pcache_wb
+  import hfps_pkg::*;
+#(
+    /* verilator lint_off VARHIDDEN */
+    // same name as the package default, as every unit of the top level
+    parameter  cfg_t        CFG        = hfps_pkg::CFG,
+    /* verilator lint_on VARHIDDEN */
+    parameter  type         wr_req_t   = hfps_pkg::wr_req_t,
+    parameter  type         wr_dat_t   = hfps_pkg::wr_dat_t,
+    parameter  type         wr_rsp_t   = hfps_pkg::wr_rsp_t,
+    parameter  int unsigned WBS        = 16,
+    localparam int unsigned WbIdBits   = $clog2(WBS),
+    localparam int unsigned LineIdBits = $clog2(CFG.cache_lines),
+    localparam int unsigned RecordBits = 8 * PageDistBytes
+) (
+    input logic                clk_i,
+    input logic                rst_ni,
+    input logic                clear_i,
+    input logic                discard_i,
+    input logic [AddrBits-1:0] dist_base_i,
+
+    // allocation from the lookup or the flush
+    output logic                   alloc_ready_o,
+    input  logic                   alloc_valid_i,
+    input  page_t                  alloc_page_i,
+    input  logic  [LineIdBits-1:0] alloc_line_i,
+
+    // entries of one page that have no write response yet
+    input  page_t           match_page_i,
+    output logic  [WBS-1:0] match_o,
+    output logic  [WBS-1:0] done_o,
+
+    // copy of a line's distance banks
+    output logic                  copy_valid_o,
+    output logic [LineIdBits-1:0] copy_line_o,
+    input  logic [RecordBits-1:0] copy_data_i,
+
+    // memory port
+    output logic    wr_req_valid_o,
+    input  logic    wr_req_ready_i,
+    output wr_req_t wr_req_o,
+    output logic    wr_dat_valid_o,
+    input  logic    wr_dat_ready_i,
+    output wr_dat_t wr_dat_o,
+    input  logic    wr_rsp_valid_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // the memory port captures error responses
+    input  wr_rsp_t wr_rsp_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    output logic busy_o,
+    output logic bus_busy_o
+);
+
+  localparam int unsigned BufDepth = 2;
+  localparam int unsigned BufPtrBits = 1;
+  localparam int unsigned BufCountBits = 2;
+  localparam int unsigned DistBeats = PageDistBytes / (DataBits / 8);
+  localparam int unsigned DistShift = $clog2(PageDistBytes);
+
+  typedef struct packed {
+    logic [WbIdBits-1:0]   id;
+    logic [LineIdBits-1:0] line;
+  } copy_t;
+
+  // tracking table
+  logic  [     WBS-1:0]          valid_q;
+  page_t [     WBS-1:0]          page_q;
+  logic  [     WBS-1:0][WBS-1:0] wait_q;
+  logic                          free_valid;
+  logic  [WbIdBits-1:0]          free_id;
+  logic  [     WBS-1:0]          same_page;
+
+  always_comb begin
+    free_valid = 1'b0;
+    free_id    = '0;
+    for (int w = WBS - 1; w >= 0; w--) begin
+      if (!valid_q[w]) begin
+        free_valid = 1'b1;
+        free_id    = WbIdBits'(w);
+      end
+    end
+  end
+
+  always_comb begin
+    done_o = '0;
+    if (wr_rsp_valid_i) begin
+      done_o[wr_rsp_i.id[WbIdBits-1:0]] = 1'b1;
+    end
+  end
+
+  // an entry whose response arrives in this cycle no longer orders anything
+  always_comb begin
+    for (int w = 0; w < WBS; w++) begin
+      match_o[w]   = valid_q[w] && !done_o[w] && page_q[w] == match_page_i;
+      same_page[w] = valid_q[w] && !done_o[w] && page_q[w] == alloc_page_i;
+    end
+  end
+
+  assign alloc_ready_o = free_valid;
+
+  // copy queue
+  logic  copy_in_ready;
+  logic  copy_out_valid;
+  copy_t copy_head;
+  copy_t copy_entry;
+  logic  copy_read;
+
+  assign copy_entry.id   = free_id;
+  assign copy_entry.line = alloc_line_i;
+
+  hfps_fifo #(
+      .T    (copy_t),
+      .DEPTH(WBS)
+  ) u_copy_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (clear_i),
+      .in_valid_i (alloc_valid_i),
+      .in_ready_o (copy_in_ready),
+      .in_data_i  (copy_entry),
+      .out_valid_o(copy_out_valid),
+      .out_ready_i(copy_read),
+      .out_data_o (copy_head),
+      /* verilator lint_off PINCONNECTEMPTY */
+      // the fill level is not needed here
+      .count_o    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  // data buffer
+  logic  [    BufDepth-1:0][RecordBits-1:0] buf_data_q;
+  logic  [    BufDepth-1:0][  WbIdBits-1:0] buf_id_q;
+  page_t [    BufDepth-1:0]                 buf_page_q;
+  logic  [  BufPtrBits-1:0]                 buf_head_q;
+  logic  [BufCountBits-1:0]                 buf_count_q;
+  logic  [BufCountBits-1:0]                 aw_loaded_q;
+  logic  [BufCountBits-1:0]                 aw_accepted_q;
+  logic                                     beat_q;
+  logic                                     copy_pending_q;
+  logic  [    WbIdBits-1:0]                 copy_id_q;
+  logic  [  BufPtrBits-1:0]                 buf_tail;
+  logic  [  BufPtrBits-1:0]                 aw_slot;
+  logic                                     buf_push;
+  logic                                     buf_pop;
+
+  assign copy_read = copy_out_valid && !discard_i
+      && (BufCountBits'(buf_count_q) + BufCountBits'(copy_pending_q) < BufCountBits'(BufDepth));
+  assign copy_valid_o = copy_read;
+  assign copy_line_o = copy_head.line;
+  assign buf_push = copy_pending_q;
+  assign buf_tail = buf_head_q + BufPtrBits'(buf_count_q);
+  assign aw_slot = buf_head_q + BufPtrBits'(aw_loaded_q);
+
+  // address channel
+  logic    aw_valid_q;
+  wr_req_t aw_q;
+  logic    aw_take;
+  logic    aw_load;
+  logic [WbIdBits-1:0] aw_id;
+
+  assign aw_id = buf_id_q[aw_slot];
+  assign aw_take = aw_valid_q && wr_req_ready_i;
+  assign aw_load = !discard_i && (aw_loaded_q < buf_count_q) && (wait_q[aw_id] == '0)
+      && (!aw_valid_q || aw_take);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aw_valid_q <= 1'b0;
+    end else if (clear_i) begin
+      aw_valid_q <= 1'b0;
+    end else if (aw_load) begin
+      aw_valid_q <= 1'b1;
+    end else if (aw_take) begin
+      aw_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (aw_load) begin
+      aw_q.addr <= dist_base_i + (AddrBits'(buf_page_q[aw_slot]) << DistShift);
+      aw_q.len  <= LenBits'(DistBeats - 1);
+      aw_q.id   <= LidBits'(aw_id);
+    end
+  end
+
+  assign wr_req_valid_o = aw_valid_q;
+  assign wr_req_o       = aw_q;
+
+  // data channel, only for bursts whose address was taken
+  logic w_take;
+
+  assign wr_dat_valid_o = (aw_accepted_q != '0);
+  assign wr_dat_o.data  = beat_q ? buf_data_q[buf_head_q][RecordBits-1:DataBits]
+                                 : buf_data_q[buf_head_q][DataBits-1:0];
+  assign wr_dat_o.strb = '1;
+  assign wr_dat_o.last = beat_q;
+  assign w_take = wr_dat_valid_o && wr_dat_ready_i;
+  assign buf_pop = w_take && beat_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      buf_head_q     <= '0;
+      buf_count_q    <= '0;
+      aw_loaded_q    <= '0;
+      aw_accepted_q  <= '0;
+      beat_q         <= 1'b0;
+      copy_pending_q <= 1'b0;
+    end else if (clear_i) begin
+      buf_head_q     <= '0;
+      buf_count_q    <= '0;
+      aw_loaded_q    <= '0;
+      aw_accepted_q  <= '0;
+      beat_q         <= 1'b0;
+      copy_pending_q <= 1'b0;
+    end else begin
+      copy_pending_q <= copy_read;
+      if (w_take) begin
+        beat_q <= !beat_q;
+      end
+      if (buf_pop) begin
+        buf_head_q <= buf_head_q + 1'b1;
+      end
+      buf_count_q   <= buf_count_q + BufCountBits'(buf_push) - BufCountBits'(buf_pop);
+      aw_loaded_q   <= aw_loaded_q + BufCountBits'(aw_load) - BufCountBits'(buf_pop);
+      aw_accepted_q <= aw_accepted_q + BufCountBits'(aw_take) - BufCountBits'(buf_pop);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (copy_read) begin
+      copy_id_q <= copy_head.id;
+    end
+    if (buf_push) begin
+      buf_data_q[buf_tail] <= copy_data_i;
+      buf_id_q[buf_tail]   <= copy_id_q;
+      buf_page_q[buf_tail] <= page_q[copy_id_q];
+    end
+  end
+
+  // tracking updates
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+      wait_q  <= '0;
+    end else if (clear_i) begin
+      valid_q <= '0;
+      wait_q  <= '0;
+    end else begin
+      for (int w = 0; w < WBS; w++) begin
+        wait_q[w] <= wait_q[w] & ~done_o;
+      end
+      valid_q <= valid_q & ~done_o;
+      if (alloc_valid_i) begin
+        valid_q[free_id] <= 1'b1;
+        wait_q[free_id]  <= same_page;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (alloc_valid_i) begin
+      page_q[free_id] <= alloc_page_i;
+    end
+  end
+
+  assign busy_o = (valid_q != '0) || copy_out_valid || bus_busy_o;
+  assign bus_busy_o = copy_pending_q || (buf_count_q != '0) || aw_valid_q;
+
+`ifndef SYNTHESIS
+  a_alloc_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+    alloc_valid_i |-> free_valid && copy_in_ready);
+  a_rsp_expected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+    wr_rsp_valid_i |-> valid_q[wr_rsp_i.id[WbIdBits-1:0]]);
+  a_aw_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+    wr_req_valid_o && !wr_req_ready_i |=> wr_req_valid_o && $stable(
+      wr_req_o
+  ));
+  a_w_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+    wr_dat_valid_o && !wr_dat_ready_i |=> wr_dat_valid_o && $stable(
+      wr_dat_o
+  ));
+  a_buf_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+    buf_count_q <= BufCountBits'(BufDepth) && aw_accepted_q <= aw_loaded_q && aw_loaded_q <= buf_count_q);
+  // two write-backs of one page never share the bus, because the memory may commit them in either order
+  a_one_per_page :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+    aw_load |-> wait_q[aw_id] == '0);
+`endif
+
+endmodule
