@@ -52,9 +52,9 @@ module hfps_pcache_wb
     output logic bus_busy_o
 );
 
-  localparam int unsigned BufDepth = 2;
-  localparam int unsigned BufPtrBits = 1;
-  localparam int unsigned BufCountBits = 2;
+  localparam int unsigned BufDepth = 4;
+  localparam int unsigned BufPtrBits = $clog2(BufDepth);
+  localparam int unsigned BufCountBits = $clog2(BufDepth + 1);
   localparam int unsigned DistBeats = PageDistBytes / (DataBits / 8);
   localparam int unsigned DistShift = $clog2(PageDistBytes);
 

@@ -919,6 +919,105 @@ module tb_pcache;
     check_memory();
   endtask
 
+  // event times for the timing case
+  int req_times[$];
+  int rd_req_times[$];
+  int rd_beat_times[$];
+  int dlv_times[$];
+  int aw_times[$];
+  int w_times[$];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (req_valid && req_ready) begin
+        req_times.push_back(cycle);
+      end
+      if (rd_req_valid && rd_req_ready) begin
+        rd_req_times.push_back(cycle);
+      end
+      if (rd_rsp_valid && rd_rsp_ready) begin
+        rd_beat_times.push_back(cycle);
+      end
+      if (dlv_valid && dlv_ready) begin
+        dlv_times.push_back(cycle);
+      end
+      if (wr_req_valid && wr_req_ready) begin
+        aw_times.push_back(cycle);
+      end
+      if (wr_dat_valid && wr_dat_ready) begin
+        w_times.push_back(cycle);
+      end
+    end
+  end
+
+  task automatic clear_times();
+    req_times.delete();
+    rd_req_times.delete();
+    rd_beat_times.delete();
+    dlv_times.delete();
+    aw_times.delete();
+    w_times.delete();
+  endtask
+
+  task automatic budget(string what, int cycles, int limit);
+    $display("timing: %s took %0d cycles (budget %0d)", what, cycles, limit);
+    if (cycles > limit) begin
+      fail($sformatf("%s took %0d cycles, budget %0d", what, cycles, limit));
+    end
+  endtask
+
+  // latencies against the performance budget, with a memory that never stalls
+  task automatic case_timing();
+    write_pct = 0;
+    for (int p = 0; p < Lines; p++) begin
+      send(p);
+    end
+    drain();
+    wait_idle();
+
+    // one miss with a clean victim
+    clear_times();
+    send(300);
+    drain();
+    budget("miss to read address", rd_req_times[0] - req_times[0], 4);
+    budget("first fill beat to the lanes", dlv_times[0] - rd_beat_times[0], 10);
+    wait_idle();
+
+    // eight misses in a row, then the same with dirty victims
+    for (int dirty = 0; dirty < 2; dirty++) begin
+      write_pct = 100;
+      for (int p = 0; p < Lines; p++) begin
+        send(1000 * (dirty + 1) + p);
+      end
+      drain();
+      wait_idle();
+      write_pct = 0;
+      if (dirty == 0) begin
+        pulse_flush();
+      end
+      clear_times();
+      for (int p = 0; p < 8; p++) begin
+        send(1000 * (dirty + 1) + 500 + p);
+      end
+      drain();
+      wait_idle();
+      budget(
+          dirty ? "eight misses with dirty victims to their last read address"
+                   : "eight misses to their last read address",
+          rd_req_times[$] - req_times[0], 4 + 7 * 7 + (dirty ? 2 * 8 : 0));
+      budget("eight missed pages to the lanes", dlv_times[$] - req_times[0], 4 + 100 + 10 + 7 * 7);
+      if (dirty) begin
+        if (w_times.size() != 16) begin
+          fail($sformatf("%0d write-back beats for eight dirty victims", w_times.size()));
+        end else begin
+          budget("sixteen write-back beats", w_times[$] - aw_times[0], 2 * 8 + 2);
+        end
+      end
+    end
+    pulse_flush();
+    check_memory();
+  endtask
+
   task automatic case_grouping();
     set_mode(ModeBall);
     random_stream(requests, pages);
@@ -992,6 +1091,17 @@ module tb_pcache;
         rd_lat_min = 80;
         rd_lat_max = 120;
       end
+      "timing": begin
+        rd_ready_pct = 100;
+        wr_ready_pct = 100;
+        dlv_ready_pct = 100;
+        req_gap_pct = 0;
+        rd_lat_min = 100;
+        rd_lat_max = 100;
+        wr_lat_min = 100;
+        wr_lat_max = 100;
+        ret_delay_max = 0;
+      end
       "error_fill": begin
         err_pct = 30;
       end
@@ -1030,6 +1140,7 @@ module tb_pcache;
       "flush_drop": case_flush_drop();
       "discard": case_discard();
       "grouping": case_grouping();
+      "timing": case_timing();
       default: fail($sformatf("unknown case %s", case_name));
     endcase
 
