@@ -126,7 +126,6 @@ module hfps_build
   item_t                                   s3_q;
   logic                                    s3_fw_word_q;
   logic        [                     63:0] s3_word;
-  logic                                    s3_exists;
   cptr_t                                   s3_ptr;
   logic                                    s3_queue_hit;
   cptr_t                                   s3_queue_ptr;
@@ -135,7 +134,6 @@ module hfps_build
   logic                                    s4_valid_q;
   item_t                                   s4_q;
   logic        [                     63:0] s4_word_q;
-  logic                                    s4_exists_q;
   cptr_t                                   s4_ptr_q;
   logic                                    s4_fw_cube_q;
   logic                                    s4_fw_word_q;
@@ -143,7 +141,7 @@ module hfps_build
   logic                                    s4_exists;
   cptr_t                                   s4_ptr;
 
-  // stage 5, allocation and write
+  // stage 5, page-table data
   logic                                    s5_valid_q;
   item_t                                   s5_q;
   logic        [                     63:0] s5_word_q;
@@ -156,6 +154,20 @@ module hfps_build
   cptr_t                                   s5_ptr;
   ptab_entry_t                             s5_entry;
   ptab_entry_t                             ptab_rdata;
+
+  // stage 6, allocation and write
+  logic                                    s6_valid_q;
+  item_t                                   s6_q;
+  logic        [                     63:0] s6_word_q;
+  logic                                    s6_exists_q;
+  cptr_t                                   s6_ptr_q;
+  ptab_entry_t                             s6_entry_q;
+  logic                                    s6_fw_cube_q;
+  logic                                    s6_fw_word_q;
+  logic        [                     63:0] s6_word;
+  logic                                    s6_exists;
+  cptr_t                                   s6_ptr;
+  ptab_entry_t                             s6_entry;
   logic                                    full_tail;
   logic                                    want_cube;
   logic                                    want_page;
@@ -167,9 +179,9 @@ module hfps_build
   box_t                                    merged_box;
   logic        [                SlotW-1:0] slot;
   logic        [                      5:0] bit_index;
-  cptr_t                                   s5_ptr_final;
+  cptr_t                                   s6_ptr_final;
 
-  // registered result of stage 5, forwarded to stages 3 to 5
+  // registered result of stage 6, forwarded to stages 3 to 6
   logic                                    w_valid_q;
   logic                                    w_new_cube_q;
   logic                                    w_new_page_q;
@@ -256,7 +268,8 @@ module hfps_build
 
   // intake, limited by what the write queues can still absorb
   assign in_flight = StageBits'(s1_valid_q) + StageBits'(s2_valid_q) + StageBits'(s3_valid_q)
-                     + StageBits'(s4_valid_q) + StageBits'(s5_valid_q) + StageBits'(w_valid_q);
+                     + StageBits'(s4_valid_q) + StageBits'(s5_valid_q) + StageBits'(s6_valid_q)
+                     + StageBits'(w_valid_q);
   assign advance = s1_valid_q && ((ptrq_count_q == '0) || ((ptrq_count_q == PtrQueueBits'(1))
                                                            && !s2_valid_q));
   assign pt_ready_o = discard_i || (running && !in_done_q && (!s1_valid_q || advance)
@@ -319,20 +332,25 @@ module hfps_build
       s3_valid_q <= 1'b0;
       s4_valid_q <= 1'b0;
       s5_valid_q <= 1'b0;
+      s6_valid_q <= 1'b0;
     end else if (clear_i || discard_i) begin
       s2_valid_q <= 1'b0;
       s3_valid_q <= 1'b0;
       s4_valid_q <= 1'b0;
       s5_valid_q <= 1'b0;
+      s6_valid_q <= 1'b0;
     end else begin
       s2_valid_q <= advance;
       s3_valid_q <= s2_valid_q;
       s4_valid_q <= s3_valid_q;
       s5_valid_q <= s4_valid_q;
+      s6_valid_q <= s5_valid_q;
     end
   end
 
-  // stage 2 compares against the point three ahead, whose result stage 3 sees
+  // Each forwarding flag is set a cycle early by comparing the point with the one in stage 6.
+  // The stage that uses it then only selects the registered result, and no compare follows a
+  // table read.
   always_ff @(posedge clk_i) begin
     if (advance) begin
       s2_q.point <= s1_point_q;
@@ -343,7 +361,7 @@ module hfps_build
     end
     if (s2_valid_q) begin
       s3_q         <= s2_q;
-      s3_fw_word_q <= s5_valid_q && (s5_q.code[CubeW-1:BlockBits] == s2_q.code[CubeW-1:BlockBits]);
+      s3_fw_word_q <= s6_valid_q && (s6_q.code[CubeW-1:BlockBits] == s2_q.code[CubeW-1:BlockBits]);
     end
   end
 
@@ -360,24 +378,22 @@ module hfps_build
   end
 
   assign s3_word = occ_rdata | ((s3_fw_word_q && w_new_cube_q) ? w_word_q : '0);
-  assign s3_exists = s3_word[s3_q.code[BlockBits-1:0]];
-  assign s3_ptr = s3_queue_hit ? s3_queue_ptr : ptr_rdata;
+  assign s3_ptr  = s3_queue_hit ? s3_queue_ptr : ptr_rdata;
 
   always_ff @(posedge clk_i) begin
     if (s3_valid_q) begin
       s4_q         <= s3_q;
       s4_word_q    <= s3_word;
-      s4_exists_q  <= s3_exists;
       s4_ptr_q     <= s3_ptr;
-      s4_fw_cube_q <= s5_valid_q && (s5_q.code == s3_q.code);
-      s4_fw_word_q <= s5_valid_q && (s5_q.code[CubeW-1:BlockBits] == s3_q.code[CubeW-1:BlockBits]);
+      s4_fw_cube_q <= s6_valid_q && (s6_q.code == s3_q.code);
+      s4_fw_word_q <= s6_valid_q && (s6_q.code[CubeW-1:BlockBits] == s3_q.code[CubeW-1:BlockBits]);
     end
   end
 
-  // stage 4: page-table read
-  assign s4_word = s4_word_q | ((s4_fw_word_q && w_new_cube_q) ? w_word_q : '0);
-  assign s4_exists = s4_exists_q || (s4_fw_cube_q && w_new_cube_q);
-  assign s4_ptr = (s4_fw_cube_q && w_new_cube_q) ? w_ptr_q : s4_ptr_q;
+  // stage 4: existence bit and page-table read
+  assign s4_word   = s4_word_q | ((s4_fw_word_q && w_new_cube_q) ? w_word_q : '0);
+  assign s4_exists = s4_word[s4_q.code[BlockBits-1:0]];
+  assign s4_ptr    = (s4_fw_cube_q && w_new_cube_q) ? w_ptr_q : s4_ptr_q;
 
   always_ff @(posedge clk_i) begin
     if (s4_valid_q) begin
@@ -385,46 +401,65 @@ module hfps_build
       s5_word_q    <= s4_word;
       s5_exists_q  <= s4_exists;
       s5_ptr_q     <= s4_ptr;
-      s5_fw_cube_q <= s5_valid_q && (s5_q.code == s4_q.code);
-      s5_fw_word_q <= s5_valid_q && (s5_q.code[CubeW-1:BlockBits] == s4_q.code[CubeW-1:BlockBits]);
+      s5_fw_cube_q <= s6_valid_q && (s6_q.code == s4_q.code);
+      s5_fw_word_q <= s6_valid_q && (s6_q.code[CubeW-1:BlockBits] == s4_q.code[CubeW-1:BlockBits]);
     end
   end
 
-  // stage 5: the point ahead may have created or extended this cube
-  assign s5_word = s5_word_q | ((s5_fw_word_q && w_new_cube_q) ? w_word_q : '0);
+  // stage 5: page-table entry
+  // The entry is registered before use because its tail addresses the next-page and box tables.
+  assign s5_word   = s5_word_q | ((s5_fw_word_q && w_new_cube_q) ? w_word_q : '0);
   assign s5_exists = s5_exists_q || (s5_fw_cube_q && w_new_cube_q);
-  assign s5_ptr = (s5_fw_cube_q && w_new_cube_q) ? w_ptr_q : s5_ptr_q;
-  assign s5_entry = (s5_fw_cube_q && w_valid_q) ? w_entry_q : ptab_rdata;
+  assign s5_ptr    = (s5_fw_cube_q && w_new_cube_q) ? w_ptr_q : s5_ptr_q;
+  assign s5_entry  = (s5_fw_cube_q && w_valid_q) ? w_entry_q : ptab_rdata;
 
-  assign full_tail = (s5_entry.fill == FillW'(CFG.lanes));
-  assign want_cube = !s5_exists;
+  always_ff @(posedge clk_i) begin
+    if (s5_valid_q) begin
+      s6_q         <= s5_q;
+      s6_word_q    <= s5_word;
+      s6_exists_q  <= s5_exists;
+      s6_ptr_q     <= s5_ptr;
+      s6_entry_q   <= s5_entry;
+      s6_fw_cube_q <= s6_valid_q && (s6_q.code == s5_q.code);
+      s6_fw_word_q <= s6_valid_q && (s6_q.code[CubeW-1:BlockBits] == s5_q.code[CubeW-1:BlockBits]);
+    end
+  end
+
+  // stage 6: the point ahead may have created or extended this cube
+  assign s6_word   = s6_word_q | ((s6_fw_word_q && w_new_cube_q) ? w_word_q : '0);
+  assign s6_exists = s6_exists_q || (s6_fw_cube_q && w_new_cube_q);
+  assign s6_ptr    = (s6_fw_cube_q && w_new_cube_q) ? w_ptr_q : s6_ptr_q;
+  assign s6_entry  = (s6_fw_cube_q && w_valid_q) ? w_entry_q : s6_entry_q;
+
+  assign full_tail = (s6_entry.fill == FillW'(CFG.lanes));
+  assign want_cube = !s6_exists;
   assign want_page = want_cube || full_tail;
   assign cube_overflow = want_cube && (cube_count_q == (PtrW + 1)'(CubeLimit));
   assign page_overflow = want_page && !cube_overflow && (page_count_q == (PageW + 1)'(PageLimit));
-  assign commit = s5_valid_q && !fault_q && !cube_overflow && !page_overflow && !discard_i;
-  assign bit_index = s5_q.code[BlockBits-1:0];
+  assign commit = s6_valid_q && !fault_q && !cube_overflow && !page_overflow && !discard_i;
+  assign bit_index = s6_q.code[BlockBits-1:0];
 
-  assign s5_ptr_final = want_cube ? cptr_t'(cube_count_q) : s5_ptr;
+  assign s6_ptr_final = want_cube ? cptr_t'(cube_count_q) : s6_ptr;
 
-  assign point_box.xmin = s5_q.off_x;
-  assign point_box.xmax = s5_q.off_x;
-  assign point_box.ymin = s5_q.off_y;
-  assign point_box.ymax = s5_q.off_y;
-  assign point_box.zmin = s5_q.off_z;
-  assign point_box.zmax = s5_q.off_z;
+  assign point_box.xmin = s6_q.off_x;
+  assign point_box.xmax = s6_q.off_x;
+  assign point_box.ymin = s6_q.off_y;
+  assign point_box.ymax = s6_q.off_y;
+  assign point_box.zmin = s6_q.off_z;
+  assign point_box.zmax = s6_q.off_z;
 
   always_comb begin
-    merged_box = s5_entry.box;
-    if (s5_q.off_x < merged_box.xmin) merged_box.xmin = s5_q.off_x;
-    if (s5_q.off_x > merged_box.xmax) merged_box.xmax = s5_q.off_x;
-    if (s5_q.off_y < merged_box.ymin) merged_box.ymin = s5_q.off_y;
-    if (s5_q.off_y > merged_box.ymax) merged_box.ymax = s5_q.off_y;
-    if (s5_q.off_z < merged_box.zmin) merged_box.zmin = s5_q.off_z;
-    if (s5_q.off_z > merged_box.zmax) merged_box.zmax = s5_q.off_z;
+    merged_box = s6_entry.box;
+    if (s6_q.off_x < merged_box.xmin) merged_box.xmin = s6_q.off_x;
+    if (s6_q.off_x > merged_box.xmax) merged_box.xmax = s6_q.off_x;
+    if (s6_q.off_y < merged_box.ymin) merged_box.ymin = s6_q.off_y;
+    if (s6_q.off_y > merged_box.ymax) merged_box.ymax = s6_q.off_y;
+    if (s6_q.off_z < merged_box.zmin) merged_box.zmin = s6_q.off_z;
+    if (s6_q.off_z > merged_box.zmax) merged_box.zmax = s6_q.off_z;
   end
 
   always_comb begin
-    new_entry = s5_entry;
+    new_entry = s6_entry;
     slot      = '0;
     if (want_cube) begin
       new_entry.head = pg_t'(page_count_q);
@@ -436,8 +471,8 @@ module hfps_build
       new_entry.fill = FillW'(1);
       new_entry.box  = point_box;
     end else begin
-      slot           = SlotW'(s5_entry.fill);
-      new_entry.fill = s5_entry.fill + 1'b1;
+      slot           = SlotW'(s6_entry.fill);
+      new_entry.fill = s6_entry.fill + 1'b1;
       new_entry.box  = merged_box;
     end
   end
@@ -469,7 +504,7 @@ module hfps_build
       if (commit && want_page) begin
         page_count_q <= page_count_q + 1'b1;
       end
-      if (s5_valid_q && !fault_q && !discard_i && (cube_overflow || page_overflow)) begin
+      if (s6_valid_q && !fault_q && !discard_i && (cube_overflow || page_overflow)) begin
         fault_q  <= 1'b1;
         status_q <= cube_overflow ? StatusCubeOverflow : StatusPageOverflow;
       end
@@ -478,11 +513,11 @@ module hfps_build
 
   always_ff @(posedge clk_i) begin
     if (commit) begin
-      w_ptr_q   <= s5_ptr_final;
-      w_word_q  <= s5_word | (64'd1 << bit_index);
+      w_ptr_q   <= s6_ptr_final;
+      w_word_q  <= s6_word | (64'd1 << bit_index);
       w_entry_q <= new_entry;
       w_slot_q  <= slot;
-      w_point_q <= s5_q.point;
+      w_point_q <= s6_q.point;
     end
   end
 
@@ -514,7 +549,7 @@ module hfps_build
       end
     end
     if (ptrq_push) begin
-      ptrq_code_q[ptrq_tail] <= s5_q.code;
+      ptrq_code_q[ptrq_tail] <= s6_q.code;
       ptrq_ptr_q[ptrq_tail]  <= cptr_t'(cube_count_q);
     end
   end
@@ -525,7 +560,7 @@ module hfps_build
 
   // tables, shared with cube enumeration and debug while no build runs
   assign occ_write  = commit && want_cube;
-  assign occ_wdata  = s5_word | (64'd1 << bit_index);
+  assign occ_wdata  = s6_word | (64'd1 << bit_index);
   assign next_write = commit && !want_cube && full_tail;
 
   always_comb begin
@@ -557,7 +592,7 @@ module hfps_build
       .bld_occ_re_i    (s2_valid_q),
       .bld_occ_raddr_i (s2_q.code[CubeW-1:BlockBits]),
       .bld_occ_we_i    (occ_write),
-      .bld_occ_waddr_i (s5_q.code[CubeW-1:BlockBits]),
+      .bld_occ_waddr_i (s6_q.code[CubeW-1:BlockBits]),
       .bld_occ_wdata_i (occ_wdata),
       .bld_ptr_ce_i    (ptr_ce),
       .bld_ptr_we_i    (ptr_we),
@@ -566,10 +601,10 @@ module hfps_build
       .bld_ptab_re_i   (s4_valid_q && s4_exists),
       .bld_ptab_raddr_i(s4_ptr),
       .bld_ptab_we_i   (commit),
-      .bld_ptab_waddr_i(s5_ptr_final),
+      .bld_ptab_waddr_i(s6_ptr_final),
       .bld_ptab_wdata_i(new_entry),
       .bld_next_we_i   (next_write),
-      .bld_next_addr_i (s5_entry.tail),
+      .bld_next_addr_i (s6_entry.tail),
       .bld_next_wdata_i(pg_t'(page_count_q)),
       .bld_box_we_i    (commit),
       .bld_box_addr_i  (new_entry.tail),
@@ -640,7 +675,7 @@ module hfps_build
 
   // done once the input has ended and every write has been handed over
   assign finish = running && in_done_q && !s1_valid_q && !s2_valid_q && !s3_valid_q && !s4_valid_q
-                  && !s5_valid_q && !w_valid_q && write_idle && (ptrq_count_q == '0)
+                  && !s5_valid_q && !s6_valid_q && !w_valid_q && write_idle && (ptrq_count_q == '0)
                   && !discard_i;
 
   assign busy_o = !idle || done_q || write_busy || tables_busy;
@@ -650,7 +685,7 @@ module hfps_build
   /* verilator lint_off SYNCASYNCNET */
   a_no_double_alloc :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    commit && want_cube |-> !s5_word[bit_index]);
+    commit && want_cube |-> !s6_word[bit_index]);
   a_cube_count :
   assert property (@(posedge clk_i) disable iff (!rst_ni) cube_count_q <= (PtrW + 1)'(CubeLimit));
   a_page_count :
@@ -659,14 +694,27 @@ module hfps_build
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(page_count_q) >= 32'(cube_count_q));
   a_fill_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    commit && !want_cube |-> (s5_entry.fill != '0) && (s5_entry.fill <= FillW'(CFG.lanes)));
+    commit && !want_cube |-> (s6_entry.fill != '0) && (s6_entry.fill <= FillW'(CFG.lanes)));
+  a_entry_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) commit |-> !$isunknown(
+      {new_entry, s6_ptr_final}
+  ));
+  a_entry_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    s5_valid_q && s5_exists && !(s5_fw_cube_q && w_valid_q) |-> $past(
+      s4_valid_q && s4_exists
+  ));
+  a_tail_allocated :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    next_write |-> 32'(s6_entry.tail) < 32'(page_count_q));
   a_ptrq_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     ptrq_push |-> (ptrq_count_q < PtrQueueBits'(PtrQueueDepth)) || ptrq_pop);
   a_ptrq_single_hit :
   assert property (@(posedge clk_i) disable iff (!rst_ni) s3_valid_q |-> $onehot0(ptrq_hits()));
   a_queue_hit_exists :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) s3_valid_q && s3_queue_hit |-> s3_exists);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    s3_valid_q && s3_queue_hit |-> s3_word[s3_q.code[BlockBits-1:0]]);
   a_pt_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pt_valid_i |-> !$isunknown(pt_i));
   a_done_pulse :

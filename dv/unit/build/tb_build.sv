@@ -583,6 +583,62 @@ module tb_build;
     end
   endfunction
 
+  // a cube comes back after exactly d - 1 other points, for d from 1 to 6, first as an old
+  // cube, then as a new one, then as a new neighbor in the same 64-cube block
+  function automatic void spaced_revisits(input build_model shape, input int rounds);
+    int fillers[$];
+    int targets[$];
+    bit used[int];
+    int next_filler = 0;
+    points.delete();
+    while (fillers.size() < 8) begin
+      int code = $urandom_range((1 << CubeBits) - 1);
+      if (!used.exists(code)) begin
+        used[code] = 1;
+        fillers.push_back(code);
+        points.push_back(shape.point_in(code, points.size()));
+      end
+    end
+    while (targets.size() < 3) begin
+      int code = $urandom_range((1 << CubeBits) - 1);
+      if (!used.exists(code)) begin
+        used[code] = 1;
+        targets.push_back(code);
+        points.push_back(shape.point_in(code, points.size()));
+      end
+    end
+    for (int r = 0; r < rounds; r++) begin
+      for (int d = 1; d <= 6; d++) begin
+        for (int kind = 0; kind < 3; kind++) begin
+          int first;
+          int second;
+          if (kind == 0) begin
+            first = targets[(r+d)%3];
+          end else begin
+            do first = $urandom_range((1 << CubeBits) - 1); while (used.exists(first));
+            used[first] = 1;
+          end
+          second = first;
+          if (kind == 2) begin
+            do second = (first & ~63) | $urandom_range(63); while (used.exists(second));
+            used[second] = 1;
+          end
+          // old cubes first, so the stall after the last new cube ends before the group
+          for (int k = 0; k < 6; k++) begin
+            points.push_back(shape.point_in(fillers[next_filler], points.size()));
+            next_filler = (next_filler + 1) % fillers.size();
+          end
+          points.push_back(shape.point_in(first, points.size()));
+          for (int k = 1; k < d; k++) begin
+            points.push_back(shape.point_in(fillers[next_filler], points.size()));
+            next_filler = (next_filler + 1) % fillers.size();
+          end
+          points.push_back(shape.point_in(second, points.size()));
+        end
+      end
+    end
+  endfunction
+
   // reset in the middle of a build, with writes on the way
   task automatic run_reset();
     build_cmd_t c;
@@ -761,6 +817,17 @@ module tb_build;
         run_build(Sx, Sy, Sz, 100000, "page limit", 1);
         many_pages(model, MaxCubes, MaxPages + 1);
         run_build(Sx, Sy, Sz, 100000, "page limit plus one", 0);
+      end
+      "spacing": begin
+        in_valid_pct = 100;
+        aw_ready_pct = 100;
+        w_ready_pct  = 100;
+        spaced_revisits(model, 30);
+        run_build(Sx, Sy, Sz, 77, "revisits at every distance", 1);
+        aw_ready_pct = 70;
+        w_ready_pct  = 70;
+        spaced_revisits(model, 20);
+        run_build(Sx, Sy, Sz, 5, "revisits at every distance, busy memory", 1);
       end
       "rate": begin
         in_valid_pct = 100;
