@@ -59,7 +59,7 @@ Admitted points leave on ``pt`` at up to one per cycle (``readback`` = 0) or on 
 Build (hfps_build)
 ------------------
 
-The builder takes a command (split, start index, the two page regions) and then the admitted points, one per cycle, until ``in_done_i``. Its pipeline has four stages: Morton code, occupancy read, page-table read, then allocation and write.
+The builder takes a command (split, start index, the two page regions) and then the admitted points, one per cycle, until ``in_done_i``. Its pipeline has the four stages of the architecture (Morton code, occupancy read, page-table read, allocation and write) in six clock stages, because each SRAM output is registered before it addresses another SRAM: the occupancy read is followed by a stage that registers the bitmap word and pointer, and the page-table read by a stage that registers the entry. Every later stage forwards what a younger point could read stale (bitmap word, cube existence, page-table index, page-table entry with its running box), and the forwarding compares are made one cycle early so that a stage only selects a registered result. A new cube costs one input bubble, which frees the occupancy pointer table's single port.
 
 The cube coordinate of an axis is the coordinate shifted right by the axis width minus its split (``cx = x >> (15 - sx)``, ``cz = z >> (11 - sz)``). The Morton code takes bits from rounds 0 to 7 in turn; within a round it takes bit ``i`` of cx, then of cy, then of cz, each only while ``i`` is below that axis's split. Bit ``c`` of the code is occupancy bitmap word ``c >> 6``, bit ``c & 63``.
 
