@@ -22,10 +22,10 @@ module tb_top;
   logic clk = 0;
   logic clock_run;
   logic clk_dut;
-  logic rst_n = 0;
+  logic rst_n = 1;
   logic test_en = 0;
 
-  always #1 clk = ~clk;
+  always #5 clk = ~clk;
   assign clk_dut = clk & clock_run;
 
   // register slave
@@ -683,6 +683,8 @@ module tb_top;
     else seed = $urandom;
     if ($value$plusargs("timeout=%d", value)) timeout_cycles = value;
     dram_clear();
+    // a falling edge on the reset at once, so that no flop waits for a clock to leave X
+    #1 rst_n = 0;
     apply_reset(10);
     wait_cycles(4);
     run_test(test_name);
