@@ -28,6 +28,9 @@ rtl/hfps_mport_arb.sv
 rtl/hfps_mport_skid.sv
 rtl/hfps_mport_track.sv
 rtl/hfps_out.sv
+rtl/hfps_pcache.sv
+rtl/hfps_pcache_mshr.sv
+rtl/hfps_pcache_wb.sv
 rtl/hfps_pwr.sv
 rtl/hfps_regs.sv
 rtl/hfps_regs_axil.sv
@@ -36,5 +39,4 @@ rtl/hfps_regs_fetch.sv
 rtl/hfps_seq.sv
 rtl/hfps_topk.sv
 rtl/hfps_topk_chain.sv
-rtl/hfps_pcache.sv
 rtl/hfps_top.sv

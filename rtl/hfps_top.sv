@@ -11,7 +11,10 @@ module hfps_top
     input  logic        s_axil_awvalid,
     output logic        s_axil_awready,
     input  logic [11:0] s_axil_awaddr,
+    // protection attributes are ignored, every access is treated alike
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic [ 2:0] s_axil_awprot,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic        s_axil_wvalid,
     output logic        s_axil_wready,
     input  logic [31:0] s_axil_wdata,
@@ -22,7 +25,10 @@ module hfps_top
     input  logic        s_axil_arvalid,
     output logic        s_axil_arready,
     input  logic [11:0] s_axil_araddr,
+    // protection attributes are ignored, every access is treated alike
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic [ 2:0] s_axil_arprot,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic        s_axil_rvalid,
     input  logic        s_axil_rready,
     output logic [31:0] s_axil_rdata,
