@@ -65,6 +65,7 @@ module hfps_pcache
   localparam int unsigned PinBits = 6;
   localparam logic [PinBits-1:0] PinMax = '1;
   localparam int unsigned HitDepth = 4;
+  localparam int unsigned HitCountBits = $clog2(HitDepth + 1);
   localparam int unsigned OutDepth = 2;
   localparam int unsigned OutCountBits = $clog2(OutDepth + 1);
   localparam int unsigned CoordBeats = PageCoordBytes / (DataBits / 8);
@@ -400,11 +401,12 @@ module hfps_pcache
   end
 
   // hits, in arrival order
-  logic     hit_push;
-  logic     hit_valid;
-  pending_t hit_head;
-  pending_t hit_entry;
-  logic     hit_pop;
+  logic                              hit_push;
+  logic                              hit_valid;
+  pending_t                          hit_head;
+  pending_t                          hit_entry;
+  logic     [$clog2(HitDepth+1)-1:0] hit_count;
+  logic                              hit_pop;
 
   assign hit_push       = look_done && look_hit;
   assign hit_entry.tag  = look.tag;
@@ -424,10 +426,7 @@ module hfps_pcache
       .out_valid_o(hit_valid),
       .out_ready_i(hit_pop),
       .out_data_o (hit_head),
-      /* verilator lint_off PINCONNECTEMPTY */
-      // the fill level is not needed here
-      .count_o    ()
-      /* verilator lint_on PINCONNECTEMPTY */
+      .count_o    (hit_count)
   );
 
   // requests waiting for a fill
@@ -712,7 +711,26 @@ module hfps_pcache
   assign clear_busy_o = 1'b0;
 
 `ifndef SYNTHESIS
-  a_req_stable :
+  // every looked-up request is delivered exactly once
+  int unsigned undelivered_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      undelivered_q <= 0;
+    end else if (clear_i) begin
+      undelivered_q <= 0;
+    end else begin
+      undelivered_q <= undelivered_q + 32'(look_done) - 32'(out_pop);
+    end
+  end
+
+  a_delivered_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+    undelivered_q == 32'(hit_count) + 32'($countones(
+      waiter_valid_q
+  )) + 32'(d_valid_q) + 32'(out_count));
+
+  a_dlv_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
     dlv_valid_o && !dlv_ready_i |=> dlv_valid_o && $stable(
       dlv_o
