@@ -412,6 +412,7 @@ module tb_pcache;
     if (!rst_n) begin
       rd_req_ready <= 1'b0;
       rd_rsp_valid <= 1'b0;
+      reads.delete();
     end else begin
       rd_req_ready <= chance(rd_ready_pct);
       if (rd_req_valid && rd_req_ready) begin
@@ -505,6 +506,8 @@ module tb_pcache;
       wr_req_ready <= 1'b0;
       wr_dat_ready <= 1'b0;
       wr_rsp_valid <= 1'b0;
+      aw_queue.delete();
+      responding.delete();
     end else begin
       wr_req_ready <= chance(wr_ready_pct);
       wr_dat_ready <= chance(wr_ready_pct);
@@ -1018,6 +1021,42 @@ module tb_pcache;
     check_memory();
   endtask
 
+  // a reset in mid-traffic abandons everything, and a request waits in the first cycle after it
+  task automatic case_reset();
+    random_stream(requests, pages);
+    req_enable = 1;
+    step(300 + $urandom_range(200));
+    #2;
+    rst_n = 1'b0;
+    req_enable = 0;
+    stream.delete();
+    restart_reference();
+    step(2);
+    accepted_requests = 0;
+    lookups = 0;
+    send(7);
+    req_enable = 1;
+    @(negedge clk);
+    rst_n = 1'b1;
+    cmd_valid = 1'b1;
+    @(negedge clk);
+    cmd_valid = 1'b0;
+    begin
+      int released;
+      released = cycle;
+      while (accepted_requests == 0) begin
+        step();
+      end
+      if (cycle - released > 3) begin
+        fail($sformatf("first request after reset taken after %0d cycles", cycle - released));
+      end
+    end
+    random_stream(requests / 2, pages);
+    drain();
+    pulse_flush();
+    check_memory();
+  endtask
+
   task automatic case_grouping();
     set_mode(ModeBall);
     random_stream(requests, pages);
@@ -1141,6 +1180,7 @@ module tb_pcache;
       "discard": case_discard();
       "grouping": case_grouping();
       "timing": case_timing();
+      "reset": case_reset();
       default: fail($sformatf("unknown case %s", case_name));
     endcase
 
