@@ -65,6 +65,7 @@ module hfps_max
   logic  [Levels-1:0]               level_clear_busy;
   logic  [Levels-1:0]               level_idle;
   logic  [Levels-1:0]               level_refresh_en;
+  path_t [Levels-1:0]               level_ahead_word;
   logic  [Levels-1:0]               level_wr_valid;
   path_t [Levels-1:0]               level_wr_word;
   logic  [Levels-1:0][LaneBits-1:0] level_wr_lane;
@@ -72,6 +73,7 @@ module hfps_max
   logic  [Levels-1:0]               level_up_valid;
   /* verilator lint_off UNUSEDSIGNAL */
   // the top word number is always zero, and the read word is cut per level
+  path_t [Levels-1:0]               level_up_ahead_word;
   path_t [Levels-1:0]               level_up_word;
   key_t  [Levels-1:0]               level_up_key;
   logic  [Levels-1:0]               level_rd_valid;
@@ -81,7 +83,6 @@ module hfps_max
   logic                             all_idle;
   logic                             clearing;
 
-  assign all_idle = &level_idle;
   assign clearing = |level_clear_busy;
 
   // an upper level refreshes only once every level below has drained
@@ -90,12 +91,13 @@ module hfps_max
     assign level_refresh_en[l] = &level_idle[l-1:0];
   end
 
-  // update, straight into level 0 and the leaf table
-  logic upd_fire;
-  logic upd_write;
-  logic walk_busy;
-  logic dbg_issue;
-  logic alive_q;
+  // update, registered before it writes level 0 and the leaf table
+  logic    upd_fire;
+  logic    walk_busy;
+  logic    dbg_issue;
+  logic    alive_q;
+  logic    write_valid_q;
+  blkmax_t write_q;
 
   // no update or walk is taken while in reset
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -106,111 +108,143 @@ module hfps_max
     end
   end
 
-  assign upd_ready_o = alive_q && (discard_i || (!clearing && !clear_i && !walk_busy
-                    && !dbg_issue));
+  // the ready depends on registers and the clear and discard inputs only, and
+  // walks and debug reads wait for the update register to empty
+  assign upd_ready_o = alive_q && (discard_i || (!clearing && !clear_i && !walk_busy));
   assign upd_fire = upd_valid_i && upd_ready_o;
-  assign upd_write = upd_fire && !discard_i;
 
-  assign level_wr_valid[0] = upd_write;
-  assign level_wr_word[0] = path_t'(upd_i.page) >> LaneBits;
-  assign level_wr_lane[0] = LaneBits'(upd_i.page);
-  assign level_wr_key[0] = upd_i.key;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_valid_q <= 1'b0;
+    end else if (clear_i) begin
+      write_valid_q <= 1'b0;
+    end else begin
+      write_valid_q <= upd_fire && !discard_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (upd_fire) begin
+      write_q <= upd_i;
+    end
+  end
+
+  assign all_idle = &level_idle && !write_valid_q;
+
+  assign level_ahead_word[0] = path_t'(upd_i.page) >> LaneBits;
+  assign level_wr_valid[0] = write_valid_q;
+  assign level_wr_word[0] = path_t'(write_q.page) >> LaneBits;
+  assign level_wr_lane[0] = LaneBits'(write_q.page);
+  assign level_wr_key[0] = write_q.key;
 
   // each level writes its word maximum into the entry of its parent
   for (genvar l = 1; l < Levels; l++) begin : g_link
+    assign level_ahead_word[l] = level_up_ahead_word[l-1] >> LaneBits;
     assign level_wr_valid[l] = level_up_valid[l-1];
-    assign level_wr_word[l]  = level_up_word[l-1] >> LaneBits;
-    assign level_wr_lane[l]  = LaneBits'(level_up_word[l-1]);
-    assign level_wr_key[l]   = level_up_key[l-1];
+    assign level_wr_word[l] = level_up_word[l-1] >> LaneBits;
+    assign level_wr_lane[l] = LaneBits'(level_up_word[l-1]);
+    assign level_wr_key[l] = level_up_key[l-1];
   end
 
   hfps_max_level #(
       .WORDS(Words0)
   ) u_level0 (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .clear_i     (clear_i),
-      .clear_busy_o(level_clear_busy[0]),
-      .wr_valid_i  (level_wr_valid[0]),
-      .wr_word_i   (Bits0'(level_wr_word[0])),
-      .wr_lane_i   (level_wr_lane[0]),
-      .wr_key_i    (level_wr_key[0]),
-      .refresh_en_i(level_refresh_en[0]),
-      .up_valid_o  (level_up_valid[0]),
-      .up_word_o   (level_up_word[0][Bits0-1:0]),
-      .up_key_o    (level_up_key[0]),
-      .idle_o      (level_idle[0]),
-      .rd_valid_i  (level_rd_valid[0]),
-      .rd_word_i   (Bits0'(level_rd_word)),
-      .rd_keys_o   (level_rd_keys[0])
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .clear_i        (clear_i),
+      .clear_busy_o   (level_clear_busy[0]),
+      .ahead_word_i   (Bits0'(level_ahead_word[0])),
+      .wr_valid_i     (level_wr_valid[0]),
+      .wr_word_i      (Bits0'(level_wr_word[0])),
+      .wr_lane_i      (level_wr_lane[0]),
+      .wr_key_i       (level_wr_key[0]),
+      .refresh_en_i   (level_refresh_en[0]),
+      .up_ahead_word_o(level_up_ahead_word[0][Bits0-1:0]),
+      .up_valid_o     (level_up_valid[0]),
+      .up_word_o      (level_up_word[0][Bits0-1:0]),
+      .up_key_o       (level_up_key[0]),
+      .idle_o         (level_idle[0]),
+      .rd_valid_i     (level_rd_valid[0]),
+      .rd_word_i      (Bits0'(level_rd_word)),
+      .rd_keys_o      (level_rd_keys[0])
   );
 
   hfps_max_level #(
       .WORDS(Words1)
   ) u_level1 (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .clear_i     (clear_i),
-      .clear_busy_o(level_clear_busy[1]),
-      .wr_valid_i  (level_wr_valid[1]),
-      .wr_word_i   (Bits1'(level_wr_word[1])),
-      .wr_lane_i   (level_wr_lane[1]),
-      .wr_key_i    (level_wr_key[1]),
-      .refresh_en_i(level_refresh_en[1]),
-      .up_valid_o  (level_up_valid[1]),
-      .up_word_o   (level_up_word[1][Bits1-1:0]),
-      .up_key_o    (level_up_key[1]),
-      .idle_o      (level_idle[1]),
-      .rd_valid_i  (level_rd_valid[1]),
-      .rd_word_i   (Bits1'(level_rd_word)),
-      .rd_keys_o   (level_rd_keys[1])
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .clear_i        (clear_i),
+      .clear_busy_o   (level_clear_busy[1]),
+      .ahead_word_i   (Bits1'(level_ahead_word[1])),
+      .wr_valid_i     (level_wr_valid[1]),
+      .wr_word_i      (Bits1'(level_wr_word[1])),
+      .wr_lane_i      (level_wr_lane[1]),
+      .wr_key_i       (level_wr_key[1]),
+      .refresh_en_i   (level_refresh_en[1]),
+      .up_ahead_word_o(level_up_ahead_word[1][Bits1-1:0]),
+      .up_valid_o     (level_up_valid[1]),
+      .up_word_o      (level_up_word[1][Bits1-1:0]),
+      .up_key_o       (level_up_key[1]),
+      .idle_o         (level_idle[1]),
+      .rd_valid_i     (level_rd_valid[1]),
+      .rd_word_i      (Bits1'(level_rd_word)),
+      .rd_keys_o      (level_rd_keys[1])
   );
 
   hfps_max_level #(
       .WORDS(Words2)
   ) u_level2 (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .clear_i     (clear_i),
-      .clear_busy_o(level_clear_busy[2]),
-      .wr_valid_i  (level_wr_valid[2]),
-      .wr_word_i   (Bits2'(level_wr_word[2])),
-      .wr_lane_i   (level_wr_lane[2]),
-      .wr_key_i    (level_wr_key[2]),
-      .refresh_en_i(level_refresh_en[2]),
-      .up_valid_o  (level_up_valid[2]),
-      .up_word_o   (level_up_word[2][Bits2-1:0]),
-      .up_key_o    (level_up_key[2]),
-      .idle_o      (level_idle[2]),
-      .rd_valid_i  (level_rd_valid[2]),
-      .rd_word_i   (Bits2'(level_rd_word)),
-      .rd_keys_o   (level_rd_keys[2])
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .clear_i        (clear_i),
+      .clear_busy_o   (level_clear_busy[2]),
+      .ahead_word_i   (Bits2'(level_ahead_word[2])),
+      .wr_valid_i     (level_wr_valid[2]),
+      .wr_word_i      (Bits2'(level_wr_word[2])),
+      .wr_lane_i      (level_wr_lane[2]),
+      .wr_key_i       (level_wr_key[2]),
+      .refresh_en_i   (level_refresh_en[2]),
+      .up_ahead_word_o(level_up_ahead_word[2][Bits2-1:0]),
+      .up_valid_o     (level_up_valid[2]),
+      .up_word_o      (level_up_word[2][Bits2-1:0]),
+      .up_key_o       (level_up_key[2]),
+      .idle_o         (level_idle[2]),
+      .rd_valid_i     (level_rd_valid[2]),
+      .rd_word_i      (Bits2'(level_rd_word)),
+      .rd_keys_o      (level_rd_keys[2])
   );
 
   hfps_max_level #(
       .WORDS(Words3)
   ) u_level3 (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .clear_i     (clear_i),
-      .clear_busy_o(level_clear_busy[3]),
-      .wr_valid_i  (level_wr_valid[3]),
-      .wr_word_i   (Bits3'(level_wr_word[3])),
-      .wr_lane_i   (level_wr_lane[3]),
-      .wr_key_i    (level_wr_key[3]),
-      .refresh_en_i(level_refresh_en[3]),
-      .up_valid_o  (level_up_valid[3]),
-      .up_word_o   (level_up_word[3][Bits3-1:0]),
-      .up_key_o    (level_up_key[3]),
-      .idle_o      (level_idle[3]),
-      .rd_valid_i  (level_rd_valid[3]),
-      .rd_word_i   (Bits3'(level_rd_word)),
-      .rd_keys_o   (level_rd_keys[3])
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .clear_i        (clear_i),
+      .clear_busy_o   (level_clear_busy[3]),
+      .ahead_word_i   (Bits3'(level_ahead_word[3])),
+      .wr_valid_i     (level_wr_valid[3]),
+      .wr_word_i      (Bits3'(level_wr_word[3])),
+      .wr_lane_i      (level_wr_lane[3]),
+      .wr_key_i       (level_wr_key[3]),
+      .refresh_en_i   (level_refresh_en[3]),
+      .up_ahead_word_o(level_up_ahead_word[3][Bits3-1:0]),
+      .up_valid_o     (level_up_valid[3]),
+      .up_word_o      (level_up_word[3][Bits3-1:0]),
+      .up_key_o       (level_up_key[3]),
+      .idle_o         (level_idle[3]),
+      .rd_valid_i     (level_rd_valid[3]),
+      .rd_word_i      (Bits3'(level_rd_word)),
+      .rd_keys_o      (level_rd_keys[3])
   );
 
+  assign level_up_ahead_word[0][PathBits-1:Bits0] = '0;
   assign level_up_word[0][PathBits-1:Bits0] = '0;
+  assign level_up_ahead_word[1][PathBits-1:Bits1] = '0;
   assign level_up_word[1][PathBits-1:Bits1] = '0;
+  assign level_up_ahead_word[2][PathBits-1:Bits2] = '0;
   assign level_up_word[2][PathBits-1:Bits2] = '0;
+  assign level_up_ahead_word[3][PathBits-1:Bits3] = '0;
   assign level_up_word[3][PathBits-1:Bits3] = '0;
 
   // top key
@@ -236,15 +270,15 @@ module hfps_max
   logic   dbg_leaf_read;
   page_t  dbg_page;
 
-  assign leaf_we = upd_write;
-  assign leaf_ce = upd_write || walk_leaf_read || dbg_leaf_read;
+  assign leaf_we = write_valid_q;
+  assign leaf_ce = write_valid_q || walk_leaf_read || dbg_leaf_read;
   always_comb begin
     if (walk_leaf_read) begin
       leaf_addr = walk_page;
     end else if (dbg_leaf_read) begin
       leaf_addr = dbg_page;
     end else begin
-      leaf_addr = upd_i.page;
+      leaf_addr = write_q.page;
     end
   end
 
@@ -256,7 +290,7 @@ module hfps_max
       .ce_i   (leaf_ce),
       .we_i   (leaf_we),
       .addr_i (leaf_addr),
-      .wdata_i(upd_i.pos),
+      .wdata_i(write_q.pos),
       .rdata_o(leaf_rdata)
   );
 
@@ -267,9 +301,8 @@ module hfps_max
   // the path has a lane field per level, wider than a page number
   path_t                      walk_path_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  key_t        [   Lanes-1:0] walk_keys_q;
+  logic        [   Lanes-1:0] walk_match_q;
   sample_t                    sample_q;
-  logic        [   Lanes-1:0] walk_match;
   logic        [LaneBits-1:0] walk_lane;
   path_t                      walk_path_next;
   logic                       walk_fire;
@@ -279,17 +312,14 @@ module hfps_max
 
   assign walk_ready_o = alive_q && walk_state_q == WalkIdle && !clearing && !clear_i;
   assign walk_fire = walk_valid_i && walk_ready_o;
-  assign walk_busy = walk_state_q != WalkIdle || walk_fire;
+  assign walk_busy = walk_state_q != WalkIdle;
   assign walk_start = walk_state_q == WalkWait && all_idle && !discard_i;
 
   // the lane whose key equals the top key; live keys never tie
   always_comb begin
-    for (int i = 0; i < Lanes; i++) begin
-      walk_match[i] = walk_keys_q[i] == top_q;
-    end
     walk_lane = '0;
     for (int i = Lanes - 1; i >= 0; i--) begin
-      if (walk_match[i]) begin
+      if (walk_match_q[i]) begin
         walk_lane = LaneBits'(i);
       end
     end
@@ -354,8 +384,11 @@ module hfps_max
   end
 
   always_ff @(posedge clk_i) begin
+    // compared as read, so the next read address has no compare before it
     if (walk_state_q == WalkCapture) begin
-      walk_keys_q <= level_rd_keys[walk_level_q];
+      for (int i = 0; i < Lanes; i++) begin
+        walk_match_q[i] <= level_rd_keys[walk_level_q][i] == top_q;
+      end
     end
     if (walk_state_q == WalkLeaf) begin
       sample_q.key  <= top_q;
@@ -382,8 +415,7 @@ module hfps_max
 
   assign dbg_accept = dbg_req_valid_i && dbg_req_i.table_sel inside {DbgLevel0, DbgLevel1,
       DbgLevel2, DbgLevel3, DbgTop, DbgLeaf};
-  assign dbg_issue = dbg_state_q == DbgPending && all_idle && !clearing
-                  && walk_state_q == WalkIdle && !walk_valid_i;
+  assign dbg_issue = dbg_state_q == DbgPending && all_idle && !clearing && !walk_busy;
   assign dbg_level = 2'(dbg_table_q - DbgLevel0);
   assign dbg_level_read = dbg_issue && dbg_table_q inside {DbgLevel0, DbgLevel1, DbgLevel2,
       DbgLevel3};
@@ -573,8 +605,8 @@ module hfps_max
         end
       end
       if (level_wr_valid[0]) begin
-        shadow0[int'(upd_i.page)] = upd_i.key;
-        mark(0, int'(upd_i.page) / Lanes);
+        shadow0[int'(write_q.page)] = write_q.key;
+        mark(0, int'(write_q.page) / Lanes);
       end
       if (level_up_valid[0]) begin
         shadow1[int'(level_up_word[0])] = level_up_key[0];
@@ -600,9 +632,9 @@ module hfps_max
   a_reset_closed: assert property (@(posedge clk_i)
     !rst_ni |-> !upd_ready_o && !walk_ready_o);
   a_walk_onehot: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    walk_state_q == WalkPick && top_q != '0 |-> $onehot(walk_match));
+    walk_state_q == WalkPick && top_q != '0 |-> $onehot(walk_match_q));
   a_leaf_alone: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    $onehot0({upd_write, walk_leaf_read, dbg_leaf_read}));
+    $onehot0({write_valid_q, walk_leaf_read, dbg_leaf_read}));
   a_read_alone: assert property (@(posedge clk_i) disable iff (!rst_ni)
     !(walk_read && dbg_level_read));
   a_sample_stable: assert property (@(posedge clk_i) disable iff (!rst_ni)

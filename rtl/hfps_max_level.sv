@@ -8,11 +8,13 @@ module hfps_max_level
     input  logic                rst_ni,
     input  logic                clear_i,
     output logic                clear_busy_o,
+    input  logic [WordBits-1:0] ahead_word_i,
     input  logic                wr_valid_i,
     input  logic [WordBits-1:0] wr_word_i,
     input  logic [LaneBits-1:0] wr_lane_i,
     input  key_t                wr_key_i,
     input  logic                refresh_en_i,
+    output logic [WordBits-1:0] up_ahead_word_o,
     output logic                up_valid_o,
     output logic [WordBits-1:0] up_word_o,
     output key_t                up_key_o,
@@ -57,12 +59,31 @@ module hfps_max_level
   logic              queue_empty;
   logic  [WORDS-1:0] queued_q;
   logic              popped_now;
+  logic              ahead_queued;
+  logic              ahead_queued_q;
+
+  // the dedup bit is looked up a cycle ahead of the write so that the wide
+  // select ends in a register, with this cycle's push and pop folded in as
+  // they land first
+  always_comb begin
+    if (push && wr_word_i == ahead_word_i) begin
+      ahead_queued = 1'b1;
+    end else if (pop && head_word == ahead_word_i) begin
+      ahead_queued = 1'b0;
+    end else begin
+      ahead_queued = queued_q[ahead_word_i];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    ahead_queued_q <= ahead_queued;
+  end
 
   // a word popped in this cycle reads the banks before the concurrent write
   // lands, so that write must queue the word again
   assign popped_now = pop && head_word == wr_word_i;
-  assign push = wr_valid_i && !clearing_q && (!queued_q[wr_word_i] || popped_now);
-  assign pop = head_valid && refresh_en_i && !clearing_q && !clear_i;
+  assign push = wr_valid_i && !clearing_q && (!ahead_queued_q || popped_now);
+  assign pop = head_valid && refresh_en_i && !clearing_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -184,6 +205,7 @@ module hfps_max_level
     end
   end
 
+  assign up_ahead_word_o = quarter_word_q;
   assign up_valid_o = pair_valid_q;
   assign up_word_o = pair_word_q;
   assign up_key_o = max_key(pair_q[0], pair_q[1]);
@@ -203,6 +225,10 @@ module hfps_max_level
     clearing_q |-> !wr_valid_i);
   a_word_range: assert property (@(posedge clk_i) disable iff (!rst_ni)
     wr_valid_i |-> int'(wr_word_i) < WORDS);
+  a_ahead_word: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    wr_valid_i |-> wr_word_i == $past(ahead_word_i));
+  a_ahead_queued: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    wr_valid_i && !clearing_q |-> ahead_queued_q == queued_q[wr_word_i]);
   a_queued_matches: assert property (@(posedge clk_i) disable iff (!rst_ni)
     queue_empty |-> queued_q == '0);
   a_pop_known: assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -195,9 +195,6 @@ module tb_max;
   endfunction
 
   task automatic walk_and_check(int start_cycle);
-    int best;
-    int walk_cycle;
-    best = ref_argmax();
     walk_valid = 1'b1;
     #1;
     while (!walk_ready) begin
@@ -206,6 +203,14 @@ module tb_max;
     end
     @(negedge clk);
     walk_valid = 1'b0;
+    check_sample(start_cycle);
+  endtask
+
+  // waits for the sample of a walk taken at the last edge
+  task automatic check_sample(int start_cycle);
+    int best;
+    int walk_cycle;
+    best = ref_argmax();
     walk_cycle = cycle;
     while (!(sample_valid && sample_ready)) begin
       @(negedge clk);
@@ -466,6 +471,30 @@ module tb_max;
         upd_valid = 1'b0;
         walk_and_check(start);
       end
+    end
+
+    // an update taken in the cycle of the walk request is seen by the walk
+    begin
+      int   page;
+      key_t k;
+      page = $urandom_range(Pages - 1);
+      k = ref_key[ref_argmax()];
+      k.dval = (k.dval == '1) ? k.dval : k.dval + 1;
+      k.nindex = ~IdxBits'(page * IndexPerPage);
+      upd_valid = 1'b1;
+      upd.page = page_t'(page);
+      upd.key = k;
+      upd.pos = make_pos();
+      walk_valid = 1'b1;
+      #1;
+      if (!upd_ready || !walk_ready) begin
+        $error("update and walk not taken together");
+        errors++;
+      end
+      @(negedge clk);
+      upd_valid  = 1'b0;
+      walk_valid = 1'b0;
+      check_sample(-1);
     end
 
     // only one live key, every other key dead
