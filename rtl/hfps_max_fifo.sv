@@ -67,8 +67,12 @@ module hfps_max_fifo #(
       if (fetch) begin
         rd_ptr_q <= next_ptr(rd_ptr_q);
       end
-      stored_q <= stored_q + CountBits'(store) - CountBits'(fetch);
-      fetch_q  <= fetch;
+      if (store && !fetch) begin
+        stored_q <= stored_q + 1'b1;
+      end else if (fetch && !store) begin
+        stored_q <= stored_q - 1'b1;
+      end
+      fetch_q <= fetch;
     end
   end
 
