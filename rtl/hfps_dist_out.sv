@@ -118,7 +118,7 @@ module hfps_dist_out
   assign ret_ok = ret_done_q || ret_fire;
   assign upd_ok = !rec.write || upd_done_q || upd_fire;
 
-  // candidate serializer, pick then threshold check then output
+  // candidate serializer, pick then output
   logic                 item_valid_q;
   item_t                item_q;
   logic                 out_valid_q;
@@ -132,7 +132,6 @@ module hfps_dist_out
   logic                 group_pop;
   logic                 item_free;
   logic                 item_keep;
-  logic                 item_advance;
   logic                 item_to_out;
   logic                 out_leave;
   logic                 out_free;
@@ -158,11 +157,12 @@ module hfps_dist_out
   assign fps_pop = rec_valid && rec.fps && ret_ok && upd_ok && !item_valid_q && !out_valid_q;
   assign rec_pop = fps_pop || group_pop;
 
+  // every item moves on to the output stage and a dropped one leaves it
+  // without a handshake, so the threshold compare only sets a register
   assign thresh_hit = thresh_i.valid[item_q.tag] && !(item_q.key < thresh_i.key[item_q.tag]);
   assign item_keep = item_q.real_cand && !discard_i && !thresh_hit;
-  assign item_to_out = item_valid_q && (item_keep || item_q.last) && out_free;
-  assign item_advance = item_valid_q && ((!item_keep && !item_q.last) || out_free);
-  assign item_free = !item_valid_q || item_advance;
+  assign item_to_out = item_valid_q && out_free;
+  assign item_free = !item_valid_q || out_free;
 
   assign out_leave = out_valid_q && (!out_q.real_cand || cand_ready_i);
   assign out_free = !out_valid_q || out_leave;
@@ -203,7 +203,7 @@ module hfps_dist_out
 
       if (group_pick) begin
         item_valid_q <= 1'b1;
-      end else if (item_advance) begin
+      end else if (item_to_out) begin
         item_valid_q <= 1'b0;
       end
 
