@@ -9,9 +9,9 @@ TEST_LISTS ?= $(UNIT_LISTS) $(TOP_LISTS)
 VERILATOR_LINT := verilator --lint-only -Wall --top-module hfps_top rtl/hfps.vlt
 SLANG_LINT := slang --top hfps_top -Wextra
 
-.PHONY: ci lint lint-default lint-16k test test-model elab model long perf clean
+.PHONY: ci lint lint-default lint-16k test test-model elab mutants model long perf clean
 
-ci: lint test elab
+ci: lint test elab mutants
 
 lint: lint-default lint-16k
 
@@ -37,6 +37,9 @@ perf:
 
 elab:
 	$(ELAB_SCRIPT) $(BUILD_DIR)/elab rtl/hfps.f hfps_top
+
+mutants:
+	python3 dv/mutants/mutate.py run --sim $(SIM_SCRIPT) --build $(BUILD_DIR)/mutants --jobs $(JOBS)
 
 model:
 	model/run.sh $(BUILD_DIR)/model

@@ -148,9 +148,12 @@ def run_one(row, build, sim_script):
     target = os.path.join(copy, row["file"])
     with open(target) as handle:
         lines = handle.read().split("\n")
-    number = int(row["line"])
-    if lines[number - 1].strip() != row["old"]:
+    # the row names its line by text, at the recorded number or the nearest line that holds it
+    recorded = int(row["line"])
+    matches = [n for n, text in enumerate(lines, 1) if text.strip() == row["old"]]
+    if not matches:
         return row["id"], "LINE-GONE"
+    number = min(matches, key=lambda n: abs(n - recorded))
     indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
     lines[number - 1] = indent + row["new"]
     with open(target, "w") as handle:
