@@ -325,6 +325,7 @@ module axi_dram #(
         $error("dram: write burst at %h has %0d beats, awlen says %0d", head.addr, beats_here,
                head.len + 1);
       end
+      write_beats[client_of(head.id)] += beats_here;
       for (int beat = 0; beat < beats_here; beat++) begin
         beat_t b = wbeats.pop_front();
         if (head.resp == 0)

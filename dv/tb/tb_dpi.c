@@ -218,9 +218,10 @@ uint32_t tb_ref_cube_code(uint32_t index, int sx, int sy, int sz) {
   return ref_cube_code(index, split);
 }
 
-/* idle toggle count from a value-change dump: value changes after time
-   `from` of every variable whose scope path contains none of the excluded
-   words and whose identifier differs from the clock's */
+/* toggle count from a value-change dump: value changes in (from, to] of
+   every variable whose scope path contains none of the excluded words and
+   whose identifier differs from the clock's. The value lists that
+   $dumpvars, $dumpon and $dumpoff write are not changes. */
 
 typedef struct {
   char *code;
@@ -255,8 +256,8 @@ static size_t vcd_hash(const char *code) {
   return h;
 }
 
-int tb_vcd_toggles(const char *file, uint64_t from, const char *exclude, const char *clock_name,
-                   int report) {
+int tb_vcd_toggles(const char *file, uint64_t from, uint64_t to, const char *exclude,
+                   const char *clock_name, int report) {
   FILE *in = fopen(file, "r");
   if (!in) {
     fprintf(stderr, "tb_vcd_toggles: cannot open %s\n", file);
@@ -272,6 +273,7 @@ int tb_vcd_toggles(const char *file, uint64_t from, const char *exclude, const c
   int toggles = 0, reported = 0;
   uint64_t now = 0;
   int in_defs = 1;
+  int in_list = 0;
   size_t depth_len[256];
   int depth = 0;
 
@@ -326,6 +328,15 @@ int tb_vcd_toggles(const char *file, uint64_t from, const char *exclude, const c
       now = strtoull(token + 1, NULL, 10);
       continue;
     }
+    if (!strcmp(token, "$dumpvars") || !strcmp(token, "$dumpon") || !strcmp(token, "$dumpoff") ||
+        !strcmp(token, "$dumpall")) {
+      in_list = !strcmp(token, "$dumpoff") ? 2 : 1;
+      continue;
+    }
+    if (!strcmp(token, "$end")) {
+      in_list = 0;
+      continue;
+    }
     if (token[0] == '$') continue;
     const char *code;
     char scalar = 0;
@@ -340,9 +351,9 @@ int tb_vcd_toggles(const char *file, uint64_t from, const char *exclude, const c
     size_t slot = vcd_hash(code) & (table_size - 1);
     while (table[slot] >= 0 && strcmp(vars[table[slot]].code, code))
       slot = (slot + 1) & (table_size - 1);
-    if (table[slot] < 0) continue;
+    if (table[slot] < 0 || in_list == 2 || now > to) continue;
     if (scalar) vars[table[slot]].value = scalar;
-    if (now <= from || !vars[table[slot]].counted) continue;
+    if (in_list || now <= from || !vars[table[slot]].counted) continue;
     toggles++;
     if (report && reported < 20) {
       fprintf(stderr, "idle toggle at %llu: %s\n", (unsigned long long)now,

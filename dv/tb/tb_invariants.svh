@@ -185,7 +185,7 @@
       end
       dbg_expect(DBG_LEAF, page, data);
       begin
-        int unsigned index = ~expected_key[16:0];
+        int unsigned index = 32'(17'(~expected_key[16:0]));
         logic [40:0] expected_leaf = {11'(ref_coord(index, 2)), 15'(ref_coord(index, 1)),
                                       15'(ref_coord(index, 0))};
         if (data[40:0] != expected_leaf) begin

@@ -201,8 +201,9 @@ package tb_pkg;
 
   import "DPI-C" function int tb_vcd_enables_found();
   import "DPI-C" function int tb_vcd_enables_high();
-  import "DPI-C" function int tb_vcd_toggles(string file, longint unsigned from, string exclude,
-                                             string clock_name, int report);
+  import "DPI-C" function int tb_vcd_toggles(string file, longint unsigned from,
+                                             longint unsigned to, string exclude, string clock_name,
+                                             int report);
 
   function automatic logic [31:0] desc_word(job_t job, int word);
     case (word)

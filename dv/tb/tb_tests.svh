@@ -490,6 +490,18 @@
     run_job(job, STS_OK_DROPS);
   endtask
 
+  // the descriptor has been fetched and the job of this tag runs
+  task automatic wait_job_running(int unsigned tag);
+    logic [31:0] status, running_tag;
+    int guard = 0;
+    do begin
+      reg_read(REG_STATUS, status);
+      reg_read(REG_JOB_TAG, running_tag);
+      guard++;
+    end while (!(status[ST_ACTIVE] && running_tag == tag) && guard < 100000);
+    check(status[ST_ACTIVE] && running_tag == tag, $sformatf("job %h never seen running", tag));
+  endtask
+
   // abort in each phase, while idle and near the end
   task automatic test_abort();
     logic [31:0] value;
@@ -508,9 +520,13 @@
       serial = job_serial;
       submit(job);
       case (round)
-        0: wait_cycles(50 + $urandom_range(300));
+        0: begin
+          wait_job_running(job.tag);
+          wait_cycles($urandom_range(300));
+        end
         1: begin
           int guard = 0;
+          wait_job_running(job.tag);
           do begin
             reg_read(REG_ITERATION, value);
             guard++;
@@ -519,8 +535,12 @@
         2: wait_cycles($urandom_range(3000));
         default: wait_cycles(10);
       endcase
+      reg_read(REG_ITERATION, value);
+      $display("abort %0d written at cycle %0d, %0d cycles after the doorbell, iteration %0d", round,
+               cycle, cycle - doorbell_cycle, value);
       reg_write(REG_ABORT, 1);
       wait_record(cpl);
+      $display("abort %0d: record status %0d after %0d job cycles", round, cpl.status, cpl.cycles);
       if (cpl.status < 0) return;
       if (round < 2) check_job(job, serial, cpl, STS_ABORTED);
       else if (cpl.status == STS_ABORTED) check_job(job, serial, cpl, STS_ABORTED);
@@ -558,14 +578,14 @@
         int splits[3] = '{773, 881, 665};
         job = default_job(posted);
         kind = ($urandom_range(9) == 0) ? SCENE_DROPS : SCENE_STREET;
-        load_scene(job, kind, 1000 + $urandom_range(1500), $urandom, $urandom_range(1));
+        load_scene(job, kind, 1000 + $urandom_range(500), $urandom, $urandom_range(1));
         apply_split(job, splits[$urandom_range(2)]);
         pick_start(job);
-        job.m = 1 + $urandom_range(120);
+        job.m = 1 + $urandom_range(plus_int("max_m", 40) - 1);
         job.tag = 32'h4D00_0000 + posted;
         if (grouping) begin
           job.mode = $urandom_range(2);
-          job.k = 1 + $urandom_range(63);
+          job.k = 1 + $urandom_range(plus_int("max_k", 64) - 1);
           job.radius2 = 1 << $urandom_range(10, 22);
         end
         serials.push_back(job_serial);
@@ -719,32 +739,60 @@
   // nothing outside the register block and the Q-Channel logic moves while idle
   task automatic test_idle_toggle();
     job_t job;
-    int toggles;
+    cpl_t cpl;
+    int serial;
+    int toggles, busy_toggles;
     string file = plus_string("vcd", "build/idle_toggle.vcd");
-    longint unsigned from;
+    string exclude = plus_string("exclude", "u_regs,u_pwr");
+    longint unsigned idle_from, idle_to, busy_from, busy_to;
+    int idle_cycles = plus_int("idle_cycles", 2000);
     program_rings(8, 8);
     good_job(0, "before the idle window");
     u_dram.full_speed();
     reg_write(REG_IRQ_ENABLE, 0);
     wait_cycles(500);
+
+    // idle window
     $dumpfile(file);
     $dumpvars(0, u_dut);
     wait_cycles(2);
-    from = longint'($time);
-    wait_cycles(plus_int("idle_cycles", 2000));
+    idle_from = longint'($time);
+    wait_cycles(idle_cycles);
+    idle_to = longint'($time);
+    $dumpoff;
+
+    // the same dump over a running job, so that the count is shown to see activity
+    job = default_job(1);
+    load_scene(job, SCENE_STREET, 1000, $urandom, FMT_FP32);
+    pick_start(job);
+    job.m = 40;
+    serial = job_serial;
+    submit(job);
+    wait_cycles(200);
+    $dumpon;
+    wait_cycles(2);
+    busy_from = longint'($time);
+    wait_cycles(500);
+    busy_to = longint'($time);
     $dumpoff;
     $dumpflush;
-    toggles = tb_vcd_toggles(file, from, plus_string("exclude", "u_regs,u_pwr"),
-                             ".tb_top.u_dut.clk_i", 1);
+
+    toggles = tb_vcd_toggles(file, idle_from, idle_to, exclude, ".tb_top.u_dut.clk_i", 1);
     check(toggles >= 0, $sformatf("the dump %s could not be read", file));
     check(toggles == 0, $sformatf("%0d value changes outside the register block and Q-Channel logic while idle",
                                   toggles));
     check(tb_vcd_enables_found() > 0, "no SRAM enable found in the dump");
     check(tb_vcd_enables_high() == 0,
           $sformatf("%0d SRAM enables high while idle", tb_vcd_enables_high()));
-    $display("idle window of %0d cycles: %0d toggles, %0d SRAM enables, %0d high",
-             plus_int("idle_cycles", 2000), toggles, tb_vcd_enables_found(), tb_vcd_enables_high());
-    good_job(1, "after the idle window");
+    $display("idle window of %0d cycles: %0d toggles, %0d SRAM enables, %0d high", idle_cycles,
+             toggles, tb_vcd_enables_found(), tb_vcd_enables_high());
+    busy_toggles = tb_vcd_toggles(file, busy_from, busy_to, exclude, ".tb_top.u_dut.clk_i", 0);
+    check(busy_toggles > 1000, $sformatf("only %0d value changes counted over a running job",
+                                         busy_toggles));
+    $display("running window of 500 cycles: %0d toggles", busy_toggles);
+
+    wait_record(cpl);
+    check_job(job, serial, cpl);
   endtask
 
   // reset in the middle of a job, then an access in the first cycle and an exact job

@@ -258,12 +258,22 @@ module tb_top;
     end
   end
 
+  // the first edge in reset is skipped, because a flop whose reset saw no
+  // falling edge from a random start state is only reset by that clock edge
+  int edges_in_reset = 0;
   always @(posedge clk_dut) begin
-    if (!rst_n || edges_after_reset < 2) begin
+    if (!rst_n) edges_in_reset <= edges_in_reset + 1;
+    else edges_in_reset <= 0;
+  end
+
+  always @(posedge clk_dut) begin
+    if ((!rst_n && edges_in_reset > 0) || (rst_n && edges_after_reset < 2)) begin
       if (s_axil_awready === 1'b1 || s_axil_wready === 1'b1 || s_axil_arready === 1'b1)
-        fail("a register slave ready is high in reset or in the two cycles after it");
+        fail($sformatf("register slave readies aw %b w %b ar %b at edge %0d after reset (reset %b)",
+                       s_axil_awready, s_axil_wready, s_axil_arready, edges_after_reset, rst_n));
       if (m_axi_arvalid === 1'b1 || m_axi_awvalid === 1'b1 || m_axi_wvalid === 1'b1)
-        fail("a memory master valid is high in reset or in the two cycles after it");
+        fail($sformatf("memory master valids ar %b aw %b w %b at edge %0d after reset (reset %b)",
+                       m_axi_arvalid, m_axi_awvalid, m_axi_wvalid, edges_after_reset, rst_n));
     end
   end
 
