@@ -245,6 +245,7 @@ module hfps_pcache
   logic                  flush_q;
   logic [     Lines-1:0] flush_pool;
   logic                  flush_found;
+  logic                  flush_left;
   logic [LineIdBits-1:0] flush_line;
   logic                  flush_alloc;
 
@@ -252,6 +253,8 @@ module hfps_pcache
     for (int l = 0; l < Lines; l++) begin
       flush_pool[l] = line_valid_q[l] && line_dirty_q[l] && !line_filling_q[l] && !line_copying_q[l];
     end
+    // a dirty line whose copy is still pending is written back again once the copy is read
+    flush_left  = (line_valid_q & line_dirty_q) != '0;
     flush_found = 1'b0;
     flush_line  = '0;
     for (int l = Lines - 1; l >= 0; l--) begin
@@ -271,7 +274,7 @@ module hfps_pcache
       flush_q <= 1'b0;
     end else if (flush_i) begin
       flush_q <= 1'b1;
-    end else if (!flush_found) begin
+    end else if (!flush_left) begin
       flush_q <= 1'b0;
     end
   end
@@ -401,12 +404,12 @@ module hfps_pcache
   end
 
   // hits, in arrival order
-  logic                              hit_push;
-  logic                              hit_valid;
-  pending_t                          hit_head;
-  pending_t                          hit_entry;
-  logic     [$clog2(HitDepth+1)-1:0] hit_count;
-  logic                              hit_pop;
+  logic                        hit_push;
+  logic                        hit_valid;
+  pending_t                    hit_head;
+  pending_t                    hit_entry;
+  logic     [HitCountBits-1:0] hit_count;
+  logic                        hit_pop;
 
   assign hit_push       = look_done && look_hit;
   assign hit_entry.tag  = look.tag;
