@@ -105,6 +105,20 @@
           $sformatf("STATUS %h while paused at iteration %0d", status, c));
   endtask
 
+  // a debug read while the job runs unpaused is refused and leaves the job alone
+  task automatic check_refused(job_t job);
+    logic [95:0] data;
+    logic [31:0] status, debug_status;
+    bit ok;
+    wait_job_running(job.tag);
+    dbg_read(DBG_LEVEL0, 0, data, ok);
+    reg_read(REG_DBG_STATUS, debug_status);
+    reg_read(REG_STATUS, status);
+    if (status[ST_ACTIVE])
+      check(!ok && debug_status[2], $sformatf("debug read served while the job runs (DBG_STATUS %h)",
+                                              debug_status));
+  endtask
+
   // FPS or grouping jobs on generated scenes, optionally paused at checkpoints
   task automatic test_fps();
     int jobs = plus_int("jobs", 1);
@@ -128,6 +142,7 @@
         reg_write(REG_CHECKPOINT, 0);
       submit(job);
       started = cycle;
+      if (checkpoints.size() == 0 && plus_int("refused", 1)) check_refused(job);
       foreach (checkpoints[i]) begin
         wait_paused(checkpoints[i], timeout_cycles);
         check_invariants(job, checkpoints[i]);
@@ -154,11 +169,9 @@
   task automatic test_regs();
     logic [31:0] value;
     logic [11:0] unlisted[6] = '{12'h008, 12'h02C, 12'h0FC, 12'h140, 12'h800, 12'hFFC};
-    struct {
-      logic [11:0] offset;
-      logic [31:0] mask;
-      string name;
-    } rw[$];
+    logic [11:0] rw_offset[$];
+    logic [31:0] rw_mask[$];
+    string rw_name[$];
 
     reg_expect(REG_ID, ID_VALUE, "ID");
     reg_expect(REG_VERSION, VERSION_VALUE, "VERSION");
@@ -192,21 +205,39 @@
     check(qacceptn === 1'b1 && qdeny === 1'b0, "Q-Channel not in the run state after reset");
 
     // read and write masks
-    rw.push_back('{REG_DRING_BASE_LO, 32'hffff_ffc0, "DRING_BASE_LO"});
-    rw.push_back('{REG_DRING_BASE_HI, 32'h0000_00ff, "DRING_BASE_HI"});
-    rw.push_back('{REG_DRING_SIZE, 32'h0001_ffff, "DRING_SIZE"});
-    rw.push_back('{REG_CRING_BASE_LO, 32'hffff_ffe0, "CRING_BASE_LO"});
-    rw.push_back('{REG_CRING_BASE_HI, 32'h0000_00ff, "CRING_BASE_HI"});
-    rw.push_back('{REG_CRING_SIZE, 32'h0001_ffff, "CRING_SIZE"});
-    rw.push_back('{REG_IRQ_ENABLE, 32'h0000_000f, "IRQ_ENABLE"});
-    rw.push_back('{REG_CHECKPOINT, 32'h8003_ffff, "CHECKPOINT"});
-    rw.push_back('{REG_DBG_ADDR, 32'h000f_ffff, "DBG_ADDR"});
-    foreach (rw[i]) begin
+    rw_offset.push_back(REG_DRING_BASE_LO);
+    rw_mask.push_back(32'hffff_ffc0);
+    rw_name.push_back("DRING_BASE_LO");
+    rw_offset.push_back(REG_DRING_BASE_HI);
+    rw_mask.push_back(32'h0000_00ff);
+    rw_name.push_back("DRING_BASE_HI");
+    rw_offset.push_back(REG_DRING_SIZE);
+    rw_mask.push_back(32'h0001_ffff);
+    rw_name.push_back("DRING_SIZE");
+    rw_offset.push_back(REG_CRING_BASE_LO);
+    rw_mask.push_back(32'hffff_ffe0);
+    rw_name.push_back("CRING_BASE_LO");
+    rw_offset.push_back(REG_CRING_BASE_HI);
+    rw_mask.push_back(32'h0000_00ff);
+    rw_name.push_back("CRING_BASE_HI");
+    rw_offset.push_back(REG_CRING_SIZE);
+    rw_mask.push_back(32'h0001_ffff);
+    rw_name.push_back("CRING_SIZE");
+    rw_offset.push_back(REG_IRQ_ENABLE);
+    rw_mask.push_back(32'h0000_000f);
+    rw_name.push_back("IRQ_ENABLE");
+    rw_offset.push_back(REG_CHECKPOINT);
+    rw_mask.push_back(32'h8003_ffff);
+    rw_name.push_back("CHECKPOINT");
+    rw_offset.push_back(REG_DBG_ADDR);
+    rw_mask.push_back(32'h000f_ffff);
+    rw_name.push_back("DBG_ADDR");
+    foreach (rw_offset[i]) begin
       logic [31:0] pattern = $urandom;
-      reg_write(rw[i].offset, pattern);
-      reg_expect(rw[i].offset, pattern & rw[i].mask, rw[i].name);
-      reg_write(rw[i].offset, ~pattern);
-      reg_expect(rw[i].offset, ~pattern & rw[i].mask, rw[i].name);
+      reg_write(rw_offset[i], pattern);
+      reg_expect(rw_offset[i], pattern & rw_mask[i], rw_name[i]);
+      reg_write(rw_offset[i], ~pattern);
+      reg_expect(rw_offset[i], ~pattern & rw_mask[i], rw_name[i]);
     end
 
     // byte strobes
@@ -294,7 +325,7 @@
                            DRING_BASE + 64 * longint'(dring_prod) + 63, 0, 1, 0, CL_DESC, resp, 1);
         CL_INGEST:
           u_dram.add_error(job.input_addr + 16 * $urandom_range(job.n - 1),
-                           job.input_addr + 16 * longint'(job.n), 0, 1, 0, CL_INGEST, resp, 1);
+                           job.input_addr + 16 * longint'(job.n), 0, 1, 0, CL_INGEST, resp, 2);
         CL_BUILD:
           u_dram.add_error(job.page_coord_addr, job.page_dist_addr + 64 * 16384, 0, 0, 1, CL_BUILD,
                            resp, 1);
@@ -327,6 +358,12 @@
         reg_write(REG_IRQ_STATUS, 32'h8);
         reg_read(REG_IRQ_STATUS, value);
         check(!value[IRQ_DESC_ERR], "fetch error bit not cleared by writing one");
+      end else if (client == CL_INGEST) begin
+        check(info[0] && info[3:1] == client && info[5:4] == resp,
+              $sformatf("BUSERR_INFO %h, expected client %0d response %0d", info, client, resp));
+        check({addr_hi[7:0], addr_lo} == u_dram.first_error_addr[39:0],
+              $sformatf("BUSERR_ADDR %h, the first failing burst starts at %h",
+                        {addr_hi[7:0], addr_lo}, u_dram.first_error_addr));
       end else begin
         check(info[0] && info[3:1] == client && info[5:4] == resp,
               $sformatf("BUSERR_INFO %h, expected client %0d response %0d", info, client, resp));
@@ -338,7 +375,26 @@
       good_job(2 * round + 1, $sformatf("after the bus error on client %0d", client));
       reg_read(REG_BUSERR_INFO, info);
       check(!info[0], $sformatf("BUSERR_INFO %h still valid after a clean job", info));
+      if (client == CL_DESC) check_debug_error();
     end
+  endtask
+
+  // a failed page distance read through the debug window sets only its error bit
+  task automatic check_debug_error();
+    logic [95:0] data;
+    logic [31:0] data_before, data_after, status;
+    bit ok;
+    dbg_expect(DBG_DIST, 0, data);
+    reg_read(REG_DBG_DATA0, data_before);
+    u_dram.add_error(0, '1, 0, 1, 0, CL_DESC, RESP_SLVERR, 1);
+    dbg_read(DBG_DIST, 1, data, ok);
+    reg_read(REG_DBG_STATUS, status);
+    reg_read(REG_DBG_DATA0, data_after);
+    check(!ok && status[3], $sformatf("debug read with SLVERR gives DBG_STATUS %h", status));
+    check(data_after == data_before, $sformatf("debug data changed from %h to %h by a failed read", data_before,
+                                     data_after));
+    u_dram.clear_errors();
+    dbg_expect(DBG_DIST, 2, data);
   endtask
 
   // the completion record's write fails: the queue halts until the host clears the flag
@@ -507,7 +563,7 @@
     logic [31:0] value;
     apply_traffic();
     program_rings(8, 8);
-    for (int round = 0; round < 4; round++) begin
+    for (int round = 0; round < 5; round++) begin
       job_t job;
       cpl_t cpl;
       int serial;
@@ -518,6 +574,7 @@
       job.m = 200;
       job.tag = 32'hAB00_0000 + round;
       serial = job_serial;
+      reg_write(REG_CHECKPOINT, (round == 4) ? 32'h8000_0000 | 50 : 0);
       submit(job);
       case (round)
         0: begin
@@ -533,7 +590,8 @@
           end while (value < 20 && guard < 100000);
         end
         2: wait_cycles($urandom_range(3000));
-        default: wait_cycles(10);
+        3: wait_cycles(10);
+        default: wait_paused(50, timeout_cycles);
       endcase
       reg_read(REG_ITERATION, value);
       $display("abort %0d written at cycle %0d, %0d cycles after the doorbell, iteration %0d", round,
@@ -542,7 +600,7 @@
       wait_record(cpl);
       $display("abort %0d: record status %0d after %0d job cycles", round, cpl.status, cpl.cycles);
       if (cpl.status < 0) return;
-      if (round < 2) check_job(job, serial, cpl, STS_ABORTED);
+      if (round < 2 || round == 4) check_job(job, serial, cpl, STS_ABORTED);
       else if (cpl.status == STS_ABORTED) check_job(job, serial, cpl, STS_ABORTED);
       else check_job(job, serial, cpl);
       wait_cycles(2000);
@@ -555,6 +613,7 @@
       reg_read(REG_CRING_PROD, value);
       check(value == prod_before, "abort while idle wrote a record");
       expect_idle_status();
+      reg_write(REG_CHECKPOINT, 0);
       good_job(2 * round + 1, $sformatf("after abort %0d", round));
     end
   endtask
@@ -895,9 +954,9 @@
     $display("  phase cycles: build %0d, sampling %0d, grouping %0d, completion %0d",
              perf[PERF_CYC_BUILD], perf[PERF_CYC_SAMPLE], perf[PERF_CYC_GROUP], perf[PERF_CYC_DONE]);
     $display("  bytes read from the page regions: %0d (sampling counter %0d), limit 3%% of 12NM = %0d",
-             loop_bytes, perf[PERF_RD_SAMPLE], longint'(0.03 * 12.0 * nm));
+             loop_bytes, perf[PERF_RD_SAMPLE], longint'($floor(0.03 * 12.0 * nm)));
     $display("  distance evaluations: %0d, limit 4%% of NM = %0d", perf[PERF_EVALS],
-             longint'(0.04 * nm));
+             longint'($floor(0.04 * nm)));
     $display("  page cache hits %0d, misses %0d, iterations %0d", perf[PERF_HITS], perf[PERF_MISSES],
              perf[PERF_ITERATIONS]);
     check(perf[PERF_ITERATIONS] == job.m - 1, $sformatf("iteration counter %0d, expected %0d",
