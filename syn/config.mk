@@ -1,0 +1,43 @@
+export HFPS_SYN_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+
+export PLATFORM = asap7
+export DESIGN_NAME ?= hfps_top
+export DESIGN_NICKNAME ?= $(DESIGN_NAME)
+
+# gate netlist from synthesis, one per block
+export SYNTH_NETLIST_FILES ?= $(error SYNTH_NETLIST_FILES must name the synthesized netlist)
+export VERILOG_FILES = $(SYNTH_NETLIST_FILES)
+export SDC_FILE = $(HFPS_SYN_DIR)/hfps.sdc
+
+# slow corner for the flow, fast corner checked beside it
+export CORNER = WC
+export CORNERS = WC BC
+
+# SRAM macros of the platform
+HFPS_MACROS = fakeram7_2048x39 fakeram7_256x32 fakeram7_128x64 fakeram7_64x256 fakeram7_256x256 \
+              fakeregfile_128x64 fakeregfile_64x64
+export ADDITIONAL_LEFS = $(foreach macro,$(HFPS_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(HFPS_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# floorplan and placement
+export CORE_UTILIZATION ?= 40
+export CORE_ASPECT_RATIO ?= 1
+export PLACE_DENSITY ?= 0.60
+export TNS_END_PERCENT = 100
+
+# Some blocks have more port bits than a small die holds at every second
+# track, so pins may take every track.
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
+# The synchronized reset fans out to every register before placement buffers
+# it, so recovery and removal are not timed until then.
+export PRE_FLOORPLAN_TCL = $(HFPS_SYN_DIR)/data_pins_only.tcl
+export PRE_MACRO_PLACE_TCL = $(HFPS_SYN_DIR)/data_pins_only.tcl
+export PRE_GLOBAL_PLACE_TCL = $(HFPS_SYN_DIR)/data_pins_only.tcl
+
+# slack by corner and unrouted nets, for the layout summary
+export POST_FINAL_REPORT_TCL = $(HFPS_SYN_DIR)/final_checks.tcl
