@@ -5,7 +5,7 @@ const
   MSHRS: 2;
   PAGES: 3;
   WBS: 2;
-  SLOTS: 2;
+  SLOTS: 3;
   -- set to false to remove the wait on a write-back response before a refill
   WAIT_WB_BEFORE_REFILL: true;
   -- set to false to allow two write-backs of one page on the bus at once
@@ -89,8 +89,8 @@ var
   fill_rd: array [mshr_t] of array [kind_t] of rd_rec;
   wr_bus: array [wb_t] of wr_rec;
   dram_fresh: array [page_t] of boolean;
-  -- a dropped dirty record is given up, so its page is not checked until the next ret writes it
-  lost: array [page_t] of boolean;
+  -- a drop ends the phase, and no request follows it
+  dropped: boolean;
 
 function line_of(p: page_t): line_t;
 begin
@@ -253,15 +253,15 @@ begin
   flushing := false;
   for p: page_t do
     dram_fresh[p] := true;
-    lost[p] := false;
   end;
+  dropped := false;
 end;
 
 -- requests
 
 ruleset s: slot_t; p: page_t do
   rule "request hits"
-    slot[s].state = SlotFree & cached(p) & line[line_of(p)].state = LineValid
+    !dropped & slot[s].state = SlotFree & cached(p) & line[line_of(p)].state = LineValid
       & line[line_of(p)].pin < SLOTS
   ==>
   var l: line_t;
@@ -274,7 +274,7 @@ ruleset s: slot_t; p: page_t do
   end;
 
   rule "request joins a pending fill"
-    slot[s].state = SlotFree & cached(p) & line[line_of(p)].state = LineFilling
+    !dropped & slot[s].state = SlotFree & cached(p) & line[line_of(p)].state = LineFilling
       & line[line_of(p)].pin < SLOTS
   ==>
   var l: line_t;
@@ -289,7 +289,7 @@ end;
 
 ruleset s: slot_t; p: page_t; v: line_t; m: mshr_t do
   rule "request misses"
-    slot[s].state = SlotFree & !cached(p) & !mshr[m].busy & victim_ok(v)
+    !dropped & slot[s].state = SlotFree & !cached(p) & !mshr[m].busy & victim_ok(v)
       & !(line[v].state = LineValid & line[v].dirty & !free_wb())
   ==>
   begin
@@ -355,9 +355,7 @@ ruleset m: mshr_t; k: kind_t do
     end;
     rd_free(fill_rd[m][k]);
     if mshr[m].done[Coord] & mshr[m].done[Dist] then
-      if !lost[mshr[m].page] then
-        assert mshr[m].fresh "refill saw a stale distance record";
-      end;
+      assert mshr[m].fresh "refill saw a stale distance record";
       line[l].state := LineValid;
       for s: slot_t do
         if slot[s].state = SlotWaiting & slot[s].line = l then
@@ -384,9 +382,7 @@ ruleset s: slot_t do
     if line[l].data_page != slot[s].page then
       error "delivery carries another page's record";
     end;
-    if !lost[slot[s].page] then
-      assert line[l].data_fresh "delivery carries a stale distance record";
-    end;
+    assert line[l].data_fresh "delivery carries a stale distance record";
     slot[s].state := SlotDelivered;
     dlv_order[dlv_count] := s;
     dlv_count := dlv_count + 1;
@@ -410,7 +406,6 @@ ruleset write: boolean do
     if write then
       line[l].dirty := true;
       line[l].data_fresh := true;
-      lost[slot[s].page] := false;
       make_stale(slot[s].page, l);
     end;
     for i: pos_t do
@@ -508,11 +503,9 @@ rule "drop"
   & (exists l: line_t do line[l].state = LineValid end)
 ==>
 begin
+  dropped := true;
   for l: line_t do
     if line[l].state = LineValid then
-      if line[l].dirty then
-        lost[line[l].page] := true;
-      end;
       line[l].state := LineInvalid;
       undefine line[l].page;
       line[l].dirty := false;
@@ -547,12 +540,12 @@ invariant "a dirty line is valid"
 
 invariant "a valid line holds the latest record of its page"
   forall l: line_t do
-    (line[l].state = LineValid & !lost[line[l].page]) -> (line[l].data_page = line[l].page & line[l].data_fresh)
+    line[l].state = LineValid -> (line[l].data_page = line[l].page & line[l].data_fresh)
   end;
 
 invariant "memory is up to date for a page with no dirty line and no write-back"
   forall p: page_t do
-    (!lost[p]
+    (!dropped
       & !(exists l: line_t do line[l].state = LineValid & line[l].page = p & line[l].dirty end)
       & !(exists w: wb_t do wb[w].state != WbFree & wb[w].page = p end))
     -> dram_fresh[p]

@@ -1,0 +1,1032 @@
+-- page cache pipeline, one rule firing per clock cycle
+
+-- cut down to finish within five minutes, see the protocol models manual
+const
+  LINES: 2;
+  MSHRS: 2;
+  PAGES: 3;
+  WBS: 2;
+  WAITERS: 2;
+  -- requests in flight from lookup to ret, and deliveries the lanes hold before their ret
+  REQUESTS: 2;
+  LANES_DEPTH: 2;
+  OUT_DEPTH: 2;
+  COPY_DEPTH: 2;
+  DIST_BEATS: 2;
+  -- set to false to keep every bus channel ready
+  BUS_BACKPRESSURE: true;
+  -- set to false to leave flush and drop out of the environment
+  FLUSH_DROP: false;
+  -- set to false to let a delivery read a line whose accepted ret has not been written yet
+  RET_HAZARD_STALL: true;
+  -- set to false to let a fill be issued before the victim's copy has been read
+  FILL_WAITS_FOR_COPY: true;
+
+type
+  page_t: 0..PAGES-1;
+  line_t: 0..LINES-1;
+  mshr_t: 0..MSHRS-1;
+  wb_t: 0..WBS-1;
+  waiter_t: 0..WAITERS-1;
+  beat_t: 0..DIST_BEATS-1;
+  pin_t: 0..REQUESTS;
+  kind_t: enum { Coord, Dist };
+
+  line_rec: record
+    valid: boolean;
+    filling: boolean;
+    dirty: boolean;
+    copying: boolean;
+    pin: pin_t;
+    page: page_t;
+  end;
+
+  -- what the banks of a line hold, written by fills and rets only
+  bank_rec: record
+    coord_page: page_t;
+    dist_page: array [beat_t] of page_t;
+    dist_fresh: array [beat_t] of boolean;
+  end;
+
+  mshr_rec: record
+    busy: boolean;
+    line: line_t;
+    page: page_t;
+    need: array [kind_t] of boolean;
+    done: array [kind_t] of boolean;
+    dist_beat: beat_t;
+    wait_wb: array [wb_t] of boolean;
+  end;
+
+  waiter_rec: record
+    valid: boolean;
+    ready: boolean;
+    line: line_t;
+  end;
+
+  slot_rec: record
+    valid: boolean;
+    line: line_t;
+  end;
+
+  fill_rec: record
+    valid: boolean;
+    mshr: mshr_t;
+    kind: kind_t;
+    page: page_t;
+    fresh: boolean;
+  end;
+
+  issue_rec: record
+    valid: boolean;
+    mshr: mshr_t;
+    kind: kind_t;
+  end;
+
+  ret_rec: record
+    valid: boolean;
+    line: line_t;
+    write: boolean;
+  end;
+
+  copy_rec: record
+    valid: boolean;
+    id: wb_t;
+    line: line_t;
+  end;
+
+  wbbuf_rec: record
+    valid: boolean;
+    id: wb_t;
+    page: page_t;
+    fresh: boolean;
+    aw_loaded: boolean;
+    aw_accepted: boolean;
+    beat: beat_t;
+  end;
+
+  wb_rec: record
+    valid: boolean;
+    page: page_t;
+    wait_wb: array [wb_t] of boolean;
+  end;
+
+  rd_bus_rec: record
+    busy: boolean;
+    page: page_t;
+    left: 0..DIST_BEATS;
+  end;
+
+  wr_bus_state_t: enum { WrIdle, WrAddr, WrDone };
+
+  wr_bus_rec: record
+    state: wr_bus_state_t;
+    page: page_t;
+    fresh: boolean;
+  end;
+
+  req_t: 0..PAGES;
+  ret_in_t: enum { RetNone, RetClean, RetWrite };
+  other_t: enum { OtherNone, OtherRsp0, OtherRsp1, OtherFlush, OtherDrop };
+  beat_in_t: 0..2 * MSHRS;
+
+var
+  line: array [line_t] of line_rec;
+  bank: array [line_t] of bank_rec;
+  mshr: array [mshr_t] of mshr_rec;
+  waiter: array [waiter_t] of waiter_rec;
+  req_q: slot_rec;
+  req_page: page_t;
+  hit_q: slot_rec;
+  d0: slot_rec;
+  out_q: array [0..OUT_DEPTH-1] of slot_rec;
+  lanes: array [0..LANES_DEPTH-1] of slot_rec;
+  ret_q: ret_rec;
+  fill_q: fill_rec;
+  i0: issue_rec;
+  i1: issue_rec;
+  copy_q: array [0..COPY_DEPTH-1] of copy_rec;
+  c1: copy_rec;
+  c1_fresh: boolean;
+  wbbuf: wbbuf_rec;
+  wb: array [wb_t] of wb_rec;
+  flushing: boolean;
+  rd_bus: array [mshr_t] of array [kind_t] of rd_bus_rec;
+  wr_bus: array [wb_t] of wr_bus_rec;
+  dram_fresh: array [page_t] of boolean;
+  lost: array [page_t] of boolean;
+
+function cached(p: page_t): boolean;
+begin
+  return exists l: line_t do line[l].valid & line[l].page = p end;
+end;
+
+function line_of(p: page_t): line_t;
+begin
+  for l: line_t do
+    if line[l].valid & line[l].page = p then
+      return l;
+    end;
+  end;
+  error "line_of called for a page that is not cached";
+end;
+
+function replaceable(l: line_t): boolean;
+begin
+  return !line[l].filling & line[l].pin = 0 & !line[l].copying;
+end;
+
+function free_mshr_exists(): boolean;
+begin
+  return exists m: mshr_t do !mshr[m].busy end;
+end;
+
+function free_waiter_exists(): boolean;
+begin
+  return exists w: waiter_t do !waiter[w].valid end;
+end;
+
+function free_wb_exists(): boolean;
+begin
+  return exists w: wb_t do !wb[w].valid end;
+end;
+
+function copy_count(): 0..COPY_DEPTH;
+var n: 0..COPY_DEPTH;
+begin
+  n := 0;
+  for i: 0..COPY_DEPTH-1 do
+    if copy_q[i].valid then
+      n := n + 1;
+    end;
+  end;
+  return n;
+end;
+
+function out_count(): 0..OUT_DEPTH;
+var n: 0..OUT_DEPTH;
+begin
+  n := 0;
+  for i: 0..OUT_DEPTH-1 do
+    if out_q[i].valid then
+      n := n + 1;
+    end;
+  end;
+  return n;
+end;
+
+function lanes_count(): 0..LANES_DEPTH;
+var n: 0..LANES_DEPTH;
+begin
+  n := 0;
+  for i: 0..LANES_DEPTH-1 do
+    if lanes[i].valid then
+      n := n + 1;
+    end;
+  end;
+  return n;
+end;
+
+function sum_pins_outstanding(): 0..2 * (LANES_DEPTH + WAITERS);
+var n: 0..2 * (LANES_DEPTH + WAITERS);
+begin
+  n := 0;
+  for l: line_t do
+    n := n + line[l].pin;
+  end;
+  if req_q.valid then
+    n := n + 1;
+  end;
+  return n;
+end;
+
+function beat_ok(b: beat_in_t): boolean;
+begin
+  if b = 0 then
+    return true;
+  end;
+  return rd_bus[(b - 1) / 2][((b - 1) % 2 = 0) ? Coord : Dist].busy;
+end;
+
+function rsp_ok(o: other_t): boolean;
+begin
+  if o = OtherRsp0 then
+    return wr_bus[0].state = WrDone;
+  end;
+  if o = OtherRsp1 then
+    return WBS > 1 & wr_bus[WBS - 1].state = WrDone;
+  end;
+  return true;
+end;
+
+-- victim choice: invalid, then clean, then dirty, lowest index first
+function pick_victim(): line_t;
+begin
+  for l: line_t do
+    if replaceable(l) & !line[l].valid then
+      return l;
+    end;
+  end;
+  for l: line_t do
+    if replaceable(l) & !line[l].dirty then
+      return l;
+    end;
+  end;
+  for l: line_t do
+    if replaceable(l) then
+      return l;
+    end;
+  end;
+  error "no victim";
+end;
+
+function first_free_mshr(): mshr_t;
+begin
+  for m: mshr_t do
+    if !mshr[m].busy then
+      return m;
+    end;
+  end;
+  error "no free MSHR";
+end;
+
+function first_free_waiter(): waiter_t;
+begin
+  for w: waiter_t do
+    if !waiter[w].valid then
+      return w;
+    end;
+  end;
+  error "no free waiter";
+end;
+
+function first_free_wb(): wb_t;
+begin
+  for w: wb_t do
+    if !wb[w].valid then
+      return w;
+    end;
+  end;
+  error "no free write-back entry";
+end;
+
+function flush_candidate_exists(): boolean;
+begin
+  return exists l: line_t do line[l].valid & line[l].dirty & !line[l].filling & !line[l].copying end;
+end;
+
+function flush_candidate(): line_t;
+begin
+  for l: line_t do
+    if line[l].valid & line[l].dirty & !line[l].filling & !line[l].copying then
+      return l;
+    end;
+  end;
+  error "no flush candidate";
+end;
+
+function mshr_eligible(m: mshr_t; k: kind_t): boolean;
+begin
+  return mshr[m].busy & mshr[m].need[k]
+    & !(FILL_WAITS_FOR_COPY & line[mshr[m].line].copying)
+    & (forall w: wb_t do !mshr[m].wait_wb[w] end);
+end;
+
+procedure make_stale(p: page_t; keep: line_t);
+begin
+  dram_fresh[p] := false;
+  for l: line_t do
+    for b: beat_t do
+      if l != keep & !isundefined(bank[l].dist_page[b]) then
+        if bank[l].dist_page[b] = p then
+          bank[l].dist_fresh[b] := false;
+        end;
+      end;
+    end;
+  end;
+  if c1.valid then
+    if wb[c1.id].page = p then
+      c1_fresh := false;
+    end;
+  end;
+  if wbbuf.valid & wbbuf.page = p then
+    wbbuf.fresh := false;
+  end;
+  for w: wb_t do
+    if wr_bus[w].state != WrIdle & wr_bus[w].page = p then
+      wr_bus[w].fresh := false;
+    end;
+  end;
+  if fill_q.valid & fill_q.page = p then
+    fill_q.fresh := false;
+  end;
+end;
+
+procedure clear_slot(var s: slot_rec);
+begin
+  s.valid := false;
+  undefine s.line;
+end;
+
+procedure clear_issue(var s: issue_rec);
+begin
+  s.valid := false;
+  undefine s.mshr;
+  undefine s.kind;
+end;
+
+procedure clear_copy(var s: copy_rec);
+begin
+  s.valid := false;
+  undefine s.id;
+  undefine s.line;
+end;
+
+procedure clear_mshr(m: mshr_t);
+begin
+  mshr[m].busy := false;
+  undefine mshr[m].line;
+  undefine mshr[m].page;
+  undefine mshr[m].dist_beat;
+  for k: kind_t do
+    mshr[m].need[k] := false;
+    mshr[m].done[k] := false;
+  end;
+  for w: wb_t do
+    mshr[m].wait_wb[w] := false;
+  end;
+end;
+
+procedure clear_waiter(w: waiter_t);
+begin
+  waiter[w].valid := false;
+  waiter[w].ready := false;
+  undefine waiter[w].line;
+end;
+
+procedure clear_wb(w: wb_t);
+begin
+  wb[w].valid := false;
+  undefine wb[w].page;
+  for o: wb_t do
+    wb[w].wait_wb[o] := false;
+  end;
+end;
+
+procedure clear_wbbuf();
+begin
+  wbbuf.valid := false;
+  undefine wbbuf.id;
+  undefine wbbuf.page;
+  undefine wbbuf.fresh;
+  wbbuf.aw_loaded := false;
+  wbbuf.aw_accepted := false;
+  undefine wbbuf.beat;
+end;
+
+procedure clear_fill();
+begin
+  fill_q.valid := false;
+  undefine fill_q.mshr;
+  undefine fill_q.kind;
+  undefine fill_q.page;
+  undefine fill_q.fresh;
+end;
+
+procedure clear_ret();
+begin
+  ret_q.valid := false;
+  undefine ret_q.line;
+  undefine ret_q.write;
+end;
+
+procedure wb_alloc(w: wb_t; l: line_t; p: page_t; freed: wb_t; freeing: boolean);
+var tail: 0..COPY_DEPTH;
+begin
+  wb[w].valid := true;
+  wb[w].page := p;
+  for o: wb_t do
+    wb[w].wait_wb[o] := o != w & wb[o].valid & wb[o].page = p & !(freeing & o = freed);
+  end;
+  tail := copy_count();
+  assert tail < COPY_DEPTH "copy queue overflow";
+  copy_q[tail].valid := true;
+  copy_q[tail].id := w;
+  copy_q[tail].line := l;
+  line[l].copying := true;
+end;
+
+startstate "reset"
+begin
+  for l: line_t do
+    line[l].valid := false;
+    line[l].filling := false;
+    line[l].dirty := false;
+    line[l].copying := false;
+    line[l].pin := 0;
+    undefine line[l].page;
+    undefine bank[l];
+  end;
+  for m: mshr_t do
+    clear_mshr(m);
+    for k: kind_t do
+      rd_bus[m][k].busy := false;
+      undefine rd_bus[m][k].page;
+      rd_bus[m][k].left := 0;
+    end;
+  end;
+  for w: waiter_t do
+    clear_waiter(w);
+  end;
+  clear_slot(req_q);
+  undefine req_page;
+  clear_slot(hit_q);
+  clear_slot(d0);
+  for i: 0..OUT_DEPTH-1 do
+    clear_slot(out_q[i]);
+  end;
+  for i: 0..LANES_DEPTH-1 do
+    clear_slot(lanes[i]);
+  end;
+  clear_ret();
+  clear_fill();
+  clear_issue(i0);
+  clear_issue(i1);
+  for i: 0..COPY_DEPTH-1 do
+    clear_copy(copy_q[i]);
+  end;
+  clear_copy(c1);
+  undefine c1_fresh;
+  clear_wbbuf();
+  for w: wb_t do
+    clear_wb(w);
+    wr_bus[w].state := WrIdle;
+    undefine wr_bus[w].page;
+    undefine wr_bus[w].fresh;
+  end;
+  flushing := false;
+  for p: page_t do
+    dram_fresh[p] := true;
+    lost[p] := false;
+  end;
+end;
+
+-- one clock cycle. Every decision reads the registers as they were at the start of the cycle, and the
+-- updates are applied together afterwards, the way the flops take them at the edge.
+ruleset req_in: req_t; ret_in: ret_in_t; bus_ready: boolean; beat_in: beat_in_t; other: other_t do
+  rule "cycle"
+    -- the environment: drop only between phases, and a ret only for a delivery the lanes hold
+    !(other = OtherDrop & !((forall l: line_t do line[l].pin = 0 end) & (forall m: mshr_t do !mshr[m].busy end)))
+    & !(ret_in != RetNone & lanes_count() = 0)
+    & !(req_in < PAGES & (sum_pins_outstanding() >= REQUESTS))
+    & beat_ok(beat_in)
+    & (BUS_BACKPRESSURE | bus_ready)
+    & (FLUSH_DROP | (other != OtherFlush & other != OtherDrop))
+    & !(other = OtherDrop & (req_q.valid | req_in < PAGES))
+    & rsp_ok(other)
+  ==>
+  var
+    -- decisions taken from the registers of this cycle
+    fill_write: boolean;
+    fill_line: line_t;
+    fill_complete: boolean;
+    ret_apply: boolean;
+    ret_write: boolean;
+    ret_line: line_t;
+    look: boolean;
+    look_line: line_t;
+    look_hit: boolean;
+    look_join: boolean;
+    look_miss: boolean;
+    look_done: boolean;
+    victim: line_t;
+    victim_dirty: boolean;
+    new_mshr: mshr_t;
+    new_waiter: waiter_t;
+    new_wb: wb_t;
+    copy_read: boolean;
+    copy_line: line_t;
+    dlv_pop: boolean;
+    sel_hit: boolean;
+    sel_waiter: boolean;
+    sel_w: waiter_t;
+    sel_line: line_t;
+    dread: boolean;
+    credit: 0..OUT_DEPTH + 1;
+    rd_take: boolean;
+    i1_load: boolean;
+    i0_load: boolean;
+    i0_m: mshr_t;
+    i0_k: kind_t;
+    aw_take: boolean;
+    w_take: boolean;
+    aw_load: boolean;
+    flush_alloc: boolean;
+    flush_line: line_t;
+    rsp_free: boolean;
+    rsp_id: wb_t;
+    m: mshr_t;
+    k: kind_t;
+    n: 0..LANES_DEPTH;
+  begin
+    -- write response
+    rsp_free := other = OtherRsp0 | other = OtherRsp1;
+    if rsp_free then
+      rsp_id := (other = OtherRsp0) ? 0 : 1;
+      if !wb[rsp_id].valid then
+        error "write response for a free write-back entry";
+      end;
+    else
+      rsp_id := 0;
+    end;
+
+    -- fill stage
+    fill_write := fill_q.valid;
+    fill_complete := false;
+    undefine fill_line;
+    if fill_write then
+      m := fill_q.mshr;
+      if !mshr[m].busy then
+        error "fill beat for a free MSHR";
+      end;
+      fill_line := mshr[m].line;
+      if line[fill_line].copying then
+        error "fill overwrites a line before its write-back copy";
+      end;
+      if fill_q.kind = Coord then
+        fill_complete := mshr[m].done[Dist];
+      else
+        fill_complete := mshr[m].done[Coord] & mshr[m].dist_beat = DIST_BEATS - 1;
+      end;
+    end;
+
+    -- ret stage, stalled by a distance fill beat on the same write port
+    ret_apply := ret_q.valid & !(fill_write & fill_q.kind = Dist);
+    ret_write := ret_apply & ret_q.write;
+    if ret_q.valid then
+      ret_line := ret_q.line;
+    else
+      undefine ret_line;
+    end;
+
+    -- lookup
+    look := req_q.valid;
+    look_hit := false;
+    look_join := false;
+    look_miss := false;
+    look_done := false;
+    undefine look_line;
+    undefine victim;
+    victim_dirty := false;
+    undefine new_mshr;
+    undefine new_waiter;
+    undefine new_wb;
+    if look then
+      if cached(req_page) then
+        look_line := line_of(req_page);
+        if !line[look_line].filling then
+          look_hit := true;
+          look_done := !hit_q.valid;
+        else
+          look_join := true;
+          look_done := free_waiter_exists();
+          if look_done then
+            new_waiter := first_free_waiter();
+          end;
+        end;
+      else
+        look_miss := true;
+        if free_mshr_exists() & free_waiter_exists()
+            & (exists l: line_t do replaceable(l) end) then
+          victim := pick_victim();
+          victim_dirty := line[victim].valid & line[victim].dirty;
+          look_done := !victim_dirty | (free_wb_exists() & copy_count() < COPY_DEPTH);
+          if look_done then
+            new_mshr := first_free_mshr();
+            new_waiter := first_free_waiter();
+            if victim_dirty then
+              new_wb := first_free_wb();
+            end;
+          end;
+        end;
+      end;
+    end;
+
+    -- flush scan, when the lookup allocates no write-back
+    flush_alloc := flushing & flush_candidate_exists() & free_wb_exists()
+      & copy_count() < COPY_DEPTH & !(look_done & victim_dirty);
+    if flush_alloc then
+      flush_line := flush_candidate();
+      new_wb := first_free_wb();
+    else
+      undefine flush_line;
+    end;
+
+    -- copy read has the read port first
+    copy_read := copy_q[0].valid & !wbbuf.valid & !c1.valid;
+    if copy_read then
+      copy_line := copy_q[0].line;
+    else
+      undefine copy_line;
+    end;
+
+    -- delivery choice and read
+    dlv_pop := out_q[0].valid & lanes_count() < LANES_DEPTH;
+    credit := OUT_DEPTH - out_count() - (d0.valid ? 1 : 0) + (dlv_pop ? 1 : 0);
+    sel_hit := false;
+    sel_waiter := false;
+    undefine sel_w;
+    undefine sel_line;
+    if !copy_read & credit > 0 then
+      if hit_q.valid & !(RET_HAZARD_STALL & ret_q.valid & ret_q.write & ret_line = hit_q.line) then
+        sel_hit := true;
+        sel_line := hit_q.line;
+      else
+        for w: waiter_t do
+          if !sel_waiter & waiter[w].valid & waiter[w].ready
+              & !(RET_HAZARD_STALL & ret_q.valid & ret_q.write & ret_line = waiter[w].line) then
+            sel_waiter := true;
+            sel_w := w;
+            sel_line := waiter[w].line;
+          end;
+        end;
+      end;
+    end;
+    dread := sel_hit | sel_waiter;
+    if dread then
+      if ret_q.valid & ret_q.write & ret_line = sel_line then
+        error "delivery misses a ret that was already accepted";
+      end;
+      if line[sel_line].page != bank[sel_line].coord_page then
+        error "delivery reads another page's coordinates";
+      end;
+      for b: beat_t do
+        if bank[sel_line].dist_page[b] != line[sel_line].page then
+          error "delivery reads another page's distance record";
+        end;
+        if !lost[line[sel_line].page] & !bank[sel_line].dist_fresh[b] then
+          error "delivery reads a stale distance record";
+        end;
+      end;
+    end;
+
+    -- read issue
+    rd_take := i1.valid & bus_ready;
+    i1_load := i0.valid & (!i1.valid | rd_take);
+    i0_load := false;
+    undefine i0_m;
+    undefine i0_k;
+    if !i0.valid | i1_load then
+      for mm: mshr_t do
+        for kk: kind_t do
+          if !i0_load & mshr_eligible(mm, kk) then
+            i0_load := true;
+            i0_m := mm;
+            i0_k := kk;
+          end;
+        end;
+      end;
+    end;
+
+    -- write-back address and data
+    aw_take := wbbuf.aw_loaded & !wbbuf.aw_accepted & bus_ready;
+    w_take := wbbuf.valid & wbbuf.aw_accepted & bus_ready;
+    aw_load := wbbuf.valid & !wbbuf.aw_loaded & (forall o: wb_t do !wb[wbbuf.id].wait_wb[o] end);
+
+    -- apply
+    -- bus side of this cycle
+    if rd_take then
+      if rd_bus[i1.mshr][i1.kind].busy then
+        error "read ID reused while its burst is outstanding";
+      end;
+      rd_bus[i1.mshr][i1.kind].busy := true;
+      rd_bus[i1.mshr][i1.kind].page := mshr[i1.mshr].page;
+      rd_bus[i1.mshr][i1.kind].left := (i1.kind = Coord) ? 1 : DIST_BEATS;
+    end;
+    if aw_take then
+      wr_bus[wbbuf.id].state := WrAddr;
+      wr_bus[wbbuf.id].page := wbbuf.page;
+      wr_bus[wbbuf.id].fresh := wbbuf.fresh;
+    end;
+
+    -- fill write
+    if fill_write then
+      m := fill_q.mshr;
+      if fill_q.kind = Coord then
+        bank[fill_line].coord_page := fill_q.page;
+        mshr[m].done[Coord] := true;
+      else
+        bank[fill_line].dist_page[mshr[m].dist_beat] := fill_q.page;
+        bank[fill_line].dist_fresh[mshr[m].dist_beat] := fill_q.fresh;
+        if mshr[m].dist_beat = DIST_BEATS - 1 then
+          mshr[m].done[Dist] := true;
+        else
+          mshr[m].dist_beat := mshr[m].dist_beat + 1;
+        end;
+      end;
+      if fill_complete then
+        line[fill_line].filling := false;
+        for w: waiter_t do
+          if waiter[w].valid & waiter[w].line = fill_line then
+            waiter[w].ready := true;
+          end;
+        end;
+        clear_mshr(m);
+      end;
+    end;
+
+    -- ret
+    if ret_apply then
+      if line[ret_q.line].pin = 0 | !line[ret_q.line].valid then
+        error "ret for a line that is not pinned";
+      end;
+      line[ret_q.line].pin := line[ret_q.line].pin - 1;
+      if ret_write then
+        line[ret_q.line].dirty := true;
+        for b: beat_t do
+          bank[ret_q.line].dist_page[b] := line[ret_q.line].page;
+          bank[ret_q.line].dist_fresh[b] := true;
+        end;
+        lost[line[ret_q.line].page] := false;
+        make_stale(line[ret_q.line].page, ret_q.line);
+      end;
+      clear_ret();
+    end;
+
+    -- lookup
+    if look_done then
+      if look_hit then
+        line[look_line].pin := line[look_line].pin + 1;
+        hit_q.valid := true;
+        hit_q.line := look_line;
+      elsif look_join then
+        line[look_line].pin := line[look_line].pin + 1;
+        waiter[new_waiter].valid := true;
+        waiter[new_waiter].ready := fill_complete & fill_line = look_line;
+        waiter[new_waiter].line := look_line;
+      else
+        if victim_dirty then
+          wb_alloc(new_wb, victim, line[victim].page, rsp_id, rsp_free);
+        end;
+        mshr[new_mshr].busy := true;
+        mshr[new_mshr].line := victim;
+        mshr[new_mshr].page := req_page;
+        mshr[new_mshr].need[Coord] := true;
+        mshr[new_mshr].need[Dist] := true;
+        mshr[new_mshr].done[Coord] := false;
+        mshr[new_mshr].done[Dist] := false;
+        mshr[new_mshr].dist_beat := 0;
+        for w: wb_t do
+          mshr[new_mshr].wait_wb[w] := wb[w].valid & wb[w].page = req_page & !(rsp_free & rsp_id = w);
+        end;
+        line[victim].valid := true;
+        line[victim].filling := true;
+        line[victim].dirty := false;
+        line[victim].page := req_page;
+        line[victim].pin := 1;
+        waiter[new_waiter].valid := true;
+        waiter[new_waiter].ready := false;
+        waiter[new_waiter].line := victim;
+      end;
+      clear_slot(req_q);
+      undefine req_page;
+    end;
+
+    -- flush
+    if flush_alloc then
+      wb_alloc(new_wb, flush_line, line[flush_line].page, rsp_id, rsp_free);
+      if !ret_write | ret_line != flush_line then
+        line[flush_line].dirty := false;
+      end;
+    end;
+    if flushing & !flush_candidate_exists() then
+      flushing := false;
+    end;
+
+    -- write response frees its entry and every wait on it
+    if rsp_free then
+      for o: wb_t do
+        wb[o].wait_wb[rsp_id] := false;
+      end;
+      for mm: mshr_t do
+        mshr[mm].wait_wb[rsp_id] := false;
+      end;
+      clear_wb(rsp_id);
+      -- the memory commits a write as it responds, in any order across IDs
+      dram_fresh[wr_bus[rsp_id].page] := wr_bus[rsp_id].fresh;
+      wr_bus[rsp_id].state := WrIdle;
+      undefine wr_bus[rsp_id].page;
+      undefine wr_bus[rsp_id].fresh;
+    end;
+
+    -- delivery pipeline
+    if dlv_pop then
+      n := lanes_count();
+      lanes[n].valid := true;
+      lanes[n].line := out_q[0].line;
+      for i: 0..OUT_DEPTH-2 do
+        out_q[i] := out_q[i + 1];
+      end;
+      clear_slot(out_q[OUT_DEPTH - 1]);
+    end;
+    if d0.valid then
+      out_q[out_count()] := d0;
+      clear_slot(d0);
+    end;
+    if dread then
+      d0.valid := true;
+      d0.line := sel_line;
+      if sel_hit then
+        clear_slot(hit_q);
+      else
+        clear_waiter(sel_w);
+      end;
+    end;
+
+    -- copy read and write-back buffer
+    if c1.valid then
+      wbbuf.valid := true;
+      wbbuf.id := c1.id;
+      wbbuf.page := wb[c1.id].page;
+      wbbuf.fresh := c1_fresh;
+      wbbuf.aw_loaded := false;
+      wbbuf.aw_accepted := false;
+      wbbuf.beat := 0;
+      clear_copy(c1);
+      undefine c1_fresh;
+    end;
+    if copy_read then
+      line[copy_line].copying := false;
+      c1 := copy_q[0];
+      for b: beat_t do
+        if bank[copy_line].dist_page[b] != wb[copy_q[0].id].page then
+          error "write-back copies another page's record";
+        end;
+      end;
+      -- the read samples the banks before a ret of this cycle lands
+      c1_fresh := forall b: beat_t do bank[copy_line].dist_fresh[b] end;
+      for i: 0..COPY_DEPTH-2 do
+        copy_q[i] := copy_q[i + 1];
+      end;
+      clear_copy(copy_q[COPY_DEPTH - 1]);
+    end;
+    if aw_take then
+      wbbuf.aw_accepted := true;
+    end;
+    if aw_load then
+      wbbuf.aw_loaded := true;
+    end;
+    if w_take then
+      if wbbuf.beat = DIST_BEATS - 1 then
+        wr_bus[wbbuf.id].state := WrDone;
+        clear_wbbuf();
+      else
+        wbbuf.beat := wbbuf.beat + 1;
+      end;
+    end;
+
+    -- read issue
+    if rd_take then
+      clear_issue(i1);
+    end;
+    if i1_load then
+      i1 := i0;
+      clear_issue(i0);
+    end;
+    if i0_load then
+      i0.valid := true;
+      i0.mshr := i0_m;
+      i0.kind := i0_k;
+      mshr[i0_m].need[i0_k] := false;
+    end;
+
+    -- inputs of this cycle land in the stage registers
+    clear_fill();
+    if beat_in > 0 then
+      m := (beat_in - 1) / 2;
+      k := ((beat_in - 1) % 2 = 0) ? Coord : Dist;
+      fill_q.valid := true;
+      fill_q.mshr := m;
+      fill_q.kind := k;
+      fill_q.page := rd_bus[m][k].page;
+      fill_q.fresh := dram_fresh[rd_bus[m][k].page];
+      rd_bus[m][k].left := rd_bus[m][k].left - 1;
+      if rd_bus[m][k].left = 0 then
+        rd_bus[m][k].busy := false;
+        undefine rd_bus[m][k].page;
+      end;
+    end;
+    if ret_in != RetNone & !ret_q.valid then
+      ret_q.valid := true;
+      ret_q.line := lanes[0].line;
+      ret_q.write := ret_in = RetWrite;
+      for i: 0..LANES_DEPTH-2 do
+        lanes[i] := lanes[i + 1];
+      end;
+      clear_slot(lanes[LANES_DEPTH - 1]);
+    end;
+    if req_in < PAGES & !req_q.valid then
+      req_q.valid := true;
+      req_page := req_in;
+    end;
+    if other = OtherFlush then
+      flushing := true;
+    end;
+    if other = OtherDrop then
+      for l: line_t do
+        if line[l].valid & !line[l].filling then
+          if line[l].dirty then
+            lost[line[l].page] := true;
+          end;
+          line[l].valid := false;
+          line[l].dirty := false;
+          undefine line[l].page;
+        end;
+      end;
+    end;
+  end;
+end;
+
+function references(l: line_t): 0..3 * REQUESTS + 4;
+var n: 0..3 * REQUESTS + 4;
+begin
+  n := 0;
+  if hit_q.valid & hit_q.line = l then
+    n := n + 1;
+  end;
+  if d0.valid & d0.line = l then
+    n := n + 1;
+  end;
+  for w: waiter_t do
+    if waiter[w].valid & waiter[w].line = l then
+      n := n + 1;
+    end;
+  end;
+  for i: 0..OUT_DEPTH-1 do
+    if out_q[i].valid & out_q[i].line = l then
+      n := n + 1;
+    end;
+  end;
+  for i: 0..LANES_DEPTH-1 do
+    if lanes[i].valid & lanes[i].line = l then
+      n := n + 1;
+    end;
+  end;
+  if ret_q.valid & ret_q.line = l then
+    n := n + 1;
+  end;
+  return n;
+end;
+
+invariant "a page is held by at most one line"
+  forall a: line_t do forall b: line_t do
+    (a != b & line[a].valid & line[b].valid) -> line[a].page != line[b].page
+  end end;
+
+invariant "pin count equals the requests holding the line"
+  forall l: line_t do line[l].pin = references(l) end;
+
+invariant "a filling line has one MSHR"
+  forall l: line_t do
+    line[l].filling = (exists m: mshr_t do mshr[m].busy & mshr[m].line = l end)
+  end;
