@@ -1,0 +1,126 @@
+Page cache protocol models
+==========================
+
+The page cache (``hfps_pcache``) and its traffic through the memory port are model-checked in Murphi. Two models are kept in ``model/``. ``pcache_msgs.m`` describes the cache one message at a time: request lookup, MSHR allocation, fills, secondary requests, pins and rets, victim write-back, flush and drop, and the memory's responses. ``pcache_pipe.m`` describes the cache pipeline cycle by cycle, with the tables and stage registers of ``hfps_pcache`` and only the stalls and bypasses listed under `Decisions`_. Both are run by ``model/run.sh`` (``make model``), which is not part of CI.
+
+Model contents
+--------------
+
+A page's distance record is the only data that changes, so both models track it as a freshness flag on every copy: the line banks, the write-back buffer, a write burst on the bus and the memory. A ret with ``write`` set makes the line's copy fresh and every other copy of that page stale. Coordinate records never change and are tracked only by the page whose record a bank holds.
+
+The memory port is modelled as one table of outstanding bursts per client, indexed by local ID (fill reads by MSHR and record kind, write-backs by write-back entry). A response is matched to its client and local ID, and a response that the receiving state does not expect is an error. The memory serves a read and commits a write at the moment it responds, and responses of different IDs come back in any order, so a read may overtake a write to the same address and two writes may commit in either order.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - size
+     - environment
+   * - ``pcache_msgs``
+     - 2 lines, 2 MSHRs, 3 pages, 2 write-back entries, 3 requests in flight
+     - any interleaving of requests, fills, rets with and without ``write``, flushes and a drop
+   * - ``pcache_pipe``
+     - 2 lines, 2 MSHRs, 3 pages, 2 write-back entries, 2 waiters, 2 requests in flight
+     - in every cycle any request, ret, read beat, write response and bus backpressure
+   * - ``pcache_pipe_flush``
+     - 1 line, 1 MSHR, 2 pages, otherwise as ``pcache_pipe``
+     - as ``pcache_pipe``, with flush and drop
+
+The pipeline model holds a request register, the lookup, a one-entry hit queue, the waiter table, the delivery read and a two-entry output queue in front of lanes that hold two deliveries, the ret register, the fill beat register, the two read issue stages, the copy queue, the copy read stage, a one-entry write-back buffer with its address and data phases, and the write-back table. A drop is offered only between phases, with no request in flight, nothing pinned and no MSHR busy. In the message model a drop ends the phase, and no request follows it.
+
+Properties
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - property
+     - models
+   * - a page is held by at most one line
+     - both
+   * - a filling line has exactly one MSHR, and that MSHR fills the page the line is tagged with
+     - both
+   * - the pin count equals the requests holding the line, and a ret always finds its line pinned
+     - both
+   * - a fill writes only a filling line, after the victim's record has been copied
+     - both
+   * - a write-back copies the record of the page it writes back
+     - both
+   * - a refill, and every delivery, carries the latest record of its page
+     - both
+   * - a delivery carries every ret accepted before its line is read
+     - pipe
+   * - memory is up to date for every page that has no dirty line and no write-back in flight
+     - msgs
+   * - a local ID is never reused while its burst is outstanding
+     - both
+   * - every request is delivered and returned, and every fill and write-back completes
+     - msgs (liveness), both (deadlock)
+
+In the pipeline model a page given up by a drop while dirty is not checked again until the next ret writes it.
+
+Decisions
+---------
+
+The following rules were fixed while writing the models, and the RTL follows them.
+
+1. A line is tagged with its new page when the miss allocates it, and the line stays in the filling state until the last beat of its fill is written. A second request for that page finds the filling line and joins its MSHR, so the tag lookup covers both hits and secondary requests.
+2. A refill does not issue its reads while any write-back of the same page has no write response.
+3. A write-back of a page does not present its address while an earlier write-back of the same page has no response. Without this rule a page that is flushed, written again and evicted has two writes in flight, and the memory can commit the older one last.
+4. A fill does not issue its reads until the victim's distance record has been read into the write-back buffer.
+5. A line with a copy pending is neither chosen as a victim nor flushed again, so each line has at most one copy pending and rule 4 can wait on a per-line flag.
+6. A ret is registered and written in the next cycle. A distance fill beat has the banks' write port first, and the ret waits.
+7. A delivery does not read a line while a ret with ``write`` for that line is registered and not yet written.
+8. A copy read has the banks' read port first, and no delivery is read in that cycle.
+9. The flush allocates a write-back only in a cycle in which the lookup allocates none. A ret written in the same cycle as the flush's allocation keeps the line dirty, which costs at most one extra write-back.
+10. A drop invalidates every line that is not filling and leaves pins alone. It is only used between phases.
+
+Findings
+--------
+
+Each rule above guards a failure that the checker reports when the rule is removed. ``model/run.sh`` applies each removal to a copy of the model and fails unless the checker reports it. Every finding has a directed test in the page cache testbench.
+
+.. list-table::
+   :header-rows: 1
+
+   * - rule removed
+     - counterexample
+     - test
+   * - 2
+     - a dirty page is evicted and requested again, and the refill is served before the write-back commits, so the refill sees the stale record
+     - ``pcache_refill_wb``
+   * - 3
+     - a dirty page is flushed, hit and written again, then evicted; the memory commits the eviction's write first and the flush's write last
+     - ``pcache_two_wb``
+   * - 4
+     - the fill of a dirty victim's line arrives before the copy and overwrites the record that was to be written back
+     - ``pcache_copy_race``
+   * - 5
+     - a flushed line is re-dirtied and evicted while its flush copy is pending, the first copy clears the wait, and the fill overwrites the record before the second copy
+     - ``pcache_copy_race``
+   * - 7
+     - a page is requested again while its first delivery is in the lanes, and its line is read for the second delivery after the first ret has been accepted but before it is written, so the second delivery misses that ret
+     - ``pcache_ret_hazard``
+
+Limits
+------
+
+Both models cover FPS mode only. Grouping reads no distance record and writes none back, so it adds no ordering. Clear, discard, error responses, query tags and slot masks are left out, and so are the other clients of the memory port, whose IDs are kept apart by the client field. The pipeline model is cut down to finish within five minutes. Its queues hold one or two entries instead of the RTL's depths, the write-back buffer holds one record instead of four, the request FIFO is a single register, and the coordinate record is one beat. Flush and drop are checked only at the one-line size, so a flush never meets a second line's fill there. The replacement order is lowest index first in the models and in the RTL.
+
+Every run below finishes without error, and every seeded fault of `Findings`_ is reported. The times were taken with the checker's default threads on a shared eight-core machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - states
+     - seconds
+   * - ``pcache_msgs``
+     - 198,044
+     - 14
+   * - ``pcache_pipe``
+     - 737,155
+     - 106
+   * - ``pcache_pipe_flush``
+     - 212,872
+     - 13
