@@ -20,7 +20,6 @@ type
   pos_t: 0..SLOTS-1;
   count_t: 0..SLOTS;
   kind_t: enum { Coord, Dist };
-  client_t: enum { ClientFill, ClientWb, ClientOther };
 
   line_state_t: enum { LineInvalid, LineFilling, LineValid };
 
