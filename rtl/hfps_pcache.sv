@@ -68,10 +68,6 @@ module hfps_pcache
   localparam int unsigned HitCountBits = $clog2(HitDepth + 1);
   localparam int unsigned OutDepth = 2;
   localparam int unsigned OutCountBits = $clog2(OutDepth + 1);
-  localparam int unsigned CoordBeats = PageCoordBytes / (DataBits / 8);
-  localparam int unsigned DistBeats = PageDistBytes / (DataBits / 8);
-  localparam int unsigned SlotsPerBeat = Lanes / CoordBeats;
-  localparam int unsigned DistsPerBeat = Lanes / DistBeats;
   localparam int unsigned RecordBits = 8 * PageDistBytes;
 
   typedef struct packed {
@@ -556,53 +552,30 @@ module hfps_pcache
     end
   end
 
-  // line banks, one per beat of each record
-  logic [CoordBeats-1:0][DataBits-1:0] coord_rdata;
-  logic [ DistBeats-1:0][DataBits-1:0] dist_rdata;
+  // line banks
+  point_t [Lanes-1:0] read_slot_data;
+  dist_t  [Lanes-1:0] read_dval;
 
-  for (genvar b = 0; b < CoordBeats; b++) begin : g_coord_bank
-    hfps_ram_1r1w #(
-        .DEPTH(Lines),
-        .WIDTH(DataBits)
-    ) u_bank (
-        .clk_i  (clk_i),
-        .re_i   (take_waiter || take_hit),
-        .raddr_i(sel.line),
-        .rdata_o(coord_rdata[b]),
-        .we_i   (fill_we && !fill_dist && fill_beat == 2'(b)),
-        .waddr_i(fill_line),
-        .wdata_i(fill_data)
-    );
-  end
-
-  for (genvar b = 0; b < DistBeats; b++) begin : g_dist_bank
-    logic                  fill_here;
-    logic                  dist_we;
-    logic [LineIdBits-1:0] dist_waddr;
-    logic [  DataBits-1:0] dist_wdata;
-    logic [LineIdBits-1:0] dist_raddr;
-
-    assign fill_here  = fill_we && fill_dist && fill_beat == 2'(b);
-    assign dist_we    = fill_here || ret_write;
-    assign dist_waddr = fill_here ? fill_line : ret_q.line;
-    assign dist_wdata = fill_here ? fill_data : ret_q.dval[b*DistsPerBeat+:DistsPerBeat];
-    assign dist_raddr = copy_valid ? copy_line : sel.line;
-
-    hfps_ram_1r1w #(
-        .DEPTH(Lines),
-        .WIDTH(DataBits)
-    ) u_bank (
-        .clk_i  (clk_i),
-        .re_i   (copy_valid || take_waiter || take_hit),
-        .raddr_i(dist_raddr),
-        .rdata_o(dist_rdata[b]),
-        .we_i   (dist_we),
-        .waddr_i(dist_waddr),
-        .wdata_i(dist_wdata)
-    );
-  end
-
-  assign dist_rdata_all = dist_rdata;
+  hfps_pcache_banks #(
+      .CFG(CFG)
+  ) u_banks (
+      .clk_i      (clk_i),
+      .fill_we_i  (fill_we),
+      .fill_line_i(fill_line),
+      .fill_dist_i(fill_dist),
+      .fill_beat_i(fill_beat),
+      .fill_data_i(fill_data),
+      .ret_we_i   (ret_write),
+      .ret_line_i (ret_q.line),
+      .ret_dval_i (ret_q.dval),
+      .read_i     (take_waiter || take_hit),
+      .read_line_i(sel.line),
+      .copy_i     (copy_valid),
+      .copy_line_i(copy_line),
+      .slot_o     (read_slot_data),
+      .dval_o     (read_dval),
+      .record_o   (dist_rdata_all)
+  );
 
   // deliveries
   page_dlv_t out_entry;
@@ -612,10 +585,8 @@ module hfps_pcache
     out_entry.line = d_meta_q.line;
     out_entry.page = d_meta_q.page;
     out_entry.mask = d_meta_q.mask;
-    for (int i = 0; i < Lanes; i++) begin
-      out_entry.slot[i] = coord_rdata[i/SlotsPerBeat][(i%SlotsPerBeat)*SlotBits+:$bits(point_t)];
-      out_entry.dval[i] = dist_rdata[i/DistsPerBeat][(i%DistsPerBeat)*DistBits+:DistBits];
-    end
+    out_entry.slot = read_slot_data;
+    out_entry.dval = read_dval;
   end
 
   hfps_fifo #(
@@ -770,9 +741,6 @@ module hfps_pcache
   a_drop_quiet :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
     drop_i |-> !look_valid && !mshr_busy && pinned == '0);
-  a_ret_fill_port :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
-    !(ret_write && fill_we && fill_dist));
   a_copy_port :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
     copy_valid |-> !(take_hit || take_waiter));
