@@ -183,6 +183,8 @@ module tb_pcache;
     tag_t  tag;
     mask_t mask;
     int    version;
+    bit    looked;
+    bit    hit;
   } outstanding_t;
 
   outstanding_t outstanding       [$];
@@ -211,6 +213,8 @@ module tb_pcache;
         o.tag = req.tag;
         o.mask = req.mask;
         o.version = latest(int'(req.page));
+        o.looked = 0;
+        o.hit = 0;
         if (!discard) begin
           outstanding.push_back(o);
         end
@@ -249,14 +253,30 @@ module tb_pcache;
     bit match;
     page  = int'(d.page);
     found = -1;
+    // hits leave in lookup order, so a hit delivery is the oldest hit outstanding
     foreach (outstanding[i]) begin
-      if (found < 0 && outstanding[i].page == page && outstanding[i].tag == d.tag
-          && outstanding[i].mask == d.mask) begin
+      if (found < 0 && outstanding[i].hit) begin
         found = i;
       end
     end
+    if (found >= 0 && !(outstanding[found].page == page && outstanding[found].tag == d.tag
+        && outstanding[found].mask == d.mask)) begin
+      found = -1;
+    end
     if (found < 0) begin
-      fail($sformatf("delivery of page %0d tag %0d matches no outstanding request", page, d.tag));
+      foreach (outstanding[i]) begin
+        if (found < 0 && outstanding[i].looked && !outstanding[i].hit && outstanding[i].page == page
+            && outstanding[i].tag == d.tag && outstanding[i].mask == d.mask) begin
+          found = i;
+        end
+      end
+    end
+    if (found < 0) begin
+      fail($sformatf(
+           "delivery of page %0d tag %0d matches no looked-up miss and is not the oldest hit",
+           page,
+           d.tag
+           ));
       return;
     end
     for (int i = 0; i < Lanes; i++) begin
@@ -594,7 +614,21 @@ module tb_pcache;
         fail("hit and miss in one cycle");
       end
       if (hit || miss) begin
+        int next;
         lookups++;
+        // lookups follow the request order
+        next = -1;
+        foreach (outstanding[i]) begin
+          if (next < 0 && !outstanding[i].looked) begin
+            next = i;
+          end
+        end
+        if (next < 0) begin
+          fail("lookup without an outstanding request");
+        end else begin
+          outstanding[next].looked = 1;
+          outstanding[next].hit = hit;
+        end
       end
     end
   end
