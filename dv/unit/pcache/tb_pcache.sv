@@ -1127,6 +1127,7 @@ module tb_pcache;
     case (case_name)
       "thrash": begin
         pages = 400;
+        err_pct = 5;
         rd_ready_pct = 40;
         wr_ready_pct = 30;
         dlv_ready_pct = 50;
