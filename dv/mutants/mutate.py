@@ -136,11 +136,12 @@ def test_line(name):
     return None
 
 
-def run_one(row, build, sim_script):
-    fields = test_line(row["test"]) if row["test"] else None
+def run_one(row, build, sim_script, fields=None):
+    if fields is None:
+        fields = test_line(row["test"]) if row["test"] else None
     if fields is None:
         return row["id"], "NO-TEST"
-    copy = os.path.join(build, f"m{row['id']}")
+    copy = os.path.join(build, f"m{row['id']}-{fields[0]}")
     shutil.rmtree(copy, ignore_errors=True)
     os.makedirs(copy)
     for folder in ("rtl", "dv", "tools", "syn"):
@@ -182,19 +183,98 @@ def run(table, build, units, sim_script, jobs):
     return 1 if bad else 0
 
 
+def find(table, build, ids, sim_script, jobs):
+    """runs every unit test on the given mutants and prints the tests that kill each"""
+    rows = [row for row in read(table) if row["id"] in ids]
+    work = []
+    for row in rows:
+        unit = row["unit"]
+        listing = f"dv/unit/{unit}/tests.list"
+        with open(listing) as handle:
+            for line in handle:
+                fields = line.split()
+                if fields and not fields[0].startswith("#"):
+                    work.append((row, fields))
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        results = list(pool.map(lambda item: (item[0]["id"], item[1][0], run_one(item[0], build, sim_script, item[1])[1]), work))
+    for identifier, name, verdict in results:
+        print(f"mutant {identifier} {name}: {verdict}")
+    return 0
+
+
+def mutated_copy(row, folder):
+    """writes rtl/ with the row's mutation applied into folder"""
+    shutil.rmtree(folder, ignore_errors=True)
+    shutil.copytree("rtl", folder)
+    target = os.path.join(folder, os.path.relpath(row["file"], "rtl"))
+    with open(target) as handle:
+        lines = handle.read().split("\n")
+    recorded = int(row["line"])
+    matches = [n for n, text in enumerate(lines, 1) if text.strip() == row["old"]]
+    if not matches:
+        return False
+    number = min(matches, key=lambda n: abs(n - recorded))
+    indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
+    lines[number - 1] = indent + row["new"]
+    with open(target, "w") as handle:
+        handle.write("\n".join(lines))
+    return True
+
+
+def equiv(table, build, ids, depth):
+    """proves a surviving mutant equivalent to the original unit with eqy"""
+    status = 0
+    for row in read(table):
+        if row["id"] not in ids:
+            continue
+        work = os.path.abspath(os.path.join(build, f"eq{row['id']}"))
+        shutil.rmtree(work, ignore_errors=True)
+        os.makedirs(work)
+        shutil.copytree("rtl", os.path.join(work, "gold"))
+        shutil.copy("syn/macro_stubs.sv", os.path.join(work, "macro_stubs.sv"))
+        if not mutated_copy(row, os.path.join(work, "gate")):
+            print(f"mutant {row['id']}: LINE-GONE")
+            status = 1
+            continue
+        unit = row["unit"]
+        files = ["hfps_pkg.sv"] + [f"common/{n}" for n in sorted(os.listdir("rtl/common"))]
+        files += [os.path.relpath(f, "rtl") for f in unit_files(unit)]
+        sections = []
+        for side in ("gold", "gate"):
+            paths = " ".join(f"{side}/{f}" for f in files)
+            sections.append(f"[{side}]\nread_slang -DSYNTHESIS --top hfps_{unit} macro_stubs.sv {paths}\n"
+                            f"prep -top hfps_{unit}\nmemory_map\nopt_clean\n")
+        config = "[options]\nsplitnets on\n\n" + "\n".join(sections) + f"\n[strategy sby]\nuse sby\ndepth {depth}\nengine smtbmc bitwuzla\n"
+        with open(os.path.join(work, "mutant.eqy"), "w") as handle:
+            handle.write(config)
+        with open(os.path.join(work, "eqy.log"), "w") as handle:
+            code = subprocess.call(["eqy", "-f", "mutant.eqy"], cwd=work, stdout=handle, stderr=subprocess.STDOUT)
+        verdict = "EQUIVALENT" if code == 0 else f"NOT-PROVED (eqy exit {code})"
+        print(f"mutant {row['id']}: {verdict}")
+        if code != 0:
+            status = 1
+    return status
+
+
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("action", choices=["draw", "run"])
+    parser.add_argument("action", choices=["draw", "run", "find", "equiv"])
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
     parser.add_argument("--build", default="build/mutants")
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--seed-file", default=None)
     parser.add_argument("--units", nargs="*", default=[])
+    parser.add_argument("--ids", nargs="*", default=[])
+    parser.add_argument("--depth", type=int, default=5)
     parser.add_argument("--sim", default=os.environ.get("SIM_SCRIPT", ""))
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
     args = parser.parse_args()
     if args.action == "draw":
         draw(args.count, args.seed_file, args.table)
+    elif args.action == "equiv":
+        sys.exit(equiv(args.table, args.build, args.ids, args.depth))
+    elif args.action == "find":
+        sys.exit(find(args.table, args.build, args.ids, args.sim, args.jobs))
     else:
         sys.exit(run(args.table, args.build, args.units, args.sim, args.jobs))
 

@@ -239,6 +239,21 @@ module tb_build;
     end
   end
 
+  // every debug answer needs a request of a build table before it, also right after reset
+  int dbg_open;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dbg_open <= 0;
+    end else begin
+      if (dbg_rsp_valid && dbg_open == 0 && !(dbg_req_valid && dbg_req.table_sel <= DbgPageBox)) begin
+        $error("debug answer without a request");
+        $display("TEST FAILED");
+        $finish;
+      end
+      dbg_open <= dbg_open + int'(dbg_req_valid && dbg_req.table_sel <= DbgPageBox) - int'(dbg_rsp_valid);
+    end
+  end
+
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (pt_valid && pt_ready) last_progress <= cycle;
