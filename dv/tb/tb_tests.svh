@@ -321,8 +321,8 @@
       u_dram.first_error_valid = 0;
       case (client)
         CL_DESC:
-          u_dram.add_error(DRING_BASE + 64 * longint'(dring_prod),
-                           DRING_BASE + 64 * longint'(dring_prod) + 63, 0, 1, 0, CL_DESC, resp, 1);
+          u_dram.add_error(dring_base + 64 * longint'(dring_prod),
+                           dring_base + 64 * longint'(dring_prod) + 63, 0, 1, 0, CL_DESC, resp, 1);
         CL_INGEST:
           u_dram.add_error(job.input_addr + 16 * $urandom_range(job.n - 1),
                            job.input_addr + 16 * longint'(job.n), 0, 1, 0, CL_INGEST, resp, 2);
@@ -416,7 +416,7 @@
     pick_start(second);
     second.m = 70;
     second.tag = 32'hC0DE_0002;
-    slot_addr = CRING_BASE;
+    slot_addr = cring_base;
     dram_fill(slot_addr, 32, POISON);
     u_dram.add_error(slot_addr, slot_addr + 31, 0, 0, 1, CL_OUT, RESP_SLVERR, 1);
     serial_first = job_serial;
@@ -618,6 +618,35 @@
     end
   endtask
 
+  // any split with each axis 1 to 8, a scale of 6 to 8 for fp32 records
+  // with the origin scaled to match, and an origin shifted by up to 1/8 of
+  // the box, which crops the points pushed outside it
+  task automatic vary_job(inout job_t job);
+    int axes[3];
+    int rest, low, high;
+    axes[0] = $urandom_range(8, 1);
+    rest = 17 - axes[0];
+    low = (rest - 8 > 1) ? rest - 8 : 1;
+    high = (rest - 1 < 8) ? rest - 1 : 8;
+    axes[1] = $urandom_range(high, low);
+    axes[2] = rest - axes[1];
+    job.sx = axes[0];
+    job.sy = axes[1];
+    job.sz = axes[2];
+    if (job.format == FMT_FP32) begin
+      int scale = $urandom_range(8, 6);
+      job.ox = job.ox >>> (8 - scale);
+      job.oy = job.oy >>> (8 - scale);
+      job.oz = job.oz >>> (8 - scale);
+      job.scale = scale;
+    end
+    if ($urandom_range(2) == 0) begin
+      job.ox = job.ox + $urandom_range(4096);
+      if (job.ox > 0) job.ox = 0;
+      job.oz = job.oz - $urandom_range(256);
+    end
+  endtask
+
   // random jobs through the rings, checked in order
   task automatic test_mix();
     int total = plus_int("jobs", 40);
@@ -637,10 +666,13 @@
         int splits[3] = '{773, 881, 665};
         job = default_job(posted);
         kind = ($urandom_range(9) == 0) ? SCENE_DROPS : SCENE_STREET;
-        load_scene(job, kind, 1000 + $urandom_range(500), $urandom, $urandom_range(1));
+        load_scene(job, kind, $urandom_range(plus_int("n_max", 1500), plus_int("n_min", 1000)),
+                   $urandom, $urandom_range(1));
         apply_split(job, splits[$urandom_range(2)]);
+        if (plus_int("corners", 0)) vary_job(job);
         pick_start(job);
         job.m = 1 + $urandom_range(plus_int("max_m", 40) - 1);
+        if (job.m > ref_admitted_count()) job.m = ref_admitted_count();
         job.tag = 32'h4D00_0000 + posted;
         if (grouping) begin
           job.mode = $urandom_range(2);
@@ -648,6 +680,9 @@
           job.radius2 = 1 << $urandom_range(10, 22);
         end
         serials.push_back(job_serial);
+        $display("mix job %0d: n=%0d m=%0d split=%0d/%0d/%0d format=%0d scale=%0d origin=%0d,%0d,%0d start=%0d mode=%0d k=%0d r2=%0d",
+                 posted, job.n, job.m, job.sx, job.sy, job.sz, job.format, job.scale, job.ox, job.oy,
+                 job.oz, job.start, job.mode, job.k, job.radius2);
         post_desc(job);
         jobs.push_back(job);
         posted++;
@@ -660,6 +695,8 @@
         check(cpl.tag == jobs[0].tag, $sformatf("record %0d has tag %h, expected %h in ring order",
                                                 done, cpl.tag, jobs[0].tag));
         check_job(jobs[0], serials[0], cpl);
+        $display("mix record %0d: status %0d, %0d cycles, at cycle %0d", done, cpl.status, cpl.cycles,
+                 cycle);
         void'(jobs.pop_front());
         void'(serials.pop_front());
         done++;
@@ -920,6 +957,48 @@
     end
   endtask
 
+  // every array of a job, the page regions and both rings straddle a 4 GiB boundary
+  task automatic test_addr_carry();
+    longint unsigned boundary = JOB_BASE + 3 * JOB_STRIDE;
+    for (int round = 0; round < 2; round++) begin
+      job_t job;
+      cpl_t cpl;
+      int serial;
+      dring_base = boundary + 12 * JOB_STRIDE - 128;
+      cring_base = boundary + 13 * JOB_STRIDE - 64;
+      apply_traffic();
+      program_rings(4, 4);
+      job = default_job(0);
+      job.input_addr = boundary - 4096 + 256;
+      job.page_coord_addr = boundary + JOB_STRIDE - 4096;
+      job.page_dist_addr = boundary + JOB_STRIDE - 4096 - 64 * 16384;
+      job.sample_addr = boundary + 2 * JOB_STRIDE - 512;
+      job.coord_addr = boundary + 3 * JOB_STRIDE - 1024;
+      job.group_addr = boundary + 4 * JOB_STRIDE - 2048;
+      if (round == 1) begin
+        job.page_coord_addr = boundary + JOB_STRIDE - 4096 - 128 * 16384;
+        job.page_dist_addr = boundary + JOB_STRIDE - 4096;
+      end
+      load_scene(job, SCENE_STREET, 2500, $urandom, round);
+      apply_split(job, round ? 881 : 773);
+      pick_start(job);
+      job.m = 300;
+      job.mode = round ? MODE_KNN : MODE_BALL;
+      job.k = 24;
+      job.tag = 32'hCA88_0000 + round;
+      for (int j = 0; j < 3; j++) begin
+        serial = job_serial;
+        submit(job);
+        wait_record(cpl);
+        if (cpl.status < 0) return;
+        check_job(job, serial, cpl);
+        job.tag++;
+      end
+    end
+    dring_base = DRING_DEFAULT;
+    cring_base = CRING_DEFAULT;
+  endtask
+
   // targets measured at the ports and against the performance counters
   task automatic test_perf();
     job_t job;
@@ -998,6 +1077,7 @@
       "reset_mid": test_reset_mid();
       "chain": test_chain();
       "perf": test_perf();
+      "addr_carry": test_addr_carry();
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask

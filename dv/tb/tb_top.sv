@@ -6,8 +6,8 @@ module tb_top;
   localparam int DATA_BITS = hfps_pkg::CFG.data_bits;
 
   // memory map of the testbench
-  localparam longint unsigned DRING_BASE = 40'h00_0010_0000;
-  localparam longint unsigned CRING_BASE = 40'h00_0018_0000;
+  localparam longint unsigned DRING_DEFAULT = 40'h00_0010_0000;
+  localparam longint unsigned CRING_DEFAULT = 40'h00_0018_0000;
   localparam longint unsigned DESC_COPY = 40'h00_0020_0000;
   localparam longint unsigned JOB_BASE = 40'h10_0000_0000;
   localparam longint unsigned JOB_STRIDE = 40'h01_0000_0000;
@@ -226,6 +226,8 @@ module tb_top;
   bit finished = 0;
 
   // ring state of the host
+  longint unsigned dring_base = DRING_DEFAULT;
+  longint unsigned cring_base = CRING_DEFAULT;
   int dring_size = 16;
   int cring_size = 16;
   int dring_prod = 0;
@@ -407,6 +409,13 @@ module tb_top;
     return JOB_BASE + longint'(slot) * JOB_STRIDE;
   endfunction
 
+  bit aligned_arrays = 0;
+
+  // the input and output arrays start at random multiples of 256 bytes
+  function automatic longint unsigned array_offset();
+    return aligned_arrays ? 0 : 256 * longint'($urandom_range(15));
+  endfunction
+
   function automatic job_t default_job(int slot);
     job_t job;
     longint unsigned base = job_base(slot);
@@ -425,12 +434,12 @@ module tb_top;
     job.oy = -16384;
     job.oz = -512;
     job.tag = 32'h1000_0000 + slot;
-    job.input_addr = base;
+    job.input_addr = base + array_offset();
     job.page_coord_addr = base + PAGE_COORD_OFFSET;
     job.page_dist_addr = base + PAGE_DIST_OFFSET;
-    job.sample_addr = base + SAMPLE_OFFSET;
-    job.coord_addr = base + COORD_OFFSET;
-    job.group_addr = base + GROUP_OFFSET;
+    job.sample_addr = base + SAMPLE_OFFSET + array_offset();
+    job.coord_addr = base + COORD_OFFSET + array_offset();
+    job.group_addr = base + GROUP_OFFSET + array_offset();
     return job;
   endfunction
 
@@ -466,15 +475,15 @@ module tb_top;
     cring_size = cslots;
     dring_prod = 0;
     cring_cons = 0;
-    reg_write(REG_DRING_BASE_LO, DRING_BASE[31:0]);
-    reg_write(REG_DRING_BASE_HI, 32'(DRING_BASE[39:32]));
+    reg_write(REG_DRING_BASE_LO, dring_base[31:0]);
+    reg_write(REG_DRING_BASE_HI, 32'(dring_base[39:32]));
     reg_write(REG_DRING_SIZE, dslots);
-    reg_write(REG_CRING_BASE_LO, CRING_BASE[31:0]);
-    reg_write(REG_CRING_BASE_HI, 32'(CRING_BASE[39:32]));
+    reg_write(REG_CRING_BASE_LO, cring_base[31:0]);
+    reg_write(REG_CRING_BASE_HI, 32'(cring_base[39:32]));
     reg_write(REG_CRING_SIZE, cslots);
     reg_write(REG_IRQ_ENABLE, 32'h0000_000f);
-    u_dram.cring_low = CRING_BASE;
-    u_dram.cring_high = CRING_BASE + 32 * longint'(cslots);
+    u_dram.cring_low = cring_base;
+    u_dram.cring_high = cring_base + 32 * longint'(cslots);
   endtask
 
   task automatic poison_outputs(job_t job);
@@ -490,7 +499,7 @@ module tb_top;
 
   // writes the descriptor into the next ring slot; the doorbell is separate
   task automatic post_desc(inout job_t job, input bit poison = 1);
-    longint unsigned slot_addr = DRING_BASE + 64 * longint'(dring_prod);
+    longint unsigned slot_addr = dring_base + 64 * longint'(dring_prod);
     for (int word = 0; word < 16; word++) begin
       dram_write32(slot_addr + 4 * word, desc_word(job, word));
       dram_write32(desc_copy_addr(job_serial) + 4 * word, desc_word(job, word));
@@ -515,7 +524,7 @@ module tb_top;
 
   function automatic cpl_t read_record(int slot);
     cpl_t cpl;
-    longint unsigned addr = CRING_BASE + 32 * longint'(slot);
+    longint unsigned addr = cring_base + 32 * longint'(slot);
     cpl.tag = dram_read32(addr);
     cpl.status = dram_read32(addr + 4) & 32'hff;
     cpl.client = (dram_read32(addr + 4) >> 8) & 32'h7;
@@ -692,6 +701,7 @@ module tb_top;
     if ($value$plusargs("seed=%d", value)) seed = value;
     else seed = $urandom;
     if ($value$plusargs("timeout=%d", value)) timeout_cycles = value;
+    if ($test$plusargs("aligned")) aligned_arrays = 1;
     dram_clear();
     // a falling edge on the reset at once, so that no flop waits for a clock to leave X
     #1 rst_n = 0;
