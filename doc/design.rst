@@ -89,6 +89,8 @@ Every request is delivered exactly once on ``dlv``. Hits are delivered in arriva
 
 A dirty victim is written back before its line is refilled, and a miss to a page whose write-back has no response yet waits for it. ``flush_i`` writes back every dirty line and keeps the lines valid and clean. ``drop_i`` invalidates every line and discards dirty records. ``idle_o`` is high when no request, fill, write-back or flush is in progress and no line is pinned.
 
+The lookup compares the page with all 64 tags in one stage and picks the victim, the lowest-numbered unpinned line, in the same stage. A request that joins a pending fill counts as a miss. A dirty victim's record is copied to the write-back buffer before its line is refilled, a line with a copy pending is neither chosen as a victim nor flushed again, and two write-backs of one page are never on the bus together. A delivery waits for an accepted ``ret`` of its line to be written. ``drop_i`` is legal only when no request, pin or miss is outstanding, which an assertion checks. Lines filled in a grouping phase hold no distance record, so the cache is dropped before any later FPS use. The clear takes one cycle, so ``clear_busy_o`` stays low. ``busy_o`` does not cover pinned lines, because every ``ret`` wakes the unit's clock. The protocol rules above were found by the Murphi models described in ``protocol_models.rst``.
+
 Distance lanes (hfps_dist)
 --------------------------
 
