@@ -331,7 +331,7 @@
                            resp, 1);
         CL_FILL:
           u_dram.add_error(job.page_coord_addr, job.page_dist_addr + 64 * 16384,
-                           cycle + 2000 + $urandom_range(4000), 1, 0, CL_FILL, resp, 1);
+                           cycle + 2000 + $urandom_range(60000), 1, 0, CL_FILL, resp, 1);
         CL_WRITEBACK:
           u_dram.add_error(job.page_dist_addr, job.page_dist_addr + 64 * 16384,
                            cycle + $urandom_range(4000), 0, 1, CL_WRITEBACK, resp, 1);
@@ -675,7 +675,7 @@
         if (job.m > ref_admitted_count()) job.m = ref_admitted_count();
         job.tag = 32'h4D00_0000 + posted;
         if (grouping) begin
-          job.mode = $urandom_range(2);
+          job.mode = $urandom_range(plus_int("knn", 1) ? 2 : 1);
           job.k = 1 + $urandom_range(plus_int("max_k", 64) - 1);
           job.radius2 = 1 << $urandom_range(10, 22);
         end
@@ -1061,6 +1061,158 @@
     end
   endtask
 
+  // waits until the sampling loop of the running job has finished
+  task automatic wait_sampling_done(job_t job);
+    logic [31:0] value;
+    int guard = 0;
+    wait_job_running(job.tag);
+    do begin
+      wait_cycles(32);
+      reg_read(REG_ITERATION, value);
+      guard++;
+    end while (value < job.m - 1 && guard < 200000);
+  endtask
+
+  // faults and pauses of grouping jobs
+  task automatic test_grouping_faults();
+    logic [31:0] value;
+    apply_traffic();
+    program_rings(8, 8);
+    for (int round = 0; round < 4; round++) begin
+      job_t job;
+      cpl_t cpl;
+      int serial;
+      job = default_job(2 * round);
+      load_scene(job, SCENE_STREET, 3000, $urandom, round % 2);
+      apply_split(job, (round % 2) ? 665 : 881);
+      pick_start(job);
+      job.m = 200;
+      job.mode = (round % 2) ? MODE_KNN : MODE_BALL;
+      job.k = 32;
+      job.radius2 = 1 << 18;
+      job.tag = 32'h6F00_0000 + round;
+      serial = job_serial;
+      if (round == 3) reg_write(REG_CHECKPOINT, 32'h8000_0000 | 60);
+      submit(job);
+      case (round)
+        0: begin
+          wait_sampling_done(job);
+          wait_cycles($urandom_range(2000));
+          reg_write(REG_ABORT, 1);
+        end
+        1: begin
+          wait_sampling_done(job);
+          u_dram.add_error(job.page_coord_addr, job.page_coord_addr + 128 * 16384, 0, 1, 0, CL_FILL,
+                           RESP_SLVERR, 1);
+        end
+        2: u_dram.add_error(job.group_addr + 4 * 32 * 50, job.group_addr + 4 * 32 * 200, 0, 0, 1,
+                            CL_OUT, RESP_DECERR, 1);
+        default: begin
+          bit accepted;
+          wait_paused(60, timeout_cycles);
+          u_qch.request(accepted);
+          check(!accepted, "quiescence accepted while a job is paused");
+          if (accepted) u_qch.leave();
+          reg_write(REG_CHECKPOINT, 32'h8000_0000 | 150);
+          reg_write(REG_RESUME, 1);
+          wait_paused(150, timeout_cycles);
+          check_invariants(job, 150);
+          reg_write(REG_CHECKPOINT, 0);
+          reg_write(REG_RESUME, 1);
+        end
+      endcase
+      wait_record(cpl);
+      if (cpl.status < 0) return;
+      $display("grouping round %0d: status %0d after %0d cycles", round, cpl.status, cpl.cycles);
+      case (round)
+        0: if (cpl.status == STS_ABORTED) check_job(job, serial, cpl, STS_ABORTED);
+           else begin
+             check_job(job, serial, cpl);
+             $display("grouping round 0: the abort came after the commit");
+           end
+        1: check_job(job, serial, cpl, STS_BUS, CL_FILL);
+        2: check_job(job, serial, cpl, STS_BUS, CL_OUT);
+        default: check_job(job, serial, cpl);
+      endcase
+      u_dram.clear_errors();
+      good_job(2 * round + 1, $sformatf("after grouping round %0d", round));
+    end
+  endtask
+
+  // interrupt enables one at a time, and checkpoints that never pause
+  task automatic test_irq();
+    job_t job;
+    cpl_t cpl;
+    int serial;
+    logic [31:0] value;
+    int irq_seen;
+    apply_traffic();
+    program_rings(8, 8);
+
+    // masked: the record arrives with the interrupt low
+    reg_write(REG_IRQ_ENABLE, 0);
+    job = default_job(0);
+    load_scene(job, SCENE_STREET, 1000, $urandom, FMT_FP32);
+    pick_start(job);
+    job.m = 40;
+    serial = job_serial;
+    submit(job);
+    irq_seen = 0;
+    do begin
+      for (int i = 0; i < 64; i++) begin
+        @(posedge clk);
+        if (irq === 1'b1) irq_seen++;
+      end
+      reg_read(REG_CRING_PROD, value);
+    end while (value == cring_cons);
+    check(irq_seen == 0, "interrupt raised with every enable low");
+    reg_read(REG_IRQ_STATUS, value);
+    check(value[IRQ_CPL], $sformatf("IRQ_STATUS %h lacks the unread record bit", value));
+    reg_write(REG_IRQ_ENABLE, 1);
+    wait_cycles(3);
+    check(irq === 1'b1, "interrupt low with a record unread and its enable set");
+    wait_record(cpl);
+    check_job(job, serial, cpl);
+    wait_cycles(3);
+    check(irq === 1'b0, "interrupt high after the last record was read");
+
+    // paused bit alone
+    reg_write(REG_IRQ_ENABLE, 4);
+    job = default_job(1);
+    load_scene(job, SCENE_STREET, 1000, $urandom, FMT_INT16);
+    pick_start(job);
+    job.m = 40;
+    serial = job_serial;
+    reg_write(REG_CHECKPOINT, 32'h8000_0000 | 20);
+    submit(job);
+    wait_paused(20, timeout_cycles);
+    wait_cycles(3);
+    check(irq === 1'b1, "interrupt low while paused with the paused enable set");
+    reg_write(REG_CHECKPOINT, 0);
+    reg_write(REG_RESUME, 1);
+    wait_cycles(8);
+    check(irq === 1'b0, "interrupt high after resume with only the paused enable set");
+    reg_write(REG_IRQ_ENABLE, 32'hf);
+    wait_record(cpl);
+    check_job(job, serial, cpl);
+
+    // a checkpoint beyond the last iteration, and one in a job without iterations
+    for (int j = 0; j < 2; j++) begin
+      job = default_job(2 + j);
+      load_scene(job, SCENE_STREET, 1000, $urandom, FMT_FP32);
+      pick_start(job);
+      job.m = (j == 0) ? 30 : 1;
+      serial = job_serial;
+      reg_write(REG_CHECKPOINT, 32'h8000_0000 | ((j == 0) ? 30 : 1));
+      submit(job);
+      wait_record(cpl);
+      check_job(job, serial, cpl);
+      reg_read(REG_IRQ_STATUS, value);
+      check(!value[IRQ_PAUSED], $sformatf("IRQ_STATUS %h shows a pause the job never reached", value));
+    end
+    reg_write(REG_CHECKPOINT, 0);
+  endtask
+
   task automatic run_test(string name);
     case (name)
       "fps": test_fps();
@@ -1078,6 +1230,8 @@
       "chain": test_chain();
       "perf": test_perf();
       "addr_carry": test_addr_carry();
+      "grouping_faults": test_grouping_faults();
+      "irq": test_irq();
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask
