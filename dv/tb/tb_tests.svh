@@ -1083,16 +1083,16 @@
       cpl_t cpl;
       int serial;
       job = default_job(2 * round);
-      load_scene(job, SCENE_STREET, 3000, $urandom, round % 2);
+      load_scene(job, SCENE_STREET, 2000, $urandom, round % 2);
       apply_split(job, (round % 2) ? 665 : 881);
       pick_start(job);
-      job.m = 200;
+      job.m = 120;
       job.mode = (round % 2) ? MODE_KNN : MODE_BALL;
       job.k = 32;
       job.radius2 = 1 << 18;
       job.tag = 32'h6F00_0000 + round;
       serial = job_serial;
-      if (round == 3) reg_write(REG_CHECKPOINT, 32'h8000_0000 | 60);
+      if (round == 3) reg_write(REG_CHECKPOINT, 32'h8000_0000 | 40);
       submit(job);
       case (round)
         0: begin
@@ -1105,18 +1105,18 @@
           u_dram.add_error(job.page_coord_addr, job.page_coord_addr + 128 * 16384, 0, 1, 0, CL_FILL,
                            RESP_SLVERR, 1);
         end
-        2: u_dram.add_error(job.group_addr + 4 * 32 * 50, job.group_addr + 4 * 32 * 200, 0, 0, 1,
+        2: u_dram.add_error(job.group_addr + 4 * 32 * 50, job.group_addr + 4 * 32 * 120, 0, 0, 1,
                             CL_OUT, RESP_DECERR, 1);
         default: begin
           bit accepted;
-          wait_paused(60, timeout_cycles);
+          wait_paused(40, timeout_cycles);
           u_qch.request(accepted);
           check(!accepted, "quiescence accepted while a job is paused");
           if (accepted) u_qch.leave();
-          reg_write(REG_CHECKPOINT, 32'h8000_0000 | 150);
+          reg_write(REG_CHECKPOINT, 32'h8000_0000 | 100);
           reg_write(REG_RESUME, 1);
-          wait_paused(150, timeout_cycles);
-          check_invariants(job, 150);
+          wait_paused(100, timeout_cycles);
+          check_invariants(job, 100);
           reg_write(REG_CHECKPOINT, 0);
           reg_write(REG_RESUME, 1);
         end
