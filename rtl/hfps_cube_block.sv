@@ -98,15 +98,22 @@ module hfps_cube_block #(
   cube_span_t st_inner_lo_q[3];
   cube_span_t st_inner_hi_q[3];
   logic [CubeSpanBits-1:0] st_jump_q;
+  logic [CubeSpanBits-1:0] st_jump_y_q;
+  logic st_row_interior_q;
   logic st_load;
   axis_t load_cube_lo[3];
   axis_t load_cube_hi[3];
   logic [CubeSpanBits-1:0] load_jump;
+  logic [CubeSpanBits-1:0] load_jump_y;
+  logic load_row_interior;
   logic [2:0] load_narrow;
   logic [2:0] interior_axis;
   logic interior;
   logic [CubeSpanBits-1:0] next_x;
+  logic [CubeSpanBits-1:0] next_y;
+  logic skip_rows;
   logic row_end;
+  logic plane_end;
   logic step_advance;
   logic step_slot;
   logic block_emit;
@@ -197,7 +204,21 @@ module hfps_cube_block #(
       load_cube_hi[a] = AxisBits'(hi);
       load_narrow[a]  = ((hi >> block_bits_i[a]) - (lo >> block_bits_i[a])) <= SpanBits'(1);
     end
-    load_jump = CubeSpanBits'(bx_hi_q[0]) >> block_bits_i[0];
+    load_jump   = CubeSpanBits'(bx_hi_q[0]) >> block_bits_i[0];
+    load_jump_y = CubeSpanBits'(bx_hi_q[1]) >> block_bits_i[1];
+  end
+
+  // every block of a row lies inside the previous rings
+  always_comb begin
+    axis_t first_block;
+    axis_t last_block;
+    cube_span_t first;
+    cube_span_t last;
+    first_block = load_cube_lo[0] >> block_bits_i[0];
+    last_block = load_cube_hi[0] >> block_bits_i[0];
+    first = cube_span_t'(first_block) <<< block_bits_i[0];
+    last = (cube_span_t'(last_block) <<< block_bits_i[0]) + cube_span_t'((1 << block_bits_i[0]) - 1);
+    load_row_interior = (first >= bx_inner_lo_q[0]) && (last <= bx_inner_hi_q[0]);
   end
 
   // stepper, one block a cycle
@@ -215,10 +236,14 @@ module hfps_cube_block #(
     end
   end
 
-  // a block inside the previous rings jumps to the far side of the row
+  // a block inside the previous rings jumps to the far side of the row, and a row wholly
+  // inside them jumps to the far side of its plane, as every row up to there is inside too
   assign interior = st_job_q.ring_scan && (&interior_axis);
+  assign skip_rows = interior && st_row_interior_q;
   assign next_x = interior ? st_jump_q : CubeSpanBits'(st_cur_q[0]) + CubeSpanBits'(1);
-  assign row_end = next_x > CubeSpanBits'(st_hi_q[0]);
+  assign row_end = skip_rows || (next_x > CubeSpanBits'(st_hi_q[0]));
+  assign next_y = skip_rows ? st_jump_y_q : CubeSpanBits'(st_cur_q[1]) + CubeSpanBits'(1);
+  assign plane_end = next_y > CubeSpanBits'(st_hi_q[1]);
   // a ring, or a ball whose box spans at most two blocks an axis, skips the block test and
   // takes the bitmap read whenever the test pipeline leaves it free
   assign step_slot = block_credit && !flush_i && !(st_bypass_q && bo_valid);
@@ -240,8 +265,7 @@ module hfps_cube_block #(
           end
         end
         StBlocks: begin
-          if (step_advance && row_end && st_cur_q[1] == st_hi_q[1] && st_cur_q[2] == st_hi_q[2])
-          begin
+          if (step_advance && row_end && plane_end && st_cur_q[2] == st_hi_q[2]) begin
             st_state_q <= StMark;
           end
         end
@@ -260,6 +284,8 @@ module hfps_cube_block #(
       st_job_q <= bx_job_q;
       st_bypass_q <= bx_job_q.ring_scan || (&load_narrow);
       st_jump_q <= load_jump;
+      st_jump_y_q <= load_jump_y;
+      st_row_interior_q <= bx_job_q.ring_scan && load_row_interior;
       for (int a = 0; a < 3; a++) begin
         st_lo_q[a]       <= load_cube_lo[a] >> block_bits_i[a];
         st_hi_q[a]       <= load_cube_hi[a] >> block_bits_i[a];
@@ -274,8 +300,8 @@ module hfps_cube_block #(
         st_cur_q[0] <= AxisBits'(next_x);
       end else begin
         st_cur_q[0] <= st_lo_q[0];
-        if (st_cur_q[1] != st_hi_q[1]) begin
-          st_cur_q[1] <= st_cur_q[1] + AxisBits'(1);
+        if (!plane_end) begin
+          st_cur_q[1] <= AxisBits'(next_y);
         end else begin
           st_cur_q[1] <= st_lo_q[1];
           st_cur_q[2] <= st_cur_q[2] + AxisBits'(1);

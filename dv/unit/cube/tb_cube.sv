@@ -323,6 +323,7 @@ module tb_cube;
   int queries_checked = 0;
   int pages_checked = 0;
   int knn_rings_max = 0;
+  int knn_rings_last = 0;
   int ready_percent = 100;
 
   // kNN keys of retired pages, smallest K kept
@@ -391,6 +392,7 @@ module tb_cube;
       keys.sort();
       if (keys.size() >= tag_k[tag] && (keys[tag_k[tag]-1] >> IdxBits) < outside) break;
     end
+    knn_rings_last = rings;
     if (rings > knn_rings_max) knn_rings_max = rings;
 
     // a page may be skipped once the published K-th distance is below its box, and the
@@ -691,6 +693,14 @@ module tb_cube;
       end
       return;
     end
+    if (kind == 2) begin
+      add_point(0, 0, 0);
+      add_point(32767, 32767, 2047);
+      for (int i = 0; i < 14; i++) begin
+        add_point($urandom_range(0, 32767), $urandom_range(0, 32767), $urandom_range(0, 2047));
+      end
+      return;
+    end
     special_a = pt_x.size();
     add_point(100, 5000, 100);
     special_b = pt_x.size();
@@ -858,6 +868,17 @@ module tb_cube;
       send_query(2, ModeKnn, face_low, 0, 2);
       send_query(3, ModeKnn, face_high, 0, 2);
       wait_all();
+    end
+
+    // a sparse frame, where K at or above the point count walks rings over the whole grid
+    if (scene == 2) begin
+      automatic int counts[3] = '{pt_x.size(), 64, pt_x.size() / 2};
+      foreach (counts[i]) begin
+        send_query(0, ModeKnn, i, 0, counts[i]);
+        wait_all();
+        $display("sparse kNN, K %0d of %0d points: %0d rings, qdone after %0d cycles", counts[i],
+                 pt_x.size(), knn_rings_last, tag_qdone_cycle[0] - tag_accept_cycle[0]);
+      end
     end
 
     // random ball and FPS, then kNN, then both, with backpressure
