@@ -1,0 +1,420 @@
+#!/usr/bin/env python3
+"""Line and branch coverage of rtl/ over the unit and top-level test lists, measured with Verilator."""
+
+import argparse
+import concurrent.futures
+import glob
+import os
+import re
+import shutil
+import subprocess
+import sys
+from collections import defaultdict
+
+GOAL = 90.0
+ARM_KINDS = {"if", "else", "elsif", "case", "cond_then", "cond_else"}
+VERILATOR_OPTIONS = [
+    "--binary",
+    "--timing",
+    "--assert",
+    "--coverage-line",
+    "--coverage-user",
+    "-Wno-fatal",
+    "-Wno-lint",
+    "-Wno-style",
+    "-Wno-MULTIDRIVEN",
+]
+
+
+class Test:
+    def __init__(self, name, top, filelist, seed, args):
+        self.name = name
+        self.top = top
+        self.filelist = filelist
+        self.seed = seed
+        self.defines = []
+        self.random_state = False
+        self.plusargs = []
+        self.error = None
+        index = 0
+        while index < len(args):
+            arg = args[index]
+            if arg.startswith("+define+"):
+                self.defines += ["-D" + value for value in arg[len("+define+"):].split("+") if value]
+            elif arg.startswith("--two-state=random"):
+                self.random_state = True
+            elif arg == "--two-state-module" and index + 1 < len(args):
+                index += 1
+            elif arg.startswith("+"):
+                self.plusargs.append(arg)
+            else:
+                self.error = "option %s has no Verilator equivalent" % arg
+            index += 1
+        parts = [top, os.path.splitext(os.path.basename(filelist))[0]]
+        parts += [define[2:].lower() for define in self.defines]
+        if self.random_state:
+            parts.append("xinit")
+        self.model = "-".join(parts)
+
+
+def read_lists(paths):
+    tests, problems = [], []
+    for path in paths:
+        if not os.path.isfile(path):
+            problems.append("%s: missing" % path)
+            continue
+        with open(path) as handle:
+            for number, line in enumerate(handle, 1):
+                fields = line.split("#", 1)[0].split()
+                if not fields:
+                    continue
+                where = "%s:%d" % (path, number)
+                if len(fields) < 4 or not fields[3].isdigit():
+                    problems.append("%s: cannot parse %r" % (where, line.strip()))
+                    continue
+                test = Test(fields[0], fields[1], fields[2], fields[3], fields[4:])
+                if test.error:
+                    problems.append("%s: %s" % (where, test.error))
+                else:
+                    tests.append(test)
+    return tests, problems
+
+
+def filelist_sources(path):
+    sources = []
+    if not os.path.isfile(path):
+        return sources
+    with open(path) as handle:
+        for line in handle:
+            entry = line.split("//", 1)[0].strip()
+            if entry.startswith("-f "):
+                sources += filelist_sources(entry[3:].strip())
+            elif entry and not entry.startswith(("+", "-")):
+                sources.append(os.path.normpath(entry))
+    return sources
+
+
+# build and run
+
+def build(test, out, build_jobs):
+    directory = os.path.join(out, "obj", test.model)
+    command = ["verilator"] + VERILATOR_OPTIONS + ["-j", str(build_jobs), "--Mdir", directory]
+    command += ["--top-module", test.top, "-o", "sim"] + test.defines
+    if test.random_state:
+        command += ["--x-initial", "unique"]
+    command += ["-f", test.filelist]
+    with open(directory + ".log", "w") as handle:
+        handle.write(" ".join(command) + "\n")
+        handle.flush()
+        result = subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT)
+    return result.returncode == 0 and os.path.isfile(os.path.join(directory, "sim"))
+
+
+def run(test, out, timeout):
+    data = os.path.join(out, "tests", test.name + ".dat")
+    log = os.path.join(out, "tests", test.name + ".log")
+    if os.path.exists(data):
+        os.remove(data)
+    command = [os.path.join(out, "obj", test.model, "sim"), "+verilator+seed+" + test.seed,
+               "+verilator+coverage+file+" + data]
+    if test.random_state:
+        command.append("+verilator+rand+reset+2")
+    command += test.plusargs
+    with open(log, "w") as handle:
+        handle.write(" ".join(command) + "\n")
+        handle.flush()
+        try:
+            code = subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT, timeout=timeout).returncode
+        except subprocess.TimeoutExpired:
+            code = "timeout"
+    with open(log, errors="replace") as handle:
+        text = handle.read()
+    if code != 0 or "TEST PASSED" not in text or "TEST FAILED" in text:
+        return "fail (exit %s)" % code
+    return "pass" if os.path.isfile(data) else "no coverage file"
+
+
+# coverage data
+
+def read_points(path):
+    points = {}
+    with open(path, errors="replace") as handle:
+        for line in handle:
+            match = re.match(r"C '(.*)' (\d+)$", line.rstrip("\n"))
+            if not match:
+                continue
+            fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01") if "\x02" in item)
+            fields["f"] = os.path.normpath(fields.get("f", ""))
+            key = tuple(fields.get(name) for name in ("f", "l", "n", "t", "o", "bin", "h"))
+            if fields.get("t") != "covergroup":
+                key = key[:5]
+            entry = points.setdefault(key, [fields, 0])
+            entry[1] += int(match.group(2))
+    return points.values()
+
+
+def span_lines(fields):
+    lines = set()
+    for part in fields.get("S", fields.get("l", "")).split(","):
+        if "-" in part:
+            first, last = part.split("-", 1)
+            lines.update(range(int(first), int(last) + 1))
+        elif part:
+            lines.add(int(part))
+    return lines
+
+
+# exclusions
+
+def region_lines(lines, opening):
+    excluded, depth = set(), 0
+    for number, content in enumerate(lines, 1):
+        text = content.strip()
+        if not depth:
+            depth = 1 if text == opening else 0
+        elif re.match(r"`ifn?def\b", text):
+            depth += 1
+        elif text.startswith("`endif"):
+            depth -= 1
+        elif depth == 1 and re.match(r"`(else|elsif)\b", text):
+            depth = 0
+        if depth or text.startswith("`endif"):
+            excluded.add(number)
+    return excluded
+
+
+def read_exclusions(path):
+    points, regions, problems = {}, defaultdict(set), []
+    if not os.path.isfile(path):
+        return points, regions, ["%s: missing" % path]
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            if not line.strip() or line.lstrip().startswith("#"):
+                continue
+            where = "%s:%d" % (path, number)
+            fields = [field.strip() for field in line.split("|")]
+            words = fields[0].split()
+            if len(fields) != 3 or not fields[1] or not fields[2] or len(words) < 2 \
+                    or words[0] not in ("line", "region"):
+                problems.append("%s: cannot parse" % where)
+                continue
+            text = fields[1]
+            if words[0] == "region":
+                sources = sorted({os.path.normpath(source) for pattern in words[1:] for source in glob.glob(pattern)})
+                if not sources:
+                    problems.append("%s: no file matches %s" % (where, " ".join(words[1:])))
+                for source in sources:
+                    with open(source) as handle_source:
+                        regions[source] |= region_lines(handle_source.read().split("\n"), text)
+                continue
+            match = re.match(r"^(\S+):(\d+)$", words[1])
+            kind = words[2] if len(words) > 2 else None
+            if not match or not os.path.isfile(match.group(1)) or len(words) > 3:
+                problems.append("%s: cannot parse %s" % (where, fields[0]))
+                continue
+            source, line_number = os.path.normpath(match.group(1)), int(match.group(2))
+            with open(source) as handle_source:
+                found = [index + 1 for index, content in enumerate(handle_source) if text in content]
+            if not found:
+                problems.append("%s: %r is not in %s" % (where, text, source))
+                continue
+            nearest = min(found, key=lambda candidate: abs(candidate - line_number))
+            if nearest != line_number:
+                print("note: %s now points at %s:%d" % (where, source, nearest))
+            points[(source, nearest, kind)] = where
+    return points, regions, problems
+
+
+# report
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 100.0
+
+
+def unit_of(path):
+    if "/common/" in path:
+        return "common"
+    match = re.match(r"hfps_([a-z0-9]+)", os.path.basename(path))
+    return match.group(1) if match else os.path.basename(path)
+
+
+def figure(hit, total):
+    if not total:
+        return "%21s" % "-"
+    return "%7d/%-7d %5.1f" % (hit, total, percent(hit, total))
+
+
+def row(label, counts):
+    if counts is None:
+        return "%-28s %21s" % (label, "not measured")
+    return "%-28s %s  %s" % (label, figure(*counts[0:2]), figure(*counts[2:4]))
+
+
+def report(points, expected, measured, exclusions, regions, out):
+    lines = defaultdict(dict)
+    arms = defaultdict(list)
+    users, uncovered, used = [], [], set()
+    for fields, count in points:
+        source, kind = fields["f"], fields.get("t")
+        if kind in ("user", "covergroup"):
+            label = fields.get("o") if kind == "user" else fields.get("h")
+            users.append(("%s:%s" % (source, fields.get("l")), label, count))
+            continue
+        if not source.startswith("rtl/") or kind not in ("line", "branch"):
+            continue
+        line = int(fields.get("l", 0))
+        matches = [key for key in ((source, line, None), (source, line, fields.get("o"))) if key in exclusions]
+        if matches:
+            used.update(matches)
+            continue
+        if line in regions.get(source, ()):
+            continue
+        for number in span_lines(fields) - regions.get(source, set()):
+            lines[source][number] = lines[source].get(number, 0) or count
+        if fields.get("o") in ARM_KINDS:
+            arms[source].append(count)
+        if not count:
+            uncovered.append((source, line, fields.get("o", ""), fields.get("S", "")))
+
+    files = {}
+    for source in sorted(expected):
+        if source in measured:
+            line_counts = lines[source].values()
+            files[source] = [sum(1 for count in line_counts if count), len(line_counts),
+                             sum(1 for count in arms[source] if count), len(arms[source])]
+        else:
+            files[source] = None
+    units = defaultdict(lambda: [[0, 0, 0, 0], 0])
+    for source, counts in files.items():
+        unit = units[unit_of(source)]
+        if counts is None:
+            unit[1] += 1
+        else:
+            unit[0] = [total + value for total, value in zip(unit[0], counts)]
+    totals = [0, 0, 0, 0]
+    for counts in files.values():
+        totals = [total + value for total, value in zip(totals, counts or [0, 0, 0, 0])]
+
+    heading = "%-28s %21s  %21s" % ("", "lines     %", "branches     %")
+    text = [heading.replace(" " * 4, "file", 1)]
+    text += [row(source, counts) for source, counts in files.items()]
+    text += ["", heading.replace(" " * 4, "unit", 1)]
+    for name in sorted(units):
+        counts, missing = units[name]
+        complete = not missing or counts[1] or counts[3]
+        text.append(row(name + (" (part)" if missing and complete else ""), counts if complete else None))
+    text += ["", row("total rtl/", totals)]
+    if users:
+        text += ["", "cover points and bins: %d of %d hit" % (sum(1 for item in users if item[2]), len(users))]
+        text += ["  never hit: %s %s" % item[:2] for item in sorted(users) if not item[2]]
+    else:
+        text += ["", "cover points and bins: none in the design or testbenches"]
+
+    with open(os.path.join(out, "report.txt"), "w") as handle:
+        handle.write("\n".join(text) + "\n")
+    with open(os.path.join(out, "uncovered.txt"), "w") as handle:
+        handle.writelines("%s:%d %s %s\n" % item for item in sorted(uncovered))
+    print("\n".join(text))
+    missing = [source for source, counts in files.items() if counts is None]
+    unused = sorted(where for key, where in exclusions.items() if key not in used)
+    return totals, missing, unused
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("lists", nargs="*", help="test lists (default: every unit list and dv/tb/tests.list)")
+    parser.add_argument("--out", default="build/coverage")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    parser.add_argument("--timeout", type=int, default=1200, help="seconds per test")
+    parser.add_argument("--exclusions", default="dv/coverage/exclusions")
+    parser.add_argument("--known", default="doc/known_issues.txt")
+    parser.add_argument("--report-only", action="store_true", help="report the results of the last run again")
+    options = parser.parse_args()
+    os.chdir(os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", ".."))
+
+    lists = options.lists or sorted(glob.glob("dv/unit/*/tests.list")) + ["dv/tb/tests.list"]
+    tests, problems = read_lists(lists)
+    os.makedirs(os.path.join(options.out, "obj"), exist_ok=True)
+    os.makedirs(os.path.join(options.out, "tests"), exist_ok=True)
+
+    # one model per testbench, file list, defines and start state, largest built first
+    models = {}
+    for test in tests:
+        models.setdefault(test.model, test)
+    order = sorted(models, key=lambda model: -len(filelist_sources(models[model].filelist)))
+    built, results = {}, {}
+    if options.report_only:
+        built = {model: os.path.isfile(os.path.join(options.out, "obj", model, "sim")) for model in models}
+        with open(os.path.join(options.out, "results.txt")) as handle:
+            results = dict(line.rstrip("\n").split(" ", 1) for line in handle)
+    else:
+        # tests of a model start as soon as it is built
+        with concurrent.futures.ThreadPoolExecutor(max(1, options.jobs // 2)) as builds, \
+                concurrent.futures.ThreadPoolExecutor(options.jobs) as runs:
+            pending = {builds.submit(build, models[model], options.out, 2): model for model in order}
+            started = {}
+            for future in concurrent.futures.as_completed(pending):
+                model = pending[future]
+                built[model] = future.result()
+                print("%s %s" % ("built" if built[model] else "BUILD FAILED", model), flush=True)
+                for test in tests:
+                    if built[model] and test.model == model:
+                        started[runs.submit(run, test, options.out, options.timeout)] = test
+            for future in concurrent.futures.as_completed(started):
+                results[started[future].name] = future.result()
+                print("%-4s %s" % ("PASS" if future.result() == "pass" else "FAIL", started[future].name), flush=True)
+        with open(os.path.join(options.out, "results.txt"), "w") as handle:
+            handle.writelines("%s %s\n" % (test.name, results[test.name]) for test in tests if test.name in results)
+    for model in sorted(model for model, ok in built.items() if not ok):
+        skipped = sum(1 for test in tests if test.model == model)
+        problems.append("%s does not build, %d tests not run (%s.log)"
+                        % (model, skipped, os.path.join(options.out, "obj", model)))
+    runnable = [test for test in tests if built.get(test.model)]
+
+    known = set()
+    if os.path.isfile(options.known):
+        with open(options.known) as handle:
+            known = {line.split()[1] for line in handle if line.startswith("test ") and len(line.split()) > 1}
+    for test in runnable:
+        status = results.get(test.name, "not run")
+        if status != "pass":
+            print("%s: %s (%s)" % ("known failure" if test.name in known else "failed", test.name, status))
+            if test.name not in known:
+                problems.append("test %s: %s" % (test.name, status))
+
+    # merge only the passing tests
+    passed = [test for test in runnable if results.get(test.name) == "pass"]
+    merged = os.path.join(options.out, "merged.dat")
+    points = []
+    if passed:
+        data = [os.path.join(options.out, "tests", test.name + ".dat") for test in passed]
+        subprocess.run(["verilator_coverage", "--write", merged] + data, check=True)
+        subprocess.run(["verilator_coverage", "--write-info", os.path.join(options.out, "merged.info"), merged],
+                       check=True)
+        annotate = os.path.join(options.out, "annotate")
+        shutil.rmtree(annotate, ignore_errors=True)
+        subprocess.run(["verilator_coverage", "--annotate", annotate, "--annotate-min", "1", merged],
+                       stdout=subprocess.DEVNULL, check=True)
+        points = read_points(merged)
+    else:
+        problems.append("no passing test, so no coverage data")
+
+    expected = {source for source in filelist_sources("rtl/hfps.f") if source.startswith("rtl/")}
+    measured = {source for test in passed for source in filelist_sources(test.filelist)}
+    exclusions, regions, exclusion_problems = read_exclusions(options.exclusions)
+    problems += exclusion_problems
+    totals, missing, unused = report(points, expected, measured, exclusions, regions, options.out)
+    problems += ["%s is not measured by any passing test" % source for source in missing]
+    problems += ["exclusion %s matches no coverage point" % where for where in unused]
+    line_percent, arm_percent = percent(*totals[0:2]), percent(*totals[2:4])
+    if line_percent < GOAL or arm_percent < GOAL:
+        problems.append("%.1f%% of lines and %.1f%% of branches, below %.0f%%" % (line_percent, arm_percent, GOAL))
+
+    for problem in problems:
+        print("coverage: " + problem)
+    print("coverage %s" % ("FAILED" if problems else "PASSED"))
+    return 1 if problems else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
