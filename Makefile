@@ -7,7 +7,7 @@ TOP_LISTS := $(wildcard dv/tb/tests.list)
 TEST_LISTS ?= $(UNIT_LISTS) $(TOP_LISTS)
 
 VERILATOR_LINT := verilator --lint-only -Wall --top-module hfps_top rtl/hfps.vlt
-SLANG_LINT := slang --top hfps_top -Wextra
+SLANG_LINT := slang --top hfps_top -Werror
 
 .PHONY: ci lint lint-default lint-16k test test-model elab mutants model long perf clean
 

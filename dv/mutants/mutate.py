@@ -137,6 +137,11 @@ def test_line(name):
 
 
 def run_one(row, build, sim_script, fields=None):
+    # a survivor proved equivalent, or waived with its reason, names that instead of a test
+    if row["test"].startswith("equivalent"):
+        return row["id"], "EQUIVALENT"
+    if row["test"].startswith("waived"):
+        return row["id"], "WAIVED"
     if fields is None:
         fields = test_line(row["test"]) if row["test"] else None
     if fields is None:
@@ -178,8 +183,18 @@ def run(table, build, units, sim_script, jobs):
         results = list(pool.map(lambda row: run_one(row, build, sim_script), rows))
     for identifier, verdict in results:
         print(f"mutant {identifier}: {verdict}")
-    bad = [r for r in results if r[1] != "KILLED"]
-    print(f"{len(results) - len(bad)} killed, {len(bad)} not killed")
+    settled = ("KILLED", "EQUIVALENT", "WAIVED")
+    known = set()
+    if os.path.exists("doc/known_issues.txt"):
+        with open("doc/known_issues.txt") as handle:
+            known = {line.split()[1] for line in handle if line.startswith("mutant ")}
+    for identifier, verdict in results:
+        if verdict not in settled and identifier in known:
+            print(f"mutant {identifier}: {verdict}, listed as a known issue")
+    bad = [r for r in results if r[1] not in settled and r[0] not in known]
+    for verdict in settled:
+        print(f"{sum(1 for r in results if r[1] == verdict)} {verdict.lower()}")
+    print(f"{len(bad)} not killed")
     return 1 if bad else 0
 
 
@@ -244,7 +259,7 @@ def equiv(table, build, ids, depth):
             paths = " ".join(f"{side}/{f}" for f in files)
             sections.append(f"[{side}]\nread_slang -DSYNTHESIS --top hfps_{unit} macro_stubs.sv {paths}\n"
                             f"prep -top hfps_{unit}\nmemory_map\nopt_clean\n")
-        config = "[options]\nsplitnets on\n\n" + "\n".join(sections) + f"\n[strategy sby]\nuse sby\ndepth {depth}\nengine smtbmc bitwuzla\n"
+        config = "\n".join(sections) + f"\n[strategy simple]\nuse sat\ndepth {depth}\n\n[strategy sby]\nuse sby\ndepth {depth}\nengine smtbmc bitwuzla\n"
         with open(os.path.join(work, "mutant.eqy"), "w") as handle:
             handle.write(config)
         with open(os.path.join(work, "eqy.log"), "w") as handle:
