@@ -89,7 +89,7 @@ These checks run in every test:
 - no memory request starts while the Q-Channel is stopped, and a quiescence request is accepted only with no transfer outstanding and every job that has been doorbelled completed,
 - the Q-Channel handshake order, and no unknown value on a control output after reset.
 
-For a completed job the sample list, the sample coordinates and, in the grouping modes, the group table are compared word by word with the model, together with the record's tag, status, counts and sample count. The output arrays are filled with 0xDEADBEEF before the job, and the word after each array must keep it. The record's cycle count must lie within the cycles the testbench saw.
+Input and output arrays start at a random multiple of 256 bytes within their region, so the block must split bursts at 4 KiB boundaries. For a completed job the sample list, the sample coordinates and, in the grouping modes, the group table are compared word by word with the model, together with the record's tag, status, counts and sample count. The output arrays are filled with 0xDEADBEEF before the job, and the word after each array must keep it. The record's cycle count must lie within the cycles the testbench saw.
 
 Checkpoint invariants
 ---------------------
@@ -151,7 +151,19 @@ Tests are selected by ``+test=NAME`` and listed one to a line in ``dv/tb/tests.l
    * - ``chain``
      - three jobs doorbelled together, the second and third reading the previous job's sample coordinates as int16 input
    * - ``ball_*``, ``knn_*``, ``mix40_grouping``
-     - group tables of ball query (including the radius-equality scene) and kNN, and the random mix with grouping jobs
+     - group tables of ball query (including the radius-equality scene, r² of 0xFFFFFFFF and r² of zero on duplicates) and kNN, with and without backpressure, and the random mix with grouping jobs
+   * - ``fps_heavy_backpressure``
+     - every memory channel at 20 %, reordered and interleaved, host delays, checkpoints at the first and last iteration
+   * - ``addr_carry``
+     - input, page regions, output arrays and both rings straddling 4 GiB boundaries, with ball and kNN jobs
+   * - ``mix_corners``
+     - random splits (each axis 1 to 8), fp32 scales 6 to 8 with the origin scaled to match, origins shifted to crop part of the scene, and rings of two slots
+   * - ``tiny_jobs``
+     - jobs of 1 to 40 points with FPS and ball query, corner splits, scales and origins (kNN with K above the point count runs in the long list)
+   * - ``grouping_faults``
+     - abort during grouping, SLVERR on a grouping fill, DECERR on a group table write, and a grouping job paused twice with a denied quiescence request and the invariants checked while paused
+   * - ``irq``
+     - the interrupt with every enable low, the record and paused enables alone, and checkpoints beyond the last iteration or in a job without iterations, which never pause
    * - ``perf_16k``, ``perf_street_120k``
      - the performance targets below
 

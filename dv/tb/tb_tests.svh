@@ -895,16 +895,30 @@
   task automatic test_reset_mid();
     logic [31:0] value;
     apply_traffic();
-    for (int round = 0; round < plus_int("rounds", 3); round++) begin
+    program_rings(8, 8);
+    for (int round = 0; round < plus_int("rounds", 5); round++) begin
       job_t job;
-      program_rings(8, 8);
       job = default_job(2 * round);
       load_scene(job, SCENE_STREET, 2000, $urandom, FMT_FP32);
       pick_start(job);
       job.m = 200;
+      reg_write(REG_CHECKPOINT, (round == 3) ? 32'h8000_0000 | 30 : 0);
       submit(job);
-      wait_cycles(100 + $urandom_range(round == 0 ? 500 : 20000));
-      $display("reset %0d at cycle %0d", round, cycle);
+      case (round)
+        3: wait_paused(30, timeout_cycles);
+        4: begin
+          // a page distance read through the memory master is in flight
+          cpl_t cpl;
+          wait_record(cpl);
+          reg_write(REG_DBG_ADDR, 16 * 3 + 5);
+          reg_write(REG_DBG_CTRL, DBG_DIST);
+          wait_cycles($urandom_range(60));
+        end
+        default: wait_cycles(100 + $urandom_range(round == 0 ? 500 : 20000));
+      endcase
+      reg_read(REG_STATUS, value);
+      $display("reset %0d at cycle %0d, STATUS %h", round, cycle, value);
+      if (round < 4) check(value[ST_ACTIVE], $sformatf("no job running before reset %0d", round));
       apply_reset(3 + $urandom_range(10));
       @(posedge clk);
       @(posedge clk);

@@ -470,11 +470,11 @@ module tb_top;
     end while (!ref_admitted(job.start) && tries < 1000);
   endtask
 
+  // the host's indices follow the block's, so the rings can be moved between jobs
   task automatic program_rings(int dslots, int cslots);
+    logic [31:0] value;
     dring_size = dslots;
     cring_size = cslots;
-    dring_prod = 0;
-    cring_cons = 0;
     reg_write(REG_DRING_BASE_LO, dring_base[31:0]);
     reg_write(REG_DRING_BASE_HI, 32'(dring_base[39:32]));
     reg_write(REG_DRING_SIZE, dslots);
@@ -482,6 +482,12 @@ module tb_top;
     reg_write(REG_CRING_BASE_HI, 32'(cring_base[39:32]));
     reg_write(REG_CRING_SIZE, cslots);
     reg_write(REG_IRQ_ENABLE, 32'h0000_000f);
+    reg_read(REG_DRING_CONS, value);
+    dring_prod = value % dslots;
+    reg_write(REG_DRING_PROD, dring_prod);
+    reg_read(REG_CRING_PROD, value);
+    cring_cons = value % cslots;
+    reg_write(REG_CRING_CONS, cring_cons);
     u_dram.cring_low = cring_base;
     u_dram.cring_high = cring_base + 32 * longint'(cslots);
   endtask
