@@ -188,4 +188,211 @@ Performance targets
      - distance evaluations (``PERF[10]``)
      - 4 % of NM, 2,684,354
 
-Distance evaluations cannot be seen at the ports, so that figure is the block's own counter.
+Distance evaluations cannot be seen at the ports, so that figure is the block's own counter. The testbench checks that the sampling-phase read counter equals the bytes read from the page regions at the port, that the cycle counters do not exceed the cycles seen at the port, and that the iteration counter is M - 1.
+
+Results
+-------
+
+The results below were obtained with the simulator on the RTL of the same revision as this document. Every test of the three lists passes.
+
+.. list-table:: Performance targets
+   :header-rows: 1
+
+   * - run
+     - figure
+     - measured
+     - limit
+   * - 120,000 to 30,000 samples
+     - cycles, doorbell to completion record (build 148,796, sampling 7,655,576)
+     - 7,804,505
+     - 9,000,000
+   * - 120,000 to 30,000 samples
+     - bytes read in the sampling loop
+     - 78,885,504 (0.18 % of 12NM)
+     - 1,296,000,000
+   * - 120,000 to 30,000 samples
+     - distance evaluations
+     - 6,170,023 (0.17 % of NM)
+     - 144,000,000
+   * - 16,384 to 4,096 samples
+     - cycles, doorbell to completion record
+     - 1,079,088
+     -
+   * - 16,384 to 4,096 samples
+     - bytes read in the sampling loop (port and counter agree)
+     - 10,558,080 (1.31 % of 12NM)
+     - 24,159,191
+   * - 16,384 to 4,096 samples
+     - distance evaluations
+     - 496,035 (0.74 % of NM)
+     - 2,684,354
+
+The long list (16,384 points to 4,096 samples at the three splits, 131,072 points to 2,000 samples, M = N on 4,000 points, checkpoints on 16,384 points, 8,000 points with M above the distinct count, ball and kNN on 16,384 points, the 16,384 to 4,096 to 1,024 to 256 chain, 40 jobs under backpressure and tiny kNN jobs with K above the point count) passes, each run taking 0.16 to 2.1 million cycles. The cKDTree cross-check passes all 35 of its checks.
+
+.. list-table:: Continuous-integration tests
+   :header-rows: 1
+
+   * - test
+     - result
+     - cycles
+   * - ``dram_selftest``
+     - passed
+     - memory model only
+   * - ``regs``
+     - passed
+     - 431
+   * - ``fps_smoke``
+     - passed
+     - 33,334
+   * - ``fps_street_773_fp32``
+     - passed
+     - 125,546
+   * - ``fps_street_881_int16``
+     - passed
+     - 161,991
+   * - ``fps_street_665_fp32``
+     - passed
+     - 91,318
+   * - ``fps_street_backpressure``
+     - passed
+     - 107,520
+   * - ``fps_m_equals_n``
+     - passed
+     - 183,079
+   * - ``fps_m1``
+     - passed
+     - 8,060
+   * - ``fps_one_cube``
+     - passed
+     - 72,050
+   * - ``fps_duplicates``
+     - passed
+     - 27,793
+   * - ``fps_limits_fp32``
+     - passed
+     - 98,289
+   * - ``fps_limits_int16``
+     - passed
+     - 102,136
+   * - ``fps_radius_edge``
+     - passed
+     - 78,743
+   * - ``drops_fp32``
+     - passed
+     - 87,122
+   * - ``drops_int16``
+     - passed
+     - 110,668
+   * - ``checkpoint_773``
+     - passed
+     - 256,903
+   * - ``checkpoint_665_int16``
+     - passed
+     - 193,019
+   * - ``bus_error_desc``
+     - passed
+     - 38,231
+   * - ``bus_error_ingest``
+     - passed
+     - 49,306
+   * - ``bus_error_build``
+     - passed
+     - 44,705
+   * - ``bus_error_fill_thrash``
+     - passed
+     - 118,599
+   * - ``bus_error_writeback``
+     - passed
+     - 61,235
+   * - ``bus_error_output``
+     - passed
+     - 82,992
+   * - ``cpl_error``
+     - passed
+     - 72,242
+   * - ``desc_errors``
+     - passed
+     - 47,657
+   * - ``faults``
+     - passed
+     - 202,146
+   * - ``abort``
+     - passed
+     - 413,865
+   * - ``mix40``
+     - passed
+     - 793,442
+   * - ``cring_full``
+     - passed
+     - 88,504
+   * - ``qchan``
+     - passed
+     - 249,045
+   * - ``idle_toggle``
+     - passed
+     - 69,987
+   * - ``reset_mid``
+     - passed
+     - 351,601
+   * - ``random_init``
+     - passed
+     - 33,858
+   * - ``chain``
+     - passed
+     - 280,281
+   * - ``ball_smoke``
+     - passed
+     - 66,240
+   * - ``ball_radius_edge``
+     - passed
+     - 43,860
+   * - ``knn_smoke``
+     - passed
+     - 347,077
+   * - ``mix40_grouping``
+     - passed
+     - 1,186,611
+   * - ``addr_carry``
+     - passed
+     - 454,659
+   * - ``mix_corners``
+     - passed
+     - 378,776
+   * - ``tiny_jobs``
+     - passed
+     - 134,695
+   * - ``ball_all``
+     - passed
+     - 261,685
+   * - ``ball_zero``
+     - passed
+     - 33,600
+   * - ``grouping_faults``
+     - passed
+     - 1,079,614
+   * - ``irq``
+     - passed
+     - 84,137
+   * - ``fps_heavy_backpressure``
+     - passed
+     - 569,812
+   * - ``knn_backpressure``
+     - passed
+     - 255,296
+   * - ``ball_backpressure``
+     - passed
+     - 111,662
+
+The list takes about 20 minutes on eight cores, most of it in the three runs of about a million cycles.
+
+Known issues and limits
+-----------------------
+
+- The same testbench builds in Verilator 5.052, but from Verilator's default all-zero start state a run of the smoke test stops on the memory port's own assertion ``a_spare_behind_out`` in ``hfps_mport_skid`` at the first descriptor fetch, where the simulator passes. With ``+verilator+rand+reset+2`` the same run passes. Coverage runs need this resolved.
+- Page overflow (status 5) cannot be produced at the ports. Every page but a cube's tail is full, so pages never exceed cubes + (N - cubes)/16, which is at most 15,872 with 8,192 cubes and 131,072 points, and cube overflow always comes first. The status is left untested.
+- A kNN query whose job has fewer admitted points than K walks every ring of the grid, as the stop rule states. A job of 23 points with K = 52 at 8/6/3 took 292,800 cycles.
+- The idle toggle check excludes the instances whose names contain ``u_regs`` and ``u_pwr``, the names under which the dump shows the register block and the power manager. A renamed instance changes the check.
+- The first clock edge of every reset is not checked for quiet ports. From a random start state a flop whose reset saw no falling edge keeps its random value until that edge in simulation, although the silicon would be reset by the level.
+- An abort in the exact cycle of the completion commit, and a doorbell in the exact cycle in which the synchronized quiescence request falls, cannot be aimed at from the ports. The tests sweep the timing around both and check the documented outcomes (one record, and a fetch only after the request is withdrawn).
+- In the checkpoint check, coordinates and D are read from the paused page regions in memory, which the specification allows, and D is read through the debug window for 64 random slots only.
+- Distance evaluations are taken from the block's counter, because the ports do not show them.

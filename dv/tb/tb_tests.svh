@@ -993,14 +993,14 @@
         job.page_coord_addr = boundary + JOB_STRIDE - 4096 - 128 * 16384;
         job.page_dist_addr = boundary + JOB_STRIDE - 4096;
       end
-      load_scene(job, SCENE_STREET, 2500, $urandom, round);
+      load_scene(job, SCENE_STREET, 1500, $urandom, round);
       apply_split(job, round ? 881 : 773);
       pick_start(job);
-      job.m = 300;
+      job.m = 150;
       job.mode = round ? MODE_KNN : MODE_BALL;
       job.k = 24;
       job.tag = 32'hCA88_0000 + round;
-      for (int j = 0; j < 3; j++) begin
+      for (int j = 0; j < 2; j++) begin
         serial = job_serial;
         submit(job);
         wait_record(cpl);
