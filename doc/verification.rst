@@ -1,7 +1,7 @@
 Haslemere-FPS verification
 ==========================
 
-The block is verified at its ports. The top-level testbench ``tb_top`` plays the host, the memory and the Q-Channel controller around ``hfps_top`` and compares every output with a brute-force C reference model called over DPI. The model and the testbench were written from the interface specification (``interface.rst``) and the requirements, without reading the RTL, and share no code with it. Where the specification and the design disagree, the specification decides.
+The block is verified at its ports. The top-level testbench ``tb_top`` plays the host, the memory and the Q-Channel controller around ``hfps_top`` and compares every output with a brute-force C reference model called over DPI. The model and the testbench were written from the Haslemere-FPS interface specification and the requirements, without reading the RTL, and share no code with it. Where the specification and the design disagree, the specification decides.
 
 Reference model
 ---------------
@@ -82,7 +82,7 @@ Testbench
 
 These checks run in every test:
 
-- no AXI4-Lite ready and no memory valid is high while the reset is low or in the two cycles after it,
+- no AXI4-Lite ready and no memory valid is high while the reset is low (from its second clock edge) or in the two cycles after it,
 - every memory burst is INCR, 32-byte, at most 16 beats, ``cache`` 0011 and ``prot`` 000, does not cross 4 KiB, has as many data beats as its length, and keeps valid and payload until ready,
 - at most 32 read and 64 write bursts are outstanding,
 - the completion record is written only when no other write of the block awaits its response,
@@ -119,7 +119,7 @@ Tests are selected by ``+test=NAME`` and listed one to a line in ``dv/tb/tests.l
    * - ``regs``
      - reset value of every register, read and write masks, byte strobes, read-only, write-only and unlisted offsets, reset of the register state, and a read and a write presented in the first cycle after reset
    * - ``fps_*``
-     - FPS on street scenes at 7/7/3, 8/8/1 and 6/6/5 in both formats, a random admitted start, M from 1 to N, and the corner scenes (one cube, duplicates with M above the distinct count, quantization limits, radius equality), with ``JOB_TAG``, ``ITERATION`` and the iteration counter after the job
+     - FPS on street scenes at 7/7/3, 8/8/1 and 6/6/5 in both formats, a random admitted start, M from 1 to N, and the corner scenes (one cube, duplicates with M above the distinct count, quantization limits, radius equality), with a debug read refused while the job runs and ``JOB_TAG``, ``ITERATION`` and the iteration counter after the job
    * - ``fps_street_backpressure``
      - FPS with every memory channel throttled to 60 %, reordered and interleaved, and random host delays
    * - ``drops_*``
@@ -127,7 +127,7 @@ Tests are selected by ``+test=NAME`` and listed one to a line in ``dv/tb/tests.l
    * - ``checkpoint_*``
      - pauses at iterations 1, 37 and the last (and 5 and the last under backpressure) with the three invariants
    * - ``bus_error_*``
-     - SLVERR or DECERR on each client: descriptor fetch (record with tag zero, ``IRQ_STATUS`` bit 3, consumer index advanced), input read, build write, page fill in mid-iteration with the cache thrashed under backpressure, write-back and output write. The record's status and client, ``BUSERR_INFO`` and ``BUSERR_ADDR`` against the failing burst, then an exact job and ``BUSERR_INFO`` cleared
+     - SLVERR or DECERR on each client: descriptor fetch (record with tag zero, ``IRQ_STATUS`` bit 3, consumer index advanced), input read, build write, page fill in mid-iteration with the cache thrashed under backpressure, write-back and output write. The record's status and client, ``BUSERR_INFO`` and ``BUSERR_ADDR`` against the failing burst, then an exact job and ``BUSERR_INFO`` cleared. The input case injects two errors and expects the first captured, and the descriptor case also fails a debug read (``DBG_STATUS`` bit 3, data registers unchanged)
    * - ``cpl_error``
      - a failed completion-record write: producer index held, ``CPL_ERR_*``, ``IRQ_STATUS`` bit 1, interrupt and halted queue, no fetch while halted, the next job's record in the same slot after the flag is cleared
    * - ``desc_errors``
@@ -135,9 +135,9 @@ Tests are selected by ``+test=NAME`` and listed one to a line in ``dv/tb/tests.l
    * - ``faults``
      - cube overflow, a dropped start point, M above the admitted count, each followed by an exact job
    * - ``abort``
-     - abort during the build, during sampling, at a random point and right after the doorbell: one record with aborted status (or, late, the normal one), no second record, abort while idle without effect, then an exact job
+     - abort during the build, during sampling, while paused at a checkpoint, at a random point and right after the doorbell: one record with aborted status (or, late, the normal one), no second record, abort while idle without effect, then an exact job
    * - ``mix40``
-     - 40 random FPS jobs (both formats, three splits, drop scenes, M from 1 to 121) through rings of 8 slots with batched doorbells, records in ring order and every output exact
+     - 40 random FPS jobs (both formats, three splits, drop scenes, M from 1 to 24) through rings of 8 slots with batched doorbells, records in ring order and every output exact
    * - ``cring_full``
      - a completion ring of two slots: no descriptor fetch until the host frees the slot, then the remaining jobs, and the interrupt low once every record is read
    * - ``qchan``
@@ -145,7 +145,7 @@ Tests are selected by ``+test=NAME`` and listed one to a line in ``dv/tb/tests.l
    * - ``idle_toggle``
      - a value-change dump of the whole block over 2,000 idle cycles: no change outside the register block and the Q-Channel logic (instances whose names contain ``u_regs`` or ``u_pwr``), and every SRAM macro enable low
    * - ``reset_mid``
-     - reset of the block and the memory at random points of a job, then a read in the first cycle after reset, register state after reset and an exact job
+     - reset of the block and the memory at random points of a job, while paused at a checkpoint and during a debug read through the memory master, each followed by a read in the first cycle after reset, register state after reset and an exact job
    * - ``random_init``
      - the smoke job from a random initial state of the block
    * - ``chain``
@@ -193,7 +193,7 @@ Distance evaluations cannot be seen at the ports, so that figure is the block's 
 Results
 -------
 
-The results below were obtained with the simulator on the RTL of the same revision as this document. Every test of the three lists passes.
+The results below were obtained with the simulator on the RTL of the revision that added this section. Every test of the three lists passed.
 
 .. list-table:: Performance targets
    :header-rows: 1
@@ -227,7 +227,7 @@ The results below were obtained with the simulator on the RTL of the same revisi
      - 496,035 (0.74 % of NM)
      - 2,684,354
 
-The long list (16,384 points to 4,096 samples at the three splits, 131,072 points to 2,000 samples, M = N on 4,000 points, checkpoints on 16,384 points, 8,000 points with M above the distinct count, ball and kNN on 16,384 points, the 16,384 to 4,096 to 1,024 to 256 chain, 40 jobs under backpressure and tiny kNN jobs with K above the point count) passes, each run taking 0.16 to 2.1 million cycles. The cKDTree cross-check passes all 35 of its checks.
+The long list (16,384 points to 4,096 samples at the three splits, 131,072 points to 2,000 samples, M = N on 4,000 points, checkpoints on 16,384 points, 8,000 points with M above the distinct count, ball and kNN on 16,384 points, the 16,384 to 4,096 to 1,024 to 256 chain, 40 jobs under backpressure and tiny kNN jobs with K above the point count) passed, each run taking 0.16 to 2.1 million cycles. The cKDTree cross-check passed all 35 of its checks.
 
 .. list-table:: Continuous-integration tests
    :header-rows: 1
