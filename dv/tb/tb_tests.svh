@@ -765,14 +765,16 @@
     check(!value[ST_QUIESCENT], $sformatf("STATUS %h after leaving the stopped state", value));
     u_qch.wake_on_active = 1;
 
-    // requests at random points of a job are denied
+    // requests at random points of a job, grouping included, are denied
     job = default_job(0);
     load_scene(job, SCENE_STREET, 1500, $urandom, FMT_FP32);
     pick_start(job);
     job.m = 150;
+    job.mode = MODE_BALL;
+    job.k = 16;
     serial = job_serial;
     submit(job);
-    for (int i = 0; i < plus_int("requests", 12); i++) begin
+    for (int i = 0; i < plus_int("requests", 16); i++) begin
       wait_cycles($urandom_range(40, 2500));
       if (u_dram.cpl_writes - cpl_writes_at_reset >= jobs_rung) break;
       u_qch.request(accepted);
