@@ -1,0 +1,99 @@
+Design review
+=============
+
+The architecture was reviewed before design work by reviewers who had only the requirements and the plan, and a second set of cases was raised later against the same plan. Each row gives the failing case, its severity, the fix that the design carries, and the test or run that covers it. Test names refer to the unit lists in ``dv/unit/*/tests.list`` and the top-level list ``dv/tb/tests.list``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 1
+     - Consecutive points of a new cube read the occupancy bitmap before the first one has written it, so the cube is allocated several times, pages become unreachable and a scene of 3,000 cubes reports overflow. A bitmap word rewritten whole also loses a second new cube of the same 64-cube block.
+     - critical
+     - The build pipeline forwards cube existence, page-table index, bitmap word and page-table entry from every later stage. A new cube sets one bit of the forwarded word. An assertion refuses a cube allocated twice.
+     - ``build_mixed_s1``, ``build_mixed_s2``, ``build_splits`` (new cube every cycle, whole blocks back to back, every forwarding distance), ``checkpoint_773`` (every admitted point in one slot)
+   * - 2
+     - Job B with 90 pages after job A with 9,000 refreshes words whose keys still hold A's values, and the walk returns A's index. The same after reset or after an abort that left a dedup bit set.
+     - critical
+     - Every job starts by clearing the bitmap, every hierarchy level, the change FIFOs and dedup bits, the cache tags and the selectors.
+     - ``max_seed1`` (small job after a large one across a clear), ``fps_m1`` (two jobs), ``mix40``, ``faults``, ``abort``
+   * - 3
+     - A bus error on a build write with input beats in flight stalls the pipeline, so ingest stops taking read data and the bursts never finish. An abort one cycle after the completion record's address handshake writes a second record.
+     - critical
+     - A fatal cause puts every unit into a discard state in which it issues nothing and keeps consuming. The queues are cleared once the memory port is idle, and only then is the record written. An abort after the record is committed has no effect.
+     - ``seq_fatal``, ``seq_commit_abort``, ``bus_error_ingest``, ``bus_error_build``, ``bus_error_fill_thrash``, ``bus_error_writeback``, ``bus_error_output``, ``abort``
+   * - 4
+     - A quiescence request and a doorbell in the same cycle: the request is accepted and a descriptor read is issued while the clock may stop, and nothing wakes the controller.
+     - major
+     - No descriptor fetch starts once the synchronized request is low. ``QACTIVE`` is high while a descriptor is pending, a job runs or a transaction is outstanding.
+     - ``pwr_qchannel``, ``pwr_regs_doorbell``, ``qchan``
+   * - 5
+     - A ball query with r² = 0xFFFFFFFF computes the bound r² + 1 = 0 and visits only the center cube.
+     - major
+     - The bound is min(r², 2,151,542,787) + 1.
+     - ``seq_group`` (bound sent to the cube unit), ``ball_all`` (r² of all ones), ``ball_radius_edge``
+   * - 6
+     - A ball query over 100 one-point cubes pins all 64 lines, because grouping writes no distance record and the pin was released only by the write-back, and lookup 65 hangs.
+     - critical
+     - A line is unpinned when the lanes return it, after the write-back data in FPS and after the match stage in grouping.
+     - ``pcache_all_pinned``, ``pcache_grouping``, ``ball_smoke``, ``knn_smoke``
+   * - 7
+     - Late iterations on a 120,000-point street scene touch one or two dense cubes but fetch about 22 pages each, and the loop takes about 10.4 million cycles.
+     - critical
+     - Each page has a bounding box, tested before the page is requested. Scenes are generated in scan order.
+     - ``cube_773``, ``cube_881``, ``cube_665`` (page box test against a brute-force page list), ``perf_street_120k`` in ``make perf`` (7,804,765 cycles)
+   * - 8
+     - The budget ignored the limit of 16 pages per round trip, the write-back beats of dirty victims, a two-cycle chain hop and the refresh time.
+     - major
+     - The budget counts 7 cycles per further missed page, 2 per dirty victim and 30 for refresh. The chain walk takes one hop per cycle with the next-page table addressing its own next read.
+     - ``perf_street_120k`` and ``perf_16k`` in ``make perf`` (cycle, byte and evaluation targets), ``pcache_timing``
+   * - 9
+     - A top-k insertion of one candidate per cycle into 64 entries needs a broadcast, a 49-bit compare and a 3:1 merge in one cycle, 1.6 to 1.7 ns.
+     - major
+     - A systolic chain of 64 cells, each with one compare and one swap per cycle. The stop test and row write wait until the chain has drained.
+     - ``topk_random``, ``topk_random_s2``
+   * - 10
+     - A selector reused for query 2 while the lanes still hold query 0's K-th key drops valid candidates, and overlapping queries filter each other's pages.
+     - major
+     - The threshold is published per selector with its query tag, used only on pages of that tag, and withdrawn on reallocation.
+     - ``topk_random`` (reallocation), ``dist_seed1`` to ``dist_seed3`` (thresholds per tag)
+   * - 11
+     - A checkpoint at the last iteration after dirty records are dropped leaves all-ones distances in memory, and the requirements ask for a debug read port rather than a backdoor.
+     - minor
+     - The flush precedes any drop. The debug window reads a page's distance record through the memory master.
+     - ``seq_checkpoint``, ``regs_debug``, ``checkpoint_773``, ``checkpoint_665_int16``
+   * - 12
+     - The plan ended FPS after the sampling phase, so no completion record was written.
+     - minor
+     - FPS skips only the grouping phase.
+     - ``fps_smoke`` and every FPS test
+   * - 13
+     - A DECERR on a descriptor fetch had two possible statuses and no tag.
+     - minor
+     - Bus error status, client 0, tag zero, and the consumer index advances.
+     - ``regs_fetch_error``, ``bus_error_desc``
+   * - 14
+     - A doorbell written while the clock is stopped cannot wake the block, because ``QACTIVE`` needs a clock edge to see it. Open register accesses and debug reads did not block the accept.
+     - major
+     - ``QACTIVE`` also follows the AXI4-Lite valid inputs combinationally, the AXI4-Lite readies stay low while stopped, and quiescence is denied while any register access, valid or debug read is open.
+     - ``pwr_qactive``, ``regs_access`` (held read while stopped), ``qchan`` (doorbell while the clock is stopped)
+   * - 15
+     - An abort while the completion record's write address waits for ``AWREADY`` produces a second record or a changed one.
+     - major
+     - The cut-off is the cycle in which the sequencer commits the status and hands the record to the output unit, before any valid of the record.
+     - ``seq_commit_abort``, ``abort``
+   * - 16
+     - ``QREQn`` is asynchronous, and two units sampling it directly can disagree, so the block accepts with a descriptor read outstanding.
+     - major
+     - ``QREQn`` is synchronized once in the power unit, and that single value blocks fetches and decides accept or deny.
+     - ``pwr_qchannel``, ``pwr_regs_doorbell``
+   * - 17
+     - A completion record write error halts the queue with no defined restart, and the producer index would advance over an unwritten slot.
+     - major
+     - The producer index holds, the failed record's tag and status are readable, and clearing the error flag resumes the queue, whose next record takes the same slot.
+     - ``regs_cpl_error``, ``cpl_error``
