@@ -47,6 +47,6 @@ report_estimate -path_count 4 > $out_dir/estimate.txt
 report_cell_usage > $out_dir/cells.txt
 report_memories > $out_dir/memories.txt
 report_check_types > $out_dir/design_rules.txt
-report_checks -path_count 2000 -slack_max 0 -format end > $out_dir/failing_ends.txt
+report_checks -path_count 100000 -slack_max 0 -format end > $out_dir/failing_ends.txt
 report_checks -path_count 40 -slack_max 0 > $out_dir/failing_paths.txt
 report_checks -path_count 5 > $out_dir/worst_paths.txt
