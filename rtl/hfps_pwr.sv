@@ -107,7 +107,9 @@ module hfps_pwr
   assign fetch_block_o = !qreqn_sync || (state_q != QRun);
 
   // feeds the clock-gate latches, so it stays combinational
-  assign unit_en_o = unit_busy_i | unit_wake_i;
+  // every unit clock runs during reset, so that a flop whose asynchronous reset saw no edge after
+  // power-up still takes its reset value at a clock edge
+  assign unit_en_o = unit_busy_i | unit_wake_i | {Units{!rst_ni}};
 
   // performance counters
   logic [PerfCounters-1:0][CounterBits-1:0] perf_q;

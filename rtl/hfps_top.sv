@@ -844,7 +844,7 @@ module hfps_top
   assert property (@(posedge clk_i) disable iff (!rst_n) $onehot0(wr_rsp_valid));
   a_idle_gated :
   assert property (@(posedge clk_i) disable iff (!rst_n)
-    !job_active && !(|unit_busy) && !(|unit_wake) |-> unit_en == '0);
+    rst_n && !job_active && !(|unit_busy) && !(|unit_wake) |-> unit_en == '0);
 `endif
 
 endmodule

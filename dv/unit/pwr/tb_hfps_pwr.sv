@@ -155,7 +155,7 @@ module tb_hfps_pwr;
     #1;
     if (comb_check) begin
       expect_eq("qactive", qactive, busy_now());
-      expect_eq("unit_en", unit_en, unit_busy | unit_wake);
+      expect_eq("unit_en", unit_en, unit_busy | unit_wake | {Units{!rst_ni}});
     end
   end
 
@@ -377,7 +377,7 @@ module tb_hfps_pwr;
       unit_busy = Units'($urandom);
       unit_wake = Units'($urandom) & Units'($urandom);
       #1;
-      expect_eq("unit_en", unit_en, unit_busy | unit_wake);
+      expect_eq("unit_en", unit_en, unit_busy | unit_wake | {Units{!rst_ni}});
     end
     unit_busy = '0;
     unit_wake = '0;
