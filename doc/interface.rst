@@ -478,7 +478,7 @@ Pages, cubes and page-table indices are allocated in the order in which points a
 Quiescence and power
 --------------------
 
-The block gates the clock of each internal unit while it has no work. While no job runs and no register access is in progress, no register outside the register block and the Q-Channel logic changes state and every SRAM is disabled.
+The block gates the clock of each internal unit while it has no work. During reset every unit clock runs, so that every register takes its reset value at a clock edge whatever its state at power-up. While no job runs and no register access is in progress, no register outside the register block and the Q-Channel logic changes state and every SRAM is disabled.
 
 ``QACTIVE`` is high while a descriptor is pending (``DRING_PROD`` differs from ``DRING_CONS``), a job runs, a debug read or any memory transaction is outstanding, or any of ``s_axil_awvalid``, ``s_axil_wvalid`` and ``s_axil_arvalid`` is high. The last term is combinational from the inputs, so a register write arriving while the clock is stopped raises ``QACTIVE`` without a clock edge.
 
