@@ -9,9 +9,9 @@ TEST_LISTS ?= $(UNIT_LISTS) $(TOP_LISTS)
 VERILATOR_LINT := verilator --lint-only -Wall --top-module hfps_top rtl/hfps.vlt
 SLANG_LINT := slang --top hfps_top -Werror
 
-.PHONY: ci lint lint-default lint-16k test test-model elab mutants model long perf clean
+.PHONY: ci lint lint-default lint-16k test test-model elab mutants coverage model long perf clean
 
-ci: lint test elab mutants
+ci: lint test elab mutants coverage
 
 lint: lint-default lint-16k
 
@@ -40,6 +40,9 @@ elab:
 
 mutants:
 	python3 dv/mutants/mutate.py run --sim $(SIM_SCRIPT) --build $(BUILD_DIR)/mutants --jobs $(JOBS)
+
+coverage:
+	python3 dv/coverage/run.py --out $(BUILD_DIR)/coverage --jobs $(JOBS)
 
 model:
 	model/run.sh $(BUILD_DIR)/model
