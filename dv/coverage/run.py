@@ -19,6 +19,7 @@ VERILATOR_OPTIONS = [
     "--assert",
     "--coverage-line",
     "--coverage-user",
+    "--x-initial-edge",
     "-Wno-fatal",
     "-Wno-lint",
     "-Wno-style",
@@ -52,8 +53,6 @@ class Test:
             index += 1
         parts = [top, os.path.splitext(os.path.basename(filelist))[0]]
         parts += [define[2:].lower() for define in self.defines]
-        if self.random_state:
-            parts.append("xinit")
         self.model = "-".join(parts)
 
 
@@ -99,9 +98,7 @@ def filelist_sources(path):
 def build(test, out, build_jobs):
     directory = os.path.join(out, "obj", test.model)
     command = ["verilator"] + VERILATOR_OPTIONS + ["-j", str(build_jobs), "--Mdir", directory]
-    command += ["--top-module", test.top, "-o", "sim"] + test.defines
-    if test.random_state:
-        command += ["--x-initial", "unique"]
+    command += ["--top-module", test.top, "-o", "sim", "--x-initial", "unique"] + test.defines
     command += ["-f", test.filelist]
     with open(directory + ".log", "w") as handle:
         handle.write(" ".join(command) + "\n")
@@ -250,6 +247,10 @@ def row(label, counts):
     return "%-28s %s  %s" % (label, figure(*counts[0:2]), figure(*counts[2:4]))
 
 
+def heading(label):
+    return "%-28s %21s  %21s" % (label, "lines     %", "branches     %")
+
+
 def report(points, expected, measured, exclusions, regions, out):
     lines = defaultdict(dict)
     arms = defaultdict(list)
@@ -295,10 +296,9 @@ def report(points, expected, measured, exclusions, regions, out):
     for counts in files.values():
         totals = [total + value for total, value in zip(totals, counts or [0, 0, 0, 0])]
 
-    heading = "%-28s %21s  %21s" % ("", "lines     %", "branches     %")
-    text = [heading.replace(" " * 4, "file", 1)]
+    text = [heading("file")]
     text += [row(source, counts) for source, counts in files.items()]
-    text += ["", heading.replace(" " * 4, "unit", 1)]
+    text += ["", heading("unit")]
     for name in sorted(units):
         counts, missing = units[name]
         complete = not missing or counts[1] or counts[3]
@@ -337,7 +337,7 @@ def main():
     os.makedirs(os.path.join(options.out, "obj"), exist_ok=True)
     os.makedirs(os.path.join(options.out, "tests"), exist_ok=True)
 
-    # one model per testbench, file list, defines and start state, largest built first
+    # one model per testbench, file list and define set, largest built first
     models = {}
     for test in tests:
         models.setdefault(test.model, test)
@@ -351,7 +351,8 @@ def main():
         # tests of a model start as soon as it is built
         with concurrent.futures.ThreadPoolExecutor(max(1, options.jobs // 2)) as builds, \
                 concurrent.futures.ThreadPoolExecutor(options.jobs) as runs:
-            pending = {builds.submit(build, models[model], options.out, 2): model for model in order}
+            threads = max(2, options.jobs // 2)
+            pending = {builds.submit(build, models[model], options.out, threads): model for model in order}
             started = {}
             for future in concurrent.futures.as_completed(pending):
                 model = pending[future]
