@@ -1,0 +1,352 @@
+Haslemere-FPS formal proofs
+===========================
+
+The formal checks prove, at small sizes, the properties that random simulation misses most easily: order kept, nothing lost or duplicated, exclusive use of a port or slot, counters within their limits, and progress within a bound. Each checked unit has a harness in ``formal/`` that instantiates the unit with reduced parameters, leaves its inputs free under the assumptions listed below, keeps small shadow models at the ports and states every property as a clocked assertion of one expression. SymbiYosys runs the harnesses with Yosys and its SystemVerilog front end. The RTL's own concurrent assertions are compiled out of the proofs, because the front end does not take sequences or implications.
+
+``formal/run.sh BUILD_DIR [NAME...]`` runs the default tasks of every ``formal/*.sby`` file, or of the named ones, and prints one line per task and a closing count. A task passes only when SymbiYosys reports PASS, so a failure, an unknown induction result, a tool error or a missing tool all fail the run. A task named in the known-issues list on a line ``formal TASK reason`` is reported as a known failure and does not fail the run. The whole run takes about three minutes on eight cores and about five minutes of processor time.
+
+Methods
+-------
+
+A queue is checked with one tracked entry. A free input (``pick_i``) marks any pushed entry, and the harness counts the entries ahead of it. When that count reaches zero the next pop must return the tracked value. Since the entry is arbitrary, the n-th pop returns the n-th push for every n, which covers order, loss and duplication at once.
+
+Copies of a value are counted with one symbolic value. The harness loads it from a free input while reset is asserted and holds it afterwards, so a proof covers every value. It counts the value's entries and exits at the unit's ports and compares the balance with the copies held inside.
+
+Every harness asserts reset in the first cycle. Later resets are free, except in the register-block harness, which is reset only at the start.
+
+.. list-table:: Engines
+   :header-rows: 1
+
+   * - engine
+     - result
+   * - ``abc pdr``
+     - full proof by property-directed reachability
+   * - ``smtbmc`` induction
+     - full proof by k-induction (base case and induction step at the stated depth)
+   * - ``abc bmc3``, ``smtbmc`` bmc
+     - bounded proof, no violation in the stated number of cycles from reset
+   * - ``smtbmc`` cover
+     - every cover statement reached within the stated depth
+
+Reduced sizes
+-------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - harness
+     - unit
+     - size
+   * - ``hfps_fifo_fv``
+     - ``hfps_fifo``
+     - depth 3 and depth 4, 3-bit entries, with flush
+   * - ``hfps_max_fifo_fv``
+     - ``hfps_max_fifo``
+     - depth 4, 2-bit entries, RAM part and two-entry head queue
+   * - ``hfps_max_level_fv``
+     - ``hfps_max_level``
+     - 4 words with the design's 16 lanes and 49-bit keys
+   * - ``hfps_topk_chain_fv``
+     - ``hfps_topk_chain``
+     - 4 cells with 3-bit keys and 6 cells with 4-bit keys
+   * - ``hfps_pwr_fv``
+     - ``hfps_pwr``
+     - the design's configuration, performance counter inputs tied to zero
+   * - ``hfps_mport_fv``
+     - ``hfps_mport`` with its arbiters, skid buffers, trackers and write-order FIFO
+     - 16-bit beats, 12-bit addresses, 4-bit IDs (3 client bits, 1 local bit), 4 reads and 4 writes outstanding, write bursts of 1 to 3 beats (``CFG_MPORT`` in ``hfps_fv_pkg``)
+   * - ``hfps_regs_fv``
+     - ``hfps_regs`` with ``hfps_pwr``, connected as in ``hfps_top``
+     - the design's configuration
+
+Assumptions
+-----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - harness
+     - environment
+   * - ``hfps_max_fifo_fv``
+     - a pop only while the head is valid, and never more than 4 entries held, as the dedup bits of a level guarantee
+   * - ``hfps_max_level_fv``
+     - each write is announced on ``ahead_word_i`` one cycle ahead, no write in the first cycle after reset or while the level clears, debug reads only while idle
+   * - ``hfps_topk_chain_fv``
+     - a shift only while no key enters or moves, as ``hfps_topk`` drains the chain before a row is emitted
+   * - ``hfps_pwr_fv``
+     - the controller lowers ``QREQn`` only after a cycle in the run state (accept high, deny low) and raises it only after a cycle with accept low or deny high
+   * - ``hfps_mport_fv``
+     - clients and slave hold a request or beat until it is taken, the slave answers only bursts it has accepted, per ID, and ``err_clear_i`` is raised only while no error response is inside the port
+   * - ``hfps_regs_fv``
+     - the host holds an AXI4-Lite access until it is taken, the read slave serves one burst at a time with its ID, a completion comes only for a job taken by the sequencer, and the Q-Channel controller follows the rules above
+
+The memory port is proved in groups, one task each. The read groups tie the write clients and write responses to zero, the write groups tie off the reads, and the error groups run both directions. A task with one group of properties is several times faster than one task with all of them.
+
+Properties and results
+----------------------
+
+Results are those of the last run of ``formal/run.sh`` on the committed RTL. The depth of a bounded proof is in clock cycles from the reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - property
+     - unit
+     - statement
+     - engine
+     - depth
+     - result
+   * - ``a_count``, ``a_count_range``, ``a_ready``, ``a_valid``
+     - ``hfps_fifo``
+     - ``count_o`` equals pushes minus pops since reset or flush, at most the depth, ready and valid follow it
+     - pdr
+     - full
+     - pass
+   * - ``a_order``, ``a_tracked_inside``
+     - ``hfps_fifo``
+     - the n-th pop returns the n-th push, an entry stays until popped
+     - pdr
+     - full
+     - pass
+   * - ``a_out_stable``
+     - ``hfps_fifo``
+     - the head holds while valid and not taken, unless flushed
+     - pdr
+     - full
+     - pass
+   * - ``a_no_overflow``
+     - ``hfps_max_fifo``
+     - the RAM part is never written when full
+     - pdr
+     - full
+     - pass
+   * - ``a_empty``, ``a_valid``, ``a_order``, ``a_tracked_inside``, ``a_out_stable``
+     - ``hfps_max_fifo``
+     - as for ``hfps_fifo``, across the bypass, the RAM read and the head queue
+     - pdr
+     - full
+     - pass
+   * - ``a_head_latency``
+     - ``hfps_max_fifo``
+     - while entries are held, the head is empty for at most one cycle
+     - pdr
+     - full
+     - pass
+   * - ``a_queued_once``
+     - ``hfps_max_level``
+     - no word is in the change queue twice
+     - bmc3
+     - 15
+     - pass
+   * - ``a_dedup_bit``
+     - ``hfps_max_level``
+     - a word's dedup bit is set while, and only while, the word is queued
+     - bmc3
+     - 15
+     - pass
+   * - ``a_stale_queued``
+     - ``hfps_max_level``
+     - a word written after its last refresh read is queued, including a write in the cycle of that read
+     - bmc3
+     - 15
+     - pass
+   * - ``a_pop_queued``
+     - ``hfps_max_level``
+     - a popped word was queued
+     - bmc3
+     - 15
+     - pass
+   * - ``a_conserved``
+     - ``hfps_topk_chain``
+     - for every key value, the copies held or passing equal those entered minus those dropped at the tail or shifted out
+     - induction
+     - 8
+     - pass
+   * - ``a_prefix``, ``a_sorted``, ``a_pass_behind``
+     - ``hfps_topk_chain``
+     - held cells form a prefix in ascending key order, and a key passing on is not smaller than the key held behind it
+     - induction
+     - 8
+     - pass
+   * - ``a_held_falls``, ``a_drop_bound``
+     - ``hfps_topk_chain``
+     - a held key only falls between flushes and shifts, and a key dropped at the tail is not smaller than any key held afterwards, so the chain keeps the smallest keys
+     - induction
+     - 8
+     - pass
+   * - ``a_moving``
+     - ``hfps_topk_chain``
+     - ``moving_o`` is high while, and only while, a key passes between cells
+     - induction
+     - 8
+     - pass
+   * - ``a_accept_idle``
+     - ``hfps_pwr``
+     - ``QACCEPTn`` falls only after a cycle with every activity input low
+     - pdr
+     - full
+     - pass
+   * - ``a_accept_deny``
+     - ``hfps_pwr``
+     - ``QACCEPTn`` low and ``QDENY`` high never occur together
+     - pdr
+     - full
+     - pass
+   * - ``a_accept_fall``, ``a_accept_rise``, ``a_deny_rise``, ``a_deny_fall``
+     - ``hfps_pwr``
+     - accept falls and deny rises only while ``QREQn`` has been low, accept rises and deny falls only while it has been high
+     - pdr
+     - full
+     - pass
+   * - ``a_answer_bound``, ``a_exit_bound``
+     - ``hfps_pwr``
+     - the block answers a request, and returns to run after the request is withdrawn, within 3 cycles
+     - pdr
+     - full
+     - pass
+   * - ``a_stopped_block``, ``a_qactive``, ``a_unit_enable``
+     - ``hfps_pwr``
+     - no fetch may start while stopped, ``QACTIVE`` is the OR of the activity inputs, a unit enable is its busy OR wake input outside reset
+     - pdr
+     - full
+     - pass
+   * - ``a_rd_route``, ``a_rd_tracked_inside``, ``a_rd_onehot``
+     - ``hfps_mport``
+     - every read beat reaches the port named by its ID's client field, in order, with its data, local ID, response and last flag, and at most one response valid is high
+     - bmc3
+     - 12
+     - pass
+   * - ``a_rd_count``, ``a_rd_limit``, ``a_rd_no_underflow``, ``a_rd_pending``
+     - ``hfps_mport``
+     - the read counter equals accepted requests minus completed bursts, stays within 4, never steps below zero, and the pending flag covers it
+     - bmc3
+     - 12
+     - pass
+   * - ``a_r_tracked``, ``a_b_tracked``
+     - ``hfps_mport``
+     - every retired read beat and write response finds its burst in the tracker
+     - bmc3
+     - 12
+     - pass
+   * - ``a_wr_onehot``, ``a_b_route``, ``a_b_fields``
+     - ``hfps_mport``
+     - each write response reaches exactly the port named by its ID, the cycle after it is taken
+     - bmc3
+     - 12
+     - pass
+   * - ``a_wr_count``, ``a_wr_limit``, ``a_wr_no_underflow``, ``a_wr_port_count``, ``a_wr_port_no_underflow``, ``a_wr_pending``
+     - ``hfps_mport``
+     - the total and per-port write counters equal requests minus responses, stay within 4 and never step below zero
+     - bmc3
+     - 12
+     - pass
+   * - ``a_aw_order``, ``a_w_port``, ``a_w_tracked_inside``, ``a_w_seq``
+     - ``hfps_mport``
+     - the n-th write address on the bus is the n-th one granted, the n-th write burst on the bus carries its length of beats from the port that requested it with the last flag on its last beat, and each port's beats reach the bus in order, none lost or repeated
+     - bmc3
+     - 12
+     - pass
+   * - ``a_rd_fair``, ``a_wr_fair``
+     - ``hfps_mport``
+     - a request held valid is granted before any other port is granted twice (at most 2 grants to others)
+     - bmc3
+     - 12
+     - pass
+   * - ``a_err_hold``
+     - ``hfps_mport``
+     - the captured error holds until ``err_clear_i``
+     - bmc3
+     - 12
+     - pass
+   * - ``a_err_first_retired``
+     - ``hfps_mport``
+     - the captured client and response are those of the first error response handed to a client after the clear
+     - bmc3
+     - 12
+     - pass
+   * - ``a_err_first``
+     - ``hfps_mport``
+     - the captured client and response are those of the first error response on the bus after the clear
+     - bmc3
+     - 12
+     - fail
+   * - ``a_cons_step``
+     - ``hfps_regs``
+     - ``DRING_CONS`` advances by one slot, modulo ``DRING_SIZE``, in the cycle after a descriptor fetch completes, and holds in every other cycle
+     - bmc
+     - 40
+     - pass
+   * - ``a_prod_okay``
+     - ``hfps_regs``
+     - ``CRING_PROD`` advances by one slot only after a completion with an OKAY response, and holds otherwise
+     - bmc
+     - 40
+     - pass
+   * - ``a_fetch_start``, ``a_no_fetch_halted``, ``a_one_job``
+     - ``hfps_regs``
+     - a fetch request starts only if, in the cycle before, the queue was not halted, the completion ring had a free slot, no quiescence request was pending and no job was open, and no fetch request is made while the queue is halted or a job is open
+     - bmc
+     - 40
+     - pass
+   * - ``a_stopped_quiet``
+     - ``hfps_regs`` with ``hfps_pwr``
+     - while accepted (stopped), no read request, no job offer, no descriptor pending and every AXI4-Lite ready low
+     - bmc
+     - 40
+     - pass
+
+Every harness also holds cover statements for the triggers of its properties, such as a full queue popped, a tracked entry leaving a full queue, a drop at the chain's tail, a deny while busy, four reads outstanding or an error captured from each direction. All of them are reached, within 3 to 11 cycles.
+
+``hfps_max_level`` also has a full proof, task ``level_prove`` of ``formal/max.sby``. It is not a default task because its run time varies widely (1.5 and 10 minutes in two runs). It passed.
+
+Open results
+------------
+
+``a_err_first`` fails. A read beat with SLVERR from the ingest client is accepted, and the ingest client holds its response ready low for two cycles, so the beat waits in the read skid buffer. Meanwhile a write response with SLVERR for the cache write-back arrives and is retired first. The capture registers then name the cache write-back, although the read error reached the bus one cycle earlier. The interface specification (section Memory master) says that the first such response after the job starts is captured, while the design captures the first one retired to a client. The status is a bus error either way, so only the reported client and address differ. The simulation test ``formal_sim_mport_b`` shows the same case.
+
+The simulation test ``formal_sim_fifo`` fails on the RTL's own assertion ``a_out_stable`` in ``hfps_fifo``, which uses ``disable iff`` on ``flush_i``. A disable condition is evaluated with current values, so when ``flush_i`` is driven by a flop it has already fallen when the attempt that starts in the flush cycle is evaluated, and that attempt then fails because the queue is empty. The formal property of the same name puts ``!flush_i`` into the trigger and passes.
+
+Simulation counterpart
+----------------------
+
+Each property is written again as a concurrent assertion, with implications, ``$past`` and ``$stable``, in a checker under ``dv/formal_sim/`` that is bound into the same harness. The harness's one-expression assertions and its assumptions run in simulation as well, so an assumption that the testbench breaks is reported. The testbenches drive random traffic that keeps to the assumptions, with phases that fill and drain the queues, and resets in the middle of traffic, except for the register block. At the end each checker prints how often every trigger was seen, and a trigger never seen fails the test. A testbench prints ``TEST PASSED`` only with no failed property and no unseen trigger.
+
+The topk testbench also runs the chain at its full size, 64 cells with 49-bit keys, and the max testbench checks the four-word level with the design's key banks.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - harnesses
+     - result
+   * - ``formal_sim_fifo``
+     - ``hfps_fifo_fv`` at depths 3 and 4
+     - fail (``a_out_stable`` of the RTL, above)
+   * - ``formal_sim_max``, ``formal_sim_max_b``
+     - ``hfps_max_fifo_fv``, ``hfps_max_level_fv``
+     - pass
+   * - ``formal_sim_topk``
+     - ``hfps_topk_chain_fv`` with 4 and 64 cells
+     - pass
+   * - ``formal_sim_pwr``
+     - ``hfps_pwr_fv``
+     - pass
+   * - ``formal_sim_regs``, ``formal_sim_regs_b``
+     - ``hfps_regs_fv``
+     - pass
+   * - ``formal_sim_mport``, ``formal_sim_mport_c``
+     - ``hfps_mport_fv``
+     - pass
+   * - ``formal_sim_mport_b``
+     - ``hfps_mport_fv``
+     - fail (``a_err_first``, above)
+
+What is left out
+----------------
+
+- The memory port is proved to depth 12 only. Property-directed reachability did not finish a read group within ten minutes. The captured burst address is not checked, beats with an ID of no client are never sent, and the 4 KiB rule and the AXI burst lengths are left to the simulation assertions.
+- Progress in the memory port is proved as a bound on grants to other ports, not in cycles, because a grant also waits for room among the outstanding bursts and for the bus.
+- Only the insertion chain of the top-K selector is proved. The selectors, the published K-th key and the row emission of ``hfps_topk`` are not.
+- In ``hfps_max_level`` only the change queue and its dedup bits are proved. The refresh maxima and the argmax walk are left to the unit test of ``hfps_max``. The assumption that no level write comes in the first cycle after reset is needed because ``ahead_queued_q`` has no reset, and without it ``a_stale_queued`` fails in 3 cycles.
+- The register-block harness leaves out the debug window, the interrupt, descriptor decoding and resets after the first.
+- The performance counters of ``hfps_pwr`` and the data paths (distance lanes, builder, cube enumeration, page cache) are not proved.
