@@ -252,6 +252,12 @@ Results are those of the last run of ``formal/run.sh`` on the committed RTL. The
      - bmc3
      - 12
      - pass
+   * - ``a_rd_progress``
+     - ``hfps_mport``
+     - a read request held valid is granted by its third cycle in which the bus takes addresses and at most 2 reads are outstanding
+     - bmc3
+     - 12
+     - pass
    * - ``a_err_hold``
      - ``hfps_mport``
      - the captured error holds until ``err_clear_i``
@@ -345,7 +351,7 @@ What is left out
 ----------------
 
 - The memory port is proved to depth 12 only. Property-directed reachability did not finish a read group within ten minutes. The captured burst address is not checked, beats with an ID of no client are never sent, and the 4 KiB rule and the AXI burst lengths are left to the simulation assertions.
-- Progress in the memory port is proved as a bound on grants to other ports, not in cycles, because a grant also waits for room among the outstanding bursts and for the bus.
+- Progress of the memory port's writes is proved as a bound on grants to other ports only, not in cycles, because a write grant also waits for the write-order FIFO and so for the clients' data and the bus.
 - Only the insertion chain of the top-K selector is proved. The selectors, the published K-th key and the row emission of ``hfps_topk`` are not.
 - In ``hfps_max_level`` only the change queue and its dedup bits are proved. The refresh maxima and the argmax walk are left to the unit test of ``hfps_max``. The assumption that no level write comes in the first cycle after reset is needed because ``ahead_queued_q`` has no reset, and without it ``a_stale_queued`` fails in 3 cycles.
 - The register-block harness leaves out the debug window, the interrupt, descriptor decoding and resets after the first.

@@ -654,6 +654,27 @@ module hfps_mport_fv
                   || (ret_b_q && client_t'(bus_err.client) == ret_b_client_q
                       && bus_err.resp == ret_b_resp_q);
 
+  // cycles a read request has waited while the bus took addresses and at most half the
+  // read bursts were outstanding
+  logic [RdPorts-1:0][2:0] rd_wait_ready_q;
+  logic                    bus_ready;
+
+  assign bus_ready = m_arready_i && rd_open_q <= 3'(RdLimit / 2);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_wait_ready_q <= '0;
+    end else begin
+      for (int unsigned p = 0; p < RdPorts; p++) begin
+        if (!rd_req_valid[p] || rd_taken[p]) begin
+          rd_wait_ready_q[p] <= '0;
+        end else if (bus_ready && rd_wait_ready_q[p] != '1) begin
+          rd_wait_ready_q[p] <= rd_wait_ready_q[p] + 1'b1;
+        end
+      end
+    end
+  end
+
   // grants to other ports while a request waits
   logic [RdPorts-1:0][1:0] rd_passed_q;
   logic [WrPorts-1:0][1:0] wr_passed_q;
@@ -723,6 +744,15 @@ module hfps_mport_fv
   for (genvar p = 0; p < RdPorts; p++) begin : g_rd_fair
     a_rd_fair :
     assert property (@(posedge clk_i) !rst_ni || rd_passed_q[p] <= 2'(RdPorts - 1));
+  end
+`endif
+
+`ifdef FV_RD_PROGRESS
+  c_rd_progress :
+  cover property (@(posedge clk_i) rst_ni && rd_wait_ready_q[RdPortCache] == 3'd2);
+  for (genvar p = 0; p < RdPorts; p++) begin : g_rd_progress
+    a_rd_progress :
+    assert property (@(posedge clk_i) !rst_ni || rd_wait_ready_q[p] <= 3'd2);
   end
 `endif
 

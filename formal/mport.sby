@@ -4,6 +4,7 @@ rd_count rd_count bmc
 rd_underflow rd_underflow bmc
 rd_tracker rd_tracker bmc
 rd_fair rd_fair bmc
+rd_progress rd_progress bmc
 wr_route wr_route bmc
 wr_count wr_count bmc
 wr_underflow wr_underflow bmc
@@ -33,6 +34,7 @@ rd_count: read_slang -DSYNTHESIS -DFORMAL -DFV_READ -DFV_RD_COUNT --top hfps_mpo
 rd_underflow: read_slang -DSYNTHESIS -DFORMAL -DFV_READ -DFV_RD_UNDERFLOW --top hfps_mport_fv hfps_pkg.sv hfps_fifo.sv hfps_mport_arb.sv hfps_mport_skid.sv hfps_mport_track.sv hfps_mport.sv hfps_fv_pkg.sv hfps_mport_fv.sv
 rd_tracker: read_slang -DSYNTHESIS -DFORMAL -DFV_READ -DFV_RD_TRACKER --top hfps_mport_fv hfps_pkg.sv hfps_fifo.sv hfps_mport_arb.sv hfps_mport_skid.sv hfps_mport_track.sv hfps_mport.sv hfps_fv_pkg.sv hfps_mport_fv.sv
 rd_fair: read_slang -DSYNTHESIS -DFORMAL -DFV_READ -DFV_RD_FAIR --top hfps_mport_fv hfps_pkg.sv hfps_fifo.sv hfps_mport_arb.sv hfps_mport_skid.sv hfps_mport_track.sv hfps_mport.sv hfps_fv_pkg.sv hfps_mport_fv.sv
+rd_progress: read_slang -DSYNTHESIS -DFORMAL -DFV_READ -DFV_RD_PROGRESS --top hfps_mport_fv hfps_pkg.sv hfps_fifo.sv hfps_mport_arb.sv hfps_mport_skid.sv hfps_mport_track.sv hfps_mport.sv hfps_fv_pkg.sv hfps_mport_fv.sv
 wr_route: read_slang -DSYNTHESIS -DFORMAL -DFV_WRITE -DFV_WR_ROUTE --top hfps_mport_fv hfps_pkg.sv hfps_fifo.sv hfps_mport_arb.sv hfps_mport_skid.sv hfps_mport_track.sv hfps_mport.sv hfps_fv_pkg.sv hfps_mport_fv.sv
 wr_count: read_slang -DSYNTHESIS -DFORMAL -DFV_WRITE -DFV_WR_COUNT --top hfps_mport_fv hfps_pkg.sv hfps_fifo.sv hfps_mport_arb.sv hfps_mport_skid.sv hfps_mport_track.sv hfps_mport.sv hfps_fv_pkg.sv hfps_mport_fv.sv
 wr_underflow: read_slang -DSYNTHESIS -DFORMAL -DFV_WRITE -DFV_WR_UNDERFLOW --top hfps_mport_fv hfps_pkg.sv hfps_fifo.sv hfps_mport_arb.sv hfps_mport_skid.sv hfps_mport_track.sv hfps_mport.sv hfps_fv_pkg.sv hfps_mport_fv.sv
@@ -42,7 +44,7 @@ wr_seq: read_slang -DSYNTHESIS -DFORMAL -DFV_WRITE -DFV_WR_SEQ --top hfps_mport_
 wr_fair: read_slang -DSYNTHESIS -DFORMAL -DFV_WRITE -DFV_WR_FAIR --top hfps_mport_fv hfps_pkg.sv hfps_fifo.sv hfps_mport_arb.sv hfps_mport_skid.sv hfps_mport_track.sv hfps_mport.sv hfps_fv_pkg.sv hfps_mport_fv.sv
 error: read_slang -DSYNTHESIS -DFORMAL -DFV_ERROR --top hfps_mport_fv hfps_pkg.sv hfps_fifo.sv hfps_mport_arb.sv hfps_mport_skid.sv hfps_mport_track.sv hfps_mport.sv hfps_fv_pkg.sv hfps_mport_fv.sv
 error_bus: read_slang -DSYNTHESIS -DFORMAL -DFV_ERROR_BUS --top hfps_mport_fv hfps_pkg.sv hfps_fifo.sv hfps_mport_arb.sv hfps_mport_skid.sv hfps_mport_track.sv hfps_mport.sv hfps_fv_pkg.sv hfps_mport_fv.sv
-read_cover: read_slang -DSYNTHESIS -DFORMAL -DFV_READ -DFV_RD_ROUTE -DFV_RD_COUNT -DFV_RD_UNDERFLOW -DFV_RD_TRACKER -DFV_RD_FAIR --top hfps_mport_fv hfps_pkg.sv hfps_fifo.sv hfps_mport_arb.sv hfps_mport_skid.sv hfps_mport_track.sv hfps_mport.sv hfps_fv_pkg.sv hfps_mport_fv.sv
+read_cover: read_slang -DSYNTHESIS -DFORMAL -DFV_READ -DFV_RD_ROUTE -DFV_RD_COUNT -DFV_RD_UNDERFLOW -DFV_RD_TRACKER -DFV_RD_FAIR -DFV_RD_PROGRESS --top hfps_mport_fv hfps_pkg.sv hfps_fifo.sv hfps_mport_arb.sv hfps_mport_skid.sv hfps_mport_track.sv hfps_mport.sv hfps_fv_pkg.sv hfps_mport_fv.sv
 write_cover: read_slang -DSYNTHESIS -DFORMAL -DFV_WRITE -DFV_WR_ROUTE -DFV_WR_COUNT -DFV_WR_UNDERFLOW -DFV_WR_TRACKER -DFV_WR_ORDER -DFV_WR_SEQ -DFV_WR_FAIR --top hfps_mport_fv hfps_pkg.sv hfps_fifo.sv hfps_mport_arb.sv hfps_mport_skid.sv hfps_mport_track.sv hfps_mport.sv hfps_fv_pkg.sv hfps_mport_fv.sv
 error_cover: read_slang -DSYNTHESIS -DFORMAL -DFV_ERROR -DFV_ERROR_BUS --top hfps_mport_fv hfps_pkg.sv hfps_fifo.sv hfps_mport_arb.sv hfps_mport_skid.sv hfps_mport_track.sv hfps_mport.sv hfps_fv_pkg.sv hfps_mport_fv.sv
 prep -top hfps_mport_fv

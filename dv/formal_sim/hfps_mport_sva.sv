@@ -25,6 +25,7 @@ module hfps_mport_sva
     input logic                               r_ret_valid,
     input logic                               rd_hit,
     input logic       [          RdPorts-1:0][1:0] rd_passed_q,
+    input logic       [          RdPorts-1:0][2:0] rd_wait_ready_q,
 
     // writes
     input logic       [          WrPorts-1:0] wr_rsp_valid,
@@ -158,6 +159,9 @@ module hfps_mport_sva
     a_rd_fair :
     assert property (@(posedge clk_i) disable iff (!rst_ni) rd_passed_q[p] <= 2'(RdPorts - 1))
     else fail("a_rd_fair");
+    a_rd_progress :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) rd_wait_ready_q[p] <= 3'd2)
+    else fail("a_rd_progress");
   end
 
   // write address and data order
@@ -193,8 +197,8 @@ module hfps_mport_sva
 
   // triggers
   string names[] = '{"rd_route", "rd_full", "rd_fair", "b_route", "wr_full", "aw_order",
-                     "w_port_last", "wr_fair", "err_capture", "err_hold"};
-  int unsigned hits[10] = '{default: 0};
+                     "w_port_last", "wr_fair", "err_capture", "err_hold", "rd_progress"};
+  int unsigned hits[11] = '{default: 0};
   logic        err_valid_q;
 
   always_ff @(posedge clk_i) begin
@@ -210,6 +214,7 @@ module hfps_mport_sva
       hits[7] <= hits[7] + int'(wr_passed_q != '0);
       hits[8] <= hits[8] + int'(bus_err.valid && !err_valid_q);
       hits[9] <= hits[9] + int'(bus_err.valid && !err_clear_i);
+      hits[10] <= hits[10] + int'(rd_wait_ready_q != '0);
     end
   end
 

@@ -3,6 +3,7 @@
 +define+FV_RD_UNDERFLOW
 +define+FV_RD_TRACKER
 +define+FV_RD_FAIR
++define+FV_RD_PROGRESS
 +define+FV_WR_ROUTE
 +define+FV_WR_COUNT
 +define+FV_WR_UNDERFLOW

@@ -87,6 +87,7 @@ module tb_mport_sva;
       .r_ret_valid   (dut.r_ret_valid_q),
       .rd_hit        (dut.rd_hit),
       .rd_passed_q   (rd_passed_q),
+      .rd_wait_ready_q(rd_wait_ready_q),
       .wr_rsp_valid  (wr_rsp_valid),
       .wr_rsp        (wr_rsp),
       .b_hs          (b_hs),
