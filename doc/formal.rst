@@ -301,7 +301,7 @@ Results are those of the last run of ``formal/run.sh`` on the committed RTL. The
      - 40
      - pass
 
-Every harness also holds cover statements for the triggers of its properties, such as a full queue popped, a tracked entry leaving a full queue, a drop at the chain's tail, a deny while busy, four reads outstanding or an error captured from each direction. All of them are reached, within 3 to 11 cycles.
+Every harness also holds cover statements for the triggers of its properties, such as a retired read beat with three reads outstanding, a full queue popped, a tracked entry leaving a full queue, a drop at the chain's tail, a deny while busy, four reads outstanding or an error captured from each direction. All of them are reached, within 3 to 11 cycles.
 
 ``hfps_max_level`` also has a full proof, task ``level_prove`` of ``formal/max.sby``. It is not a default task because its run time varies widely (1.5 and 10 minutes in two runs). It passed.
 

@@ -736,6 +736,9 @@ module hfps_mport_fv
 `ifdef FV_RD_TRACKER
   a_r_tracked :
   assert property (@(posedge clk_i) !rst_ni || !dut.r_ret_valid_q || dut.rd_hit);
+  c_r_tracked :
+  cover property (@(posedge clk_i) rst_ni && dut.r_ret_valid_q && dut.r_ret_q.last
+      && rd_open_q == 3'd3);
 `endif
 
 `ifdef FV_RD_FAIR
@@ -793,12 +796,16 @@ module hfps_mport_fv
     a_wr_port_no_underflow :
     assert property (@(posedge clk_i) !rst_ni || !wr_rsp_valid[p] || wr_port_open_q[p] != '0
         || wr_taken[p]);
+    c_wr_port_answer :
+    cover property (@(posedge clk_i) rst_ni && wr_rsp_valid[p] && wr_port_open_q[p] == 3'd1);
   end
 `endif
 
 `ifdef FV_WR_TRACKER
   a_b_tracked :
   assert property (@(posedge clk_i) !rst_ni || !dut.b_valid_q || dut.wr_hit);
+  c_b_tracked :
+  cover property (@(posedge clk_i) rst_ni && dut.b_valid_q && wr_open_q == 3'd3);
 `endif
 
 `ifdef FV_WR_ORDER

@@ -379,6 +379,9 @@ module hfps_regs_fv
   cover property (@(posedge clk_i) live_q && fetch_req && !fetch_req_q);
   c_stopped :
   cover property (@(posedge clk_i) live_q && !qacceptn && axil_pending);
+  c_job_doorbell :
+  cover property (@(posedge clk_i) live_q && job_open_q && dut.dring_prod_q != dring_cons
+      && !cring_full && !halted);
   c_denied_fetch :
   cover property (@(posedge clk_i) live_q && qdeny && fetch_open_q);
 
