@@ -3,15 +3,15 @@ include tools/tools.mk
 BUILD_DIR ?= build
 JOBS ?= $(shell nproc)
 UNIT_LISTS := $(sort $(wildcard dv/unit/*/tests.list))
-TOP_LISTS := $(wildcard dv/tb/tests.list)
+TOP_LISTS := $(wildcard dv/formal_sim/tests.list dv/tb/tests.list)
 TEST_LISTS ?= $(UNIT_LISTS) $(TOP_LISTS)
 
 VERILATOR_LINT := verilator --lint-only -Wall --top-module hfps_top rtl/hfps.vlt
 SLANG_LINT := slang --top hfps_top -Werror
 
-.PHONY: ci lint lint-default lint-16k test test-model elab mutants coverage model long perf clean
+.PHONY: ci lint lint-default lint-16k test test-model elab mutants coverage formal model long perf clean
 
-ci: lint test elab mutants coverage
+ci: lint test elab formal mutants coverage
 
 lint: lint-default lint-16k
 
@@ -40,6 +40,9 @@ elab:
 
 mutants:
 	python3 dv/mutants/mutate.py run --sim $(SIM_SCRIPT) --build $(BUILD_DIR)/mutants --jobs $(JOBS)
+
+formal:
+	formal/run.sh $(BUILD_DIR)/formal
 
 coverage:
 	python3 dv/coverage/run.py --out $(BUILD_DIR)/coverage --jobs $(JOBS)

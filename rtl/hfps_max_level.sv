@@ -75,8 +75,12 @@ module hfps_max_level
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    ahead_queued_q <= ahead_queued;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ahead_queued_q <= 1'b0;
+    end else begin
+      ahead_queued_q <= ahead_queued;
+    end
   end
 
   // a word popped in this cycle reads the banks before the concurrent write

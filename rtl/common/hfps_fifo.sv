@@ -71,8 +71,8 @@ module hfps_fifo #(
   a_no_overflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni) count_q <= CountBits'(DEPTH));
   a_out_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
-    out_valid_o && !out_ready_i |=> out_valid_o && $stable(
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    out_valid_o && !out_ready_i && !flush_i |=> out_valid_o && $stable(
       out_data_o
   ));
   a_in_known :
