@@ -22,6 +22,7 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
+export MACRO_PLACEMENT_TCL = $(HFPS_SYN_DIR)/macro_place.tcl
 
 # floorplan and placement
 export CORE_UTILIZATION ?= 40

@@ -1,0 +1,71 @@
+# Every SRAM macro of the platform has its signal pins on its left edge, on M4,
+# 24 nm from its own M4 supply stripes. The router reaches such a pin cleanly
+# only from a via just outside that edge, so the macros stand in columns along
+# the right side of the core, pins towards the logic and on the routing grid,
+# with a free channel in front of each column.
+set channel 12.0
+set gap 2.0
+
+# A pin is reached by a via from the M5 track that stands 18 nm outside the
+# macro's edge (M5 tracks at 12 nm + k * 48 nm), and it must lie on an M4
+# track (12 nm + k * 48 nm).
+set m5_pitch 0.048
+set m5_offset 0.030
+set m4_pitch 0.048
+
+set block [ord::get_db_block]
+set dbu [$block getDbUnitsPerMicron]
+set core [$block getCoreArea]
+set core_left [expr {[$core xMin] / double($dbu)}]
+set core_right [expr {[$core xMax] / double($dbu)}]
+set core_bottom [expr {[$core yMin] / double($dbu)}]
+set core_top [expr {[$core yMax] / double($dbu)}]
+
+proc macro_size {inst} {
+  set master [$inst getMaster]
+  set dbu [[ord::get_db_block] getDbUnitsPerMicron]
+  return [list [expr {[$master getWidth] / double($dbu)}] [expr {[$master getHeight] / double($dbu)}]]
+}
+
+proc by_size {a b} {
+  lassign [macro_size $a] width_a height_a
+  lassign [macro_size $b] width_b height_b
+  if {$height_a != $height_b} {
+    return [expr {$height_a < $height_b ? 1 : -1}]
+  }
+  return [string compare [$a getName] [$b getName]]
+}
+
+set macros {}
+foreach inst [$block getInsts] {
+  if {[[$inst getMaster] isBlock]} {
+    lappend macros $inst
+  }
+}
+
+proc on_m4_track {y} {
+  return [expr {ceil($y / $::m4_pitch - 1e-6) * $::m4_pitch}]
+}
+
+# tallest first, one kind of macro to a column
+set column_right $core_right
+set column_width 0.0
+set y $core_top
+foreach inst [lsort -command by_size $macros] {
+  lassign [macro_size $inst] width height
+  set y [on_m4_track $y]
+  if {$y + $height > $core_top || $width != $column_width} {
+    if {$column_width > 0} {
+      set column_right [expr {$column_right - $column_width - $channel}]
+    }
+    set column_width $width
+    set y [on_m4_track $core_bottom]
+  }
+  set x [expr {floor(($column_right - $width - $m5_offset) / $m5_pitch) * $m5_pitch + $m5_offset}]
+  if {$x < $core_left} {
+    error "the macros do not fit in columns beside the core"
+  }
+  place_macro -macro_name [$inst getName] -location [list $x $y] -orientation R0 -exact
+  $inst setPlacementStatus LOCKED
+  set y [expr {$y + $height + $gap}]
+}
