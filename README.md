@@ -49,7 +49,7 @@ The test command, which CI runs through `.ci/run`, is:
 make ci
 ```
 
-It runs `make lint` (Verilator `-Wall` and slang on the default and 16K configurations), `make test` (the C model's cross-check against SciPy, every unit test and the top-level tests in the simulator) and `make elab` (synthesis elaboration that refuses latches, combinational loops and undriven or multiply driven nets). `make model` runs the Murphi models of the page cache protocol, outside CI. The tools that run each step, and their versions, are listed in `tools/README.rst`.
+It runs `make lint` (Verilator `-Wall` and slang `-Werror` on the default and 16K configurations), `make test` (the C model's cross-check against SciPy, every unit test, the formal properties as concurrent assertions under random traffic, and the top-level tests in the simulator), `make elab` (synthesis elaboration that refuses latches, combinational loops and undriven or multiply driven nets), `make formal` (SymbiYosys proofs at reduced sizes, `doc/formal.rst`) and `make mutants` (the mutant table, `doc/mutants.rst`). Outside CI, `make coverage` measures line and branch coverage with Verilator (`doc/coverage.rst`), `make perf` and `make long` run the large scenes, and `make model` runs the Murphi models of the page cache protocol (`doc/protocol_models.rst`). The tools that run each step, and their versions, are listed in `tools/README.rst`.
 
 ## Measured results
 
