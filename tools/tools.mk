@@ -2,3 +2,5 @@
 SIM_SCRIPT := tools/sim.sh
 SYN_LINT = gatesyn lint --top $(TOP) --rules chip --no-latches --blackbox hfps_clkgate -f $(1)
 ELAB_SCRIPT := tools/elab.sh
+SYNTH_SCRIPT := tools/synth.sh
+PNR_SCRIPT := tools/pnr.sh
