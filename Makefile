@@ -9,7 +9,7 @@ TEST_LISTS ?= $(UNIT_LISTS) $(TOP_LISTS)
 VERILATOR_LINT := verilator --lint-only -Wall --top-module hfps_top rtl/hfps.vlt
 SLANG_LINT := slang --top hfps_top -Werror
 
-.PHONY: ci lint lint-default lint-16k test test-model elab mutants coverage formal model long perf clean
+.PHONY: ci lint lint-default lint-16k test test-model elab mutants coverage formal synth pnr model long perf clean
 
 ci: lint test elab formal mutants
 
@@ -46,6 +46,14 @@ formal:
 
 coverage:
 	python3 dv/coverage/run.py --out $(BUILD_DIR)/coverage --jobs $(JOBS)
+
+UNITS := hfps_regs hfps_pwr hfps_mport hfps_ingest hfps_build hfps_cube hfps_pcache hfps_dist hfps_max hfps_topk hfps_seq hfps_out
+
+synth:
+	$(SYNTH_SCRIPT) $(BUILD_DIR)/synth/default default hfps_top $(UNITS)
+
+pnr:
+	$(PNR_SCRIPT) $(BUILD_DIR)/pnr 16k $(UNITS)
 
 model:
 	model/run.sh $(BUILD_DIR)/model
