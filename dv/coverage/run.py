@@ -19,7 +19,6 @@ VERILATOR_OPTIONS = [
     "--assert",
     "--coverage-line",
     "--coverage-user",
-    "--x-initial-edge",
     "-Wno-fatal",
     "-Wno-lint",
     "-Wno-style",
@@ -95,10 +94,22 @@ def filelist_sources(path):
 
 # build and run
 
+def dumps_waves(filelist):
+    folders = {os.path.dirname(source) for source in filelist_sources(filelist) if source.startswith("dv/")}
+    for folder in folders:
+        for source in glob.glob(os.path.join(folder, "*.sv*")):
+            with open(source, errors="replace") as handle:
+                if "$dumpvars" in handle.read():
+                    return True
+    return False
+
+
 def build(test, out, build_jobs):
     directory = os.path.join(out, "obj", test.model)
     command = ["verilator"] + VERILATOR_OPTIONS + ["-j", str(build_jobs), "--Mdir", directory]
     command += ["--top-module", test.top, "-o", "sim", "--x-initial", "unique"] + test.defines
+    if dumps_waves(test.filelist):
+        command.append("--trace")
     command += ["-f", test.filelist]
     with open(directory + ".log", "w") as handle:
         handle.write(" ".join(command) + "\n")
