@@ -1,8 +1,8 @@
 # Every SRAM macro of the platform has its signal pins on its left edge, on M4,
-# 24 nm from its own M4 supply stripes. The router reaches such a pin cleanly
-# only from a via just outside that edge, so the macros stand in columns along
-# the right side of the core, pins towards the logic and on the routing grid,
-# with a free channel in front of each column.
+# 24 to 72 nm from the ends of its own M4 supply stripes. The router reaches
+# such a pin cleanly only from a via just outside that edge, so the macros
+# stand in columns along the right side of the core, pins towards the logic
+# and on the routing grid, with a free channel in front of each column.
 set channel 12.0
 set gap 2.0
 
