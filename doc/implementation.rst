@@ -53,7 +53,7 @@ Synthesis reads the full source list (``rtl/hfps_pkg.sv``, ``rtl/common``, every
 
 Every register holds the value of its RTL variable, never its complement, so that the equivalence checker can follow the registers from the RTL. Buffer trees for nets with four or more register or macro data pins are built during synthesis rather than left to layout, so that the netlist's own path timing is close to what layout will see.
 
-Each unit is synthesized alone with its default parameters, and the top is synthesized with the units kept as separate modules, so that the whole design reports its cells and area per unit. Every run writes the netlist, the inner stages used by the equivalence checker, and these reports into ``build/synth/TOP``:
+Each unit is synthesized alone with its default parameters, and the top is synthesized with the units kept as separate modules, so that the whole design reports its cells and area per unit. Every run writes the netlist, the inner stages used by the equivalence checker, and these reports into a folder named after the block (``build/synth/default/hfps_top`` for the whole design under ``make synth``), beside a ``summary.txt`` of all blocks and a copy of the sources that were read:
 
 .. list-table:: Synthesis reports
    :header-rows: 1
