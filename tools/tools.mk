@@ -4,3 +4,4 @@ SYN_LINT = gatesyn lint --top $(TOP) --rules chip --no-latches --blackbox hfps_c
 ELAB_SCRIPT := tools/elab.sh
 SYNTH_SCRIPT := tools/synth.sh
 PNR_SCRIPT := tools/pnr.sh
+EQ_SCRIPT := tools/eqcheck.sh
