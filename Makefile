@@ -9,7 +9,7 @@ TEST_LISTS ?= $(UNIT_LISTS) $(TOP_LISTS)
 VERILATOR_LINT := verilator --lint-only -Wall --top-module hfps_top rtl/hfps.vlt
 SLANG_LINT := slang --top hfps_top -Werror
 
-.PHONY: ci lint lint-default lint-16k test test-model elab mutants coverage formal synth pnr model long perf clean
+.PHONY: ci lint lint-default lint-16k test test-model elab mutants coverage formal synth synth-16k pnr eqcheck model long perf clean
 
 ci: lint test elab formal mutants
 
@@ -52,8 +52,17 @@ UNITS := hfps_regs hfps_pwr hfps_mport hfps_ingest hfps_build hfps_cube hfps_pca
 synth:
 	$(SYNTH_SCRIPT) $(BUILD_DIR)/synth/default default hfps_top $(UNITS)
 
+synth-16k:
+	$(SYNTH_SCRIPT) $(BUILD_DIR)/synth/16k 16k hfps_top $(UNITS)
+
 pnr:
 	$(PNR_SCRIPT) $(BUILD_DIR)/pnr 16k $(UNITS)
+
+eqcheck:
+	@status=0; for top in $(UNITS); do \
+	  $(EQ_SCRIPT) $(BUILD_DIR)/eqcheck/$$top 16k $$top $(BUILD_DIR)/pnr/$$top/results/asap7/$$top/base/6_final.v \
+	    $(BUILD_DIR)/pnr/synth/$$top/stages $(BUILD_DIR)/pnr/synth/files.f || status=1; \
+	done; exit $$status
 
 model:
 	model/run.sh $(BUILD_DIR)/model
