@@ -86,7 +86,7 @@ Exclusions
 Results
 -------
 
-The last full run covered 137 tests: all 88 lines of the twelve unit test lists and the 49 lines of the top-level list. 136 passed under Verilator. ``idle_toggle`` failed because Verilator 5.052 dumps the whole model whatever scope is given to ``$dumpvars``, so the test counted the testbench clocks and cycle counters. No signal under ``u_dut`` outside the register block and the Q-Channel logic changed in the idle window of that dump. Its coverage is not merged. The run took 28 minutes on eight cores while other jobs loaded the machine, 25 of them in building the top-level model.
+The last full run covered 137 tests: all 88 lines of the twelve unit test lists and the 49 lines of the top-level list. 136 passed under Verilator. ``idle_toggle`` failed because Verilator 5.052 dumps the whole model whatever scope is given to ``$dumpvars``, so the test counted the testbench clocks and cycle counters. No signal under ``u_dut`` outside the register block and the Q-Channel logic changed in the idle window of that dump. Its coverage is not merged. A run from scratch takes about 18 minutes on eight otherwise idle cores, 15 of them in building the top-level model, whose test program Verilator compiles into one large function. A second run rebuilds only the models whose sources changed.
 
 .. list-table:: Coverage by unit, excluded points left out
    :header-rows: 1
