@@ -292,7 +292,10 @@ int tb_vcd_toggles(const char *file, uint64_t from, uint64_t to, const char *exc
         if (fscanf(in, "%63s %31s %63s %1023s", type, width, code, name) != 4) break;
         char path[5200];
         snprintf(path, sizeof(path), "%s.%s", scope, name);
-        if (clock_name && !strcmp(path, clock_name) && !clock_code[0])
+        /* a simulator may put its own root scope in front of the testbench's */
+        size_t path_len = strlen(path), clock_len = clock_name ? strlen(clock_name) : 0;
+        if (clock_name && path_len >= clock_len && !strcmp(path + path_len - clock_len, clock_name) &&
+            !clock_code[0])
           snprintf(clock_code, sizeof(clock_code), "%s", code);
         if (var_count == var_cap) {
           var_cap *= 2;
@@ -300,7 +303,8 @@ int tb_vcd_toggles(const char *file, uint64_t from, uint64_t to, const char *exc
         }
         vars[var_count].code = strdup(code);
         vars[var_count].path = strdup(path);
-        vars[var_count].counted = !vcd_excluded(path, exclude);
+        /* some simulators dump the whole model whatever scope is asked for, so only the block counts */
+        vars[var_count].counted = strstr(path, ".tb_top.u_dut.") && !vcd_excluded(path, exclude);
         vars[var_count].enable = vcd_is_enable(name);
         vars[var_count].value = 'x';
         var_count++;
