@@ -1229,6 +1229,9 @@
     reg_write(REG_CHECKPOINT, 0);
   endtask
 
+  `include "tb_tests_fault.svh"
+  `include "tb_tests_group.svh"
+
   task automatic run_test(string name);
     case (name)
       "fps": test_fps();
@@ -1248,6 +1251,11 @@
       "addr_carry": test_addr_carry();
       "grouping_faults": test_grouping_faults();
       "irq": test_irq();
-      default: fail($sformatf("unknown test %s", name));
+      default: begin
+        bit found;
+        run_fault_test(name, found);
+        if (!found) run_group_test(name, found);
+        if (!found) fail($sformatf("unknown test %s", name));
+      end
     endcase
   endtask

@@ -1,0 +1,8 @@
+  // grouping tests
+
+  task automatic run_group_test(string name, output bit found);
+    found = 1;
+    case (name)
+      default: found = 0;
+    endcase
+  endtask
