@@ -9,7 +9,7 @@ TEST_LISTS ?= $(UNIT_LISTS) $(TOP_LISTS)
 VERILATOR_LINT := verilator --lint-only -Wall --top-module hfps_top rtl/hfps.vlt
 SLANG_LINT := slang --top hfps_top -Werror
 
-.PHONY: ci lint lint-default lint-16k test test-model elab mutants coverage formal synth synth-16k pnr eqcheck model long perf clean
+.PHONY: ci lint lint-default lint-16k test test-model elab mutants coverage formal synth synth-16k gate pnr eqcheck model long perf clean
 
 ci: lint test elab formal mutants
 
@@ -54,6 +54,10 @@ synth:
 
 synth-16k:
 	$(SYNTH_SCRIPT) $(BUILD_DIR)/synth/16k 16k hfps_top $(UNITS)
+
+# the full-size netlist of make synth, rebuilt into the simulator on every run
+gate:
+	GATE_SIM_SCRIPT=$(GATE_SIM_SCRIPT) dv/gate/run.sh $(BUILD_DIR)/gate $(BUILD_DIR)/synth/default/hfps_top/hfps_top.v
 
 pnr:
 	$(PNR_SCRIPT) $(BUILD_DIR)/pnr 16k $(UNITS)
