@@ -1,0 +1,19 @@
+rtl/hfps_pkg.sv
+rtl/common/hfps_ram_sp.sv
+rtl/common/hfps_ram_1r1w.sv
+rtl/common/hfps_clkgate.sv
+rtl/common/hfps_sync.sv
+rtl/common/hfps_rst_sync.sv
+rtl/common/hfps_fifo.sv
+dv/macros/fakeram7_128x64.sv
+dv/macros/fakeram7_2048x39.sv
+dv/macros/fakeram7_256x256.sv
+dv/macros/fakeram7_256x32.sv
+dv/macros/fakeram7_64x256.sv
+dv/macros/fakeregfile_128x64.sv
+dv/macros/fakeregfile_64x64.sv
+rtl/hfps_pcache_mshr.sv
+rtl/hfps_pcache_wb.sv
+rtl/hfps_pcache_banks.sv
+rtl/hfps_pcache.sv
+dv/unit/pcache/tb_pcache_hazard.sv

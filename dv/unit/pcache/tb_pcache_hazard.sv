@@ -1,0 +1,1010 @@
+module tb_pcache_hazard;
+  import hfps_pkg::*;
+
+  localparam int unsigned Lines = CFG.cache_lines;
+  localparam logic [AddrBits-1:0] CoordRegion = 40'h10_0000_0000;
+  localparam logic [AddrBits-1:0] DistRegion = 40'h20_0000_0000;
+  localparam int unsigned Pages = 1 << PageBits;
+
+  typedef logic [Lanes-1:0][DistBits-1:0] record_t;
+
+  logic clk = 0;
+  logic rst_n = 1;
+  int   cycle = 0;
+
+  always #5 clk = ~clk;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  logic clear = 0;
+  logic discard = 0;
+  logic clear_busy;
+  logic cmd_valid = 0;
+  cache_cmd_t cmd;
+  logic flush = 0;
+  logic drop = 0;
+  logic idle;
+  logic req_valid = 0;
+  logic req_ready;
+  page_req_t req;
+  logic dlv_valid;
+  logic dlv_ready = 1;
+  page_dlv_t dlv;
+  logic ret_valid = 0;
+  logic ret_ready;
+  page_ret_t ret;
+  logic rd_req_valid;
+  logic rd_req_ready = 1;
+  rd_req_t rd_req;
+  logic rd_rsp_valid = 0;
+  logic rd_rsp_ready;
+  rd_rsp_t rd_rsp;
+  logic wr_req_valid;
+  logic wr_req_ready = 1;
+  wr_req_t wr_req;
+  logic wr_dat_valid;
+  logic wr_dat_ready = 1;
+  wr_dat_t wr_dat;
+  logic wr_rsp_valid = 0;
+  wr_rsp_t wr_rsp;
+  logic hit;
+  logic miss;
+  logic busy;
+
+  hfps_pcache #(
+      .CFG       (CFG),
+      .cmd_t     (cache_cmd_t),
+      .page_req_t(page_req_t),
+      .page_dlv_t(page_dlv_t),
+      .page_ret_t(page_ret_t),
+      .rd_req_t  (rd_req_t),
+      .rd_rsp_t  (rd_rsp_t),
+      .wr_req_t  (wr_req_t),
+      .wr_dat_t  (wr_dat_t),
+      .wr_rsp_t  (wr_rsp_t)
+  ) u_dut (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .clear_i       (clear),
+      .discard_i     (discard),
+      .clear_busy_o  (clear_busy),
+      .cmd_valid_i   (cmd_valid),
+      .cmd_i         (cmd),
+      .flush_i       (flush),
+      .drop_i        (drop),
+      .idle_o        (idle),
+      .req_valid_i   (req_valid),
+      .req_ready_o   (req_ready),
+      .req_i         (req),
+      .dlv_valid_o   (dlv_valid),
+      .dlv_ready_i   (dlv_ready),
+      .dlv_o         (dlv),
+      .ret_valid_i   (ret_valid),
+      .ret_ready_o   (ret_ready),
+      .ret_i         (ret),
+      .rd_req_valid_o(rd_req_valid),
+      .rd_req_ready_i(rd_req_ready),
+      .rd_req_o      (rd_req),
+      .rd_rsp_valid_i(rd_rsp_valid),
+      .rd_rsp_ready_o(rd_rsp_ready),
+      .rd_rsp_i      (rd_rsp),
+      .wr_req_valid_o(wr_req_valid),
+      .wr_req_ready_i(wr_req_ready),
+      .wr_req_o      (wr_req),
+      .wr_dat_valid_o(wr_dat_valid),
+      .wr_dat_ready_i(wr_dat_ready),
+      .wr_dat_o      (wr_dat),
+      .wr_rsp_valid_i(wr_rsp_valid),
+      .wr_rsp_i      (wr_rsp),
+      .hit_o         (hit),
+      .miss_o        (miss),
+      .busy_o        (busy)
+  );
+
+  // reporting
+
+  string case_name;
+  int errors = 0;
+  int checks = 0;
+
+  function automatic void check(bit ok, string message);
+    checks++;
+    if (!ok) begin
+      errors++;
+      $error("[%0d] %s: %s", cycle, case_name, message);
+    end
+  endfunction
+
+  // memory contents
+
+  function automatic point_t point_of(int page, int slot);
+    point_t p;
+    logic [63:0] h = 64'(page) * 64'h9E37_79B9_7F4A_7C15 ^ 64'(slot) * 64'hC2B2_AE3D_27D4_EB4F;
+    p.pos.x = XBits'(h >> 3);
+    p.pos.y = YBits'(h >> 21);
+    p.pos.z = ZBits'(h >> 40);
+    p.index = IdxBits'(page * Lanes + slot);
+    return p;
+  endfunction
+
+  function automatic record_t initial_record(int page);
+    record_t r;
+    for (int i = 0; i < Lanes; i++) r[i] = (i % 5 == 0) ? DistInit : 32'(page * 7919 + i * 104729);
+    return r;
+  endfunction
+
+  record_t memory[int];
+
+  function automatic record_t memory_record(int page);
+    return memory.exists(page) ? memory[page] : initial_record(page);
+  endfunction
+
+  // every version of a page's record: the memory's at the start of the phase, then each ret with write
+  record_t versions[int][$];
+  int version_cycle[int][$];
+
+  function automatic int latest(int page);
+    if (!versions.exists(page)) begin
+      versions[page].push_back(memory_record(page));
+      version_cycle[page].push_back(-1);
+    end
+    return versions[page].size() - 1;
+  endfunction
+
+  // latest version accepted at or before a cycle
+  function automatic int version_at(int page, int at);
+    int v = 0;
+    void'(latest(page));
+    for (int i = 0; i < versions[page].size(); i++) if (version_cycle[page][i] <= at) v = i;
+    return v;
+  endfunction
+
+  function automatic int version_of(int page, record_t r);
+    int found = -1;
+    void'(latest(page));
+    for (int i = 0; i < versions[page].size(); i++) if (versions[page][i] === r) found = i;
+    return found;
+  endfunction
+
+  // requests
+
+  mode_e mode = ModeFps;
+
+  typedef struct {
+    int page;
+    tag_t tag;
+    mask_t mask;
+    int accepted;
+    int version;
+    int looked;
+    bit hit;
+    bit delivered;
+  } request_t;
+
+  request_t requests[$];
+  int unclassified = 0;
+  int accepted_count = 0;
+  int pulse_count = 0;
+  int hit_count = 0;
+  int miss_count = 0;
+  int next_mask = 1;
+
+  // hit_o and miss_o follow the lookups in request order
+  always @(posedge clk) begin
+    if (rst_n && !discard && (hit === 1'b1 || miss === 1'b1)) begin
+      check(!(hit && miss), "hit and miss in one cycle");
+      pulse_count++;
+      if (hit) hit_count++;
+      else miss_count++;
+      if (unclassified < requests.size()) begin
+        requests[unclassified].looked = cycle;
+        requests[unclassified].hit = hit;
+        unclassified++;
+      end else begin
+        check(0, "hit or miss with no request to look up");
+      end
+    end
+  end
+
+  task automatic send(int page, tag_t tag = '0);
+    req_valid <= 1;
+    req.page  <= page_t'(page);
+    req.tag   <= tag;
+    req.mask  <= mask_t'(next_mask);
+    next_mask = (next_mask == (1 << Lanes) - 1) ? 1 : next_mask + 1;
+    @(posedge clk);
+    while (!req_ready) @(posedge clk);
+    req_valid <= 0;
+
+    // booked here, not in a monitor, so the caller sees it at once
+    if (!discard) begin
+      request_t r;
+      r.page = page;
+      r.tag = tag;
+      r.mask = req.mask;
+      r.accepted = cycle;
+      r.version = latest(page);
+      r.looked = -1;
+      r.hit = 0;
+      r.delivered = 0;
+      requests.push_back(r);
+      accepted_count++;
+    end
+  endtask
+
+  // lanes: take every delivery, check it and return it in order
+
+  typedef struct {
+    logic [LineBits-1:0] line;
+    int page;
+    int due;
+    int delivered;
+  } held_t;
+
+  held_t lanes[$];
+  int ret_delay = 4;
+  int ret_jitter = 0;
+  // rets still allowed, or -1 for no limit
+  int ret_budget = -1;
+  int write_pct = 100;
+  int deliveries = 0;
+  int rets = 0;
+
+  function automatic void check_delivery(page_dlv_t d);
+    int page = int'(d.page);
+    int found = -1;
+    int low;
+    int high;
+    int got;
+    foreach (requests[i])
+    if (found < 0 && !requests[i].delivered && requests[i].page == page && requests[i].tag == d.tag
+        && requests[i].mask == d.mask)
+      found = i;
+    if (found < 0) begin
+      check(0, $sformatf(
+            "delivery of page %0d mask %h matches no request waiting for it", page, d.mask));
+      return;
+    end
+
+    // hits leave in the order of their lookups
+    if (requests[found].looked >= 0 && requests[found].hit)
+      for (int i = 0; i < found; i++)
+      check(requests[i].delivered || !(requests[i].looked >= 0 && requests[i].hit), $sformatf(
+            "hit on page %0d delivered before the earlier hit on page %0d", page, requests[i].page
+            ));
+    requests[found].delivered = 1;
+
+    for (int i = 0; i < Lanes; i++)
+    check(d.slot[i] === point_of(page, i), $sformatf(
+          "page %0d slot %0d holds %h, expected %h", page, i, d.slot[i], point_of(page, i)));
+
+    // The line is read after the lookup's action cycle, one before the pulse,
+    // so every ret of the page accepted up to then must be in the record.
+    if (mode == ModeFps) begin
+      low = requests[found].version;
+      if (requests[found].looked >= 0) begin
+        int at_action = version_at(page, requests[found].looked - 1);
+        if (at_action > low) low = at_action;
+      end
+      high = latest(page);
+      got  = version_of(page, d.dval);
+      check(got >= low && got <= high, $sformatf(
+            "page %0d delivered record version %0d, expected %0d to %0d (requested %0d, looked up %0d)",
+            page,
+            got,
+            low,
+            high,
+            requests[found].accepted,
+            requests[found].looked
+            ));
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && dlv_valid && dlv_ready) begin
+      held_t h;
+      if (!discard) check_delivery(dlv);
+      h.line = dlv.line;
+      h.page = int'(dlv.page);
+      h.due = cycle + (ret_jitter ? $urandom_range(ret_jitter) : 0) + ret_delay;
+      h.delivered = cycle;
+      lanes.push_back(h);
+      deliveries++;
+    end
+  end
+
+  // a ret waits for its due cycle and for the budget
+  always @(posedge clk) begin
+    if (!rst_n || clear) begin
+      ret_valid <= 0;
+    end else begin
+      if (ret_valid && ret_ready) begin
+        if (ret.write && mode == ModeFps && !discard) begin
+          void'(latest(lanes[0].page));
+          versions[lanes[0].page].push_back(ret.dval);
+          version_cycle[lanes[0].page].push_back(cycle);
+        end
+        void'(lanes.pop_front());
+        rets++;
+      end
+      if (!(ret_valid && !ret_ready)) begin
+        ret_valid <= 0;
+        if (lanes.size() > 0 && ret_budget != 0 && lanes[0].due <= cycle) begin
+          record_t r;
+          for (int i = 0; i < Lanes; i++) r[i] = $urandom;
+          ret_valid <= 1;
+          ret.line  <= lanes[0].line;
+          ret.write <= mode == ModeFps && $urandom_range(99) < write_pct;
+          ret.dval  <= r;
+          if (ret_budget > 0) ret_budget--;
+        end
+      end
+    end
+  end
+
+  // memory reads, the coordinate record in 4 beats and the distance record in 2
+
+  typedef struct {
+    logic [LidBits-1:0] id;
+    logic [DataBits-1:0] beat[$];
+    int due;
+  } burst_t;
+
+  burst_t reads[$];
+  int read_latency = 12;
+  int read_jitter = 0;
+  int dist_extra = 0;
+  int coord_reads[int];
+  int dist_reads[int];
+  bit read_refused_in_discard = 0;
+
+  // writes: address, data, and the response that commits them
+  typedef struct {
+    logic [LidBits-1:0] id;
+    int page;
+    int beats;
+    record_t data;
+    int due;
+  } write_t;
+
+  write_t writes[$];
+  int write_latency = 8;
+  int write_jitter = 0;
+  bit write_hold = 0;
+  int write_backs[int];
+
+  function automatic bit write_open(int page);
+    foreach (writes[i]) if (writes[i].page == page) return 1;
+    return 0;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && rd_req_valid && rd_req_ready) begin
+      burst_t b;
+      logic [AddrBits-1:0] addr;
+      int page;
+      addr = rd_req.addr;
+      b.beat.delete();
+      b.id = rd_req.id;
+      foreach (reads[i])
+      check(reads[i].id != rd_req.id, $sformatf("read ID %0d reused", rd_req.id));
+      if (addr >= CoordRegion && addr < CoordRegion + Pages * PageCoordBytes) begin
+        page = int'((addr - CoordRegion) / PageCoordBytes);
+        check(addr % PageCoordBytes == 0 && rd_req.len == 3, $sformatf(
+              "coordinate read at %h of %0d beats", addr, rd_req.len + 1));
+        for (int beat = 0; beat < 4; beat++) begin
+          logic [DataBits-1:0] data;
+          data = '0;
+          for (int i = 0; i < 4; i++) data[64*i+:64] = 64'(point_of(page, 4 * beat + i));
+          b.beat.push_back(data);
+        end
+        b.due = cycle + read_latency + (read_jitter ? $urandom_range(read_jitter) : 0);
+        coord_reads[page] = coord_reads.exists(page) ? coord_reads[page] + 1 : 1;
+      end else if (addr >= DistRegion && addr < DistRegion + Pages * PageDistBytes) begin
+        record_t r;
+        page = int'((addr - DistRegion) / PageDistBytes);
+        check(addr % PageDistBytes == 0 && rd_req.len == 1, $sformatf(
+              "distance read at %h of %0d beats", addr, rd_req.len + 1));
+        check(mode == ModeFps, "distance record read in a grouping phase");
+        check(!write_open(page), $sformatf(
+              "page %0d refilled while its write-back has no response", page));
+        r = memory_record(page);
+        b.beat.push_back(r[7:0]);
+        b.beat.push_back(r[15:8]);
+        b.due = cycle + read_latency + dist_extra + (read_jitter ? $urandom_range(read_jitter) : 0);
+        dist_reads[page] = dist_reads.exists(page) ? dist_reads[page] + 1 : 1;
+      end else begin
+        check(0, $sformatf("read at %h outside the page regions", addr));
+      end
+      reads.push_back(b);
+    end
+  end
+
+  // the oldest due burst sends, one beat a cycle, bursts of one ID in order
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rd_rsp_valid <= 0;
+    end else if (!(rd_rsp_valid && !rd_rsp_ready)) begin
+      int pick;
+      pick = -1;
+      rd_rsp_valid <= 0;
+      foreach (reads[i]) begin
+        bit older;
+        older = 0;
+        for (int j = 0; j < i; j++) if (reads[j].id == reads[i].id) older = 1;
+        if (pick < 0 && !older && reads[i].due <= cycle) pick = i;
+      end
+      if (pick >= 0) begin
+        rd_rsp_valid <= 1;
+        rd_rsp.id <= reads[pick].id;
+        rd_rsp.data <= reads[pick].beat.pop_front();
+        rd_rsp.resp <= RespOkay;
+        rd_rsp.last <= reads[pick].beat.size() == 0;
+        if (reads[pick].beat.size() == 0) reads.delete(pick);
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && wr_req_valid && wr_req_ready) begin
+      write_t w;
+      logic [AddrBits-1:0] addr;
+      addr = wr_req.addr;
+      w.id = wr_req.id;
+      w.page = int'((addr - DistRegion) / PageDistBytes);
+      w.beats = 0;
+      w.due = -1;
+      check(
+          addr >= DistRegion && addr < DistRegion + Pages * PageDistBytes
+            && addr % PageDistBytes == 0 && wr_req.len == 1,
+          $sformatf("write-back at %h of %0d beats", addr, wr_req.len + 1));
+      check(!write_open(w.page), $sformatf("two write-backs of page %0d on the bus", w.page));
+      foreach (writes[i]) check(writes[i].id != wr_req.id, $sformatf("write ID %0d reused", w.id));
+      writes.push_back(w);
+      write_backs[w.page] = write_backs.exists(w.page) ? write_backs[w.page] + 1 : 1;
+    end
+    if (rst_n && wr_dat_valid && wr_dat_ready) begin
+      int open;
+      open = -1;
+      foreach (writes[i]) if (open < 0 && writes[i].beats < 2) open = i;
+      if (open < 0) begin
+        check(0, "write data with no address");
+      end else begin
+        check(wr_dat.strb === '1 && wr_dat.last === (writes[open].beats == 1), $sformatf(
+              "write-back beat %0d of page %0d has strobes %h and last %b",
+              writes[open].beats,
+              writes[open].page,
+              wr_dat.strb,
+              wr_dat.last
+              ));
+        writes[open].data[8*writes[open].beats+:8] = wr_dat.data;
+        writes[open].beats++;
+        if (writes[open].beats == 2) begin
+          writes[open].due = cycle + write_latency +
+              (write_jitter ? $urandom_range(write_jitter) : 0);
+          check(version_of(writes[open].page, writes[open].data) >= 0, $sformatf(
+                "write-back of page %0d carries no record the page ever held", writes[open].page));
+        end
+      end
+    end
+  end
+
+  // a response commits its write, in any order across IDs
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wr_rsp_valid <= 0;
+    end else begin
+      int pick;
+      pick = -1;
+      wr_rsp_valid <= 0;
+      if (!write_hold)
+        foreach (writes[i]) if (pick < 0 && writes[i].due >= 0 && writes[i].due <= cycle) pick = i;
+      if (pick >= 0) begin
+        wr_rsp_valid <= 1;
+        wr_rsp.id <= writes[pick].id;
+        wr_rsp.resp <= RespOkay;
+        memory[writes[pick].page] = writes[pick].data;
+        writes.delete(pick);
+      end
+    end
+  end
+
+  // every ready but the request FIFO's is throttled to ready_pct
+  int ready_pct = 100;
+
+  always @(posedge clk) begin
+    if (ready_pct < 100) begin
+      rd_req_ready <= $urandom_range(99) < ready_pct;
+      wr_req_ready <= $urandom_range(99) < ready_pct;
+      wr_dat_ready <= $urandom_range(99) < ready_pct;
+      dlv_ready <= discard || $urandom_range(99) < ready_pct;
+    end else begin
+      rd_req_ready <= 1;
+      wr_req_ready <= 1;
+      wr_dat_ready <= 1;
+      dlv_ready <= 1;
+    end
+  end
+
+  // no new memory request under discard, and idle only with nothing in flight
+
+  // A request raised in the first cycle of discard was decided before it.
+  logic rd_req_seen = 0;
+  logic wr_req_seen = 0;
+  logic discard_before = 0;
+
+  always @(posedge clk) begin
+    discard_before <= discard;
+    if (rst_n) begin
+      if (discard && discard_before && rd_req_valid && !rd_req_seen)
+        check(0, $sformatf("read at %h started under discard", rd_req.addr));
+      if (discard && discard_before && wr_req_valid && !wr_req_seen)
+        check(0, $sformatf("write-back at %h started under discard", wr_req.addr));
+      rd_req_seen <= rd_req_valid && !rd_req_ready;
+      wr_req_seen <= wr_req_valid && !wr_req_ready;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && idle === 1'b1 && !discard) begin
+      foreach (lanes[i])
+      check(lanes[i].delivered > cycle - 3, $sformatf(
+            "idle while line %0d (page %0d) is held since cycle %0d",
+            lanes[i].line,
+            lanes[i].page,
+            lanes[i].delivered
+            ));
+      foreach (requests[i])
+      check(requests[i].delivered || requests[i].accepted > cycle - 3, $sformatf(
+            "idle while page %0d requested at %0d is not delivered",
+            requests[i].page,
+            requests[i].accepted
+            ));
+    end
+  end
+
+  // phases
+
+  task automatic wait_cycles(int count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  task automatic pulse_flush();
+    flush <= 1;
+    @(posedge clk);
+    flush <= 0;
+  endtask
+
+  task automatic pulse_drop();
+    drop <= 1;
+    @(posedge clk);
+    drop <= 0;
+  endtask
+
+  task automatic start_phase(mode_e phase_mode);
+    mode = phase_mode;
+    clear <= 1;
+    @(posedge clk);
+    clear <= 0;
+    cmd_valid <= 1;
+    cmd.mode <= phase_mode;
+    cmd.page_coord_addr <= CoordRegion;
+    cmd.page_dist_addr <= DistRegion;
+    @(posedge clk);
+    cmd_valid <= 0;
+    while (clear_busy === 1'b1) @(posedge clk);
+    // the cache is empty, so memory is every page's only copy
+    versions.delete();
+    version_cycle.delete();
+    requests.delete();
+    unclassified = 0;
+  endtask
+
+  // every request delivered and returned, and the cache idle
+  task automatic settle(string label, int limit = 20000);
+    int start = cycle;
+    while (cycle - start < limit && !(idle === 1'b1 && lanes.size() == 0 && !ret_valid
+                                      && requests.size() == unclassified
+                                      && writes.size() == 0))
+      @(posedge clk);
+    check(idle === 1'b1 && lanes.size() == 0, $sformatf(
+          "%s: not idle after %0d cycles (%0d deliveries held, %0d writes open)",
+          label,
+          limit,
+          lanes.size(),
+          writes.size()
+          ));
+    foreach (requests[i])
+      check(requests[i].delivered, $sformatf(
+            "%s: page %0d requested at %0d never delivered",
+            label,
+            requests[i].page,
+            requests[i].accepted
+            ));
+    check(pulse_count == accepted_count, $sformatf(
+          "%s: %0d hit or miss pulses for %0d requests", label, pulse_count, accepted_count));
+    requests.delete();
+    unclassified = 0;
+  endtask
+
+  // after a flush memory holds the latest record of every page
+  task automatic flush_and_compare(string label);
+    pulse_flush();
+    wait_cycles(2);
+    settle({label, " flush"});
+    foreach (versions[page])
+      check(memory_record(page) === versions[page][versions[page].size()-1], $sformatf(
+            "%s: memory holds version %0d of page %0d after the flush, latest %0d",
+            label,
+            version_of(
+                page, memory_record(page)
+            ),
+            page,
+            versions[page].size() - 1
+            ));
+  endtask
+
+  function automatic int reads_of(int page);
+    return coord_reads.exists(page) ? coord_reads[page] : 0;
+  endfunction
+
+  function automatic int dist_reads_of(int page);
+    return dist_reads.exists(page) ? dist_reads[page] : 0;
+  endfunction
+
+  function automatic void expect_classes(int first, string pattern, string label);
+    for (int i = 0; i < pattern.len(); i++) begin
+      bit want_hit = pattern[i] == "h";
+      check(
+          first + i < requests.size() && requests[first+i].looked >= 0
+            && requests[first+i].hit == want_hit,
+          $sformatf("%s: request %0d should be a %s", label, i, want_hit ? "hit" : "miss"));
+    end
+  endfunction
+
+  // cached pages 1000 + i, each delivered once and returned with write
+  task automatic fill_dirty(int count);
+    for (int i = 0; i < count; i++) send(1000 + i);
+    settle("fill");
+  endtask
+
+  // cases
+
+  // the same page back to back, cold and cached, and two cold pages back to back
+  task automatic case_back_to_back();
+    int first;
+    start_phase(ModeFps);
+    coord_reads.delete();
+    send(7);
+    send(7);
+    send(7);
+    wait_cycles(4);
+    first = 0;
+    expect_classes(first, "mmm", "cold page three times");
+    settle("cold page three times");
+    check(reads_of(7) == 1 && dist_reads_of(7) == 1, $sformatf(
+          "page 7 read %0d and %0d times", reads_of(7), dist_reads_of(7)));
+
+    send(7);
+    send(7);
+    wait_cycles(4);
+    expect_classes(0, "hh", "cached page twice");
+    settle("cached page twice");
+    check(reads_of(7) == 1, "cached page read again");
+
+    for (int round = 0; round < 8; round++) begin
+      send(20 + 2 * round);
+      send(21 + 2 * round);
+    end
+    settle("cold pages in pairs");
+
+    // hit, miss, hit of the same page around a miss
+    send(7);
+    send(40);
+    send(7);
+    send(40);
+    settle("hit and miss interleaved");
+    flush_and_compare("back to back");
+  endtask
+
+  // a join whose action meets the last beat of the fill, swept over every cycle
+  task automatic case_join_fill();
+    for (int order = 0; order < 2; order++) begin
+      dist_extra = order ? 6 : -6;
+      for (int gap = 0; gap < 40; gap++) begin
+        int page = 100 + 40 * order + gap;
+        start_phase(ModeFps);
+        send(page);
+        wait_cycles(gap);
+        send(page);
+        settle($sformatf("join after %0d cycles", gap));
+        check(reads_of(page) == 1 && dist_reads_of(page) == 1, $sformatf(
+              "page %0d read %0d and %0d times", page, reads_of(page), dist_reads_of(page)));
+      end
+    end
+    dist_extra = 0;
+  endtask
+
+  task automatic hold_rets();
+    ret_budget = 0;
+  endtask
+
+  task automatic release_all();
+    foreach (lanes[i]) lanes[i].due = cycle;
+    ret_budget = -1;
+  endtask
+
+  // returns the oldest held delivery alone
+  task automatic return_oldest();
+    while (ret_valid) @(posedge clk);
+    if (lanes.size() > 0) lanes[0].due = cycle;
+    ret_budget = 1;
+    while (ret_budget != 0 || ret_valid) @(posedge clk);
+  endtask
+
+  // waits until every accepted request has been delivered
+  task automatic settle_deliveries(int limit = 4000);
+    int start = cycle;
+    bit done = 0;
+    while (!done && cycle - start < limit) begin
+      done = 1;
+      foreach (requests[i]) if (!requests[i].delivered) done = 0;
+      @(posedge clk);
+    end
+    check(done, "deliveries did not arrive");
+  endtask
+
+  // Pins every line but the one of free_page, sent first and returned alone,
+  // so that line is the only victim.
+  task automatic pin_all_but(int free_page);
+    hold_rets();
+    send(free_page);
+    for (int i = 0; i < Lines - 1; i++) send(3000 + i);
+    settle_deliveries();
+    return_oldest();
+    wait_cycles(4);
+  endtask
+
+  task automatic case_victim();
+    start_phase(ModeFps);
+
+    // the only victim is hit, and a miss follows at once
+    pin_all_but(5000);
+    send(5000);
+    send(5001);
+    wait_cycles(60);
+    check(reads_of(5001) == 0 && dist_reads_of(5001) == 0,
+          "a miss was filled while every line was pinned");
+    release_all();
+    settle("hit on the victim, then a miss");
+
+    // a miss evicts the only victim's page, and that page follows at once
+    pin_all_but(5002);
+    send(5003);
+    send(5002);
+    wait_cycles(60);
+    release_all();
+    settle("miss evicting the next page");
+
+    // the same with the write response held back, so the refill must wait for it
+    pin_all_but(5004);
+    write_hold = 1;
+    send(5005);
+    send(5004);
+    wait_cycles(20);
+    release_all();
+    wait_cycles(100);
+    check(dist_reads_of(5004) == 1, "a dirty page was refilled before its write-back response");
+    write_hold = 0;
+    settle("miss evicting a dirty page that follows");
+    flush_and_compare("victim");
+  endtask
+
+  // a ret of a line accepted in the cycle in which the lookup hits that line
+  task automatic case_ret_same_cycle();
+    start_phase(ModeFps);
+    send(60);
+    settle("first fill");
+    for (int offset = 0; offset < 12; offset++) begin
+      int start;
+      ret_delay = 1000;
+      send(60);
+      settle_deliveries();
+      start = cycle;
+      send(60);
+      // the held delivery goes back offset cycles after the second request
+      lanes[0].due = start + offset;
+      ret_delay = 4;
+      settle($sformatf("ret %0d cycles after the hit", offset));
+    end
+
+    // the line must be free again: pin every other line and take it as victim
+    hold_rets();
+    for (int i = 0; i < Lines - 1; i++) send(3000 + i);
+    settle_deliveries();
+    send(5100);
+    settle_deliveries(2000);
+    release_all();
+    settle("victim after the rets");
+    flush_and_compare("ret in the lookup cycle");
+  endtask
+
+  // a flush pulsed at every offset in a stream of hits, misses and rets with write
+  task automatic case_flush();
+    for (int offset = 0; offset < 24; offset++) begin
+      start_phase(ModeFps);
+      fill_dirty(Lines);
+      fork
+        begin
+          for (int i = 0; i < 12; i++) begin
+            send((i % 2) ? 1000 + i : 6000 + 100 * offset + i);
+          end
+        end
+        begin
+          wait_cycles(offset);
+          pulse_flush();
+        end
+      join
+      settle($sformatf("flush at %0d", offset));
+      flush_and_compare($sformatf("flush at %0d", offset));
+    end
+  endtask
+
+  // a drop as soon as it is legal, with write-backs in flight, then the evicted page again
+  task automatic case_drop();
+    start_phase(ModeFps);
+    fill_dirty(Lines);
+    write_hold = 1;
+    write_latency = 200;
+    for (int i = 0; i < 8; i++) send(7000 + i);
+    settle_deliveries();
+    while (lanes.size() > 0 || ret_valid) @(posedge clk);
+    wait_cycles(3);
+    check(writes.size() > 0, "no write-back in flight at the drop");
+    pulse_drop();
+    // dirty records in the lines are lost, and each page is what memory will hold
+    versions.delete();
+    version_cycle.delete();
+    foreach (writes[i]) begin
+      versions[writes[i].page].push_back(writes[i].data);
+      version_cycle[writes[i].page].push_back(-1);
+    end
+    fork
+      for (int i = 0; i < Lines; i++) send(1000 + i);
+      begin
+        wait_cycles(60);
+        write_hold = 0;
+      end
+    join
+    write_latency = 8;
+    settle("requests after the drop");
+    flush_and_compare("drop");
+  endtask
+
+  // discard raised at every offset in a stream, then a clear and a clean phase
+  task automatic case_discard();
+    for (int offset = 0; offset < 24; offset++) begin
+      start_phase(ModeFps);
+      fill_dirty(16);
+      fork
+        begin
+          for (int i = 0; i < 12; i++) send((i % 3 == 0) ? 1000 + i : 8000 + 50 * offset + i);
+        end
+        begin
+          wait_cycles(offset);
+          discard <= 1;
+        end
+      join
+      // the memory port drains, then the clear ends the discard
+      ret_delay = 0;
+      wait_cycles(10);
+      while (lanes.size() > 0 || ret_valid || reads.size() > 0 || writes.size() > 0) @(posedge clk);
+      wait_cycles(5);
+      clear <= 1;
+      @(posedge clk);
+      clear   <= 0;
+      discard <= 0;
+      lanes.delete();
+      requests.delete();
+      unclassified = 0;
+      pulse_count = accepted_count;
+      ret_delay = 4;
+      wait_cycles(2);
+      check(idle === 1'b1 && busy === 1'b0, "cache not idle after the clear");
+
+      start_phase(ModeFps);
+      for (int i = 0; i < 12; i++) send((i % 3 == 0) ? 1000 + i : 8000 + 50 * offset + i);
+      settle($sformatf("phase after discard at %0d", offset));
+      check(deliveries == rets, "a delivery was not returned");
+    end
+  endtask
+
+  // one page pinned by many requests at once
+  task automatic case_pin_count();
+    start_phase(ModeFps);
+    send(90);
+    settle("first fill");
+    ret_delay = 300;
+    for (int i = 0; i < 40; i++) send(90, tag_t'(i));
+    for (int i = 0; i < Lines + 8; i++) send(9000 + i);
+    ret_delay = 4;
+    settle("many pins of one line");
+    flush_and_compare("pin count");
+  endtask
+
+  // bursts of back-to-back requests over a pool a little larger than the cache
+  task automatic case_random();
+    int pool = 80;
+    int count = 3000;
+    int page = 0;
+    void'($value$plusargs("pages=%d", pool));
+    void'($value$plusargs("requests=%d", count));
+    void'($value$plusargs("ready_pct=%d", ready_pct));
+    write_pct = 70;
+    ret_delay = 0;
+    ret_jitter = 12;
+    read_latency = 4;
+    read_jitter = 30;
+    write_latency = 2;
+    write_jitter = 40;
+    start_phase(ModeFps);
+    for (int i = 0; i < count; i++) begin
+      case ($urandom_range(
+          9
+      ))
+        0, 1, 2: ;
+        3: page = (page + 1) % pool;
+        default: page = $urandom_range(pool - 1);
+      endcase
+      send(12000 + page, tag_t'($urandom));
+      if ($urandom_range(3) == 0) wait_cycles($urandom_range(3));
+      if ($urandom_range(399) == 0) pulse_flush();
+    end
+    settle("random stream");
+    flush_and_compare("random");
+  endtask
+
+  initial begin
+    int timeout;
+    if (!$value$plusargs("case=%s", case_name)) case_name = "back_to_back";
+    if (!$value$plusargs("timeout=%d", timeout)) timeout = 400000;
+    fork
+      begin
+        wait_cycles(timeout);
+        check(0, $sformatf("watchdog after %0d cycles", timeout));
+        $display("TEST FAILED");
+        $finish;
+      end
+    join_none
+
+    #1 rst_n = 0;
+    req = '0;
+    cmd = '0;
+    ret = '0;
+    rd_rsp = '0;
+    wr_rsp = '0;
+    wait_cycles(3);
+    rst_n = 1;
+    wait_cycles(3);
+
+    case (case_name)
+      "back_to_back": case_back_to_back();
+      "join_fill": case_join_fill();
+      "victim": case_victim();
+      "ret_same_cycle": case_ret_same_cycle();
+      "flush": case_flush();
+      "drop": case_drop();
+      "discard": case_discard();
+      "pin_count": case_pin_count();
+      "random": case_random();
+      default: check(0, "unknown case");
+    endcase
+
+    $display("case %s: %0d checks, %0d errors, %0d requests, %0d hits, %0d misses, %0d cycles",
+             case_name, checks, errors, accepted_count, hit_count, miss_count, cycle);
+    if (errors == 0 && checks > 0) $display("TEST PASSED");
+    else $display("TEST FAILED");
+    $finish;
+  end
+
+endmodule
