@@ -63,7 +63,7 @@ module tb_pcache_hazard;
       .wr_dat_t  (wr_dat_t),
       .wr_rsp_t  (wr_rsp_t)
   ) u_dut (
-      .clk_i         (clk),
+      .clk_i         (clk_unit),
       .rst_ni        (rst_n),
       .clear_i       (clear),
       .discard_i     (discard),
@@ -100,6 +100,20 @@ module tb_pcache_hazard;
       .miss_o        (miss),
       .busy_o        (busy)
   );
+
+  // The unit runs on a gated clock as in the block, enabled while busy_o is
+  // high or a valid, clear, discard, flush or drop is at its inputs.
+  bit   gated = 1;
+  logic clock_enable;
+  logic enable_latch;
+  logic clk_unit;
+
+  assign clock_enable = !gated || !rst_n || busy === 1'b1 || clear || discard || cmd_valid || flush
+      || drop || req_valid || ret_valid || rd_rsp_valid || wr_rsp_valid;
+
+  always_latch if (!clk) enable_latch = clock_enable;
+
+  assign clk_unit = clk & enable_latch;
 
   // reporting
 
@@ -301,7 +315,7 @@ module tb_pcache_hazard;
   endfunction
 
   always @(posedge clk) begin
-    if (rst_n && dlv_valid && dlv_ready) begin
+    if (rst_n && dlv_valid && dlv_ready && enable_latch) begin
       held_t h;
       if (!discard) check_delivery(dlv);
       h.line = dlv.line;
@@ -379,7 +393,7 @@ module tb_pcache_hazard;
   endfunction
 
   always @(posedge clk) begin
-    if (rst_n && rd_req_valid && rd_req_ready) begin
+    if (rst_n && rd_req_valid && rd_req_ready && enable_latch) begin
       burst_t b;
       logic [AddrBits-1:0] addr;
       int page;
@@ -446,7 +460,7 @@ module tb_pcache_hazard;
   end
 
   always @(posedge clk) begin
-    if (rst_n && wr_req_valid && wr_req_ready) begin
+    if (rst_n && wr_req_valid && wr_req_ready && enable_latch) begin
       write_t w;
       logic [AddrBits-1:0] addr;
       addr = wr_req.addr;
@@ -463,7 +477,7 @@ module tb_pcache_hazard;
       writes.push_back(w);
       write_backs[w.page] = write_backs.exists(w.page) ? write_backs[w.page] + 1 : 1;
     end
-    if (rst_n && wr_dat_valid && wr_dat_ready) begin
+    if (rst_n && wr_dat_valid && wr_dat_ready && enable_latch) begin
       int open;
       open = -1;
       foreach (writes[i]) if (open < 0 && writes[i].beats < 2) open = i;
@@ -524,6 +538,18 @@ module tb_pcache_hazard;
       wr_dat_ready <= 1;
       dlv_ready <= 1;
     end
+  end
+
+  // an output that waits for its ready must keep the clock running
+  always @(posedge clk) begin
+    if (rst_n && !enable_latch)
+      check(!(dlv_valid || rd_req_valid || wr_req_valid || wr_dat_valid), $sformatf(
+            "valid held while the clock is stopped: dlv %b rd %b aw %b w %b",
+            dlv_valid,
+            rd_req_valid,
+            wr_req_valid,
+            wr_dat_valid
+            ));
   end
 
   // no new memory request under discard, and idle only with nothing in flight
@@ -967,6 +993,7 @@ module tb_pcache_hazard;
   initial begin
     int timeout;
     if (!$value$plusargs("case=%s", case_name)) case_name = "back_to_back";
+    if ($test$plusargs("free_clock")) gated = 0;
     if (!$value$plusargs("timeout=%d", timeout)) timeout = 400000;
     fork
       begin
