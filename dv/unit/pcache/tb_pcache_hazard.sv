@@ -362,6 +362,7 @@ module tb_pcache_hazard;
     logic [LidBits-1:0] id;
     logic [DataBits-1:0] beat[$];
     int due;
+    int page;
   } burst_t;
 
   burst_t reads[$];
@@ -399,11 +400,13 @@ module tb_pcache_hazard;
       int page;
       addr = rd_req.addr;
       b.beat.delete();
-      b.id = rd_req.id;
+      b.id   = rd_req.id;
+      b.page = -1;
       foreach (reads[i])
       check(reads[i].id != rd_req.id, $sformatf("read ID %0d reused", rd_req.id));
       if (addr >= CoordRegion && addr < CoordRegion + Pages * PageCoordBytes) begin
-        page = int'((addr - CoordRegion) / PageCoordBytes);
+        page   = int'((addr - CoordRegion) / PageCoordBytes);
+        b.page = page;
         check(addr % PageCoordBytes == 0 && rd_req.len == 3, $sformatf(
               "coordinate read at %h of %0d beats", addr, rd_req.len + 1));
         for (int beat = 0; beat < 4; beat++) begin
@@ -416,7 +419,8 @@ module tb_pcache_hazard;
         coord_reads[page] = coord_reads.exists(page) ? coord_reads[page] + 1 : 1;
       end else if (addr >= DistRegion && addr < DistRegion + Pages * PageDistBytes) begin
         record_t r;
-        page = int'((addr - DistRegion) / PageDistBytes);
+        page   = int'((addr - DistRegion) / PageDistBytes);
+        b.page = page;
         check(addr % PageDistBytes == 0 && rd_req.len == 1, $sformatf(
               "distance read at %h of %0d beats", addr, rd_req.len + 1));
         check(mode == ModeFps, "distance record read in a grouping phase");
@@ -435,7 +439,14 @@ module tb_pcache_hazard;
   end
 
   // the oldest due burst sends, one beat a cycle, bursts of one ID in order
+  // cycle in which the last beat of a page's fill was taken
+  int fill_done [int];
+  int beat_page;
+  bit beat_last;
+
   always @(posedge clk) begin
+    if (rst_n && rd_rsp_valid && rd_rsp_ready && enable_latch && beat_last)
+      fill_done[beat_page] = cycle;
     if (!rst_n) begin
       rd_rsp_valid <= 0;
     end else if (!(rd_rsp_valid && !rd_rsp_ready)) begin
@@ -454,6 +465,8 @@ module tb_pcache_hazard;
         rd_rsp.data <= reads[pick].beat.pop_front();
         rd_rsp.resp <= RespOkay;
         rd_rsp.last <= reads[pick].beat.size() == 0;
+        beat_page = reads[pick].page;
+        beat_last = reads[pick].beat.size() == 0;
         if (reads[pick].beat.size() == 0) reads.delete(pick);
       end
     end
@@ -735,20 +748,30 @@ module tb_pcache_hazard;
 
   // a join whose action meets the last beat of the fill, swept over every cycle
   task automatic case_join_fill();
+    bit reached[int];
     for (int order = 0; order < 2; order++) begin
       dist_extra = order ? 6 : -6;
       for (int gap = 0; gap < 40; gap++) begin
         int page = 100 + 40 * order + gap;
+        int second;
+        int action;
         start_phase(ModeFps);
         send(page);
         wait_cycles(gap);
         send(page);
+        second = requests.size() - 1;
+        while (requests[second].looked < 0) @(posedge clk);
+        action = requests[second].looked - 1;
         settle($sformatf("join after %0d cycles", gap));
+        reached[action-fill_done[page]] = 1;
         check(reads_of(page) == 1 && dist_reads_of(page) == 1, $sformatf(
               "page %0d read %0d and %0d times", page, reads_of(page), dist_reads_of(page)));
       end
     end
     dist_extra = 0;
+    for (int delta = -2; delta <= 3; delta++)
+      check(reached.exists(delta), $sformatf(
+            "no join was looked up %0d cycles after the last beat of its fill", delta));
   endtask
 
   task automatic hold_rets();
@@ -828,21 +851,30 @@ module tb_pcache_hazard;
 
   // a ret of a line accepted in the cycle in which the lookup hits that line
   task automatic case_ret_same_cycle();
+    int met = 0;
     start_phase(ModeFps);
     send(60);
     settle("first fill");
-    for (int offset = 0; offset < 12; offset++) begin
+    // the held delivery goes back between 4 cycles before and 8 after the second request
+    for (int offset = 0; offset < 13; offset++) begin
       int start;
+      int second;
+      int previous;
       ret_delay = 1000;
       send(60);
       settle_deliveries();
+      previous = latest(60);
       start = cycle;
-      send(60);
-      // the held delivery goes back offset cycles after the second request
       lanes[0].due = start + offset;
+      wait_cycles(4);
+      send(60);
+      second = requests.size() - 1;
       ret_delay = 4;
-      settle($sformatf("ret %0d cycles after the hit", offset));
+      while (requests[second].looked < 0 || latest(60) == previous) @(posedge clk);
+      if (version_cycle[60][previous+1] == requests[second].looked - 1) met++;
+      settle($sformatf("ret %0d cycles after the hit", offset - 4));
     end
+    check(met > 0, "no ret was taken in the cycle in which its line was looked up");
 
     // the line must be free again: pin every other line and take it as victim
     hold_rets();
