@@ -620,6 +620,17 @@ module tb_pcache_hazard;
     drop <= 0;
   endtask
 
+  // a phase command without a clear, as between sampling and grouping
+  task automatic command(mode_e phase_mode);
+    mode = phase_mode;
+    cmd_valid <= 1;
+    cmd.mode <= phase_mode;
+    cmd.page_coord_addr <= CoordRegion;
+    cmd.page_dist_addr <= DistRegion;
+    @(posedge clk);
+    cmd_valid <= 0;
+  endtask
+
   task automatic start_phase(mode_e phase_mode);
     mode = phase_mode;
     clear <= 1;
@@ -953,28 +964,33 @@ module tb_pcache_hazard;
           discard <= 1;
         end
       join
-      // the memory port drains, then the clear ends the discard
-      ret_delay = 0;
-      wait_cycles(10);
-      while (lanes.size() > 0 || ret_valid || reads.size() > 0 || writes.size() > 0) @(posedge clk);
-      wait_cycles(5);
-      clear <= 1;
-      @(posedge clk);
-      clear   <= 0;
-      discard <= 0;
-      lanes.delete();
-      requests.delete();
-      unclassified = 0;
-      pulse_count = accepted_count;
-      ret_delay = 4;
-      wait_cycles(2);
-      check(idle === 1'b1 && busy === 1'b0, "cache not idle after the clear");
+      drain_and_clear();
 
       start_phase(ModeFps);
       for (int i = 0; i < 12; i++) send((i % 3 == 0) ? 1000 + i : 8000 + 50 * offset + i);
       settle($sformatf("phase after discard at %0d", offset));
       check(deliveries == rets, "a delivery was not returned");
     end
+  endtask
+
+  // the memory port drains, then the clear ends the discard
+  task automatic drain_and_clear();
+    int saved_delay = ret_delay;
+    ret_delay = 0;
+    wait_cycles(10);
+    while (lanes.size() > 0 || ret_valid || reads.size() > 0 || writes.size() > 0) @(posedge clk);
+    wait_cycles(5);
+    clear <= 1;
+    @(posedge clk);
+    clear   <= 0;
+    discard <= 0;
+    lanes.delete();
+    requests.delete();
+    unclassified = 0;
+    pulse_count = accepted_count;
+    ret_delay = saved_delay;
+    wait_cycles(2);
+    check(idle === 1'b1 && busy === 1'b0, "cache not idle after the clear");
   endtask
 
   // one page pinned by many requests at once
@@ -991,12 +1007,11 @@ module tb_pcache_hazard;
   endtask
 
   // bursts of back-to-back requests over a pool a little larger than the cache
-  task automatic case_random();
-    int pool = 80;
-    int count = 3000;
-    int page = 0;
+  int pool = 80;
+  int stream_page = 0;
+
+  task automatic random_setup();
     void'($value$plusargs("pages=%d", pool));
-    void'($value$plusargs("requests=%d", count));
     void'($value$plusargs("ready_pct=%d", ready_pct));
     write_pct = 70;
     ret_delay = 0;
@@ -1005,21 +1020,62 @@ module tb_pcache_hazard;
     read_jitter = 30;
     write_latency = 2;
     write_jitter = 40;
-    start_phase(ModeFps);
+  endtask
+
+  task automatic random_stream(int count);
     for (int i = 0; i < count; i++) begin
       case ($urandom_range(
           9
       ))
         0, 1, 2: ;
-        3: page = (page + 1) % pool;
-        default: page = $urandom_range(pool - 1);
+        3: stream_page = (stream_page + 1) % pool;
+        default: stream_page = $urandom_range(pool - 1);
       endcase
-      send(12000 + page, tag_t'($urandom));
+      send(12000 + stream_page, tag_t'($urandom));
       if ($urandom_range(3) == 0) wait_cycles($urandom_range(3));
-      if ($urandom_range(399) == 0) pulse_flush();
+      if (mode == ModeFps && $urandom_range(399) == 0) pulse_flush();
     end
+  endtask
+
+  task automatic case_random();
+    int count = 3000;
+    void'($value$plusargs("requests=%d", count));
+    random_setup();
+    start_phase(ModeFps);
+    random_stream(count);
     settle("random stream");
     flush_and_compare("random");
+  endtask
+
+  // Jobs of a sampling phase, a flush, a grouping phase on the same lines
+  // and a drop, with a discard in some of them.
+  task automatic case_phases();
+    random_setup();
+    for (int job = 0; job < 8; job++) begin
+      bit fatal = job % 3 == 1;
+      start_phase(ModeFps);
+      fork
+        random_stream(600);
+        if (fatal) begin
+          wait_cycles($urandom_range(50, 600));
+          discard <= 1;
+        end
+      join
+      if (fatal) begin
+        drain_and_clear();
+        continue;
+      end
+      settle($sformatf("job %0d sampling", job));
+      flush_and_compare($sformatf("job %0d sampling", job));
+      command(ModeBall);
+      random_stream(600);
+      settle($sformatf("job %0d grouping", job));
+      pulse_drop();
+      command(ModeFps);
+      random_stream(300);
+      settle($sformatf("job %0d after the drop", job));
+      flush_and_compare($sformatf("job %0d after the drop", job));
+    end
   endtask
 
   initial begin
@@ -1056,6 +1112,7 @@ module tb_pcache_hazard;
       "discard": case_discard();
       "pin_count": case_pin_count();
       "random": case_random();
+      "phases": case_phases();
       default: check(0, "unknown case");
     endcase
 
