@@ -973,6 +973,49 @@ module tb_pcache_hazard;
     end
   endtask
 
+  // discard meets a miss that waits for a victim, then one that waits for a write-back
+  task automatic case_discard_stalled();
+    for (int round = 0; round < 2; round++) begin
+      int stalled;
+      int reads_before;
+      start_phase(ModeFps);
+      if (round == 0) begin
+        pin_all_but(5200);
+        send(5200);
+        stalled = 5202;
+        reads_before = dist_reads_of(stalled);
+        send(stalled);
+      end else begin
+        hold_rets();
+        send(5200);
+        send(5210);
+        for (int i = 0; i < Lines - 2; i++) send(3000 + i);
+        settle_deliveries();
+        return_oldest();
+        return_oldest();
+        wait_cycles(4);
+        write_hold = 1;
+        send(5201);
+        while (writes.size() == 0) @(posedge clk);
+        stalled = writes[0].page;
+        reads_before = dist_reads_of(stalled);
+        send(stalled);
+      end
+      wait_cycles(30);
+      check(dist_reads_of(stalled) == reads_before, $sformatf(
+            "the stalled miss of page %0d was filled", stalled));
+      discard <= 1;
+      wait_cycles(3);
+      release_all();
+      write_hold = 0;
+      drain_and_clear();
+      start_phase(ModeFps);
+      for (int i = 0; i < 8; i++) send(5200 + i);
+      settle($sformatf("phase after discard round %0d", round));
+      flush_and_compare("discard stalled");
+    end
+  endtask
+
   // the memory port drains, then the clear ends the discard
   task automatic drain_and_clear();
     int saved_delay = ret_delay;
@@ -1113,6 +1156,7 @@ module tb_pcache_hazard;
       "pin_count": case_pin_count();
       "random": case_random();
       "phases": case_phases();
+      "discard_stalled": case_discard_stalled();
       default: check(0, "unknown case");
     endcase
 
