@@ -845,6 +845,11 @@ module tb_pcache_hazard;
     wait_cycles(60);
     release_all();
     settle("miss evicting the next page");
+    begin
+      int again = 0;
+      for (int i = 0; i < Lines - 1; i++) again += reads_of(3000 + i) - 1;
+      $display("pages 3000 to %0d read again %0d times", 3000 + Lines - 2, again);
+    end
 
     // the same with the write response held back, so the refill must wait for it
     pin_all_but(5004);
