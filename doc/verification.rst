@@ -385,6 +385,60 @@ The long list (16,384 points to 4,096 samples at the three splits, 131,072 point
 
 The list takes about 20 minutes on eight cores, most of it in the three runs of about a million cycles.
 
+Gate-level simulation
+---------------------
+
+``make gate`` runs the list ``dv/gate/tests.list`` on the full-size netlist that ``make synth`` writes (``build/synth/default/hfps_top/hfps_top.v``), so it must follow ``make synth``, and it recompiles that netlist on every run. It is not part of continuous integration. The netlist is compiled with the RVT standard-cell models of the ASAP7 platform and the macro models in ``dv/macros``, and the package is taken from the source copy that was synthesized. The cell models run without their timing, so the simulation has zero delay, and every flop, latch and macro output starts unknown. ``dv/gate/run.sh`` writes the file list, runs each line and writes ``summary.txt`` with the result, cycles and run time of every test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - top
+     - checks
+   * - ``gate_reset``
+     - ``tb_gate_reset``
+     - reset from unknown state and a register access in the first cycle after it, described below
+   * - ``gate_reset_first_cycle``
+     - ``tb_gate_reset``
+     - the same with ``+first_cycle``: the first access must also be taken and answered in as many cycles as the same access in steady state
+   * - ``gate_fps``
+     - ``tb_top``
+     - FPS on a street scene of 300 fp32 records, 24 samples at 7/7/3, sample list, coordinates and record against the model
+   * - ``gate_ball``
+     - ``tb_top``
+     - ball query with K = 16 on a street scene of 300 int16 records, 24 samples at 7/7/3, group table against the model
+
+``tb_gate_reset`` drives the ports directly. The reset input is unknown at power-up and falls before the first clock edge. The interface specification gives no minimum reset length, so the test holds ``rst_ni`` low over a single rising edge, the least with which every register can take its reset value at a clock edge. Outputs are sampled just before each rising edge. From the first edge after the release every control output must be known: ``irq_o``, the Q-Channel outputs, the AXI4-Lite readies and response valids, and the master's valids, ``rready`` and ``bready``. At the two edges after the release every AXI4-Lite ready and every master valid, ``rready`` and ``bready`` must be low, ``irq_o`` low and the Q-Channel in its run state. A read of ``ID`` is presented in the cycle after those two and must return the identifier, and ``STATUS`` and ``IRQ_STATUS`` must read zero. A second reset of the same length follows from a known state with ``IRQ_ENABLE`` set. A write presented in the first cycle after it must take effect, and ``IRQ_ENABLE`` must read zero. Removing the reset from a copy of the test makes every output unknown and fails it, so the check cannot pass on an unreset netlist.
+
+The testbenches refer to no signal inside the design, so the gate build needs no define of its own. Two checks of the RTL runs are absent. The concurrent assertions inside the design are not in the netlist, because synthesis drops them. ``idle_toggle`` selects instances by name, so it is not run on the netlist.
+
+.. list-table:: Results on the netlist of the revision that added this section
+   :header-rows: 1
+
+   * - test
+     - result
+     - cycles
+     - run time
+   * - ``gate_reset``
+     - passed
+     - 65
+     - 10 s
+   * - ``gate_reset_first_cycle``
+     - failed
+     - 65
+     - 11 s
+   * - ``gate_fps``
+     - passed
+     - 10,735
+     - 554 s
+   * - ``gate_ball``
+     - passed
+     - 10,932
+     - 497 s
+
+The whole target took 18 minutes on a shared eight-core machine under heavy load. The netlist holds 592,702 cells. ``gate_reset_first_cycle`` fails in the RTL in the same way. After ``rst_ni`` rises, the AXI4-Lite readies stay low for three edges, so a read or write presented in the cycle after the two-cycle window is taken one cycle later than in steady state (after 1 cycle instead of 0, answered after 3 instead of 2). It is answered correctly, which ``gate_reset`` checks.
+
 Known issues and limits
 -----------------------
 

@@ -33,7 +33,7 @@ files=$out/files.f
 } > "$files"
 
 summary=$out/summary.txt
-printf '%-16s %-6s %9s %8s\n' test result cycles seconds > "$summary"
+printf '%-24s %-6s %9s %8s\n' test result cycles seconds > "$summary"
 status=0
 
 while read -r name top seed args; do
@@ -51,7 +51,7 @@ while read -r name top seed args; do
     result=FAIL
     status=1
   fi
-  printf '%-16s %-6s %9s %8s\n' "$name" "$result" "${cycles:-?}" "$seconds" >> "$summary"
+  printf '%-24s %-6s %9s %8s\n' "$name" "$result" "${cycles:-?}" "$seconds" >> "$summary"
   echo "$result $name (${seconds} s, log $log)"
 done < "$list"
 
