@@ -97,3 +97,36 @@ The architecture was reviewed before design work by reviewers who had only the r
      - major
      - The producer index holds, the failed record's tag and status are readable, and clearing the error flag resumes the queue, whose next record takes the same slot.
      - ``regs_cpl_error``, ``cpl_error``
+
+Page cache pipeline
+-------------------
+
+The split of the cache lookup into a registered tag match and an action stage, with the victim chosen a cycle ahead and replaced round robin, was reviewed later by a reviewer who had only its pipeline model, its notes and the cache sections of the design manual. Each case was worked cycle by cycle and then run as a directed test of ``tb_pcache_hazard``, whose reference model of the cache's visible behaviour is its own. The unit runs there on a clock gated as in the block, enabled by ``busy_o`` or by a valid, clear, discard, flush or drop at its inputs. The cases were:
+
+- the same page two and three times in a row, cold and cached,
+- a join looked up from two cycles before to three cycles after the last beat of its fill,
+- a hit on the only victim, followed at once by a miss,
+- a miss that evicts the page requested next, with and without its write response held back,
+- a ret taken in the action cycle of a hit on its line,
+- a flush at each of 24 offsets in a stream of hits, misses and rets,
+- a drop with write-backs in flight, followed by the evicted pages,
+- a discard at each of 24 offsets, and while a miss waits for a victim or for a write response,
+- one line pinned by 40 requests while 72 other pages pass,
+- random streams, and jobs of sampling, grouping and drop phases with discards.
+
+No case broke the split design or the single-stage lookup before it. The one finding is below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - P1
+     - Round-robin replacement misses every page of a cyclic re-scan one page larger than the free lines. When the lines hold pages filled in one order and, after one new page, the same pages are requested again in that order, each miss evicts the page requested next. All 63 pages are read again, where the lowest-numbered order reads one of them again.
+     - minor
+     - None, because the targets hold. In ``perf_16k`` the split design reads 10,514,496 bytes in the sampling loop in 1,077,016 cycles with 1,004 cache hits, against 10,558,080 bytes, 1,079,051 cycles and 777 hits with the single-stage lookup.
+     - ``pcache_hazard_victim`` (its log gives the pages read again), ``perf_16k``
