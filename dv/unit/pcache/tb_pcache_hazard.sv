@@ -371,7 +371,6 @@ module tb_pcache_hazard;
   int dist_extra = 0;
   int coord_reads[int];
   int dist_reads[int];
-  bit read_refused_in_discard = 0;
 
   // writes: address, data, and the response that commits them
   typedef struct {
@@ -386,7 +385,6 @@ module tb_pcache_hazard;
   int write_latency = 8;
   int write_jitter = 0;
   bit write_hold = 0;
-  int write_backs[int];
 
   function automatic bit write_open(int page);
     foreach (writes[i]) if (writes[i].page == page) return 1;
@@ -438,12 +436,12 @@ module tb_pcache_hazard;
     end
   end
 
-  // the oldest due burst sends, one beat a cycle, bursts of one ID in order
   // cycle in which the last beat of a page's fill was taken
   int fill_done [int];
   int beat_page;
   bit beat_last;
 
+  // the oldest due burst sends, one beat a cycle, bursts of one ID in order
   always @(posedge clk) begin
     if (rst_n && rd_rsp_valid && rd_rsp_ready && enable_latch && beat_last)
       fill_done[beat_page] = cycle;
@@ -488,7 +486,6 @@ module tb_pcache_hazard;
       check(!write_open(w.page), $sformatf("two write-backs of page %0d on the bus", w.page));
       foreach (writes[i]) check(writes[i].id != wr_req.id, $sformatf("write ID %0d reused", w.id));
       writes.push_back(w);
-      write_backs[w.page] = write_backs.exists(w.page) ? write_backs[w.page] + 1 : 1;
     end
     if (rst_n && wr_dat_valid && wr_dat_ready && enable_latch) begin
       int open;
