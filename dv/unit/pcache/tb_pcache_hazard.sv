@@ -363,6 +363,8 @@ module tb_pcache_hazard;
     logic [DataBits-1:0] beat[$];
     int due;
     int page;
+    int error_from;
+    int sent;
   } burst_t;
 
   burst_t reads[$];
@@ -371,6 +373,17 @@ module tb_pcache_hazard;
   int dist_extra = 0;
   int coord_reads[int];
   int dist_reads[int];
+
+  function automatic bit page_reading(int page);
+    foreach (reads[i]) if (reads[i].page == page) return 1;
+    return 0;
+  endfunction
+
+  // reads of error_page answer SLVERR from error_beat on
+  int error_page = -1;
+  bit error_dist = 0;
+  int error_beat = 0;
+  int error_beats = 0;
 
   // writes: address, data, and the response that commits them
   typedef struct {
@@ -398,8 +411,10 @@ module tb_pcache_hazard;
       int page;
       addr = rd_req.addr;
       b.beat.delete();
-      b.id   = rd_req.id;
+      b.id = rd_req.id;
       b.page = -1;
+      b.error_from = 99;
+      b.sent = 0;
       foreach (reads[i])
       check(reads[i].id != rd_req.id, $sformatf("read ID %0d reused", rd_req.id));
       if (addr >= CoordRegion && addr < CoordRegion + Pages * PageCoordBytes) begin
@@ -414,6 +429,7 @@ module tb_pcache_hazard;
           b.beat.push_back(data);
         end
         b.due = cycle + read_latency + (read_jitter ? $urandom_range(read_jitter) : 0);
+        if (page == error_page && !error_dist) b.error_from = error_beat;
         coord_reads[page] = coord_reads.exists(page) ? coord_reads[page] + 1 : 1;
       end else if (addr >= DistRegion && addr < DistRegion + Pages * PageDistBytes) begin
         record_t r;
@@ -428,6 +444,7 @@ module tb_pcache_hazard;
         b.beat.push_back(r[7:0]);
         b.beat.push_back(r[15:8]);
         b.due = cycle + read_latency + dist_extra + (read_jitter ? $urandom_range(read_jitter) : 0);
+        if (page == error_page && error_dist) b.error_from = error_beat;
         dist_reads[page] = dist_reads.exists(page) ? dist_reads[page] + 1 : 1;
       end else begin
         check(0, $sformatf("read at %h outside the page regions", addr));
@@ -461,7 +478,9 @@ module tb_pcache_hazard;
         rd_rsp_valid <= 1;
         rd_rsp.id <= reads[pick].id;
         rd_rsp.data <= reads[pick].beat.pop_front();
-        rd_rsp.resp <= RespOkay;
+        rd_rsp.resp <= reads[pick].sent >= reads[pick].error_from ? RespSlvErr : RespOkay;
+        if (reads[pick].sent >= reads[pick].error_from) error_beats++;
+        reads[pick].sent++;
         rd_rsp.last <= reads[pick].beat.size() == 0;
         beat_page = reads[pick].page;
         beat_last = reads[pick].beat.size() == 0;
@@ -1018,6 +1037,41 @@ module tb_pcache_hazard;
     end
   endtask
 
+  // An error beat on a fill that has joins waiting, with the discard that the
+  // sequencer raises a few cycles later. Every beat must still be taken.
+  task automatic case_error_fill();
+    for (int round = 0; round < 24; round++) begin
+      int page = 5300 + round;
+      start_phase(ModeFps);
+      fill_dirty(8);
+      error_page = page;
+      error_dist = round % 2;
+      error_beat = (round / 2) % (error_dist ? 2 : 4);
+      send(page);
+      send(page);
+      send(1000 + round % 8);
+      send(page);
+      for (int guard = 0; guard < 2000 && (error_beats == 0 || page_reading(page)); guard++)
+      @(posedge clk);
+      check(error_beats > 0, "no error beat was sent");
+      error_beats = 0;
+      wait_cycles(round / 8 + 1);
+      discard <= 1;
+      drain_and_clear();
+      error_page = -1;
+      start_phase(ModeFps);
+      send(page);
+      send(page);
+      for (int i = 0; i < 8; i++) send(1000 + i);
+      settle($sformatf(
+             "phase after an error on beat %0d of the %s record",
+             error_beat,
+             error_dist ? "distance" : "coordinate"
+             ));
+      flush_and_compare("error fill");
+    end
+  endtask
+
   // the memory port drains, then the clear ends the discard
   task automatic drain_and_clear();
     int saved_delay = ret_delay;
@@ -1159,6 +1213,7 @@ module tb_pcache_hazard;
       "random": case_random();
       "phases": case_phases();
       "discard_stalled": case_discard_stalled();
+      "error_fill": case_error_fill();
       default: check(0, "unknown case");
     endcase
 
