@@ -105,13 +105,15 @@ module tb_pcache_hazard;
   // high or a valid, clear, discard, flush or drop is at its inputs.
   bit   gated = 1;
   logic clock_enable;
-  logic enable_latch;
+  logic enable_latch = 1;
   logic clk_unit;
 
   assign clock_enable = !gated || !rst_n || busy === 1'b1 || clear || discard || cmd_valid || flush
       || drop || req_valid || ret_valid || rd_rsp_valid || wr_rsp_valid;
 
-  always_latch if (!clk) enable_latch = clock_enable;
+  // Taken at the falling edge like a gate's latch, once the enable has
+  // settled. A latch on clk itself races the inputs in Verilator.
+  always @(negedge clk) enable_latch <= clock_enable;
 
   assign clk_unit = clk & enable_latch;
 
@@ -220,22 +222,36 @@ module tb_pcache_hazard;
     end
   end
 
+  int sends_started = 0;
+
   task automatic send(int page, tag_t tag = '0);
+    mask_t mask = mask_t'(next_mask);
+    int ticket = ++sends_started;
+    next_mask = (next_mask == (1 << Lanes) - 1) ? 1 : next_mask + 1;
     req_valid <= 1;
     req.page  <= page_t'(page);
     req.tag   <= tag;
-    req.mask  <= mask_t'(next_mask);
-    next_mask = (next_mask == (1 << Lanes) - 1) ? 1 : next_mask + 1;
+    req.mask  <= mask;
+
+    // Ready is read at the falling edge, and valid falls there unless another
+    // request has started, so no edge sees two writes of it. Verilator loses
+    // a request otherwise.
+    @(negedge clk);
+    while (!req_ready) @(negedge clk);
     @(posedge clk);
-    while (!req_ready) @(posedge clk);
-    req_valid <= 0;
+    fork
+      begin
+        @(negedge clk);
+        if (sends_started == ticket) req_valid <= 0;
+      end
+    join_none
 
     // booked here, not in a monitor, so the caller sees it at once
     if (!discard) begin
       request_t r;
       r.page = page;
       r.tag = tag;
-      r.mask = req.mask;
+      r.mask = mask;
       r.accepted = cycle;
       r.version = latest(page);
       r.looked = -1;
