@@ -111,6 +111,7 @@ The split of the cache lookup into a registered tag match and an action stage, w
 - a flush at each of 24 offsets in a stream of hits, misses and rets,
 - a drop with write-backs in flight, followed by the evicted pages,
 - a discard at each of 24 offsets, and while a miss waits for a victim or for a write response,
+- an error response on each beat of a fill that has joins waiting, followed by the discard,
 - one line pinned by 40 requests while 72 other pages pass,
 - random streams, and jobs of sampling, grouping and drop phases with discards.
 
