@@ -170,7 +170,7 @@ Tests are selected by ``+test=NAME`` and listed one to a line in ``dv/tb/tests.l
 Performance targets
 -------------------
 
-``dv/tb/perf.list`` runs the targets with the memory at full speed. The testbench measures cycles from the doorbell to the completion record's response and bytes read from the two page regions at the memory port, and compares them with the block's counters.
+``perf_16k`` runs in the continuous-integration list and ``perf_street_120k`` in ``dv/tb/perf.list``, both with the memory at full speed. ``perf_16k`` takes 1,079,168 cycles, as long as the longest tests already in that list, and ran in 161 seconds on a loaded machine. The 120,000-point run takes about 7.8 million cycles, so it stays outside. The testbench measures cycles from the doorbell to the completion record's response and bytes read from the two page regions at the memory port, and compares them with the block's counters.
 
 .. list-table::
    :header-rows: 1
@@ -228,6 +228,8 @@ The results below were obtained with the simulator on the RTL of the revision th
      - 2,684,354
 
 The long list (16,384 points to 4,096 samples at the three splits, 131,072 points to 2,000 samples, M = N on 4,000 points, checkpoints on 16,384 points, 8,000 points with M above the distinct count, ball and kNN on 16,384 points, the 16,384 to 4,096 to 1,024 to 256 chain, 40 jobs under backpressure and tiny kNN jobs with K above the point count) passed, each run taking 0.16 to 2.1 million cycles. The cKDTree cross-check passed all 35 of its checks.
+
+The 131,072-point runs at 8/8/1 (int16, ``long_fps_131k_881``) and 6/6/5 (fp32, ``long_fps_131k_665``), 2,000 samples each, were added later and run once on the RTL of the revision that added them. Both matched the model exactly, in 1,956,185 and 1,967,511 cycles (263 and 285 seconds of simulation).
 
 The 131,072-point runs at 8/8/1 (int16, ``long_fps_131k_881``) and 6/6/5 (fp32, ``long_fps_131k_665``), 2,000 samples each, were added later and run once on the RTL of the revision that added them. Both matched the model exactly, in 1,956,185 and 1,967,511 cycles (263 and 285 seconds of simulation).
 
