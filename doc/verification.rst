@@ -231,8 +231,6 @@ The long list (16,384 points to 4,096 samples at the three splits, 131,072 point
 
 The 131,072-point runs at 8/8/1 (int16, ``long_fps_131k_881``) and 6/6/5 (fp32, ``long_fps_131k_665``), 2,000 samples each, were added later and run once on the RTL of the revision that added them. Both matched the model exactly, in 1,956,185 and 1,967,511 cycles (263 and 285 seconds of simulation).
 
-The 131,072-point runs at 8/8/1 (int16, ``long_fps_131k_881``) and 6/6/5 (fp32, ``long_fps_131k_665``), 2,000 samples each, were added later and run once on the RTL of the revision that added them. Both matched the model exactly, in 1,956,185 and 1,967,511 cycles (263 and 285 seconds of simulation).
-
 .. list-table:: Continuous-integration tests
    :header-rows: 1
 
