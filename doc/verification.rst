@@ -72,7 +72,7 @@ Testbench
    * - component
      - behavior
    * - ``axi_dram``
-     - AXI4 memory slave backed by a sparse store in C. The first read beat comes 100 cycles after the address handshake and at most one 32-byte beat moves per cycle across reads and writes. Ready and valid of every channel can be throttled by a percentage, read data of different IDs reordered and interleaved beat by beat, and write responses reordered across IDs. SLVERR or DECERR is injected by address range, by client, from a given cycle and for a given count. It counts beats and bursts per client, strobed bytes written and bytes read from probe ranges, and records the first error response it returns
+     - AXI4 memory slave backed by a sparse store in C. The first read beat comes 100 cycles after the address handshake and at most one 32-byte beat moves per cycle across reads and writes. Ready and valid of every channel can be throttled by a percentage, read data of different IDs reordered and interleaved beat by beat, and write responses reordered across IDs. SLVERR or DECERR is injected by address range, by client, from a given cycle and for a given count, or on the first read beat or write response of a job client handed out from a given cycle. It counts beats and bursts per client, strobed bytes written and bytes read from probe ranges, and records the first error response it returns
    * - ``axil_host``
      - AXI4-Lite master with random delays between address, data and response, checking every response is OKAY and every read is free of unknown bits
    * - ``qchan_ctrl``
@@ -99,6 +99,29 @@ With ``+checkpoints=c1,c2,...`` the job pauses after each named iteration, and `
 1. The occupancy bitmap equals the model's set of cubes. Each cube's page-table entry leads through the next-page table from the head to the tail page, and the slots of these pages hold exactly the cube's admitted points, each once, with the model's coordinates. No page belongs to two chains, and the tail box in the page table equals the tail page's box.
 2. Each page's box equals the box of its points, the level-0 key of each page equals the largest ``{D, ~index}`` of its slots, and each entry of levels 1 to 3 and the top equals the maximum of its 16 children. Unused pages have key zero. The top key equals the key of the model's next sample, and the leaf point table gives that point's coordinates.
 3. Every cached D equals the model's biased distance for the samples used as centers so far. D is read from the page distance region, and 64 random slots are read again through the debug window's memory path.
+
+Fatal drain
+-----------
+
+A fatal cause must not leave a request of the failed job behind. The drain tests aim each cause at the cycle in which a request of one memory client sits in the memory port's input stage, which cannot be seen at the ports, so they find it by sweeping. A run of the aimed job without a cause gives the cycles, counted from the doorbell, at which the client's requests appear on the bus (``arvalid`` or ``awvalid`` with the client's ID). For the chosen request k, the cause cycle is then bisected between a cycle that suppresses request k and one that lets it out, and every cycle from four before to three after the first one that lets it out is run as well. Across that window the cause meets the request in the client, in the port's input stage and on the bus. Each run uses the same job at the same addresses, and the memory model starts each run with the same read and write turn, so the traffic before the cause repeats the run without one cycle for cycle, which every run checks.
+
+.. list-table:: Causes and the clients they reach
+   :header-rows: 1
+
+   * - cause
+     - how it is raised
+     - clients
+   * - abort
+     - ``ABORT`` written from the chosen cycle
+     - every client, because the write can come in any phase
+   * - bus error
+     - SLVERR or DECERR on the first read beat or write response of a job client handed out from the chosen cycle
+     - every client, but only where job traffic is answered around the request. Before the first input read nothing of the job is outstanding (the descriptor fetch is not a job client), so the ingest case aims at a later read
+   * - cube overflow
+     - 8,192 cubes at 7/7/3, then a chosen number of points in the first cube, then a new cube on every record (int16)
+     - input reads and build writes only, because the builder raises it while it takes points, and the cache fills, write-backs and output writes start after the build fence
+
+Every run checks the completion status (aborted, bus error with the client of the failing response and ``BUSERR_INFO`` and ``BUSERR_ADDR`` against it, or cube overflow, which the model must also predict), that no read burst is open and no write unanswered when the record's address is presented, that no request of a job client follows the record before the next descriptor fetch, and that no write reaches the failed job's page regions or output arrays while the next job runs. The next job (300 street points, a random split, format and start, and 12 to 19 samples) must match the model exactly. An abort aimed at the last output write may land after the commit, and a bus error aimed there may find no response left to fail, so those runs accept a completed job that matches the model instead.
 
 Tests
 -----
@@ -164,6 +187,16 @@ Tests are selected by ``+test=NAME`` and listed one to a line in ``dv/tb/tests.l
      - abort during grouping, SLVERR on a grouping fill, DECERR on a group table write, and a grouping job paused twice with a denied quiescence request and the invariants checked while paused
    * - ``irq``
      - the interrupt with every enable low, the record and paused enables alone, and checkpoints beyond the last iteration or in a job without iterations, which never pause
+   * - ``drain_ingest``
+     - abort at the first and at a later input read, a bus error at the later read, and cube overflow at the read that follows the overflow in the shortest gap
+   * - ``drain_build``
+     - abort at the first and at the last build write, a bus error at the middle one, and cube overflow at the build write that follows the overflow in the shortest gap
+   * - ``drain_fill``
+     - abort at the first cache fill of the sampling loop and at the middle one, and a bus error at the middle one
+   * - ``drain_writeback``
+     - abort at the first write-back and at the middle one, and a bus error at the first
+   * - ``drain_output``
+     - abort at the first output write (the first coordinate burst, 32 samples from a 512-byte boundary) and at the last one before the record, and a bus error at the last one
    * - ``perf_16k``, ``perf_street_120k``
      - the performance targets below
 

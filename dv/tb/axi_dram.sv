@@ -139,6 +139,10 @@ module axi_dram #(
   int cpl_write_errors = 0;
   event cpl_written;
 
+  // an error on the first job response handed out from a given cycle on
+  longint unsigned timed_error_cycle = 0;
+  int timed_error_resp = 0;
+
   // first error response handed to the master
   bit first_error_valid = 0;
   longint unsigned first_error_addr = 0;
@@ -210,6 +214,12 @@ module axi_dram #(
 
   task automatic clear_errors();
     rules.delete();
+    timed_error_resp = 0;
+  endtask
+
+  task automatic add_timed_error(longint unsigned from_cycle, int resp);
+    timed_error_cycle = from_cycle;
+    timed_error_resp = resp;
   endtask
 
   function automatic longint unsigned read_total();
@@ -247,6 +257,17 @@ module axi_dram #(
       return rules[i].resp;
     end
     return 0;
+  endfunction
+
+  // descriptor fetches and completion records are not job traffic, so they keep their response
+  function automatic int timed_resp(logic [ID_BITS-1:0] id, longint unsigned addr, int resp);
+    int chosen = resp;
+    bit record = cring_high > cring_low && addr >= cring_low && addr < cring_high;
+    if (timed_error_resp != 0 && cycle >= timed_error_cycle && client_of(id) != 0 && !record) begin
+      chosen = timed_error_resp;
+      timed_error_resp = 0;
+    end
+    return chosen;
   endfunction
 
   // protocol checks on the master
@@ -493,7 +514,7 @@ module axi_dram #(
           rvalid <= 1'b1;
           rid <= r.id;
           rdata <= data;
-          rresp <= r.resp[1:0];
+          rresp <= 2'(timed_resp(r.id, r.addr, r.resp));
           rlast <= (r.beat == r.len);
           wready <= 1'b0;
         end else begin
@@ -510,7 +531,8 @@ module axi_dram #(
         if (index >= 0) begin
           bvalid <= 1'b1;
           bid <= responses[index].id;
-          bresp <= responses[index].resp[1:0];
+          bresp <= 2'(timed_resp(responses[index].id, responses[index].addr,
+                                 responses[index].resp));
           // move it to the front so that the handshake finds this one first
           if (index != 0) begin
             response_t chosen;
