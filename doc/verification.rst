@@ -188,13 +188,13 @@ Tests are selected by ``+test=NAME`` and listed one to a line in ``dv/tb/tests.l
    * - ``irq``
      - the interrupt with every enable low, the record and paused enables alone, and checkpoints beyond the last iteration or in a job without iterations, which never pause
    * - ``drain_ingest``
-     - abort at the first and at a later input read, a bus error at the later read, and cube overflow at the read that follows the overflow in the shortest gap
+     - abort at the first and at a later input read, a bus error at the later read, and cube overflow at the first read that the shortest gap stops
    * - ``drain_build``
-     - abort at the first and at the last build write, a bus error at the middle one, and cube overflow at the build write that follows the overflow in the shortest gap
+     - abort at the first and at the last build write, a bus error at the middle one, and cube overflow at the twelfth build write after those that the shortest gap lets out, since one point adds several writes
    * - ``drain_fill``
-     - abort at the first cache fill of the sampling loop and at the middle one, and a bus error at the middle one
+     - abort at the first cache fill of the sampling loop and at the 201st, and a bus error at the 201st
    * - ``drain_writeback``
-     - abort at the first write-back and at the middle one, and a bus error at the first
+     - abort at the first write-back and at the 101st, and a bus error at the first
    * - ``drain_output``
      - abort at the first output write (the first coordinate burst, 32 samples from a 512-byte boundary) and at the last one before the record, and a bus error at the last one
    * - ``perf_16k``, ``perf_street_120k``

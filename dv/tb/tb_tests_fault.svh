@@ -304,15 +304,15 @@
                                      seen.size(), client));
   endtask
 
-  // gap sweep of the 8,193rd cube against the client's next request
-  task automatic drain_overflow(string name, int client);
+  // gap sweep of the 8,193rd cube against a request shortly after the one the shortest gap stops
+  task automatic drain_overflow(string name, int client, int ahead);
     int count;
     overflow_job(0);
     drain_reference_seen.delete();
     drain_name = name;
     drain_result.delete();
     drain_point(CAUSE_OVERFLOW, client, 0, count);
-    drain_aim(name, CAUSE_OVERFLOW, client, count + 1, 0, 127);
+    drain_aim(name, CAUSE_OVERFLOW, client, count + ahead, 0, 127);
   endtask
 
   task automatic drain_begin();
@@ -342,7 +342,7 @@
     drain_aim("ingest first", CAUSE_ABORT, CL_INGEST, 1, seen[0] - 24, seen[0] + 1);
     drain_aim("ingest abort", CAUSE_ABORT, CL_INGEST, mid + 1, seen[mid] - 24, seen[mid] + 1);
     drain_aim("ingest error", CAUSE_BUS, CL_INGEST, mid + 1, seen[mid] - 24, seen[mid] + 1);
-    drain_overflow("ingest overflow", CL_INGEST);
+    drain_overflow("ingest overflow", CL_INGEST, 1);
     drain_end();
   endtask
 
@@ -357,7 +357,8 @@
     drain_aim("build first", CAUSE_ABORT, CL_BUILD, 1, seen[0] - 24, seen[0] + 1);
     drain_aim("build last", CAUSE_ABORT, CL_BUILD, last + 1, seen[last] - 24, seen[last] + 1);
     drain_aim("build error", CAUSE_BUS, CL_BUILD, mid + 1, seen[mid] - 24, seen[mid] + 1);
-    drain_overflow("build overflow", CL_BUILD);
+    // a point adds several build writes, so the aim lies a few points into the gap
+    drain_overflow("build overflow", CL_BUILD, 12);
     drain_end();
   endtask
 
@@ -367,7 +368,7 @@
     drain_begin();
     street_job(0, 3000, 40, FMT_FP32);
     drain_reference(CL_FILL, seen);
-    mid = seen.size() / 2;
+    mid = (seen.size() > 400) ? 200 : seen.size() / 2;
     drain_aim("fill first", CAUSE_ABORT, CL_FILL, 1, seen[0] - 24, seen[0] + 1);
     drain_aim("fill abort", CAUSE_ABORT, CL_FILL, mid + 1, seen[mid] - 24, seen[mid] + 1);
     drain_aim("fill error", CAUSE_BUS, CL_FILL, mid + 1, seen[mid] - 24, seen[mid] + 1);
@@ -380,7 +381,7 @@
     drain_begin();
     street_job(0, 3000, 40, FMT_INT16);
     drain_reference(CL_WRITEBACK, seen);
-    mid = seen.size() / 2;
+    mid = (seen.size() > 200) ? 100 : seen.size() / 2;
     drain_aim("write-back first", CAUSE_ABORT, CL_WRITEBACK, 1, seen[0] - 24, seen[0] + 1);
     drain_aim("write-back error", CAUSE_BUS, CL_WRITEBACK, 1, seen[0] - 24, seen[0] + 1);
     drain_aim("write-back abort", CAUSE_ABORT, CL_WRITEBACK, mid + 1, seen[mid] - 24,
