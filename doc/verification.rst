@@ -420,6 +420,36 @@ The 131,072-point runs at 8/8/1 (int16, ``long_fps_131k_881``) and 6/6/5 (fp32, 
 
 The list takes about 20 minutes on eight cores, most of it in the three runs of about a million cycles.
 
+The drain tests were added later and run on the RTL of the revision that added them. Every run of the aimed job ended with the expected status, no request or write of the failed job followed its record, and every following job matched the model.
+
+.. list-table:: Drain tests
+   :header-rows: 1
+
+   * - test
+     - result
+     - runs of the aimed job
+     - cycles
+   * - ``drain_ingest``
+     - passed
+     - 48
+     - 1,066,293
+   * - ``drain_build``
+     - passed
+     - 47
+     - 1,079,742
+   * - ``drain_fill``
+     - passed
+     - 34
+     - 698,505
+   * - ``drain_writeback``
+     - passed
+     - 34
+     - 686,160
+   * - ``drain_output``
+     - passed
+     - 35
+     - 865,384
+
 Known issues and limits
 -----------------------
 
