@@ -20,4 +20,17 @@ A row leaves the table only when it does not build or its line is gone, and each
      - the line was rewritten when the unit clocks were made to run during reset
      - 32
 
-Two survivors are waived, with their reasons in the table (rows 2 and 29): each changes a value that no output can observe. Rows 17, 18 and 32 survive every test of their unit. Each only moves a loop bound one step past the end of a vector, so the extra iteration writes or reads a bit that does not exist. Their equivalence proofs with ``mutate.py equiv`` did not finish, so they stand in the known-issues list.
+Two survivors are waived, with their reasons in the table (rows 2 and 29): each changes a value that no output can observe. Rows 17, 18 and 32 survive every test of their unit and are proved equivalent. Each moves a loop bound one step past the end of a vector, so the extra iteration sets a bit that does not exist (17), resets the state of a tag that does not exist (32) or tests a bit that does not exist, which is false in a condition (18).
+
+Equivalence proofs
+------------------
+
+A row whose test column begins with ``equivalent`` is proved again in every ``make mutants`` run, on the RTL as it stands, so an edit of the line or its unit cannot leave a stale result behind. ``mutate.py`` copies ``rtl/`` twice, applies the row to one copy and elaborates the unit from both with Yosys (``read_slang`` with ``SYNTHESIS`` defined and empty modules as black boxes, flattened, memories mapped to flops, asynchronous resets made synchronous). The two copies are joined as follows:
+
+- a flop is cut, where Yosys can, into its present state, an input shared by both copies through its name, and its next state, which is compared like an output, so the proof stays mostly combinational,
+- the SRAM macros and the clock-gate cell are cut at their pins, so their inputs are compared and their outputs are shared inputs,
+- constant X bits are set to zero in both copies, which is how the simulator resolves an out-of-range read in a condition.
+
+A flop or pin found in one copy only makes the miter fail to build. The miter is written as AIGER, and ABC's ``dprove`` must report it equivalent, its output zero for every input sequence from the all-zero state. Any other answer, a build error or a run over 30 minutes fails the row. ``mutate.py equiv --ids ID...`` runs the same proof alone.
+
+The proofs run at the default configuration on the whole unit. Row 17 (memory port) and rows 18 and 32 (cube enumeration) each take a few minutes, most of it in Yosys. As a check of the flow, the killed rows 3 (build, with its SRAM macros cut) and 4 (memory port) are reported not equivalent.

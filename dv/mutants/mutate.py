@@ -8,6 +8,7 @@ import re
 import shutil
 import subprocess
 import sys
+import time
 
 UNITS = ["regs", "pwr", "mport", "ingest", "build", "cube", "pcache", "dist", "max", "topk", "seq", "out"]
 
@@ -31,6 +32,7 @@ OPERATORS = [
 ]
 
 CONTROL = re.compile(r"\b(if|case|state|_state|valid|ready|busy|done|pending|count|ptr|full|empty)\b|_q\b|state_")
+EQUIV_TIMEOUT = 1800
 TABLE_FIELDS = ["id", "unit", "file", "line", "old", "new", "test", "kind"]
 
 
@@ -139,7 +141,7 @@ def test_line(name):
 def run_one(row, build, sim_script, fields=None):
     # a survivor proved equivalent, or waived with its reason, names that instead of a test
     if row["test"].startswith("equivalent"):
-        return row["id"], "EQUIVALENT"
+        return row["id"], prove(row, build)
     if row["test"].startswith("waived"):
         return row["id"], "WAIVED"
     if fields is None:
@@ -236,37 +238,90 @@ def mutated_copy(row, folder):
     return True
 
 
-def equiv(table, build, ids, depth):
-    """proves a surviving mutant equivalent to the original unit with eqy"""
+def stub_modules():
+    with open("syn/macro_stubs.sv") as handle:
+        return re.findall(r"^module\s+(\w+)", handle.read(), re.M)
+
+
+def equiv_script(unit, files):
+    """yosys script writing the miter of the original and mutated unit as AIGER, macros cut at their pins"""
+    top = f"hfps_{unit}"
+    lines = []
+    for side in ("gold", "gate"):
+        paths = " ".join(f"{side}/{f}" for f in files)
+        lines += [
+            f"read_slang -DSYNTHESIS --empty-blackboxes --top {top} macro_stubs.sv {paths}",
+            f"prep -flatten -top {top}",
+            "memory_map",
+            "async2sync",
+            # flops of the same name are cut into a shared present state and a compared next state
+            "expose -evert-dff",
+            # each macro's inputs become outputs and its outputs inputs of the unit
+            "expose -evert " + " ".join(f"t:{name}" for name in stub_modules()),
+            "opt_clean",
+            f"rename {top} {side}",
+            f"design -stash {side}",
+        ]
+    lines += [
+        "design -copy-from gold -as gold gold",
+        "design -copy-from gate -as gate gate",
+        "miter -equiv -flatten gold gate miter",
+        "hierarchy -top miter",
+        "opt -fast",
+        "techmap",
+        "opt -fast",
+        # constant X bits become zero in both copies, as an out-of-range read is false in a condition
+        "setundef -zero",
+        "setundef -init -zero",
+        "opt -fast",
+        "dffunmap",
+        "aigmap",
+        "write_aiger -zinit miter.aig",
+    ]
+    return "\n".join(lines) + "\n"
+
+
+def prove(row, build):
+    """proves one mutant equal to the RTL it was drawn from; any other outcome is a failure"""
+    work = os.path.abspath(os.path.join(build, f"eq{row['id']}"))
+    shutil.rmtree(work, ignore_errors=True)
+    os.makedirs(work)
+    shutil.copytree("rtl", os.path.join(work, "gold"))
+    shutil.copy("syn/macro_stubs.sv", os.path.join(work, "macro_stubs.sv"))
+    if not mutated_copy(row, os.path.join(work, "gate")):
+        return "LINE-GONE"
+    unit = row["unit"]
+    files = ["hfps_pkg.sv"] + [f"common/{n}" for n in sorted(os.listdir("rtl/common"))]
+    files += [os.path.relpath(f, "rtl") for f in unit_files(unit)]
+    with open(os.path.join(work, "miter.ys"), "w") as handle:
+        handle.write(equiv_script(unit, files))
+    # the miter's output must be zero for every input sequence from the all-zero state
+    steps = [["yosys", "-q", "-l", "miter.log", "miter.ys"],
+             ["yosys-abc", "-c", "read_aiger miter.aig; print_stats; dprove"]]
+    for number, command in enumerate(steps):
+        try:
+            result = subprocess.run(command, cwd=work, capture_output=True, text=True, timeout=EQUIV_TIMEOUT)
+        except subprocess.TimeoutExpired:
+            return "NOT-PROVED (time-out)"
+        with open(os.path.join(work, f"step{number}.log"), "w") as handle:
+            handle.write(result.stdout + result.stderr)
+        if result.returncode != 0:
+            return f"NOT-PROVED ({command[0]} exit {result.returncode})"
+    if "Networks are equivalent" not in result.stdout:
+        return "NOT-PROVED"
+    return "EQUIVALENT"
+
+
+def equiv(table, build, ids):
+    """proves the given surviving mutants equivalent to their unit"""
     status = 0
     for row in read(table):
         if row["id"] not in ids:
             continue
-        work = os.path.abspath(os.path.join(build, f"eq{row['id']}"))
-        shutil.rmtree(work, ignore_errors=True)
-        os.makedirs(work)
-        shutil.copytree("rtl", os.path.join(work, "gold"))
-        shutil.copy("syn/macro_stubs.sv", os.path.join(work, "macro_stubs.sv"))
-        if not mutated_copy(row, os.path.join(work, "gate")):
-            print(f"mutant {row['id']}: LINE-GONE")
-            status = 1
-            continue
-        unit = row["unit"]
-        files = ["hfps_pkg.sv"] + [f"common/{n}" for n in sorted(os.listdir("rtl/common"))]
-        files += [os.path.relpath(f, "rtl") for f in unit_files(unit)]
-        sections = []
-        for side in ("gold", "gate"):
-            paths = " ".join(f"{side}/{f}" for f in files)
-            sections.append(f"[{side}]\nread_slang -DSYNTHESIS --top hfps_{unit} macro_stubs.sv {paths}\n"
-                            f"prep -top hfps_{unit}\nmemory_map\nopt_clean\n")
-        config = "\n".join(sections) + f"\n[strategy simple]\nuse sat\ndepth {depth}\n\n[strategy sby]\nuse sby\ndepth {depth}\nengine smtbmc bitwuzla\n"
-        with open(os.path.join(work, "mutant.eqy"), "w") as handle:
-            handle.write(config)
-        with open(os.path.join(work, "eqy.log"), "w") as handle:
-            code = subprocess.call(["eqy", "-f", "mutant.eqy"], cwd=work, stdout=handle, stderr=subprocess.STDOUT)
-        verdict = "EQUIVALENT" if code == 0 else f"NOT-PROVED (eqy exit {code})"
-        print(f"mutant {row['id']}: {verdict}")
-        if code != 0:
+        start = time.monotonic()
+        verdict = prove(row, build)
+        print(f"mutant {row['id']}: {verdict} ({time.monotonic() - start:.0f} s)")
+        if verdict != "EQUIVALENT":
             status = 1
     return status
 
@@ -280,14 +335,13 @@ def main():
     parser.add_argument("--seed-file", default=None)
     parser.add_argument("--units", nargs="*", default=[])
     parser.add_argument("--ids", nargs="*", default=[])
-    parser.add_argument("--depth", type=int, default=5)
     parser.add_argument("--sim", default=os.environ.get("SIM_SCRIPT", ""))
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
     args = parser.parse_args()
     if args.action == "draw":
         draw(args.count, args.seed_file, args.table)
     elif args.action == "equiv":
-        sys.exit(equiv(args.table, args.build, args.ids, args.depth))
+        sys.exit(equiv(args.table, args.build, args.ids))
     elif args.action == "find":
         sys.exit(find(args.table, args.build, args.ids, args.sim, args.jobs))
     else:
