@@ -121,7 +121,7 @@ A fatal cause must not leave a request of the failed job behind. The drain tests
      - 8,192 cubes at 7/7/3, then a chosen number of points in the first cube, then a new cube on every record (int16)
      - input reads and build writes only, because the builder raises it while it takes points, and the cache fills, write-backs and output writes start after the build fence
 
-Every run checks the completion status (aborted, bus error with the client of the failing response and ``BUSERR_INFO`` and ``BUSERR_ADDR`` against it, or cube overflow, which the model must also predict), that no read burst is open and no write unanswered when the record's address is presented, that no request of a job client follows the record before the next descriptor fetch, and that no write reaches the failed job's page regions or output arrays while the next job runs. The next job (300 street points, a random split, format and start, and 12 to 19 samples) must match the model exactly. An abort aimed at the last output write may land after the commit, and a bus error aimed there may find no response left to fail, so those runs accept a completed job that matches the model instead.
+Every run checks the completion status (aborted, bus error with the client of the failing response and ``BUSERR_INFO`` and ``BUSERR_ADDR`` against it, or cube overflow, which the model must also predict), that no read burst is open and no write unanswered when the record's address is presented, that no request of a job client follows the record before the next descriptor fetch, and that no write reaches the failed job's page regions or output arrays while the next job runs. The next job (300 street points, a random split, format and start, and 12 to 20 samples) must match the model exactly. An abort aimed at the last output write may land after the commit, and a bus error aimed there may find no response left to fail, so those runs accept a completed job that matches the model instead.
 
 Tests
 -----
