@@ -33,4 +33,4 @@ A row whose test column begins with ``equivalent`` is proved again in every ``ma
 
 A flop or pin found in one copy only makes the miter fail to build. The miter is written as AIGER, and ABC's ``dprove`` must report it equivalent, its output zero for every input sequence from the all-zero state. Any other answer, a build error or a run over 30 minutes fails the row. ``mutate.py equiv --ids ID...`` runs the same proof alone.
 
-The proofs run at the default configuration on the whole unit. Row 17 (memory port) and rows 18 and 32 (cube enumeration) each take a few minutes, most of it in Yosys. As a check of the flow, the killed rows 3 (build, with its SRAM macros cut) and 4 (memory port) are reported not equivalent.
+The proofs run at the default configuration on the whole unit. Row 17 (memory port) and rows 18 and 32 (cube enumeration) each take a few minutes, most of it in Yosys. As a check of the flow, the killed rows 3 (build, with its SRAM macros cut) and 4 (memory port) are reported not equivalent. The last ``make mutants`` run with two jobs killed 25 rows, proved the three equivalent and took ten minutes, the proofs included.
