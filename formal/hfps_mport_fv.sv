@@ -596,19 +596,14 @@ module hfps_mport_fv
                   || (err_b_q && client_t'(bus_err.client) == err_b_client_q
                       && bus_err.resp == err_b_resp_q);
 
-  // first error response handed to a client since the last clear
-  logic          ret_seen_q;
-  logic          ret_r_q;
-  logic          ret_b_q;
-  client_t       ret_r_client_q;
-  logic    [1:0] ret_r_resp_q;
-  client_t       ret_b_client_q;
-  logic    [1:0] ret_b_resp_q;
-  logic          ret_r_err;
-  logic          ret_b_err;
-  client_t       ret_r_client;
-  client_t       ret_b_client;
-  logic          ret_match;
+  // error responses handed to a client since the last clear, by client and response
+  logic    [(1 << FvClientBits)-1:0][1:0] ret_seen_q;
+  logic                                   ret_write_seen_q;
+  logic                                   ret_r_err;
+  logic                                   ret_b_err;
+  client_t                                ret_r_client;
+  client_t                                ret_b_client;
+  logic                                   ret_match;
 
   always_comb begin
     ret_r_client = '0;
@@ -630,29 +625,24 @@ module hfps_mport_fv
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ret_seen_q <= 1'b0;
-      ret_r_q    <= 1'b0;
-      ret_b_q    <= 1'b0;
-    end else if (err_clear_i || !ret_seen_q) begin
-      ret_seen_q <= ret_r_err || ret_b_err;
-      ret_r_q    <= ret_r_err;
-      ret_b_q    <= ret_b_err;
+      ret_seen_q <= '0;
+      ret_write_seen_q <= 1'b0;
+    end else begin
+      if (err_clear_i) begin
+        ret_seen_q <= '0;
+        ret_write_seen_q <= 1'b0;
+      end
+      if (ret_r_err) begin
+        ret_seen_q[ret_r_client][rd_rsp.resp[0]] <= 1'b1;
+      end
+      if (ret_b_err) begin
+        ret_seen_q[ret_b_client][wr_rsp.resp[0]] <= 1'b1;
+        ret_write_seen_q <= 1'b1;
+      end
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (err_clear_i || !ret_seen_q) begin
-      ret_r_client_q <= ret_r_client;
-      ret_r_resp_q   <= rd_rsp.resp;
-      ret_b_client_q <= ret_b_client;
-      ret_b_resp_q   <= wr_rsp.resp;
-    end
-  end
-
-  assign ret_match = (ret_r_q && client_t'(bus_err.client) == ret_r_client_q
-                      && bus_err.resp == ret_r_resp_q)
-                  || (ret_b_q && client_t'(bus_err.client) == ret_b_client_q
-                      && bus_err.resp == ret_b_resp_q);
+  assign ret_match = ret_seen_q[client_t'(bus_err.client)][bus_err.resp[0]] && bus_err.resp[1];
 
   // cycles a read request has waited while the bus took addresses and at most half the
   // read bursts were outstanding
@@ -855,11 +845,12 @@ module hfps_mport_fv
 `ifdef FV_ERROR
   a_err_hold :
   assert property (@(posedge clk_i) !rst_ni || !live_q || !err_held_q || bus_err == bus_err_q);
-  a_err_first_retired :
+  a_err_retired :
   assert property (@(posedge clk_i) !rst_ni || !bus_err.valid || ret_match);
 
   c_err_retired :
-  cover property (@(posedge clk_i) rst_ni && bus_err.valid && ret_r_q && ret_b_q);
+  cover property (@(posedge clk_i) rst_ni && bus_err.valid && !err_held_q && err_r_q && !err_b_q
+      && ret_write_seen_q);
   c_err_hold :
   cover property (@(posedge clk_i) rst_ni && err_held_q && (r_err || b_err));
 `endif

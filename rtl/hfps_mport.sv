@@ -83,6 +83,7 @@ module hfps_mport
     output logic     [      WrPorts-1:0] wr_pending_o,
     output logic                         rd_beat_o,
     output logic     [ByteCountBits-1:0] wr_bytes_o,
+    output logic                         idle_o,
     output logic                         busy_o
 );
 
@@ -123,6 +124,7 @@ module hfps_mport
     logic [AxiDataBits-1:0] data;
     logic [1:0]             resp;
     logic                   last;
+    logic                   first_err;
   } rbeat_t;
 
   typedef struct packed {
@@ -140,12 +142,14 @@ module hfps_mport
     axi_id_t    id;
     logic [1:0] resp;
     logic       last;
+    logic       first_err;
   } retire_t;
 
   typedef struct packed {
     logic [WrPorts-1:0] port;
     axi_id_t            id;
     logic [1:0]         resp;
+    logic               first_err;
   } bresp_t;
 
   // port and client codes
@@ -290,13 +294,15 @@ module hfps_mport
   logic    rd_track_empty;
   logic [AxiAddrBits-1:0] rd_err_addr;
   logic    rd_beat_q;
+  logic    r_bus_first;
 
   always_comb begin
     r_in.port = rd_port_of(m_rid_i[AxiIdBits-1-:ClientCodeBits]);
-    r_in.id   = m_rid_i;
+    r_in.id = m_rid_i;
     r_in.data = m_rdata_i;
     r_in.resp = m_rresp_i;
     r_in.last = m_rlast_i;
+    r_in.first_err = r_bus_first;
   end
 
   // response readies stay low until the first cycle after reset
@@ -368,9 +374,10 @@ module hfps_mport
 
   always_ff @(posedge clk_i) begin
     if (r_fire) begin
-      r_ret_q.id   <= r_out.id;
-      r_ret_q.resp <= r_out.resp;
-      r_ret_q.last <= r_out.last;
+      r_ret_q.id        <= r_out.id;
+      r_ret_q.resp      <= r_out.resp;
+      r_ret_q.last      <= r_out.last;
+      r_ret_q.first_err <= r_out.first_err;
     end
   end
 
@@ -591,6 +598,7 @@ module hfps_mport
   // write response, always accepted and retired in the cycle it is routed
   logic                     b_valid_q;
   bresp_t                   b_q;
+  logic                     b_bus_first;
   logic                     wr_hit;
   logic                     wr_track_empty;
   logic   [AxiAddrBits-1:0] wr_err_addr;
@@ -607,9 +615,10 @@ module hfps_mport
 
   always_ff @(posedge clk_i) begin
     if (m_bvalid_i) begin
-      b_q.port <= wr_port_of(m_bid_i[AxiIdBits-1-:ClientCodeBits]);
-      b_q.id   <= m_bid_i;
-      b_q.resp <= m_bresp_i;
+      b_q.port      <= wr_port_of(m_bid_i[AxiIdBits-1-:ClientCodeBits]);
+      b_q.id        <= m_bid_i;
+      b_q.resp      <= m_bresp_i;
+      b_q.first_err <= b_bus_first;
     end
   end
 
@@ -673,7 +682,15 @@ module hfps_mport
 
   // error capture
 
-  // the burst address is looked up one cycle after the retire stage
+  // The first error response is chosen where it is taken from the bus, because a read
+  // beat can wait in the skid buffer for its client while a later write response retires.
+  // It is captured when it retires, once the tracker gives its burst address.
+  logic               r_bus_err;
+  logic               b_bus_err;
+  logic               err_claimed_q;
+  logic               err_unclaimed;
+  logic               r_first;
+  logic               b_first;
   logic               err_open;
   logic               err_stage_write_q;
   client_code_t       err_stage_client_q;
@@ -681,9 +698,30 @@ module hfps_mport
   bus_err_t           bus_err_q;
 
   // descriptor fetch and debug read errors are reported by the register block, not as job faults
+  assign r_bus_err = m_rvalid_i && m_rready_o && m_rresp_i[1]
+                  && (m_rid_i[AxiIdBits-1-:ClientCodeBits] != ClientCodeBits'(ClientDesc));
+  assign b_bus_err = m_bvalid_i && m_bready_o && m_bresp_i[1];
+  assign err_unclaimed = err_clear_i || !err_claimed_q;
+
+  // a read and a write error in the same cycle count as the read first
+  assign r_bus_first = r_bus_err && err_unclaimed;
+  assign b_bus_first = b_bus_err && err_unclaimed && !r_bus_err;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_claimed_q <= 1'b0;
+    end else if (err_clear_i) begin
+      err_claimed_q <= r_bus_err || b_bus_err;
+    end else if (r_bus_err || b_bus_err) begin
+      err_claimed_q <= 1'b1;
+    end
+  end
+
   assign r_err = r_ret_valid_q && r_ret_q.resp[1]
               && (r_ret_q.id[AxiIdBits-1-:ClientCodeBits] != ClientCodeBits'(ClientDesc));
   assign b_err = b_valid_q && b_q.resp[1];
+  assign r_first = r_ret_valid_q && r_ret_q.first_err;
+  assign b_first = b_valid_q && b_q.first_err;
   assign err_open = err_clear_i || (!bus_err_q.valid && !err_stage_valid_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -693,12 +731,12 @@ module hfps_mport
       err_stage_client_q <= '0;
       err_stage_resp_q   <= '0;
     end else begin
-      err_stage_valid_q <= (r_err || b_err) && err_open;
-      if (r_err) begin
+      err_stage_valid_q <= (r_first || b_first) && err_open;
+      if (r_first) begin
         err_stage_write_q  <= 1'b0;
         err_stage_client_q <= r_ret_q.id[AxiIdBits-1-:ClientCodeBits];
         err_stage_resp_q   <= r_ret_q.resp;
-      end else if (b_err) begin
+      end else if (b_first) begin
         err_stage_write_q  <= 1'b1;
         err_stage_client_q <= b_q.id[AxiIdBits-1-:ClientCodeBits];
         err_stage_resp_q   <= b_q.resp;
@@ -720,6 +758,9 @@ module hfps_mport
   end
 
   assign bus_err_o = bus_err_q;
+
+  // idle for the fatal drain, a burst counts from the cycle it is taken
+  assign idle_o = (rd_count_q == '0) && (wr_count_q == '0) && !rd_take && !wr_take && !err_inflight;
 
   // busy
 

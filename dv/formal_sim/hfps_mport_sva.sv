@@ -191,9 +191,9 @@ module hfps_mport_sva
   a_err_first :
   assert property (@(posedge clk_i) disable iff (!rst_ni) bus_err.valid |-> err_match)
   else fail("a_err_first");
-  a_err_first_retired :
+  a_err_retired :
   assert property (@(posedge clk_i) disable iff (!rst_ni) bus_err.valid |-> ret_match)
-  else fail("a_err_first_retired");
+  else fail("a_err_retired");
 
   // triggers
   string names[] = '{"rd_route", "rd_full", "rd_fair", "b_route", "wr_full", "aw_order",

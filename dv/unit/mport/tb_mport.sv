@@ -106,6 +106,7 @@ module tb_mport;
   logic     [      WrPorts-1:0] wr_pending;
   logic                         rd_beat;
   logic     [ByteCountBits-1:0] wr_bytes;
+  logic                         idle;
   logic                         busy;
 
   // the clock also runs in reset, because a two-state simulator sees no
@@ -176,6 +177,7 @@ module tb_mport;
       .wr_pending_o  (wr_pending),
       .rd_beat_o     (rd_beat),
       .wr_bytes_o    (wr_bytes),
+      .idle_o        (idle),
       .busy_o        (busy)
   );
 
@@ -582,6 +584,37 @@ module tb_mport;
     end
   endfunction
 
+  // idle must be low from the cycle a burst is taken until its last beat or response
+  // is handed over, and high otherwise once no error response is on its way to capture
+  longint idle_checks;
+
+  function automatic void check_idle();
+    bit taking;
+    bit open;
+    bit error_near;
+    taking = ((rd_req_valid & rd_req_ready) != '0) || ((wr_req_valid & wr_req_ready) != '0);
+    open   = rd_model > 0;
+    for (int unsigned p = 0; p < WrPorts; p++) begin
+      open |= wr_model[p] > 0;
+    end
+    error_near = ((rd_rsp_valid & rd_rsp_ready) != '0 && rd_rsp.resp[1] === 1'b1)
+              || (wr_rsp_valid != '0 && wr_rsp.resp[1] === 1'b1);
+    foreach (all_err_events[i]) begin
+      if (all_err_events[i] >= cycle - 3) begin
+        error_near = 1'b1;
+      end
+    end
+    if ((open || taking) && idle !== 1'b0) begin
+      fail($sformatf("idle high with %0s", taking ? "a burst being taken" : "bursts outstanding"));
+    end
+    if (!open && !taking && !error_near && idle !== 1'b1) begin
+      fail("idle low with nothing outstanding");
+    end
+    if (taking) begin
+      idle_checks++;
+    end
+  endfunction
+
   function automatic void check_busy();
     bit active;
     active = rd_pending || (wr_pending != '0) || m_arvalid || m_awvalid || m_wvalid
@@ -626,6 +659,7 @@ module tb_mport;
     progress = 1'b0;
 
     check_pending();
+    check_idle();
     check_busy();
 
     // round robin: a waiting port sees at most one grant to each other port
@@ -1312,6 +1346,9 @@ module tb_mport;
     end
     if (rd_beats_checked == 0 || wr_rsps_checked == 0 || mem_beats_compared == 0) begin
       fail("nothing was checked");
+    end
+    if (idle_checks == 0) begin
+      fail("idle never checked in a cycle that took a burst");
     end
     $display("%s: %0d read beats, %0d write responses, %0d memory beats compared", test_name,
              rd_beats_checked, wr_rsps_checked, mem_beats_compared);
