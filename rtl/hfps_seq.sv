@@ -92,6 +92,11 @@ module hfps_seq #(
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                                         rd_pending_i,
     input  logic               [  hfps_pkg::WrPorts-1:0] wr_pending_i,
+    input  logic                                         mem_idle_i,
+    input  logic                                         ing_busy_i,
+    input  logic                                         bld_busy_i,
+    input  logic                                         cache_busy_i,
+    input  logic                                         out_busy_i,
     output logic                                         busy_o
 );
 
@@ -100,8 +105,6 @@ module hfps_seq #(
   localparam int unsigned TagW = CFG.tag_bits;
   localparam int unsigned Tags = 1 << CFG.tag_bits;
   localparam int unsigned PageCountBits = CFG.page_bits + 1;
-  localparam int unsigned QuietCycles = 4;
-  localparam int unsigned QuietBits = $clog2(QuietCycles + 1);
 
   typedef enum logic [4:0] {
     StIdle,
@@ -130,9 +133,12 @@ module hfps_seq #(
   typedef logic [TagW-1:0] seq_tag_t;
 
   state_e                                         state_q;
+  state_e                                         state_d;
 
-  // job
+  // job, whose split is read only from the build command
+  /* verilator lint_off UNUSEDSIGNAL */
   job_t                                           job_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                                           error_job_q;
   logic        [CountBits-1:0]                    last_iteration_q;
   logic                                           single_sample_q;
@@ -155,9 +161,29 @@ module hfps_seq #(
   logic                                           running;
   logic                                           bus_fatal;
   logic                                           build_fatal;
+  logic                                           cause;
+  logic                                           cause_q;
+  status_e                                        cause_status_q;
+  client_e                                        cause_client_q;
   logic                                           fatal;
-  logic        [QuietBits-1:0]                    quiet_q;
-  logic                                           mem_quiet;
+  logic                                           drain_armed_q;
+  logic                                           drained_q;
+
+  // controls to other units, registered from the next state
+  logic                                           job_ready_q;
+  logic                                           job_active_q;
+  logic                                           paused_q;
+  logic                                           clear_q;
+  logic                                           discard_q;
+  logic                                           err_clear_q;
+  logic                                           cache_flush_q;
+  logic                                           cache_drop_q;
+  logic                                           walk_state_q;
+  logic                                           group_state_q;
+  logic                                           query_state_q;
+  phase_e                                         phase_q;
+  phase_e                                         phase_d;
+  build_cmd_t                                     bld_cmd_q;
 
   // stream registers
   logic                                           ing_cmd_valid_q;
@@ -212,7 +238,10 @@ module hfps_seq #(
   logic                                           cache_quiet;
   logic                                           finish_ok;
   logic                                           finish_ok_q;
+  logic                                           finish_ok_2q;
   logic                                           commit;
+  logic                                           commit_q;
+  logic                                           job_cycle_q;
   logic                                           qry_load;
   query_t                                         qry_next;
   logic                                           fps_first;
@@ -221,7 +250,7 @@ module hfps_seq #(
   logic                                           group_end;
   status_e                                        final_status;
 
-  assign job_ready_o = (state_q == StIdle);
+  assign job_ready_o = job_ready_q;
   assign job_take = job_valid_i && job_ready_o;
   assign qry_take = qry_valid_q && qry_ready_i;
   assign walk_take = walk_valid_q && walk_ready_i;
@@ -235,7 +264,6 @@ module hfps_seq #(
   assign clear_idle = !bld_clear_busy_i && !cache_clear_busy_i && !max_clear_busy_i
                    && !topk_clear_busy_i;
   assign cache_quiet = cache_idle_i && !wr_pending_i[WrPortCache];
-  assign mem_quiet = !rd_pending_i && (wr_pending_i == '0);
 
   // fatal causes, ignored once a status is committed
   always_comb begin
@@ -250,14 +278,38 @@ module hfps_seq #(
                   && (state_q != StClearWait);
   assign build_fatal = bld_fault_i && (state_q != StClear) && (state_q != StClearWait);
   assign finish_ok = (wr_pending_i == '0) && cpl_ready_i && !smp_valid_q;
-  assign commit = (state_q == StFinish) && finish_ok && finish_ok_q;
-  assign fatal = running && !fatal_q && !commit && (bus_fatal || build_fatal || abort_i);
+  // The commit needs two finished cycles in a row and is registered, which keeps the late
+  // pending inputs off the fatal path.
+  assign commit = commit_q;
+
+  // A cause is registered before it takes effect, so the inputs stay off the wide fatal fan-out.
+  // A cause that arrives in the cycle before the commit is then ignored.
+  assign cause = running && !fatal_q && !fatal && !commit && (bus_fatal || build_fatal || abort_i);
+  assign fatal = cause_q && running && !commit;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cause_q <= 1'b0;
+      cause_status_q <= StatusOk;
+      cause_client_q <= ClientDesc;
+    end else begin
+      cause_q <= cause;
+      if (bus_fatal) begin
+        cause_status_q <= StatusBusError;
+      end else if (build_fatal) begin
+        cause_status_q <= bld_status_i;
+      end else begin
+        cause_status_q <= StatusAborted;
+      end
+      cause_client_q <= bus_err_i.client;
+    end
+  end
 
   // next query
-  assign fps_first = (state_q == StOutCmd) && out_cmd_take && !single_sample_q;
-  assign fps_next = (state_q == StWalk) && sample_take && !checkpoint_hit_q && !last_hit_q;
+  assign fps_first  = (state_q == StOutCmd) && out_cmd_take && !single_sample_q;
+  assign fps_next   = (state_q == StWalk) && sample_take && !checkpoint_hit_q && !last_hit_q;
   assign fps_resume = (state_q == StPaused) && resume_i && !pause_last_q;
-  assign qry_load = !fatal && (fps_first || fps_next || fps_resume || ctr_take);
+  assign qry_load   = !fatal && (fps_first || fps_next || fps_resume || ctr_take);
 
   always_comb begin
     qry_next = qry_q;
@@ -362,6 +414,223 @@ module hfps_seq #(
     end
   end
 
+  // next state
+  always_comb begin
+    state_d = state_q;
+    if (fatal) begin
+      state_d = StDrain;
+    end else begin
+      unique case (state_q)
+        StIdle: begin
+          if (job_take) begin
+            state_d = (job_i.status != '0) ? StFinish : StClear;
+          end
+        end
+
+        StClear: begin
+          state_d = StClearWait;
+        end
+
+        StClearWait: begin
+          if (clear_idle) begin
+            state_d = StBuild;
+          end
+        end
+
+        StBuild: begin
+          if (ing_done_q && bld_done_q) begin
+            state_d = StFence;
+          end
+        end
+
+        StFence: begin
+          if (!wr_pending_i[WrPortBuild]) begin
+            if (!bld_start_found_i || (admitted_q < job_q.m)) begin
+              state_d = StFinish;
+            end else begin
+              state_d = StOutCmd;
+            end
+          end
+        end
+
+        StOutCmd: begin
+          if (out_cmd_take) begin
+            state_d = single_sample_q ? StDrop : StIterate;
+          end
+        end
+
+        StIterate: begin
+          if (!qry_valid_q && tag_complete[cur_tag_q]) begin
+            state_d = StWalk;
+          end
+        end
+
+        StWalk: begin
+          if (sample_take) begin
+            if (checkpoint_hit_q) begin
+              state_d = StFlush;
+            end else if (last_hit_q) begin
+              state_d = StDrop;
+            end else begin
+              state_d = StIterate;
+            end
+          end
+        end
+
+        StFlush: begin
+          state_d = StFlushWait;
+        end
+
+        StFlushWait: begin
+          if (cache_quiet) begin
+            state_d = StPaused;
+          end
+        end
+
+        StPaused: begin
+          if (resume_i) begin
+            state_d = pause_last_q ? StDrop : StIterate;
+          end
+        end
+
+        StDrop: begin
+          state_d = StDropWait;
+        end
+
+        StDropWait: begin
+          if (cache_quiet && !smp_valid_q) begin
+            state_d = (grouping_q && !group_done_q) ? StGroupCmd : StFinish;
+          end
+        end
+
+        StGroupCmd: begin
+          if (out_cmd_take) begin
+            state_d = StGroup;
+          end
+        end
+
+        StGroup: begin
+          if (group_end) begin
+            state_d = StDrop;
+          end
+        end
+
+        StFinish: begin
+          if (commit) begin
+            state_d = StCpl;
+          end
+        end
+
+        StCpl: begin
+          if (cpl_take) begin
+            state_d = StCplWait;
+          end
+        end
+
+        StCplWait: begin
+          if (cpl_done_i) begin
+            state_d = StIdle;
+          end
+        end
+
+        StDrain: begin
+          if (drained_q) begin
+            state_d = StDrainClear;
+          end
+        end
+
+        StDrainClear: begin
+          state_d = StDrainWait;
+        end
+
+        StDrainWait: begin
+          if (clear_idle) begin
+            state_d = StFinish;
+          end
+        end
+
+        default: begin
+          state_d = StIdle;
+        end
+      endcase
+    end
+  end
+
+  // the drop after grouping reports the finish phase
+  function automatic phase_e phase_of(state_e state, logic group_pending);
+    unique case (state)
+      StIdle: return PhaseIdle;
+      StClear, StClearWait: return PhaseClear;
+      StBuild, StFence, StOutCmd: return PhaseBuild;
+      StIterate, StWalk, StFlush, StFlushWait, StPaused: return PhaseSample;
+      StDrop, StDropWait: return group_pending ? PhaseGroup : PhaseFinish;
+      StGroupCmd, StGroup: return PhaseGroup;
+      StDrain, StDrainClear, StDrainWait: return PhaseDrain;
+      default: return PhaseFinish;
+    endcase
+  endfunction
+
+  // group_done_q is set in the cycle that StGroup moves on
+  assign phase_d = phase_of(state_d, grouping_q && !group_done_q && (state_q != StGroup));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      job_ready_q <= 1'b1;
+      job_active_q <= 1'b0;
+      paused_q <= 1'b0;
+      clear_q <= 1'b0;
+      discard_q <= 1'b0;
+      err_clear_q <= 1'b0;
+      cache_flush_q <= 1'b0;
+      cache_drop_q <= 1'b0;
+      walk_state_q <= 1'b0;
+      group_state_q <= 1'b0;
+      query_state_q <= 1'b0;
+      phase_q <= PhaseIdle;
+    end else begin
+      job_ready_q <= (state_d == StIdle);
+      job_active_q <= (state_d != StIdle);
+      paused_q <= (state_d == StPaused);
+      clear_q <= (state_d == StClear) || (state_d == StDrainClear);
+      discard_q <= (state_d == StDrain) || (state_d == StDrainClear);
+      err_clear_q <= (state_d == StClear);
+      cache_flush_q <= (state_d == StFlush);
+      cache_drop_q <= (state_d == StDrop);
+      walk_state_q <= (state_d == StWalk);
+      group_state_q <= (state_d == StGroup);
+      query_state_q <= (state_d == StOutCmd) || (state_d == StWalk) || (state_d == StPaused)
+                    || (state_d == StGroup);
+      phase_q <= phase_d;
+    end
+  end
+
+  // own copy of the build command, so that the builder's decode does not load job_q
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bld_cmd_q <= '0;
+    end else if (job_take) begin
+      bld_cmd_q <= '0;
+      bld_cmd_q.split <= job_i.split;
+      bld_cmd_q.start <= job_i.start;
+      bld_cmd_q.page_coord_addr <= job_i.page_coord_addr;
+      bld_cmd_q.page_dist_addr <= job_i.page_dist_addr;
+    end
+  end
+
+  // The drain ends once every client has been empty under discard and the port idle in the
+  // same cycle. The snapshot is taken from the second drain cycle on, because a client may
+  // register its discard input.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drain_armed_q <= 1'b0;
+      drained_q <= 1'b0;
+    end else begin
+      drain_armed_q <= (state_q == StDrain) && !drained_q;
+      drained_q <= drain_armed_q && (state_q == StDrain) && mem_idle_i && !ing_busy_i
+                && !bld_busy_i && !cache_busy_i && !out_busy_i;
+    end
+  end
+
   // phase sequence
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -382,7 +651,6 @@ module hfps_seq #(
       fatal_q <= 1'b0;
       fatal_status_q <= StatusOk;
       fatal_client_q <= ClientDesc;
-      quiet_q <= '0;
       ing_cmd_valid_q <= 1'b0;
       ing_cmd_q <= '0;
       bld_cmd_valid_q <= 1'b0;
@@ -411,15 +679,25 @@ module hfps_seq #(
       queries_q <= '0;
       fins_q <= '0;
       finish_ok_q <= 1'b0;
+      finish_ok_2q <= 1'b0;
+      commit_q <= 1'b0;
+      job_cycle_q <= 1'b0;
     end else begin
+      commit_q <= (state_d == StFinish) && finish_ok && finish_ok_q;
+      job_cycle_q <= (state_d != StIdle) && (state_d != StCpl) && (state_d != StCplWait);
+      state_q <= state_d;
       job_start_q <= job_take;
       iteration_done_q <= 1'b0;
       cache_cmd_valid_q <= 1'b0;
       finish_ok_q <= finish_ok;
+      finish_ok_2q <= finish_ok_q;
       checkpoint_hit_q <= checkpoint_valid_i && (checkpoint_i == iteration_q + 1'b1);
       last_hit_q <= (iteration_q + 1'b1 == last_iteration_q);
 
-      if (state_q != StIdle && !commit && !cpl_valid_q && (state_q != StCplWait)) begin
+      // the count restarts in the cycle after the job is taken
+      if (job_start_q) begin
+        cycles_q <= 32'(job_cycle_q && !commit);
+      end else if (job_cycle_q && !commit) begin
         cycles_q <= cycles_q + 1'b1;
       end
 
@@ -458,27 +736,27 @@ module hfps_seq #(
         nan_q <= ing_nan_i;
       end
 
+      // The query register follows the next query in every cycle that may load it, so its wide
+      // enable does not wait for the handshakes. A checkpoint keeps the walk's sample for the
+      // resume.
+      if (!qry_valid_q && query_state_q) begin
+        qry_q <= qry_next;
+      end
+
       if (qry_load) begin
         qry_valid_q <= 1'b1;
-        qry_q <= qry_next;
-        cur_tag_q <= next_tag_q;
-        next_tag_q <= next_tag_q + 1'b1;
+        cur_tag_q   <= next_tag_q;
+        next_tag_q  <= next_tag_q + 1'b1;
       end
 
       if (fatal) begin
         fatal_q <= 1'b1;
-        if (bus_fatal) begin
-          fatal_status_q <= StatusBusError;
-          fatal_client_q <= bus_err_i.client;
-        end else if (build_fatal) begin
-          fatal_status_q <= bld_status_i;
-        end else begin
-          fatal_status_q <= StatusAborted;
+        fatal_status_q <= cause_status_q;
+        if (cause_status_q == StatusBusError) begin
+          fatal_client_q <= cause_client_q;
         end
-        quiet_q <= '0;
-        state_q <= StDrain;
       end else begin
-        unique case (state_q)
+        case (state_q)
           StIdle: begin
             if (job_take) begin
               job_q <= job_i;
@@ -493,19 +771,13 @@ module hfps_seq #(
               bld_done_q <= 1'b0;
               few_points_q <= 1'b0;
               group_done_q <= 1'b0;
-              cycles_q <= '0;
               fatal_q <= 1'b0;
               fatal_client_q <= ClientDesc;
               iteration_q <= '0;
               queries_q <= '0;
               fins_q <= '0;
               fin_wait_q <= 1'b0;
-              state_q <= (job_i.status != '0) ? StFinish : StClear;
             end
-          end
-
-          StClear: begin
-            state_q <= StClearWait;
           end
 
           // units raise clear_busy the cycle after the pulse
@@ -524,7 +796,6 @@ module hfps_seq #(
               ing_cmd_q.oy <= job_q.oy;
               ing_cmd_q.oz <= job_q.oz;
               ing_cmd_q.readback <= 1'b0;
-              state_q <= StBuild;
             end
           end
 
@@ -536,9 +807,6 @@ module hfps_seq #(
             if (bld_done_i) begin
               bld_done_q <= 1'b1;
             end
-            if (ing_done_q && bld_done_q) begin
-              state_q <= StFence;
-            end
           end
 
           // pages and distance records must be visible before the first fill
@@ -546,7 +814,6 @@ module hfps_seq #(
             if (!wr_pending_i[WrPortBuild]) begin
               if (!bld_start_found_i || (admitted_q < job_q.m)) begin
                 few_points_q <= 1'b1;
-                state_q <= StFinish;
               end else begin
                 out_cmd_valid_q <= 1'b1;
                 out_cmd_q.mode <= ModeFps;
@@ -558,7 +825,6 @@ module hfps_seq #(
                 out_cmd_q.sample_addr <= job_q.sample_addr;
                 out_cmd_q.coord_out_addr <= job_q.coord_out_addr;
                 out_cmd_q.group_addr <= job_q.group_addr;
-                state_q <= StOutCmd;
               end
             end
           end
@@ -568,15 +834,13 @@ module hfps_seq #(
             if (out_cmd_take) begin
               smp_valid_q <= 1'b1;
               smp_q.index <= job_q.start;
-              smp_q.pos <= bld_start_i.pos;
-              state_q <= single_sample_q ? StDrop : StIterate;
+              smp_q.pos   <= bld_start_i.pos;
             end
           end
 
           StIterate: begin
             if (!qry_valid_q && tag_complete[cur_tag_q]) begin
               walk_valid_q <= 1'b1;
-              state_q <= StWalk;
             end
           end
 
@@ -588,47 +852,13 @@ module hfps_seq #(
               smp_q.index <= ~sample_i.key.nindex;
               smp_q.pos <= sample_i.pos;
               pause_last_q <= last_hit_q;
-              if (checkpoint_hit_q) begin
-                qry_q   <= qry_next;
-                state_q <= StFlush;
-              end else if (last_hit_q) begin
-                state_q <= StDrop;
-              end else begin
-                state_q <= StIterate;
-              end
             end
-          end
-
-          // dirty distance records go out before the pause is reported
-          StFlush: begin
-            state_q <= StFlushWait;
-          end
-
-          StFlushWait: begin
-            if (cache_quiet) begin
-              state_q <= StPaused;
-            end
-          end
-
-          StPaused: begin
-            if (resume_i) begin
-              state_q <= pause_last_q ? StDrop : StIterate;
-            end
-          end
-
-          StDrop: begin
-            state_q <= StDropWait;
           end
 
           StDropWait: begin
-            if (cache_quiet && !smp_valid_q) begin
-              if (grouping_q && !group_done_q) begin
-                out_cmd_valid_q <= 1'b1;
-                out_cmd_q.mode <= job_q.mode;
-                state_q <= StGroupCmd;
-              end else begin
-                state_q <= StFinish;
-              end
+            if (cache_quiet && !smp_valid_q && grouping_q && !group_done_q) begin
+              out_cmd_valid_q <= 1'b1;
+              out_cmd_q.mode  <= job_q.mode;
             end
           end
 
@@ -644,7 +874,6 @@ module hfps_seq #(
               ing_cmd_q.scale <= '0;
               ing_cmd_q.readback <= 1'b1;
               fin_tag_q <= next_tag_q;
-              state_q <= StGroup;
             end
           end
 
@@ -662,7 +891,6 @@ module hfps_seq #(
             end
             if (group_end) begin
               group_done_q <= 1'b1;
-              state_q <= StDrop;
             end
           end
 
@@ -679,31 +907,7 @@ module hfps_seq #(
               cpl_q.nan_drops <= 32'(nan_q);
               cpl_q.samples <= (final_status == StatusOk || final_status == StatusOkDrops)
                              ? 32'(job_q.m) : '0;
-              cpl_q.cycles <= cycles_q;
-              state_q <= StCpl;
-            end
-          end
-
-          StCpl: begin
-            if (cpl_take) begin
-              state_q <= StCplWait;
-            end
-          end
-
-          StCplWait: begin
-            if (cpl_done_i) begin
-              state_q <= StIdle;
-            end
-          end
-
-          // held requests get a few cycles to be taken before the pending flags are trusted
-          StDrain: begin
-            if (!mem_quiet) begin
-              quiet_q <= '0;
-            end else if (quiet_q != QuietBits'(QuietCycles)) begin
-              quiet_q <= quiet_q + 1'b1;
-            end else begin
-              state_q <= StDrainClear;
+              cpl_q.cycles <= job_start_q ? '0 : cycles_q;
             end
           end
 
@@ -716,17 +920,9 @@ module hfps_seq #(
             out_cmd_valid_q <= 1'b0;
             ing_cmd_valid_q <= 1'b0;
             bld_cmd_valid_q <= 1'b0;
-            state_q <= StDrainWait;
-          end
-
-          StDrainWait: begin
-            if (clear_idle) begin
-              state_q <= StFinish;
-            end
           end
 
           default: begin
-            state_q <= StIdle;
           end
         endcase
       end
@@ -734,60 +930,48 @@ module hfps_seq #(
   end
 
   // outputs
-  assign job_active_o = (state_q != StIdle);
+  assign job_active_o = job_active_q;
   assign job_start_o = job_start_q;
-  assign err_clear_o = (state_q == StClear);
-  assign clear_o = (state_q == StClear) || (state_q == StDrainClear);
-  assign discard_o = (state_q == StDrain) || (state_q == StDrainClear);
-  assign paused_o = (state_q == StPaused);
+  assign err_clear_o = err_clear_q;
+  assign clear_o = clear_q;
+  assign discard_o = discard_q;
+  assign paused_o = paused_q;
+  assign phase_o = phase_q;
   assign iteration_o = iteration_q;
   assign iteration_done_o = iteration_done_q;
-  assign busy_o = (state_q != StIdle);
+  assign busy_o = job_active_q;
 
   assign ing_cmd_valid_o = ing_cmd_valid_q;
   assign ing_cmd_o = ing_cmd_q;
   assign bld_cmd_valid_o = bld_cmd_valid_q;
-  always_comb begin
-    bld_cmd_o = '0;
-    bld_cmd_o.split = job_q.split;
-    bld_cmd_o.start = job_q.start;
-    bld_cmd_o.page_coord_addr = job_q.page_coord_addr;
-    bld_cmd_o.page_dist_addr = job_q.page_dist_addr;
-  end
+  assign bld_cmd_o = bld_cmd_q;
   assign cache_cmd_valid_o = cache_cmd_valid_q;
   assign cache_cmd_o = cache_cmd_q;
-  assign cache_flush_o = (state_q == StFlush);
-  assign cache_drop_o = (state_q == StDrop);
+  assign cache_flush_o = cache_flush_q;
+  assign cache_drop_o = cache_drop_q;
   assign out_cmd_valid_o = out_cmd_valid_q;
   assign out_cmd_o = out_cmd_q;
   assign qry_valid_o = qry_valid_q;
   assign qry_o = qry_q;
   assign walk_valid_o = walk_valid_q;
-  assign sample_ready_o = ((state_q == StWalk) && !smp_valid_q) || discard_o;
+  assign sample_ready_o = (walk_state_q && !smp_valid_q) || discard_q;
   assign smp_valid_o = smp_valid_q;
   assign smp_o = smp_q;
-  assign ctr_ready_o = ((state_q == StGroup) && !qry_valid_q && !tag_busy_q[next_tag_q]
-                        && (queries_q != job_q.m)) || discard_o;
+  assign ctr_ready_o = (group_state_q && !qry_valid_q && !tag_busy_q[next_tag_q]
+                        && (queries_q != job_q.m)) || discard_q;
   assign fin_valid_o = fin_valid_q;
   assign fin_tag_o = fin_tag_q;
   assign cpl_valid_o = cpl_valid_q;
   assign cpl_o = cpl_q;
 
-  always_comb begin
-    unique case (state_q)
-      StIdle: phase_o = PhaseIdle;
-      StClear, StClearWait: phase_o = PhaseClear;
-      StBuild, StFence, StOutCmd: phase_o = PhaseBuild;
-      StIterate, StWalk, StFlush, StFlushWait, StPaused: phase_o = PhaseSample;
-      StDrop, StDropWait: phase_o = (grouping_q && !group_done_q) ? PhaseGroup : PhaseFinish;
-      StGroupCmd, StGroup: phase_o = PhaseGroup;
-      StDrain, StDrainClear, StDrainWait: phase_o = PhaseDrain;
-      default: phase_o = PhaseFinish;
-    endcase
-  end
 
 `ifndef SYNTHESIS
   logic [1:0] records_q;
+  logic       mem_quiet;
+  logic       abort_taken;
+
+  assign mem_quiet   = !rd_pending_i && (wr_pending_i == '0);
+  assign abort_taken = fatal && (cause_status_q == StatusAborted);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -863,6 +1047,30 @@ module hfps_seq #(
     sample_valid_i && !discard_o |-> state_q == StWalk && !walk_valid_q);
   a_discard_clear :
   assert property (@(posedge clk_i) disable iff (!rst_ni) state_q == StDrainClear |-> mem_quiet);
+  a_drain_exact :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    state_q == StDrainClear |-> mem_idle_i && !ing_busy_i && !bld_busy_i && !cache_busy_i
+                             && !out_busy_i);
+  a_controls_match :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    job_ready_o == (state_q == StIdle) && job_active_o == (state_q != StIdle)
+    && paused_o == (state_q == StPaused) && err_clear_o == (state_q == StClear)
+    && clear_o == (state_q == StClear || state_q == StDrainClear)
+    && discard_o == (state_q == StDrain || state_q == StDrainClear)
+    && cache_flush_o == (state_q == StFlush) && cache_drop_o == (state_q == StDrop)
+    && walk_state_q == (state_q == StWalk) && group_state_q == (state_q == StGroup));
+  a_query_load :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) qry_load |-> !qry_valid_q && query_state_q);
+  a_commit_match :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    commit == ((state_q == StFinish) && finish_ok_q && finish_ok_2q));
+  a_job_cycle_match :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    job_cycle_q == (state_q != StIdle && !cpl_valid_q && state_q != StCplWait));
+  a_phase_match :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) phase_o == phase_of(
+      state_q, grouping_q && !group_done_q
+  ));
   a_start_index :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     state_q == StFence && bld_start_found_i |-> bld_start_i.index == job_q.start);
@@ -871,6 +1079,23 @@ module hfps_seq #(
     state_q == StIterate || state_q == StWalk |-> $countones(
       tag_busy_q
   ) <= 1);
+
+  // cover points
+  cp_abort_clear :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) abort_taken && phase_o == PhaseClear);
+  cp_abort_build :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) abort_taken && phase_o == PhaseBuild);
+  cp_abort_sample :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) abort_taken && phase_o == PhaseSample);
+  cp_abort_group :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) abort_taken && phase_o == PhaseGroup);
+  cp_abort_finish :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) abort_taken && phase_o == PhaseFinish);
+  cp_checkpoint_pause :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    state_q == StFlushWait && state_d == StPaused);
+  cp_checkpoint_resume :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) state_q == StPaused && resume_i && !fatal);
 `endif
 
 endmodule

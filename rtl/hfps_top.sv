@@ -118,6 +118,7 @@ module hfps_top
   wr_rsp_t                       wr_rsp;
   logic        [    WrPorts-1:0] wr_pending;
   logic                          rd_pending;
+  logic                          mem_idle;
   logic                          rd_beat;
   logic        [            5:0] wr_bytes;
   bus_err_t                      bus_err;
@@ -438,6 +439,7 @@ module hfps_top
       .wr_pending_o  (wr_pending),
       .rd_beat_o     (rd_beat),
       .wr_bytes_o    (wr_bytes),
+      .idle_o        (mem_idle),
       .busy_o        (unit_busy[UnitMport])
   );
 
@@ -795,6 +797,11 @@ module hfps_top
       .bus_err_i         (bus_err),
       .rd_pending_i      (rd_pending),
       .wr_pending_i      (wr_pending),
+      .mem_idle_i        (mem_idle),
+      .ing_busy_i        (unit_busy[UnitIngest]),
+      .bld_busy_i        (unit_busy[UnitBuild]),
+      .cache_busy_i      (unit_busy[UnitCache]),
+      .out_busy_i        (unit_busy[UnitOut]),
       .busy_o            (unit_busy[UnitSeq])
   );
 
@@ -845,6 +852,20 @@ module hfps_top
   a_idle_gated :
   assert property (@(posedge clk_i) disable iff (!rst_n)
     rst_n && !job_active && !(|unit_busy) && !(|unit_wake) |-> unit_en == '0);
+
+  // a fatal cause that meets a request in the port's input stage
+  logic stage_at_fatal_q;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_at_fatal_q <= 1'b0;
+    end else if (u_seq.fatal) begin
+      stage_at_fatal_q <= u_mport.ar_stage_valid_q || u_mport.aw_stage_valid_q;
+    end
+  end
+
+  cp_drain_exact :
+  cover property (@(posedge clk_i) disable iff (!rst_n) clear && discard && stage_at_fatal_q);
 `endif
 
 endmodule

@@ -93,6 +93,8 @@ module tb_seq;
   bus_err_t bus_err;
   logic rd_pending;
   logic [WrPorts-1:0] wr_pending;
+  logic mem_idle;
+  logic [3:0] client_busy;
   logic busy;
 
   hfps_seq #(
@@ -181,6 +183,11 @@ module tb_seq;
       .bus_err_i         (bus_err),
       .rd_pending_i      (rd_pending),
       .wr_pending_i      (wr_pending),
+      .mem_idle_i        (mem_idle),
+      .ing_busy_i        (client_busy[0]),
+      .bld_busy_i        (client_busy[1]),
+      .cache_busy_i      (client_busy[2]),
+      .out_busy_i        (client_busy[3]),
       .busy_o            (busy)
   );
 
@@ -267,6 +274,10 @@ module tb_seq;
   longint     bld_done_at;
   longint     rd_until;
   longint     wr_until            [WrPorts];
+  longint     client_until        [      4];
+  bit         client_late         [      4];
+  int         late_pct;
+  int         late_issues;
   longint     idle_until;
   bit         build_open;
   bit         ctr_active;
@@ -377,6 +388,8 @@ module tb_seq;
       bus_err <= '0;
       rd_pending <= 1'b0;
       wr_pending <= '0;
+      mem_idle <= 1'b1;
+      client_busy <= '0;
       resume <= 1'b0;
     end else begin
       automatic longint now = cycle;
@@ -399,6 +412,9 @@ module tb_seq;
           if (rd_pending || wr_pending != '0) fail("clear while memory traffic is outstanding");
           if (!discard) fail("drain clear without discard");
           if (!clear_quiet) fail("drain clear right after traffic");
+          for (int c = 0; c < 4; c++) begin
+            if (client_until[c] > now) fail($sformatf("drain clear while client %0d is busy", c));
+          end
           drained = 1'b1;
           retire_events.delete();
           qdone_events.delete();
@@ -433,9 +449,14 @@ module tb_seq;
         if (!discard_seen) begin
           discard_seen = 1'b1;
           if (!injected) fail("discard without a fatal cause");
-          if (now - inject_cycle > 2)
+          // the sequencer registers a cause before it acts on it
+          if (now - inject_cycle > 3)
             fail($sformatf("discard %0d cycles after the cause", now - inject_cycle));
           bound_pending(now);
+          for (int c = 0; c < 4; c++) begin
+            client_until[c] = now + $urandom_range(late_pct > 0 ? 90 : 30, 0);
+            client_late[c]  = chance(late_pct);
+          end
         end
       end
 
@@ -775,8 +796,28 @@ module tb_seq;
 
       // mport pending flags and captured bus error
       if (err_clear) bus_err <= '0;
+      // A client may hand the port one more request in its last busy cycle, long after the
+      // port went quiet. The port counts it from that cycle.
+      for (int c = 0; c < 4; c++) begin
+        if (discard_seen && client_late[c] && now + 1 == client_until[c]) begin
+          client_late[c] = 1'b0;
+          late_issues++;
+          if (c == 0) begin
+            if (rd_until < now + 2) rd_until = now + 1 + $urandom_range(20, 1);
+          end else begin
+            automatic int port = (c == 1) ? WrPortBuild : (c == 2) ? WrPortCache : WrPortOut;
+            if (wr_until[port] < now + 2) wr_until[port] = now + 1 + $urandom_range(20, 1);
+          end
+        end
+        client_busy[c] <= discard_seen ? (now < client_until[c]) : chance(50);
+      end
       rd_pending <= (now < rd_until);
       for (int p = 0; p < WrPorts; p++) wr_pending[p] <= (now < wr_until[p]);
+      begin
+        automatic bit idle = (now >= rd_until);
+        for (int p = 0; p < WrPorts; p++) idle &= (now >= wr_until[p]);
+        mem_idle <= idle;
+      end
 
       // phase order
       if (job_active) begin
@@ -950,6 +991,10 @@ module tb_seq;
     inject_cycle = 0;
     drained = 1'b0;
     discard_seen = 1'b0;
+    for (int c = 0; c < 4; c++) begin
+      client_until[c] = 0;
+      client_late[c]  = 1'b0;
+    end
     cpl_valid_cycle = 0;
     records = 0;
     queries_seen = 0;
@@ -988,7 +1033,7 @@ module tb_seq;
     repeat (3) @(posedge clk);
 
     // expected record: a cause counts when the dut saw it before the commit cycle
-    fatal_effective = injected && (cpl_valid_cycle == 0 || inject_cycle < cpl_valid_cycle - 2);
+    fatal_effective = injected && (cpl_valid_cycle == 0 || inject_cycle < cpl_valid_cycle - 3);
     if (error_job) begin
       want = status_e'(jb.status);
     end else if (fatal_effective) begin
@@ -1057,6 +1102,8 @@ module tb_seq;
     if (!$value$plusargs("M_MAX=%d", m_max)) m_max = 40;
     if (!$value$plusargs("COMMIT_ABORT=%d", commit_abort_pct)) commit_abort_pct = 0;
     if (!$value$plusargs("PAUSE_FAULT=%d", pause_fault_pct)) pause_fault_pct = 0;
+    if (!$value$plusargs("LATE=%d", late_pct)) late_pct = 0;
+    late_issues = 0;
     watchdog = 3000000;
     errors = 0;
     cycle = 0;
@@ -1116,6 +1163,10 @@ module tb_seq;
         walk_latency_max, query_latency_max);
     if (walk_latency_max > 2) fail("walk request too late");
     if (query_latency_max > 1) fail("next query too late");
+    if (late_pct > 0) begin
+      $display("requests issued by a client in its last busy cycle of a drain: %0d", late_issues);
+      if (late_issues < 5) fail("too few late requests in the drains");
+    end
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
