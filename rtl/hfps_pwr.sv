@@ -111,49 +111,82 @@ module hfps_pwr
   // power-up still takes its reset value at a clock edge
   assign unit_en_o = unit_busy_i | unit_wake_i | {Units{!rst_ni}};
 
+  // Every event and the decoded phase are registered first, so the counters run one cycle
+  // behind and no counter path starts in another unit.
+  logic                job_start_q;
+  logic                counting_q;
+  logic                phase_build_q;
+  logic                phase_sample_q;
+  logic                phase_group_q;
+  logic                phase_finish_q;
+  logic                rd_beat_q;
+  logic [         5:0] wr_bytes_q;
+  logic [EvalBits-1:0] dist_evals_q;
+  logic                cache_hit_q;
+  logic                cache_miss_q;
+  logic                iteration_q;
+  logic                counting;
+
+  assign counting = (phase_i != PhaseIdle);
+
+  // clear counts as build, drain as finish
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      job_start_q <= 1'b0;
+      counting_q <= 1'b0;
+      phase_build_q <= 1'b0;
+      phase_sample_q <= 1'b0;
+      phase_group_q <= 1'b0;
+      phase_finish_q <= 1'b0;
+      rd_beat_q <= 1'b0;
+      wr_bytes_q <= '0;
+      dist_evals_q <= '0;
+      cache_hit_q <= 1'b0;
+      cache_miss_q <= 1'b0;
+      iteration_q <= 1'b0;
+    end else begin
+      job_start_q <= job_start_i;
+      counting_q <= counting;
+      phase_build_q <= (phase_i == PhaseClear) || (phase_i == PhaseBuild);
+      phase_sample_q <= (phase_i == PhaseSample);
+      phase_group_q <= (phase_i == PhaseGroup);
+      phase_finish_q <= (phase_i == PhaseFinish) || (phase_i == PhaseDrain);
+      rd_beat_q <= rd_beat_i && counting;
+      wr_bytes_q <= counting ? wr_bytes_i : '0;
+      dist_evals_q <= counting ? dist_evals_i : '0;
+      cache_hit_q <= cache_hit_i && counting;
+      cache_miss_q <= cache_miss_i && counting;
+      iteration_q <= iteration_i && counting;
+    end
+  end
+
   // performance counters
   logic [PerfCounters-1:0][CounterBits-1:0] perf_q;
   logic [PerfCounters-1:0][CounterBits-1:0] step;
-  logic                                     counting;
   logic [ CounterBits-1:0]                  read_bytes;
   logic [ CounterBits-1:0]                  write_bytes;
 
-  assign counting = (phase_i != PhaseIdle);
-  assign read_bytes = rd_beat_i ? BeatBytes : '0;
-  assign write_bytes = CounterBits'(wr_bytes_i);
+  assign read_bytes  = rd_beat_q ? BeatBytes : '0;
+  assign write_bytes = CounterBits'(wr_bytes_q);
 
-  // clear counts as build, drain as finish
   always_comb begin
-    logic phase_build;
-    logic phase_sample;
-    logic phase_group;
-    logic phase_finish;
-
-    phase_build = (phase_i == PhaseClear) || (phase_i == PhaseBuild);
-    phase_sample = (phase_i == PhaseSample);
-    phase_group = (phase_i == PhaseGroup);
-    phase_finish = (phase_i == PhaseFinish) || (phase_i == PhaseDrain);
-
     step = '0;
-    step[PerfCyclesBuild] = CounterBits'(phase_build);
-    step[PerfCyclesSample] = CounterBits'(phase_sample);
-    step[PerfCyclesGroup] = CounterBits'(phase_group);
-    step[PerfCyclesFinish] = CounterBits'(phase_finish);
-    step[PerfReadBuild] = phase_build ? read_bytes : '0;
-    step[PerfReadSample] = phase_sample ? read_bytes : '0;
-    step[PerfReadGroup] = phase_group ? read_bytes : '0;
-    step[PerfWriteBuild] = phase_build ? write_bytes : '0;
-    step[PerfWriteSample] = phase_sample ? write_bytes : '0;
-    step[PerfWriteGroup] = phase_group ? write_bytes : '0;
-    step[PerfWriteFinish] = phase_finish ? write_bytes : '0;
-    step[PerfDistEvals] = CounterBits'(dist_evals_i);
-    step[PerfCacheHits] = CounterBits'(cache_hit_i);
-    step[PerfCacheMisses] = CounterBits'(cache_miss_i);
-    step[PerfIterations] = CounterBits'(iteration_i);
-    step[PerfCyclesJob] = 'd1;
-    if (!counting) begin
-      step = '0;
-    end
+    step[PerfCyclesBuild] = CounterBits'(phase_build_q);
+    step[PerfCyclesSample] = CounterBits'(phase_sample_q);
+    step[PerfCyclesGroup] = CounterBits'(phase_group_q);
+    step[PerfCyclesFinish] = CounterBits'(phase_finish_q);
+    step[PerfReadBuild] = phase_build_q ? read_bytes : '0;
+    step[PerfReadSample] = phase_sample_q ? read_bytes : '0;
+    step[PerfReadGroup] = phase_group_q ? read_bytes : '0;
+    step[PerfWriteBuild] = phase_build_q ? write_bytes : '0;
+    step[PerfWriteSample] = phase_sample_q ? write_bytes : '0;
+    step[PerfWriteGroup] = phase_group_q ? write_bytes : '0;
+    step[PerfWriteFinish] = phase_finish_q ? write_bytes : '0;
+    step[PerfDistEvals] = CounterBits'(dist_evals_q);
+    step[PerfCacheHits] = CounterBits'(cache_hit_q);
+    step[PerfCacheMisses] = CounterBits'(cache_miss_q);
+    step[PerfIterations] = CounterBits'(iteration_q);
+    step[PerfCyclesJob] = CounterBits'(counting_q);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -161,7 +194,7 @@ module hfps_pwr
       perf_q <= '0;
     end else begin
       for (int i = 0; i < PerfCounters; i++) begin
-        if (job_start_i) begin
+        if (job_start_q) begin
           perf_q[i] <= step[i];
         end else if (step[i] != '0) begin
           perf_q[i] <= perf_q[i] + step[i];
@@ -188,7 +221,7 @@ module hfps_pwr
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     state_q == QDenied && !qreqn_sync |=> state_q == QDenied);
   a_frozen_idle :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !counting && !job_start_i |=> $stable(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !counting_q && !job_start_q |=> $stable(
       perf_q
   ));
   a_known :
@@ -205,6 +238,19 @@ module hfps_pwr
         phase_i
       }
   ));
+
+  // cover points
+  cp_qch_deny_job :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    state_q == QRun && !qreqn_sync && job_active_i);
+  cp_qch_deny_desc :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    state_q == QRun && !qreqn_sync && desc_pending_i);
+  cp_qch_deny_write :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    state_q == QRun && !qreqn_sync && wr_pending_i);
+  cp_qch_accept :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) state_q == QRun && !qreqn_sync && idle);
 `endif
 
 endmodule

@@ -160,17 +160,23 @@ module tb_hfps_pwr;
   end
 
   // ------------------------------------------------------------------
-  // counter reference, written from the counter table
+  // counter reference, written from the counter table; the unit registers its events before
+  // counting, so the counters show the reference of one cycle earlier
   logic [31:0] m_perf[PerfCounters];
+  logic [31:0] m_perf_last[PerfCounters];
   bit counted[PerfCounters];
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int i = 0; i < PerfCounters; i++) m_perf[i] = 0;
+      for (int i = 0; i < PerfCounters; i++) begin
+        m_perf[i] = 0;
+        m_perf_last[i] = 0;
+      end
     end else begin
       for (int i = 0; i < PerfCounters; i++) begin
-        expect_eq($sformatf("perf %0d", i), perf[i], m_perf[i]);
-        if (m_perf[i] != 0) counted[i] = 1'b1;
+        expect_eq($sformatf("perf %0d", i), perf[i], m_perf_last[i]);
+        if (m_perf_last[i] != 0) counted[i] = 1'b1;
+        m_perf_last[i] = m_perf[i];
       end
       if (job_start) begin
         for (int i = 0; i < PerfCounters; i++) m_perf[i] = 0;
