@@ -48,6 +48,7 @@ module hfps_out #(
   localparam int unsigned BeatShift = $clog2(BeatBytes);
   localparam int unsigned BeatAddrBits = AddrW - BeatShift;
   localparam int unsigned RingSlotBits = LenBits;
+  localparam int unsigned AddrLowBits = 16;
   localparam int unsigned RingDepth = 1 << RingSlotBits;
   localparam int unsigned RingCountBits = RingSlotBits + 1;
   localparam int unsigned FillBits = 4;
@@ -67,6 +68,7 @@ module hfps_out #(
   localparam logic [LidBits-1:0] CplId = LidBits'(1);
 
   localparam int unsigned BurstFifoDepth = 4;
+  localparam int unsigned BurstCountBits = $clog2(BurstFifoDepth + 1);
   localparam int unsigned DataFifoDepth = 4;
   localparam int unsigned SkidDepth = 4;
   localparam int unsigned SkidCountBits = $clog2(SkidDepth + 1);
@@ -109,6 +111,7 @@ module hfps_out #(
   logic        [        Streams-1:0]                    full_q;
   logic        [        Streams-1:0]                    last_q;
   logic        [        Streams-1:0][ BeatAddrBits-1:0] addr_q;
+  logic        [        Streams-1:0]                    low_full_q;
   logic        [        Streams-1:0][ BeatAddrBits-1:0] burst_addr_q;
   logic        [        Streams-1:0][      LenBits-1:0] burst_len_q;
   logic        [        Streams-1:0][RingCountBits-1:0] ring_count_q;
@@ -139,6 +142,10 @@ module hfps_out #(
   logic                                                 burst_push;
   burst_t                                               burst_new;
   logic                                                 burst_in_ready;
+  logic                                                 burst_stage_valid_q;
+  burst_t                                               burst_stage_q;
+  logic        [ BurstCountBits-1:0]                    burst_count;
+  logic                                                 burst_room;
   logic                                                 burst_valid;
   logic                                                 burst_pop;
   burst_t                                               burst_head;
@@ -173,8 +180,8 @@ module hfps_out #(
   logic                                                 cpl_take;
 
   // intake
-  assign idle = !(|full_q) && !burst_valid && !aw_valid_q && !data_valid && !read_q
-             && !skid_valid && (outstanding_q == '0) && (cpl_state_q == CplIdle);
+  assign idle = !(|full_q) && !burst_stage_valid_q && !burst_valid && !aw_valid_q && !data_valid
+             && !read_q && !skid_valid && (outstanding_q == '0) && (cpl_state_q == CplIdle);
 
   // a command opens the sample streams (fps) or the group stream
   assign job_open = smp_open_q || row_open_q;
@@ -252,12 +259,25 @@ module hfps_out #(
     end
   end
 
+  // The arbiter sees the discard a cycle late, to keep the port's input off the burst queue
+  // data. A beat granted in the first discard cycle goes to a free ring slot and its burst is
+  // not queued, because the stream registers and the queue obey the discard at once.
+  logic discard_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      discard_q <= 1'b0;
+    end else begin
+      discard_q <= discard_i;
+    end
+  end
+
   // ram write arbitration, one beat per cycle
   // a burst closes at a 512-byte boundary, so it never crosses 4 KiB
   for (genvar s = 0; s < Streams; s++) begin : g_request
     assign closes[s] = last_q[s] || (addr_q[s][RingSlotBits-1:0] == '1);
-    assign request[s] = full_q[s] && !discard_i && (ring_count_q[s] != RingCountBits'(RingDepth))
-                     && (!closes[s] || burst_in_ready);
+    assign request[s] = full_q[s] && !discard_q && (ring_count_q[s] != RingCountBits'(RingDepth))
+                     && (!closes[s] || burst_room);
     assign can_take[s] = !full_q[s] || grant[s];
   end
 
@@ -313,15 +333,15 @@ module hfps_out #(
         full_q[s] <= 1'b0;
         last_q[s] <= 1'b0;
         addr_q[s] <= '0;
-        burst_addr_q[s] <= '0;
+        low_full_q[s] <= 1'b0;
         burst_len_q[s] <= '0;
         ring_count_q[s] <= '0;
-        tail_strb_q[s] <= '0;
       end else if (cmd_take) begin
         fill_q[s] <= '0;
         full_q[s] <= 1'b0;
         last_q[s] <= 1'b0;
         addr_q[s] <= addr_init[s];
+        low_full_q[s] <= (addr_init[s][AddrLowBits-1:0] == '1);
         burst_len_q[s] <= '0;
         ring_count_q[s] <= '0;
       end else if (discard_i) begin
@@ -333,17 +353,16 @@ module hfps_out #(
           fill_q[s] <= '0;
           full_q[s] <= 1'b0;
           last_q[s] <= 1'b0;
-          addr_q[s] <= addr_q[s] + 1'b1;
+          // the upper part takes a carry prepared a cycle ahead, to split the long increment
+          addr_q[s][AddrLowBits-1:0] <= addr_q[s][AddrLowBits-1:0] + 1'b1;
+          if (low_full_q[s]) begin
+            addr_q[s][BeatAddrBits-1:AddrLowBits] <= addr_q[s][BeatAddrBits-1:AddrLowBits] + 1'b1;
+          end
+          low_full_q[s] <= (addr_q[s][AddrLowBits-1:0] == AddrLowBits'({AddrLowBits{1'b1}} - 1));
           if (closes[s]) begin
             burst_len_q[s] <= '0;
           end else begin
             burst_len_q[s] <= burst_len_q[s] + 1'b1;
-            if (burst_len_q[s] == '0) begin
-              burst_addr_q[s] <= addr_q[s];
-            end
-          end
-          if (last_q[s]) begin
-            tail_strb_q[s] <= fill_strb;
           end
         end
         if (elem_push[s]) begin
@@ -357,6 +376,22 @@ module hfps_out #(
           ring_count_q[s] <= ring_count_q[s] + 1'b1;
         end else if (ring_read[s] && !grant[s]) begin
           ring_count_q[s] <= ring_count_q[s] - 1'b1;
+        end
+      end
+    end
+
+    // A grant never meets a command, so these follow the grant alone and keep the discard
+    // input off their enables.
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        burst_addr_q[s] <= '0;
+        tail_strb_q[s]  <= '0;
+      end else if (grant[s]) begin
+        if (!closes[s] && (burst_len_q[s] == '0)) begin
+          burst_addr_q[s] <= addr_q[s];
+        end
+        if (last_q[s]) begin
+          tail_strb_q[s] <= fill_strb;
         end
       end
     end
@@ -382,6 +417,26 @@ module hfps_out #(
       .wdata_i(ram_wdata)
   );
 
+  // A closed burst passes a register before its queue, which keeps the grant's fan-out off
+  // the queue. Room is reserved for it when it is granted.
+  assign burst_room = (32'(burst_count) + 32'(burst_stage_valid_q)) < BurstFifoDepth;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      burst_stage_valid_q <= 1'b0;
+    end else if (discard_i) begin
+      burst_stage_valid_q <= 1'b0;
+    end else begin
+      burst_stage_valid_q <= burst_push;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (burst_push) begin
+      burst_stage_q <= burst_new;
+    end
+  end
+
   // closed bursts waiting for their address slot
   hfps_fifo #(
       .T    (burst_t),
@@ -390,16 +445,13 @@ module hfps_out #(
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (discard_i),
-      .in_valid_i (burst_push),
+      .in_valid_i (burst_stage_valid_q),
       .in_ready_o (burst_in_ready),
-      .in_data_i  (burst_new),
+      .in_data_i  (burst_stage_q),
       .out_valid_o(burst_valid),
       .out_ready_i(burst_pop),
       .out_data_o (burst_head),
-      /* verilator lint_off PINCONNECTEMPTY */
-      // the fifo's own ready is enough here
-      .count_o    ()
-      /* verilator lint_on PINCONNECTEMPTY */
+      .count_o    (burst_count)
   );
 
   // address stage, kept through a discard once presented
@@ -618,7 +670,8 @@ module hfps_out #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     wr_rsp_valid_i && wr_rsp_i.id == CplId |-> cpl_state_q == CplResp);
   a_burst_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) burst_push |-> burst_in_ready);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    burst_stage_valid_q && !discard_i |-> burst_in_ready);
   a_skid_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     read_q |-> skid_count < SkidCountBits'(SkidDepth));
@@ -640,6 +693,13 @@ module hfps_out #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(cmd_take && cpl_take));
   a_single_write :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(grant));
+  for (genvar s = 0; s < Streams; s++) begin : g_low_full
+    a_low_full :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      low_full_q[s] == (addr_q[s][AddrLowBits-1:0] == '1));
+  end
+  a_grant_no_cmd :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(cmd_take && (grant != '0)));
   a_ring_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     ring_count_q[StreamIndex] <= RingCountBits'(RingDepth)
