@@ -338,29 +338,29 @@ module hfps_seq #(
     logic                     retire_hit;
     logic [PageCountBits-1:0] pages_next;
     logic [PageCountBits-1:0] retires_next;
+    logic [PageCountBits-1:0] retires_inc_q;
+    logic                     load_q;
 
-    // complete already in the cycle of the last page event, to save a cycle per iteration
+    // Complete already in the cycle of the last page event, to save a cycle per iteration.
+    // The retire count is kept with its successor, so no adder follows the retire input.
     assign qdone_hit = qdone_valid_i && (qdone_i.tag == seq_tag_t'(t));
     assign retire_hit = retire_valid_i && (retire_tag_i == seq_tag_t'(t));
     assign pages_next = qdone_hit ? qdone_i.pages : tag_pages_q[t];
-    assign retires_next = tag_retires_q[t] + PageCountBits'(retire_hit);
+    assign retires_next = retire_hit ? retires_inc_q : tag_retires_q[t];
     assign tag_complete[t] = tag_busy_q[t] && (tag_qdone_q[t] || qdone_hit)
                           && (retires_next == pages_next);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        tag_busy_q[t] <= 1'b0;
+        tag_busy_q[t]  <= 1'b0;
         tag_qdone_q[t] <= 1'b0;
         tag_pages_q[t] <= '0;
-        tag_retires_q[t] <= '0;
       end else if (job_take || (state_q == StDrainClear)) begin
-        tag_busy_q[t] <= 1'b0;
+        tag_busy_q[t]  <= 1'b0;
         tag_qdone_q[t] <= 1'b0;
-        tag_retires_q[t] <= '0;
       end else if (qry_load && (next_tag_q == seq_tag_t'(t))) begin
-        tag_busy_q[t] <= 1'b1;
+        tag_busy_q[t]  <= 1'b1;
         tag_qdone_q[t] <= 1'b0;
-        tag_retires_q[t] <= '0;
       end else begin
         if (tag_release[t]) begin
           tag_busy_q[t] <= 1'b0;
@@ -369,8 +369,24 @@ module hfps_seq #(
           tag_qdone_q[t] <= 1'b1;
           tag_pages_q[t] <= qdone_i.pages;
         end
-        if (retire_hit) begin
-          tag_retires_q[t] <= retires_next;
+      end
+    end
+
+    // The retire count restarts in the cycle after its query is issued, before any page of
+    // the query can retire, which keeps the query handshake off the counter.
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        load_q <= 1'b0;
+        tag_retires_q[t] <= '0;
+        retires_inc_q <= PageCountBits'(1);
+      end else begin
+        load_q <= qry_load && (next_tag_q == seq_tag_t'(t));
+        if (load_q || job_start_q || (state_q == StDrainClear)) begin
+          tag_retires_q[t] <= '0;
+          retires_inc_q <= PageCountBits'(1);
+        end else if (retire_hit) begin
+          tag_retires_q[t] <= retires_inc_q;
+          retires_inc_q <= retires_inc_q + 1'b1;
         end
       end
     end
@@ -694,8 +710,10 @@ module hfps_seq #(
       checkpoint_hit_q <= checkpoint_valid_i && (checkpoint_i == iteration_q + 1'b1);
       last_hit_q <= (iteration_q + 1'b1 == last_iteration_q);
 
-      // the count restarts in the cycle after the job is taken
+      // the counts restart in the cycle after the job is taken
       if (job_start_q) begin
+        queries_q <= '0;
+        fins_q <= '0;
         cycles_q <= 32'(job_cycle_q && !commit);
       end else if (job_cycle_q && !commit) begin
         cycles_q <= cycles_q + 1'b1;
@@ -774,28 +792,28 @@ module hfps_seq #(
               fatal_q <= 1'b0;
               fatal_client_q <= ClientDesc;
               iteration_q <= '0;
-              queries_q <= '0;
-              fins_q <= '0;
               fin_wait_q <= 1'b0;
             end
           end
 
-          // units raise clear_busy the cycle after the pulse
+          // Units raise clear_busy the cycle after the pulse. A command register is loaded in
+          // every cycle of the state that sends it, while its valid is low, so that its wide
+          // enable waits for no input.
           StClearWait: begin
+            cache_cmd_q.mode <= ModeFps;
+            cache_cmd_q.page_coord_addr <= job_q.page_coord_addr;
+            cache_cmd_q.page_dist_addr <= job_q.page_dist_addr;
+            ing_cmd_q.addr <= job_q.input_addr;
+            ing_cmd_q.count <= job_q.n;
+            ing_cmd_q.format <= job_q.format;
+            ing_cmd_q.scale <= job_q.scale;
+            ing_cmd_q.ox <= job_q.ox;
+            ing_cmd_q.oy <= job_q.oy;
+            ing_cmd_q.oz <= job_q.oz;
+            ing_cmd_q.readback <= 1'b0;
             if (clear_idle) begin
               cache_cmd_valid_q <= 1'b1;
-              cache_cmd_q.mode <= ModeFps;
-              cache_cmd_q.page_coord_addr <= job_q.page_coord_addr;
-              cache_cmd_q.page_dist_addr <= job_q.page_dist_addr;
-              bld_cmd_valid_q <= 1'b1;
-              ing_cmd_q.addr <= job_q.input_addr;
-              ing_cmd_q.count <= job_q.n;
-              ing_cmd_q.format <= job_q.format;
-              ing_cmd_q.scale <= job_q.scale;
-              ing_cmd_q.ox <= job_q.ox;
-              ing_cmd_q.oy <= job_q.oy;
-              ing_cmd_q.oz <= job_q.oz;
-              ing_cmd_q.readback <= 1'b0;
+              bld_cmd_valid_q   <= 1'b1;
             end
           end
 
@@ -811,20 +829,20 @@ module hfps_seq #(
 
           // pages and distance records must be visible before the first fill
           StFence: begin
+            out_cmd_q.mode <= ModeFps;
+            out_cmd_q.m <= job_q.m;
+            out_cmd_q.k <= job_q.k;
+            out_cmd_q.ox <= job_q.ox;
+            out_cmd_q.oy <= job_q.oy;
+            out_cmd_q.oz <= job_q.oz;
+            out_cmd_q.sample_addr <= job_q.sample_addr;
+            out_cmd_q.coord_out_addr <= job_q.coord_out_addr;
+            out_cmd_q.group_addr <= job_q.group_addr;
             if (!wr_pending_i[WrPortBuild]) begin
               if (!bld_start_found_i || (admitted_q < job_q.m)) begin
                 few_points_q <= 1'b1;
               end else begin
                 out_cmd_valid_q <= 1'b1;
-                out_cmd_q.mode <= ModeFps;
-                out_cmd_q.m <= job_q.m;
-                out_cmd_q.k <= job_q.k;
-                out_cmd_q.ox <= job_q.ox;
-                out_cmd_q.oy <= job_q.oy;
-                out_cmd_q.oz <= job_q.oz;
-                out_cmd_q.sample_addr <= job_q.sample_addr;
-                out_cmd_q.coord_out_addr <= job_q.coord_out_addr;
-                out_cmd_q.group_addr <= job_q.group_addr;
               end
             end
           end
@@ -856,23 +874,23 @@ module hfps_seq #(
           end
 
           StDropWait: begin
+            out_cmd_q.mode <= job_q.mode;
             if (cache_quiet && !smp_valid_q && grouping_q && !group_done_q) begin
               out_cmd_valid_q <= 1'b1;
-              out_cmd_q.mode  <= job_q.mode;
             end
           end
 
           // the group command is taken once the sample coordinates are written
           StGroupCmd: begin
+            cache_cmd_q.mode <= job_q.mode;
+            ing_cmd_q.addr <= job_q.coord_out_addr;
+            ing_cmd_q.count <= job_q.m;
+            ing_cmd_q.format <= FmtInt16;
+            ing_cmd_q.scale <= '0;
+            ing_cmd_q.readback <= 1'b1;
             if (out_cmd_take) begin
               cache_cmd_valid_q <= 1'b1;
-              cache_cmd_q.mode <= job_q.mode;
               ing_cmd_valid_q <= 1'b1;
-              ing_cmd_q.addr <= job_q.coord_out_addr;
-              ing_cmd_q.count <= job_q.m;
-              ing_cmd_q.format <= FmtInt16;
-              ing_cmd_q.scale <= '0;
-              ing_cmd_q.readback <= 1'b1;
               fin_tag_q <= next_tag_q;
             end
           end
@@ -1059,6 +1077,15 @@ module hfps_seq #(
     && discard_o == (state_q == StDrain || state_q == StDrainClear)
     && cache_flush_o == (state_q == StFlush) && cache_drop_o == (state_q == StDrop)
     && walk_state_q == (state_q == StWalk) && group_state_q == (state_q == StGroup));
+  for (genvar t = 0; t < Tags; t++) begin : g_tag_check
+    a_retires_inc :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      g_tag[t].retires_inc_q == tag_retires_q[t] + 1'b1);
+    a_no_retire_at_load :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      g_tag[t].load_q |-> !(retire_valid_i && retire_tag_i == seq_tag_t'(t))
+                         && !(qdone_valid_i && qdone_i.tag == seq_tag_t'(t)));
+  end
   a_query_load :
   assert property (@(posedge clk_i) disable iff (!rst_ni) qry_load |-> !qry_valid_q && query_state_q);
   a_commit_match :
