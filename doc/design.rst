@@ -14,7 +14,9 @@ Streams use valid and ready. A producer holds its payload stable while valid is 
 
 ``clear_i`` is a one-cycle pulse from ``hfps_seq`` at the start of every job and at the end of a drain. It empties every queue, selector and change FIFO and returns the unit to idle. A unit whose clear takes more than one cycle (occupancy bitmap, hierarchy, cache tags, selectors) raises ``clear_busy_o`` in the cycle after the pulse and holds it until the clear is complete.
 
-``discard_i`` is a level, raised by ``hfps_seq`` when a fatal cause is seen and held until the drain has finished. While it is high a unit starts no new memory request, query or page request, keeps every input ready and drops what arrives. A write burst whose address the memory port has accepted is completed with all its data beats. A unit lowers ``busy_o`` once nothing of its own is outstanding.
+``discard_i`` is a level, raised by ``hfps_seq`` when a fatal cause is seen and held until the drain has finished. While it is high a unit starts no new memory request, query or page request, keeps every input ready and drops what arrives. A request already presented to the memory port stays until it is taken, and a write burst whose address the port has accepted is completed with all its data beats. A unit may take ``discard_i`` into a register first, as long as it obeys it from the second cycle on. Under discard the ``busy_o`` of every memory client (``hfps_ingest``, ``hfps_build``, ``hfps_pcache``, ``hfps_out``) is high while the client presents a request, owes a data beat or waits for a read beat or write response, and falls once none of these is left. Work that would need a new request (a write-back whose address was never presented, for example) does not hold it high, because the clear removes that work.
+
+The control outputs of ``hfps_seq`` (``clear``, ``discard``, ``err_clear``, ``phase``, ``paused``, ``job_active``, ``job_ready``, the cache's ``flush`` and ``drop``) and its commands come from registers. A receiving unit that decodes one of them further should register the result before it reaches wide logic.
 
 Memory read data are 32-byte beats. Byte ``b`` of a beat is bits ``8b+7:8b``, and a beat at address ``A`` holds the bytes ``A`` to ``A+31``.
 
@@ -40,12 +42,16 @@ The memory port serves three read ports (descriptor fetch and debug, ingest, cac
      - per port, high while a burst of the port has no write response.
    * - ``rd_pending_o``
      - high while any read burst has not returned its last beat.
+   * - ``idle_o``
+     - high when no read or write burst is outstanding, none is being taken in this cycle and no error response is on its way to capture.
    * - ``bus_err_o``
-     - the first SLVERR or DECERR since ``err_clear_i``, with client code, response and burst address.
+     - the first SLVERR or DECERR on the bus since ``err_clear_i``, with client code, response and burst address.
 
 At most 32 read bursts and 64 write bursts are outstanding. Write data follow the order of the write addresses across all ports, as AXI4 requires, so a port whose data arrive slowly holds up the others' data, and at most 8 accepted bursts may wait for their data before new write addresses stall. A burst's data may reach the bus before its address. The port generates ``WLAST`` from the burst length and asserts that the client's ``last`` agrees.
 
-The counting outputs ``rd_beat_o`` and ``wr_bytes_o`` follow the handshake they count by one cycle. ``rd_pending_o`` falls in the cycle after the last beat is delivered and ``wr_pending_o`` in the cycle after the write response. ``bus_err_o`` becomes valid two to three cycles after the failing response reaches the client. An error that completes in the cycle of ``err_clear_i`` is kept as the new first error, and of a read and a write error completing together the read is kept. A response whose ID names no client is dropped so that the bus keeps moving, and an assertion reports it.
+The counting outputs ``rd_beat_o`` and ``wr_bytes_o`` follow the handshake they count by one cycle. ``rd_pending_o`` falls in the cycle after the last beat is delivered and ``wr_pending_o`` in the cycle after the write response. The first error is chosen in the cycle its response is taken from the bus, because a read beat may wait in the skid buffer while its client holds ready low, and a later write response can reach its client first. Its burst address is looked up when it retires, and ``bus_err_o`` becomes valid two to three cycles after the failing response reaches the client. An error taken from the bus in the cycle of ``err_clear_i`` is kept as the new first error, and of a read and a write error taken in the same cycle the read is kept.
+
+A burst counts as outstanding for ``idle_o`` from the cycle its request is taken. ``rd_pending_o`` and ``wr_pending_o`` rise one cycle later. A response whose ID names no client is dropped so that the bus keeps moving, and an assertion reports it.
 
 Ingest (hfps_ingest)
 --------------------
@@ -119,13 +125,13 @@ Each tag has a selector of up to 64 entries, allocated when a query of that tag 
 Sequencer (hfps_seq)
 --------------------
 
-The sequencer runs one job at a time: clear, build, fence on the build writes, iterations, grouping in ball and kNN modes, fences on the output writes, and completion. The build command is accepted before the ingest command is sent, so the builder never misses the end of an input that admits nothing. An FPS iteration sends a query with the newest sample as center and its D as bound, waits for ``qdone`` and for as many ``retire`` pulses of the tag as pages were requested, requests the walk and takes the new sample. It adds one cycle between the last retire and the walk request and one between the sample and the next query.
+The sequencer runs one job at a time: clear, build, fence on the build writes, iterations, grouping in ball and kNN modes, fences on the output writes, and completion. The build command is accepted before the ingest command is sent, so the builder never misses the end of an input that admits nothing. An FPS iteration sends a query with the newest sample as center and its D as bound, waits for ``qdone`` and for as many ``retire`` pulses of the tag as pages were requested, requests the walk and takes the new sample. It adds one cycle between the last retire and the walk request and one between the sample and the next query. The completion record is committed two cycles after the output writes and the output unit are first seen finished, because the commit reads only registered flags.
 
 The build command (split in particular) stays stable for the whole job. The cache command is sent at job start in FPS mode and again at the start of grouping with the job's mode. The output command is also sent per phase: the FPS command after the build fence opens the sample list and coordinates, and the grouping command opens the group table. The grouping command's handshake is the fence before the sample coordinates are read back, because ``hfps_out`` accepts it only when the sample streams are complete and answered.
 
 A checkpoint flushes the cache and waits for ``idle_o`` and the cache's write port to drain before it reports the pause. After the last iteration the cache's dirty records are dropped, again after any flush.
 
-A fatal cause (bus error, overflow, abort) raises ``discard``. Once the memory port has reported no read or write outstanding for five consecutive cycles, the sequencer pulses ``clear``, lowers ``discard`` and hands the completion record to ``hfps_out``. An abort has no effect once the completion record has been handed over. A bus error from the descriptor client is not a job fault, because the register block fetches no descriptor during a job and a debug read while paused uses that client. Descriptor error and fetch error jobs go straight to completion, with no clear and no other memory access.
+A fatal cause (bus error, overflow, abort) raises ``discard``. From the second cycle of the drain the sequencer samples the four memory clients' ``busy_o`` and the port's ``idle_o``. The drain ends in the first sample in which every client is empty and the port is idle. Nothing can start a request after that, because the clients obey the discard and no response is due. The sequencer then pulses ``clear``, lowers ``discard`` and hands the completion record to ``hfps_out``. A fatal cause is registered before it acts, so ``discard`` rises two cycles after the cause reaches the sequencer, and a cause that arrives in the cycle before the commit of the completion record or later has no effect. A bus error from the descriptor client is not a job fault, because the register block fetches no descriptor during a job and a debug read while paused uses that client. Descriptor error and fetch error jobs go straight to completion, with no clear and no other memory access.
 
 Output (hfps_out)
 -----------------

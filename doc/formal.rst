@@ -264,9 +264,9 @@ Results are those of the last run of ``formal/run.sh`` on the committed RTL. The
      - bmc3
      - 12
      - pass
-   * - ``a_err_first_retired``
+   * - ``a_err_retired``
      - ``hfps_mport``
-     - the captured client and response are those of the first error response handed to a client after the clear
+     - the captured client and response are those of an error response already handed to a client since the clear
      - bmc3
      - 12
      - pass
@@ -275,7 +275,7 @@ Results are those of the last run of ``formal/run.sh`` on the committed RTL. The
      - the captured client and response are those of the first error response on the bus after the clear
      - bmc3
      - 12
-     - fail
+     - pass
    * - ``a_cons_step``
      - ``hfps_regs``
      - ``DRING_CONS`` advances by one slot, modulo ``DRING_SIZE``, in the cycle after a descriptor fetch completes, and holds in every other cycle
@@ -308,8 +308,6 @@ Every harness also holds cover statements for the triggers of its properties, su
 Open results
 ------------
 
-``a_err_first`` fails. A read beat with SLVERR from the ingest client is accepted, and the ingest client holds its response ready low for two cycles, so the beat waits in the read skid buffer. Meanwhile a write response with SLVERR for the cache write-back arrives and is retired first. The capture registers then name the cache write-back, although the read error reached the bus one cycle earlier. The interface specification (section Memory master) says that the first such response after the job starts is captured, while the design captures the first one retired to a client. The status is a bus error either way, so only the reported client and address differ. The simulation test ``formal_sim_mport_b`` shows the same case.
-
 The simulation test ``formal_sim_fifo`` fails on the RTL's own assertion ``a_out_stable`` in ``hfps_fifo``, which uses ``disable iff`` on ``flush_i``. A disable condition is evaluated with current values, so when ``flush_i`` is driven by a flop it has already fallen when the attempt that starts in the flush cycle is evaluated, and that attempt then fails because the queue is empty. The formal property of the same name puts ``!flush_i`` into the trigger and passes.
 
 Simulation counterpart
@@ -340,12 +338,9 @@ The topk testbench also runs the chain at its full size, 64 cells with 49-bit ke
    * - ``formal_sim_regs``, ``formal_sim_regs_b``
      - ``hfps_regs_fv``
      - pass
-   * - ``formal_sim_mport``, ``formal_sim_mport_c``
+   * - ``formal_sim_mport``, ``formal_sim_mport_b``, ``formal_sim_mport_c``
      - ``hfps_mport_fv``
      - pass
-   * - ``formal_sim_mport_b``
-     - ``hfps_mport_fv``
-     - fail (``a_err_first``, above)
 
 What is left out
 ----------------

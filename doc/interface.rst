@@ -67,7 +67,7 @@ The master issues INCR bursts of 32-byte beats (``arsize`` = ``awsize`` = 5) of 
    * - 5
      - output writes and completion records
 
-A response of SLVERR or DECERR to any read or write of a job ends that job with the bus error status. The first such response after the job starts is captured in the bus error registers with its client and the start address of its burst. Responses to descriptor fetches and debug reads (client 0) are not job faults and are not captured there, because they are reported in the completion record and in ``DBG_STATUS``. The block keeps accepting every read beat and write response, so an error never stalls the bus.
+A response of SLVERR or DECERR to any read or write of a job ends that job with the bus error status. The first such response on the bus after the job starts is captured in the bus error registers with its client and the start address of its burst. Responses to descriptor fetches and debug reads (client 0) are not job faults and are not captured there, because they are reported in the completion record and in ``DBG_STATUS``. The block keeps accepting every read beat and write response, so an error never stalls the bus.
 
 Registers
 ---------
@@ -411,7 +411,7 @@ When a completion record's write gets SLVERR or DECERR, ``CRING_PROD`` does not 
 Abort, checkpoints and debug reads
 ----------------------------------
 
-Writing 1 to ``ABORT`` while a job runs ends it with the aborted status. The block stops issuing requests, lets every outstanding burst finish, and then writes the completion record. The cut-off is the cycle in which the block commits a job's status and hands its completion record to the output stage, which is before the record's write address is presented. An abort written at or after that cycle, or while no job runs, has no effect, so a job never produces two records.
+Writing 1 to ``ABORT`` while a job runs ends it with the aborted status. The block stops issuing requests, lets every outstanding burst finish, and then writes the completion record. The cut-off is one cycle before the block commits a job's status and hands its completion record to the output stage, which is before the record's write address is presented. An abort that reaches the sequencer at or after the cut-off, or while no job runs, has no effect, so a job never produces two records.
 
 When ``CHECKPOINT`` is enabled with iteration number c, the job pauses after its c-th FPS iteration (the iteration that selects sample c, 1 to M - 1). Before it reports the pause, every modified distance record held on chip is written back to the page distance region. While paused, ``STATUS`` bit 1 and ``IRQ_STATUS`` bit 2 are set and the debug window may be used. Writing ``RESUME`` continues the job. A checkpoint at the last iteration pauses before the job's distance records are discarded, so it shows the final state.
 
@@ -550,7 +550,7 @@ The max hierarchy key of a page is ``{D, ~index}`` (49 bits) of its slot with th
 Performance counters
 --------------------
 
-The counters are cleared when a job starts, count only while it runs (phase not idle), hold their values after it ends and wrap at 2^32.
+The counters are cleared when a job starts, count only while it runs (phase not idle), hold their values after it ends and wrap at 2^32. They register every event before counting it, so they lag the job by one cycle.
 
 .. list-table::
    :header-rows: 1
@@ -621,9 +621,9 @@ Requests that meet
      - the doorbell is registered, the request is denied, the fetch starts after ``QREQn`` rises
    * - register access while quiescent (clock stopped)
      - ``QACTIVE`` rises combinationally, the access waits with its ready low until the clock runs and the Q-Channel returns to run
-   * - abort before the completion record is committed
+   * - abort before the cut-off of the completion record
      - one record, status aborted
-   * - abort at or after the commit of the completion record
+   * - abort at or after the cut-off of the completion record
      - no effect, one record with the committed status
    * - abort while no job runs
      - no effect
