@@ -682,9 +682,8 @@ module hfps_mport
 
   // error capture
 
-  // The first error response is chosen where it is taken from the bus, because a read
-  // beat can wait in the skid buffer for its client while a later write response retires.
-  // It is captured when it retires, once the tracker gives its burst address.
+  // the first error is chosen as it is taken from the bus, because a read beat held in the skid
+  // buffer can be overtaken by a later write error, and it is captured at retire with its address
   logic               r_bus_err;
   logic               b_bus_err;
   logic               err_claimed_q;

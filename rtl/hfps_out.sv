@@ -259,9 +259,8 @@ module hfps_out #(
     end
   end
 
-  // The arbiter sees the discard a cycle late, to keep the port's input off the burst queue
-  // data. A beat granted in the first discard cycle goes to a free ring slot and its burst is
-  // not queued, because the stream registers and the queue obey the discard at once.
+  // the arbiter takes the discard a cycle late to keep the input off the queue data, and a beat
+  // granted in that cycle only fills a free ring slot, since its burst is not queued
   logic discard_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -380,8 +379,7 @@ module hfps_out #(
       end
     end
 
-    // A grant never meets a command, so these follow the grant alone and keep the discard
-    // input off their enables.
+    // a grant never meets a command, so these follow the grant alone
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         burst_addr_q[s] <= '0;
@@ -417,8 +415,7 @@ module hfps_out #(
       .wdata_i(ram_wdata)
   );
 
-  // A closed burst passes a register before its queue, which keeps the grant's fan-out off
-  // the queue. Room is reserved for it when it is granted.
+  // closed bursts pass a register before the queue, with room reserved at the grant
   assign burst_room = (32'(burst_count) + 32'(burst_stage_valid_q)) < BurstFifoDepth;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

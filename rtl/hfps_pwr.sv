@@ -111,8 +111,7 @@ module hfps_pwr
   // power-up still takes its reset value at a clock edge
   assign unit_en_o = unit_busy_i | unit_wake_i | {Units{!rst_ni}};
 
-  // Every event and the decoded phase are registered first, so the counters run one cycle
-  // behind and no counter path starts in another unit.
+  // events and the phase decode are registered, so the counters run a cycle behind
   logic                job_start_q;
   logic                counting_q;
   logic                phase_build_q;

@@ -278,12 +278,12 @@ module hfps_seq #(
                   && (state_q != StClearWait);
   assign build_fatal = bld_fault_i && (state_q != StClear) && (state_q != StClearWait);
   assign finish_ok = (wr_pending_i == '0) && cpl_ready_i && !smp_valid_q;
-  // The commit needs two finished cycles in a row and is registered, which keeps the late
-  // pending inputs off the fatal path.
+  // the commit needs two finished cycles in a row and is registered, which keeps the late
+  // pending inputs off the fatal path
   assign commit = commit_q;
 
-  // A cause is registered before it takes effect, so the inputs stay off the wide fatal fan-out.
-  // A cause that arrives in the cycle before the commit is then ignored.
+  // a cause is registered before it acts, to keep the inputs off the fatal fan-out, so a cause
+  // in the cycle before the commit is ignored
   assign cause = running && !fatal_q && !fatal && !commit && (bus_fatal || build_fatal || abort_i);
   assign fatal = cause_q && running && !commit;
 
@@ -341,8 +341,8 @@ module hfps_seq #(
     logic [PageCountBits-1:0] retires_inc_q;
     logic                     load_q;
 
-    // Complete already in the cycle of the last page event, to save a cycle per iteration.
-    // The retire count is kept with its successor, so no adder follows the retire input.
+    // complete already in the cycle of the last page event, to save a cycle per iteration
+    // the retire count keeps its successor, so no adder follows the retire input
     assign qdone_hit = qdone_valid_i && (qdone_i.tag == seq_tag_t'(t));
     assign retire_hit = retire_valid_i && (retire_tag_i == seq_tag_t'(t));
     assign pages_next = qdone_hit ? qdone_i.pages : tag_pages_q[t];
@@ -372,8 +372,8 @@ module hfps_seq #(
       end
     end
 
-    // The retire count restarts in the cycle after its query is issued, before any page of
-    // the query can retire, which keeps the query handshake off the counter.
+    // the retire count restarts in the cycle after its query is issued, before any page of
+    // the query can retire
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         load_q <= 1'b0;
@@ -633,9 +633,8 @@ module hfps_seq #(
     end
   end
 
-  // The drain ends once every client has been empty under discard and the port idle in the
-  // same cycle. The snapshot is taken from the second drain cycle on, because a client may
-  // register its discard input.
+  // the drain ends once every client is empty under discard and the port idle in the same
+  // cycle, sampled from the second drain cycle on because a client may register its discard
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       drain_armed_q <= 1'b0;
@@ -754,9 +753,8 @@ module hfps_seq #(
         nan_q <= ing_nan_i;
       end
 
-      // The query register follows the next query in every cycle that may load it, so its wide
-      // enable does not wait for the handshakes. A checkpoint keeps the walk's sample for the
-      // resume.
+      // the query register follows the next query while its valid is low, so its wide enable
+      // waits for no handshake, and a checkpoint keeps the walk's sample for the resume
       if (!qry_valid_q && query_state_q) begin
         qry_q <= qry_next;
       end
@@ -796,9 +794,9 @@ module hfps_seq #(
             end
           end
 
-          // Units raise clear_busy the cycle after the pulse. A command register is loaded in
+          // units raise clear_busy the cycle after the pulse, and a command register loads in
           // every cycle of the state that sends it, while its valid is low, so that its wide
-          // enable waits for no input.
+          // enable waits for no input
           StClearWait: begin
             cache_cmd_q.mode <= ModeFps;
             cache_cmd_q.page_coord_addr <= job_q.page_coord_addr;
@@ -1087,7 +1085,8 @@ module hfps_seq #(
                          && !(qdone_valid_i && qdone_i.tag == seq_tag_t'(t)));
   end
   a_query_load :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) qry_load |-> !qry_valid_q && query_state_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    qry_load |-> !qry_valid_q && query_state_q);
   a_commit_match :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     commit == ((state_q == StFinish) && finish_ok_q && finish_ok_2q));
