@@ -264,7 +264,8 @@ module hfps_pcache_wb
     end
   end
 
-  assign busy_o = (valid_q != '0) || copy_out_valid || (buf_count_q != '0) || bus_busy_o;
+  assign busy_o = (valid_q != '0) || copy_out_valid || copy_pending_q || (buf_count_q != '0)
+                || aw_valid_q;
   // records whose address was never presented stay behind under discard, so only a presented
   // address or data owed to a taken address counts as bus work
   assign bus_busy_o = copy_pending_q || aw_valid_q || (aw_accepted_q != '0);
