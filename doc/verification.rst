@@ -127,7 +127,7 @@ Tests are selected by ``+test=NAME`` and listed one to a line in ``dv/tb/tests.l
    * - ``checkpoint_*``
      - pauses at iterations 1, 37 and the last (and 5 and the last under backpressure) with the three invariants
    * - ``bus_error_*``
-     - SLVERR or DECERR on each client: descriptor fetch (record with tag zero, ``IRQ_STATUS`` bit 3, consumer index advanced), input read, build write, page fill in mid-iteration with the cache thrashed under backpressure, write-back and output write. The record's status and client, ``BUSERR_INFO`` and ``BUSERR_ADDR`` against the failing burst, then an exact job and ``BUSERR_INFO`` cleared. The input case injects two errors and expects the first captured, and the descriptor case also fails a debug read (``DBG_STATUS`` bit 3, data registers unchanged)
+     - SLVERR and DECERR on each client, one response per test: descriptor fetch (record with tag zero, ``IRQ_STATUS`` bit 3, consumer index advanced), input read, build write, page fill in mid-iteration with the cache thrashed under backpressure, write-back and output write. The record's status and client, ``BUSERR_INFO`` and ``BUSERR_ADDR`` against the failing burst, then an exact job and ``BUSERR_INFO`` cleared. The input case injects two errors and expects the first captured, and the descriptor case also fails a debug read (``DBG_STATUS`` bit 3, data registers unchanged)
    * - ``cpl_error``
      - a failed completion-record write: producer index held, ``CPL_ERR_*``, ``IRQ_STATUS`` bit 1, interrupt and halted queue, no fetch while halted, the next job's record in the same slot after the flag is cleared
    * - ``desc_errors``
@@ -151,7 +151,7 @@ Tests are selected by ``+test=NAME`` and listed one to a line in ``dv/tb/tests.l
    * - ``chain``
      - three jobs doorbelled together, the second and third reading the previous job's sample coordinates as int16 input
    * - ``ball_*``, ``knn_*``, ``mix40_grouping``
-     - group tables of ball query (including the radius-equality scene, r² of 0xFFFFFFFF and r² of zero on duplicates) and kNN, with and without backpressure, and the random mix with grouping jobs
+     - group tables of ball query (including the radius-equality scene, r² of 0xFFFFFFFF, r² of zero on duplicates and K = 1) and kNN, with and without backpressure, and the random mix with grouping jobs
    * - ``fps_heavy_backpressure``
      - every memory channel at 20 %, reordered and interleaved, host delays, checkpoints at the first and last iteration
    * - ``addr_carry``
@@ -166,6 +166,163 @@ Tests are selected by ``+test=NAME`` and listed one to a line in ``dv/tb/tests.l
      - the interrupt with every enable low, the record and paused enables alone, and checkpoints beyond the last iteration or in a job without iterations, which never pause
    * - ``perf_16k``, ``perf_street_120k``
      - the performance targets below
+
+Cover points
+------------
+
+Every run of ``make coverage`` reports each point below as hit or missed, with its count. The testbench's own points are in ``dv/tb/tb_cover.svh`` and are taken from the ports and from memory alone. The testbench follows the register writes and reads on the register slave to know both rings, keeps a copy of each descriptor when the memory port fetches it, and samples ``cg_record`` when the write of a completion record is answered OKAY. Records are paired with descriptors in fetch order, because every fetch ends in exactly one record. The job fields are sampled only for a completed job (status 0 or 1) whose record tag matches its descriptor. M above the distinct count is seen as a repeated record in the sample coordinates, since FPS takes every distinct point before it repeats one.
+
+The units' points are cover properties inside the RTL under the labels given. A covergroup row stands for every bin of its coverpoint or cross.
+
+.. list-table::
+   :header-rows: 1
+
+   * - point
+     - hit when
+     - sampled in
+     - expected from
+   * - ``cg_record.status``
+     - a completion record with each status code (bins ``completed``, ``completed_drops``, ``desc_error``, ``bus_error``, ``cube_overflow``, ``page_overflow``, ``not_enough``, ``aborted``)
+     - ``tb_cover.svh``, completion record answered OKAY
+     - ``fps_smoke``, ``drops_fp32``, ``desc_errors``, ``bus_error_*``, ``faults``, ``abort``
+   * - ``cg_record.mode``
+     - a completed job in each mode (``fps``, ``ball``, ``knn``)
+     - ``tb_cover.svh``, completion record
+     - ``fps_smoke``, ``ball_smoke``, ``knn_smoke``
+   * - ``cg_record.split``
+     - a completed job at each split (``split_773``, ``split_881``, ``split_665``)
+     - ``tb_cover.svh``, completion record
+     - ``fps_street_773_fp32``, ``fps_street_881_int16``, ``fps_street_665_fp32``
+   * - ``cg_record.group_size``
+     - a completed ball or kNN job with K = 1 (``k1``) and with K = 64 (``k64``)
+     - ``tb_cover.svh``, completion record
+     - ``ball_k1``, ``ball_all``
+   * - ``cg_record.m_equals_n``
+     - a completed job with M = N
+     - ``tb_cover.svh``, completion record
+     - ``fps_m_equals_n``
+   * - ``cg_record.m_above_distinct``
+     - a completed job with M above the number of distinct admitted points
+     - ``tb_cover.svh``, completion record
+     - ``ball_zero``
+   * - ``cg_bus_error.client``, ``cg_bus_error.resp``, ``cg_bus_error.client_resp``
+     - a SLVERR or DECERR read beat or write response for each client (``desc``, ``ingest``, ``build``, ``fill``, ``writeback``, ``out``), each response, and every pair of the two
+     - ``tb_cover.svh``, R and B handshakes
+     - ``bus_error_*``, ``grouping_faults``
+   * - ``cp_dring_full``
+     - a ``DRING_PROD`` write leaves ``DRING_SIZE`` - 1 descriptors unfetched
+     - ``tb_cover.svh``, register writes and descriptor fetches
+     - ``mix_corners``, ``tiny_jobs``
+   * - ``cp_cring_full``
+     - a record answered OKAY leaves ``CRING_SIZE`` - 1 records unread by the host
+     - ``tb_cover.svh``, record writes and ``CRING_CONS`` writes
+     - ``cring_full``, ``mix_corners``
+   * - ``cp_host_paused``
+     - the host reads ``STATUS`` bit 1 or ``IRQ_STATUS`` bit 2 set
+     - ``tb_cover.svh``, register reads
+     - ``checkpoint_773``
+   * - ``cp_host_resumed``
+     - the host writes ``RESUME`` after it has seen the pause
+     - ``tb_cover.svh``, register writes
+     - ``checkpoint_773``
+   * - ``cp_cache_hit``
+     - a page request hits a valid line
+     - ``hfps_pcache``
+     - ``pcache_random``, ``fps_smoke``
+   * - ``cp_cache_miss``
+     - a page request misses and starts a fill
+     - ``hfps_pcache``
+     - ``pcache_random``, ``fps_smoke``
+   * - ``cp_cache_join``
+     - a request joins a fill already pending for its page
+     - ``hfps_pcache``
+     - ``pcache_secondary``
+   * - ``cp_cache_dirty_victim``
+     - the chosen victim is dirty and is written back before its refill
+     - ``hfps_pcache``
+     - ``pcache_thrash``, ``bus_error_fill_thrash``
+   * - ``cp_cache_refill_waits_wb``
+     - a miss waits for the write-back of its own page to be answered
+     - ``hfps_pcache``
+     - ``pcache_refill_wb``
+   * - ``cp_cache_all_pinned``
+     - a miss finds every line pinned and waits for a ``ret``
+     - ``hfps_pcache``
+     - ``pcache_all_pinned``
+   * - ``cp_knn_stop_threshold``
+     - a kNN query stops because the K-th distance is below the bound of the unvisited rings
+     - ``hfps_cube``
+     - ``knn_smoke``
+   * - ``cp_knn_stop_grid``
+     - a kNN query stops because its rings cover the grid
+     - ``hfps_cube``
+     - ``cube_sparse_278``, ``mix40_grouping``
+   * - ``cp_queries_in_flight_4``
+     - four queries are in flight in the cube unit at once
+     - ``hfps_cube``
+     - ``cube_773``, ``ball_smoke``
+   * - ``cp_cube_at_bound``
+     - a cube whose minimum squared distance equals the query bound
+     - ``hfps_cube``
+     - ``fps_radius_edge``, ``ball_radius_edge``
+   * - ``cp_topk_k1``
+     - a selector runs a row of K = 1
+     - ``hfps_topk``
+     - ``topk_random``, ``ball_k1``
+   * - ``cp_topk_k64``
+     - a selector runs a row of K = 64
+     - ``hfps_topk``
+     - ``topk_random``, ``ball_all``
+   * - ``cp_qch_deny_job``
+     - a quiescence request is denied while a job runs
+     - ``hfps_pwr``
+     - ``qchan``, ``pwr_qchannel``
+   * - ``cp_qch_deny_desc``
+     - a quiescence request is denied while a descriptor is pending or being fetched
+     - ``hfps_pwr``
+     - ``qchan``
+   * - ``cp_qch_deny_write``
+     - a quiescence request is denied during a register access
+     - ``hfps_pwr``
+     - ``qchan``, ``pwr_qchannel``
+   * - ``cp_qch_accept``
+     - a quiescence request is accepted
+     - ``hfps_pwr``
+     - ``qchan``, ``pwr_qchannel``
+   * - ``cp_abort_clear``
+     - an abort arrives in the clear phase
+     - ``hfps_seq``
+     - ``seq_mix``, ``abort``
+   * - ``cp_abort_build``
+     - an abort arrives in the build phase
+     - ``hfps_seq``
+     - ``abort``
+   * - ``cp_abort_sample``
+     - an abort arrives in the sampling phase
+     - ``hfps_seq``
+     - ``abort``
+   * - ``cp_abort_group``
+     - an abort arrives in the grouping phase
+     - ``hfps_seq``
+     - ``grouping_faults``
+   * - ``cp_abort_finish``
+     - an abort arrives in the finish phase, before the record is committed
+     - ``hfps_seq``
+     - ``seq_commit_abort``
+   * - ``cp_checkpoint_pause``
+     - the job pauses at a checkpoint
+     - ``hfps_seq``
+     - ``seq_checkpoint``, ``checkpoint_773``
+   * - ``cp_checkpoint_resume``
+     - a paused job resumes
+     - ``hfps_seq``
+     - ``seq_checkpoint``, ``checkpoint_773``
+   * - ``cp_drain_exact``
+     - a drain ends after exactly the five quiet cycles of the memory port
+     - ``hfps_seq``
+     - ``seq_fatal``, ``bus_error_*``
+
+A point whose label is missing from the build is reported as missed with the reason "not in the RTL" for a unit and fails the run for the testbench. Every other missed point needs its reason in the coverage document (``coverage.rst``, section Missed cover points), or the run fails.
 
 Performance targets
 -------------------

@@ -700,6 +700,7 @@ module tb_top;
   endtask
 
   `include "tb_tests.svh"
+  `include "tb_cover.svh"
 
   initial begin
     int value;
