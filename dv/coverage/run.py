@@ -233,6 +233,109 @@ def read_exclusions(path):
     return points, regions, problems
 
 
+# cover points
+
+def rst_table_rows(path, section):
+    """Rows of the list-tables under a section heading, each a list of cell texts."""
+    if not os.path.isfile(path):
+        return None
+    with open(path) as handle:
+        lines = handle.read().split("\n")
+    rows, inside, cell = [], False, None
+    for index, line in enumerate(lines):
+        underline = index + 1 < len(lines) and re.match(r"^[-=~^]{3,}$", lines[index + 1]) \
+            and len(lines[index + 1]) >= len(line.strip()) > 0
+        if underline:
+            inside = line.strip() == section
+            continue
+        if not inside:
+            continue
+        row_start = re.match(r"^\s*\* - (.*)$", line)
+        cell_start = re.match(r"^\s+- (.*)$", line)
+        if row_start:
+            rows.append([row_start.group(1).strip()])
+        elif cell_start and rows:
+            rows[-1].append(cell_start.group(1).strip())
+        elif line.strip() and rows and line.startswith("       "):
+            rows[-1][-1] += " " + line.strip()
+    return rows
+
+
+def literals(text):
+    return re.findall(r"``([^`]+)``", text)
+
+
+def read_plan(path):
+    """Cover points of the test plan: name and whether the RTL holds it."""
+    rows = rst_table_rows(path, "Cover points")
+    if rows is None:
+        return None, ["%s: missing" % path]
+    plan, problems = [], []
+    for cells in rows:
+        names = literals(cells[0])
+        if not names:
+            continue
+        if len(cells) < 4:
+            problems.append("%s: cover point %s has %d columns, 4 expected" % (path, names[0], len(cells)))
+            continue
+        plan += [(name, "hfps_" in cells[2] and "tb_" not in cells[2]) for name in names]
+    if not plan:
+        problems.append("%s: no cover point table under 'Cover points'" % path)
+    return plan, problems
+
+
+def read_reasons(path):
+    rows = rst_table_rows(path, "Missed cover points")
+    reasons = {}
+    for cells in rows or []:
+        for name in literals(cells[0]):
+            if len(cells) > 1 and cells[1]:
+                reasons[name] = cells[1]
+    return reasons
+
+
+def cover_points(points):
+    """Counts of every cover property by label and every covergroup bin by path."""
+    counts = defaultdict(int)
+    for fields, count in points:
+        kind = fields.get("t")
+        if kind == "user" and fields.get("o"):
+            counts[fields["o"]] += count
+        elif kind == "covergroup" and fields.get("h"):
+            counts[fields["h"]] += count
+    return counts
+
+
+def cover_report(plan, counts, reasons):
+    """Hit or missed for every bin of the plan; returns the text, the failures and notes."""
+    rows, failures, notes, planned, absent = [], [], [], set(), 0
+    for name, in_rtl in plan:
+        bins = sorted(key for key in counts if key == name or key.startswith(name + "."))
+        planned.update(bins)
+        if not bins:
+            absent += 1
+            rows.append("%-48s %10s  missed, %s" % (name, "-", "not in the RTL" if in_rtl else "not in the testbench"))
+            if not in_rtl:
+                failures.append("cover point %s is not in the testbench" % name)
+            continue
+        for key in bins:
+            if counts[key]:
+                rows.append("%-48s %10d  hit" % (key, counts[key]))
+                if key in reasons:
+                    notes.append("cover point %s is hit but listed as missed in doc/coverage.rst" % key)
+            elif key in reasons:
+                rows.append("%-48s %10d  missed, %s" % (key, 0, reasons[key]))
+            else:
+                rows.append("%-48s %10d  missed, no reason given" % (key, 0))
+                failures.append("cover point %s was missed and doc/coverage.rst gives no reason" % key)
+    hit = sum(1 for key in planned if counts[key])
+    text = ["cover points: %d of %d hit, %d not built" % (hit, len(planned) + absent, absent)] + rows
+    extra = [key for key in counts if key not in planned]
+    if extra:
+        text += ["", "points outside the plan: %d, %d of them hit" % (len(extra), sum(1 for key in extra if counts[key]))]
+    return text, failures, notes
+
+
 # report
 
 def percent(hit, total):
@@ -262,16 +365,12 @@ def heading(label):
     return "%-28s %21s  %21s" % (label, "lines     %", "branches     %")
 
 
-def report(points, expected, measured, exclusions, regions, out):
+def report(points, expected, measured, exclusions, regions, cover_text, out):
     lines = defaultdict(dict)
     arms = defaultdict(list)
-    users, uncovered, used = [], [], set()
+    uncovered, used = [], set()
     for fields, count in points:
         source, kind = fields["f"], fields.get("t")
-        if kind in ("user", "covergroup"):
-            label = fields.get("o") if kind == "user" else fields.get("h")
-            users.append(("%s:%s" % (source, fields.get("l")), label, count))
-            continue
         if not source.startswith("rtl/") or kind not in ("line", "branch"):
             continue
         line = int(fields.get("l", 0))
@@ -315,11 +414,7 @@ def report(points, expected, measured, exclusions, regions, out):
         complete = not missing or counts[1] or counts[3]
         text.append(row(name + (" (part)" if missing and complete else ""), counts if complete else None))
     text += ["", row("total rtl/", totals)]
-    if users:
-        text += ["", "cover points and bins: %d of %d hit" % (sum(1 for item in users if item[2]), len(users))]
-        text += ["  never hit: %s %s" % item[:2] for item in sorted(users) if not item[2]]
-    else:
-        text += ["", "cover points and bins: none in the design or testbenches"]
+    text += [""] + cover_text
 
     with open(os.path.join(out, "report.txt"), "w") as handle:
         handle.write("\n".join(text) + "\n")
@@ -339,6 +434,8 @@ def main():
     parser.add_argument("--timeout", type=int, default=1200, help="seconds per test")
     parser.add_argument("--exclusions", default="dv/coverage/exclusions")
     parser.add_argument("--known", default="doc/known_issues.txt")
+    parser.add_argument("--plan", default="doc/verification.rst", help="test plan with the cover point table")
+    parser.add_argument("--reasons", default="doc/coverage.rst", help="reasons of the missed cover points")
     parser.add_argument("--report-only", action="store_true", help="report the results of the last run again")
     options = parser.parse_args()
     os.chdir(os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", ".."))
@@ -415,7 +512,15 @@ def main():
     measured = {source for test in passed for source in filelist_sources(test.filelist)}
     exclusions, regions, exclusion_problems = read_exclusions(options.exclusions)
     problems += exclusion_problems
-    totals, missing, unused = report(points, expected, measured, exclusions, regions, options.out)
+    plan, plan_problems = read_plan(options.plan)
+    problems += plan_problems
+    cover_text, cover_failures, cover_notes = cover_report(plan or [], cover_points(points),
+                                                           read_reasons(options.reasons))
+    problems += cover_failures
+    totals, missing, unused = report(points, expected, measured, exclusions, regions, cover_text,
+                                     options.out)
+    for note in cover_notes:
+        print("note: " + note)
     problems += ["%s is not measured by any passing test" % source for source in missing]
     problems += ["exclusion %s matches no coverage point" % where for where in unused]
     line_percent, arm_percent = percent(*totals[0:2]), percent(*totals[2:4])
