@@ -1,7 +1,7 @@
 Haslemere-FPS coverage
 ======================
 
-Line and branch coverage of the RTL is measured with Verilator 5.052, which runs the same testbenches and test lists as the simulator of ``make test``. ``dv/coverage/run.py`` builds one model per testbench, runs every test of ``dv/unit/*/tests.list`` and ``dv/tb/tests.list`` in parallel, merges the coverage files of the passing tests with ``verilator_coverage`` and reports every file of ``rtl/hfps.f``, every unit and the total. ``make coverage`` runs it, and ``tools/README.rst`` says which tool runs each of the other steps.
+Line and branch coverage of the RTL is measured with Verilator 5.052, which runs the same testbenches and test lists as the simulator of ``make test``. ``dv/coverage/run.py`` builds one model per testbench, runs every test of ``dv/unit/*/tests.list`` and ``dv/tb/tests.list`` in parallel, merges the coverage files of the passing tests with ``verilator_coverage`` and reports every file of ``rtl/hfps.f``, every unit and the total, followed by every cover point of the test plan. ``make coverage`` runs it, and it is the last step of ``make ci``. ``tools/README.rst`` says which tool runs each of the other steps.
 
 The goal is 90 % of the lines and 90 % of the branches of the RTL, taken over the whole suite. The run fails when:
 
@@ -9,12 +9,14 @@ The goal is 90 % of the lines and 90 % of the branches of the RTL, taken over th
 - a model does not build, or a test fails that ``doc/known_issues.txt`` does not name,
 - a file of ``rtl/hfps.f`` is not reached by any passing test,
 - a line of a test list cannot be mapped to Verilator,
-- an exclusion matches no coverage point, or its text is no longer in the file.
+- an exclusion matches no coverage point, or its text is no longer in the file,
+- a cover point of the test plan is missed and has no reason under Missed cover points below,
+- a testbench cover point of the test plan is not in the build.
 
 Building and running
 --------------------
 
-Every model is built with ``--binary --timing --assert --coverage-line --coverage-user --x-initial unique`` from the test's own file list, so the C files of the DPI models are compiled with it. A testbench that calls ``$dumpvars`` is also built with ``--trace``. Lint and style warnings are left to ``make lint``, and other warnings do not stop the build. A model is built once for each testbench, file list and define set, and its tests start as soon as it is built. The arguments of a test list line are mapped as follows.
+Every model is built with ``--binary --timing --assert --coverage-line --coverage-user --x-initial unique`` from the test's own file list, so the C files of the DPI models are compiled with it. A testbench that calls ``$dumpvars`` is also built with ``--trace``. Lint and style warnings are left to ``make lint``, and other warnings do not stop the build. A model is built once for each testbench, file list and define set, and its tests start as soon as it is built. All top-level tests therefore share one model, and ``random_init`` takes its random start state at run time rather than from a build of its own. At least two models build at once, so that the unit models are built and run while the top-level model compiles. The C++ files are compiled with Verilator's own optimization flags and with no machine-specific option such as ``-march=native``, so a model can be run on any x86-64 machine. The arguments of a test list line are mapped as follows.
 
 .. list-table::
    :header-rows: 1
@@ -58,6 +60,24 @@ Only files under ``rtl/`` count. Testbenches, the SRAM macro models and the C mo
      - sources annotated by ``verilator_coverage``
    * - ``results.txt``, ``tests/``, ``obj/``
      - result, log and coverage file of every test, and the build log of every model
+
+Cover points
+------------
+
+The cover points are listed in the test plan (``verification.rst``, section Cover points), and the script reads their names from that table. Counts come from the merged coverage file, not from ``get_coverage()``, which returns zero under Verilator 5.052. A cover property is found by its label and counted over every instance and testbench. A covergroup point is found by covergroup, coverpoint and bin (``cg_record.status.aborted``), and a row of the plan that names a coverpoint stands for each of its bins. Points of the merged file that the plan does not name are only counted.
+
+A label of a unit that is not in the build is reported as missed with the reason "not in the RTL", and the run goes on. A testbench point that is not in the build fails the run. A point that was built but never hit needs a reason in the table below, and a listed point that is hit is reported so that its row can be removed.
+
+Missed cover points
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - point
+     - reason
+   * - ``cg_record.status.page_overflow``
+     - Page overflow cannot occur at the default configuration. Every page but a cube's tail is full, so 131,072 points in at most 8,192 cubes fill at most 15,872 pages, and cube overflow always comes first. Only the builder's unit test, which feeds more points than a job may hold, reaches it.
 
 Exclusions
 ----------

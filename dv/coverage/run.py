@@ -13,8 +13,10 @@ from collections import defaultdict
 
 GOAL = 90.0
 ARM_KINDS = {"if", "else", "elsif", "case", "cond_then", "cond_else"}
+LARGE_SOURCE = 4 << 20
 VERILATOR_OPTIONS = [
-    "--binary",
+    "--main",
+    "--exe",
     "--timing",
     "--assert",
     "--coverage-line",
@@ -106,7 +108,7 @@ def dumps_waves(filelist):
 
 def build(test, out, build_jobs):
     directory = os.path.join(out, "obj", test.model)
-    command = ["verilator"] + VERILATOR_OPTIONS + ["-j", str(build_jobs), "--Mdir", directory]
+    command = ["verilator"] + VERILATOR_OPTIONS + ["--Mdir", directory]
     command += ["--top-module", test.top, "-o", "sim", "--x-initial", "unique"] + test.defines
     if dumps_waves(test.filelist):
         command.append("--trace")
@@ -114,7 +116,28 @@ def build(test, out, build_jobs):
     with open(directory + ".log", "w") as handle:
         handle.write(" ".join(command) + "\n")
         handle.flush()
-        result = subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT)
+        if subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT).returncode != 0:
+            return False
+
+        # the top-level test program becomes one coroutine of some 200,000 lines, which the compiler
+        # takes over ten minutes to optimize and about one not to, so such a file gets the flags and
+        # precompiled header of the model's slow files; it drives the host side, not the design
+        large = sorted(os.path.basename(path) for path in glob.glob(os.path.join(directory, "*.cpp"))
+                       if not path.endswith("__Slow.cpp") and os.path.getsize(path) > LARGE_SOURCE)
+        rules = []
+        for source in large:
+            target = source[:-4] + ".o"
+            rules += ["%s: private OPT_FAST := $(OPT_SLOW)" % target,
+                      "%s: private VK_PCH_I_FAST := $(VK_PCH_I_SLOW)" % target,
+                      "%s: $(VK_PCH_H).slow.gch" % target]
+        with open(os.path.join(directory, "large.mk"), "w") as rule_file:
+            rule_file.write("\n".join(rules) + "\n")
+        if large:
+            handle.write("compiled without optimization: %s\n" % " ".join(large))
+        make = ["make", "-C", directory, "-f", "V%s.mk" % test.top, "-f", "large.mk", "-j", str(build_jobs)]
+        handle.write(" ".join(make) + "\n")
+        handle.flush()
+        result = subprocess.run(make, stdout=handle, stderr=subprocess.STDOUT)
     return result.returncode == 0 and os.path.isfile(os.path.join(directory, "sim"))
 
 
@@ -456,8 +479,9 @@ def main():
         with open(os.path.join(options.out, "results.txt")) as handle:
             results = dict(line.rstrip("\n").split(" ", 1) for line in handle)
     else:
-        # tests of a model start as soon as it is built
-        with concurrent.futures.ThreadPoolExecutor(max(1, options.jobs // 2)) as builds, \
+        # tests of a model start as soon as it is built; two build slots at least, so that the
+        # unit models build and run while the top-level model compiles its one large test program
+        with concurrent.futures.ThreadPoolExecutor(max(2, options.jobs // 2)) as builds, \
                 concurrent.futures.ThreadPoolExecutor(options.jobs) as runs:
             threads = max(2, options.jobs // 2)
             pending = {builds.submit(build, models[model], options.out, threads): model for model in order}
