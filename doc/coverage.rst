@@ -34,7 +34,7 @@ Every model is built with ``--binary --timing --assert --coverage-line --coverag
 
 The random start state covers the whole model rather than module M alone, and it is drawn from the seed of the line. Without it every variable starts at zero. Note that the two simulators draw different random streams from the same seed, so a coverage run exercises other random cases than ``make test``.
 
-A test passes as in ``make test``: exit status 0, ``TEST PASSED`` in its output and no ``TEST FAILED``. Only passing tests are merged. A test is stopped and failed after 20 minutes (``--timeout``).
+A test passes as in ``make test``: exit status 0, ``TEST PASSED`` in its output and no ``TEST FAILED``. Only passing tests are merged. A test is stopped and failed after 20 minutes of processor time (``--timeout``) or six times that on the wall clock. The limit was on the wall clock alone before, which a loaded or two-core machine can reach in a long test that a quiet machine passes. The testbench's own cycle watchdog still fails a hung test.
 
 Figures
 -------

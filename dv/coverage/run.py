@@ -6,7 +6,9 @@ import concurrent.futures
 import glob
 import os
 import re
+import resource
 import shutil
+import signal
 import subprocess
 import sys
 from collections import defaultdict
@@ -14,6 +16,7 @@ from collections import defaultdict
 GOAL = 90.0
 ARM_KINDS = {"if", "else", "elsif", "case", "cond_then", "cond_else"}
 LARGE_SOURCE = 4 << 20
+WALL_FACTOR = 6
 VERILATOR_OPTIONS = [
     "--main",
     "--exe",
@@ -154,9 +157,15 @@ def run(test, out, timeout):
     with open(log, "w") as handle:
         handle.write(" ".join(command) + "\n")
         handle.flush()
+        # the limit is on processor time, so that a loaded or two-core machine does not fail a test
+        # that a quiet one passes; the wall clock only stops a model that waits without running
+        limit = lambda: resource.setrlimit(resource.RLIMIT_CPU, (timeout, timeout + 5))
         try:
-            code = subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT, timeout=timeout).returncode
+            code = subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT, timeout=WALL_FACTOR * timeout,
+                                  preexec_fn=limit).returncode
         except subprocess.TimeoutExpired:
+            code = "timeout"
+        if code == -signal.SIGXCPU:
             code = "timeout"
     with open(log, errors="replace") as handle:
         text = handle.read()
@@ -454,7 +463,7 @@ def main():
     parser.add_argument("lists", nargs="*", help="test lists (default: every unit list and dv/tb/tests.list)")
     parser.add_argument("--out", default="build/coverage")
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
-    parser.add_argument("--timeout", type=int, default=1200, help="seconds per test")
+    parser.add_argument("--timeout", type=int, default=1200, help="processor seconds per test")
     parser.add_argument("--exclusions", default="dv/coverage/exclusions")
     parser.add_argument("--known", default="doc/known_issues.txt")
     parser.add_argument("--plan", default="doc/verification.rst", help="test plan with the cover point table")
