@@ -16,7 +16,7 @@ The goal is 90 % of the lines and 90 % of the branches of the RTL, taken over th
 Building and running
 --------------------
 
-Every model is built with ``--binary --timing --assert --coverage-line --coverage-user --x-initial unique`` from the test's own file list, so the C files of the DPI models are compiled with it. A testbench that calls ``$dumpvars`` is also built with ``--trace``. Lint and style warnings are left to ``make lint``, and other warnings do not stop the build. A model is built once for each testbench, file list and define set, and its tests start as soon as it is built. All top-level tests therefore share one model, and ``random_init`` takes its random start state at run time rather than from a build of its own. At least two models build at once, so that the unit models are built and run while the top-level model compiles. The C++ files are compiled with Verilator's own optimization flags and with no machine-specific option such as ``-march=native``, so a model can be run on any x86-64 machine. The arguments of a test list line are mapped as follows.
+Every model is built with ``--binary --timing --assert --coverage-line --coverage-user --x-initial unique`` from the test's own file list, so the C files of the DPI models are compiled with it. A testbench that calls ``$dumpvars`` is also built with ``--trace``. Lint and style warnings are left to ``make lint``, and other warnings do not stop the build. A model is built once for each testbench, file list and define set, and its tests start as soon as it is built. All top-level tests therefore share one model, and ``random_init`` takes its random start state at run time rather than from a build of its own. At least two models build at once, so that the unit models are built and run while the top-level model compiles. The C++ files are compiled with Verilator's own flags and with no machine-specific option such as ``-march=native``, so a model can be run on any x86-64 machine. A generated file above 4 MB is compiled like Verilator's slow files, without optimization. In practice this is the top-level test program, which Verilator turns into a single coroutine of about 200,000 lines. It took most of the former 15-minute build at ``-Os`` and compiles in under a minute of processor time at ``-O0``, and it only drives the host side of the testbench. The arguments of a test list line are mapped as follows.
 
 .. list-table::
    :header-rows: 1
@@ -77,7 +77,7 @@ Missed cover points
    * - point
      - reason
    * - ``cg_record.status.page_overflow``
-     - Page overflow cannot occur at the default configuration. Every page but a cube's tail is full, so 131,072 points in at most 8,192 cubes fill at most 15,872 pages, and cube overflow always comes first. Only the builder's unit test, which feeds more points than a job may hold, reaches it.
+     - Page overflow cannot occur at the default configuration, because cube overflow always comes first (``verification.rst``, section Known issues and limits). Only the builder's unit test, which feeds more points than a job may hold, reaches the overflow, and it sees no completion record.
 
 Exclusions
 ----------

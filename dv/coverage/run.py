@@ -122,9 +122,9 @@ def build(test, out, build_jobs):
         if subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT).returncode != 0:
             return False
 
-        # the top-level test program becomes one coroutine of some 200,000 lines, which the compiler
-        # takes over ten minutes to optimize and about one not to, so such a file gets the flags and
-        # precompiled header of the model's slow files; it drives the host side, not the design
+        # the top-level test program becomes one coroutine of some 200,000 lines, which took most of
+        # the top-level build at -Os and takes under a minute at -O0, so such a file gets the flags
+        # and precompiled header of the model's slow files; it drives the host side, not the design
         large = sorted(os.path.basename(path) for path in glob.glob(os.path.join(directory, "*.cpp"))
                        if not path.endswith("__Slow.cpp") and os.path.getsize(path) > LARGE_SOURCE)
         rules = []
