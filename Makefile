@@ -11,7 +11,7 @@ SLANG_LINT := slang --top hfps_top -Werror
 
 .PHONY: ci lint lint-default lint-16k test test-model elab mutants coverage formal synth synth-16k pnr eqcheck model long perf clean
 
-ci: lint test elab formal mutants
+ci: lint test elab formal mutants coverage
 
 lint: lint-default lint-16k
 
