@@ -106,7 +106,7 @@ Exclusions
 Results
 -------
 
-The last full run covered 137 tests: all 88 lines of the twelve unit test lists and the 49 lines of the top-level list. 136 passed under Verilator. ``idle_toggle`` failed because Verilator 5.052 dumps the whole model whatever scope is given to ``$dumpvars``, so the test counted the testbench clocks and cycle counters. No signal under ``u_dut`` outside the register block and the Q-Channel logic changed in the idle window of that dump. Its coverage is not merged. A run from scratch takes about 18 minutes on eight otherwise idle cores, 15 of them in building the top-level model, whose test program Verilator compiles into one large function. A second run rebuilds only the models whose sources changed.
+The last full run covered 143 tests: all 88 lines of the twelve unit test lists and the 55 lines of the top-level list, and every one passed under Verilator. ``idle_toggle`` passes now that its toggle count takes only the signals below ``tb_top.u_dut``. It counted no change in the 2,000 idle cycles and 7,429 in 500 cycles of a running job. The run from scratch took 77 minutes with ``JOBS=3`` while other jobs held the eight-core machine at a load average of 45 to 60, and the top-level model took 45 minutes of that to build. Six of the smaller unit models were built by a second process beside the run. A second run rebuilds only the models whose sources changed.
 
 .. list-table:: Coverage by unit, excluded points left out
    :header-rows: 1
@@ -187,7 +187,9 @@ The last full run covered 137 tests: all 88 lines of the twelve unit test lists 
      - 1,543 / 1,550
      - 99.5
 
-``hfps_pkg`` and ``hfps_top`` hold no procedural code and no conditional operator, so they have no points. Taken alone, the unit tests reach 99.9 % of the lines and 99.6 % of the branches of the files they build, and the top-level tests reach 99.9 % and 98.8 % of the whole design. The goal is met, but the run fails while ``idle_toggle`` fails.
+``hfps_pkg`` and ``hfps_top`` hold no procedural code and no conditional operator, so they have no points. The goal is met.
+
+Of the 42 testbench cover points, 41 were hit and ``cg_record.status.page_overflow`` was missed for the reason given above. None of the 24 unit labels is in the RTL yet, so each is reported as missed with the reason "not in the RTL".
 
 The points that no test reaches are listed below with the stimulus that would reach them.
 

@@ -539,13 +539,56 @@ The long list (16,384 points to 4,096 samples at the three splits, 131,072 point
    * - ``ball_backpressure``
      - passed
      - 111,662
+   * - ``bus_error_desc_decerr``
+     - passed
+     - 48,631
+   * - ``bus_error_ingest_slverr``
+     - passed
+     - 47,859
+   * - ``bus_error_build_decerr``
+     - passed
+     - 43,798
+   * - ``bus_error_fill_decerr``
+     - passed
+     - 76,328
+   * - ``bus_error_writeback_slverr``
+     - passed
+     - 51,423
+   * - ``ball_k1``
+     - passed
+     - 33,321
 
 The list takes about 20 minutes on eight cores, most of it in the three runs of about a million cycles.
+
+Continuous integration runs ``bash .ci/run``, which installs NumPy and SciPy and then runs ``make ci``: lint, the model cross-check, every test list in the simulator, elaboration, the formal proofs, the mutants and coverage. Every step takes its parallelism from ``nproc``. Before coverage joined it the run took 10.5 minutes on eight idle cores. The run with coverage was timed in a working tree with ``JOBS=3`` while other jobs held the eight-core machine at a load average of 45 to 60, so its figures are far above those of an idle machine.
+
+.. list-table:: ``.ci/run`` on the loaded machine, ``JOBS=3``
+   :header-rows: 1
+
+   * - step
+     - time
+     - result
+   * - lint and model cross-check
+     - 2 min 15 s
+     - passed
+   * - test lists in the simulator
+     - 36 min
+     - 152 passed, ``formal_sim_mport_b`` failed as listed in ``known_issues.txt``
+   * - elaboration
+     - 7 s
+     - passed
+   * - formal proofs
+     - stopped after 11 minutes in the third of six proofs
+     - ``fifo`` and ``max`` passed, the rest not run
+   * - coverage, a separate run from scratch
+     - 77 min
+     - passed, 143 tests, 99.9 % of lines and 99.5 % of branches, 41 of 42 testbench cover points hit
+
+The formal step was stopped to leave the machine to the coverage run, so mutants were not timed, and the full run with coverage has not been timed in one piece. Six of the smaller unit models of the coverage run were built by a second process beside it, and the coverage process itself used 53 minutes of processor time. On a two-core machine the coverage step alone therefore needs at least half an hour, which leaves the other steps about half an hour within the hour's limit. That has not been measured.
 
 Known issues and limits
 -----------------------
 
-- The same testbench builds in Verilator 5.052, but from Verilator's default all-zero start state a run of the smoke test stops on the memory port's own assertion ``a_spare_behind_out`` in ``hfps_mport_skid`` at the first descriptor fetch, where the simulator passes. With ``+verilator+rand+reset+2`` the same run passes. Coverage runs need this resolved.
 - Page overflow (status 5) cannot be produced at the ports. Every page but a cube's tail is full, so pages never exceed cubes + (N - cubes)/16, which is at most 15,872 with 8,192 cubes and 131,072 points, and cube overflow always comes first. The status is left untested.
 - A kNN query whose job has fewer admitted points than K walks every ring of the grid, as the stop rule states. A job of 23 points with K = 52 at 8/6/3 took 292,800 cycles.
 - The idle toggle check excludes the instances whose names contain ``u_regs`` and ``u_pwr``, the names under which the dump shows the register block and the power manager. A renamed instance changes the check.

@@ -322,7 +322,7 @@ def read_reasons(path):
     for cells in rows or []:
         for name in literals(cells[0]):
             if len(cells) > 1 and cells[1]:
-                reasons[name] = cells[1]
+                reasons[name] = cells[1].replace("``", "")
     return reasons
 
 
