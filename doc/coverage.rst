@@ -1,7 +1,7 @@
 Haslemere-FPS coverage
 ======================
 
-Line and branch coverage of the RTL is measured with Verilator 5.052, which runs the same testbenches and test lists as the simulator of ``make test``. ``dv/coverage/run.py`` builds one model per testbench, runs every test of ``dv/unit/*/tests.list`` and ``dv/tb/tests.list`` in parallel, merges the coverage files of the passing tests with ``verilator_coverage`` and reports every file of ``rtl/hfps.f``, every unit and the total. ``make coverage`` runs it, and ``tools/README.rst`` says which tool runs each of the other steps.
+Line and branch coverage of the RTL is measured with Verilator 5.052, which runs the same testbenches and test lists as the simulator of ``make test``. ``dv/coverage/run.py`` builds one model per testbench, runs every test of ``dv/unit/*/tests.list`` and ``dv/tb/tests.list`` in parallel, merges the coverage files of the passing tests with ``verilator_coverage`` and reports every file of ``rtl/hfps.f``, every unit and the total, followed by every cover point of the test plan. ``make coverage`` runs it, and it is the last step of ``make ci``. ``tools/README.rst`` says which tool runs each of the other steps.
 
 The goal is 90 % of the lines and 90 % of the branches of the RTL, taken over the whole suite. The run fails when:
 
@@ -9,12 +9,14 @@ The goal is 90 % of the lines and 90 % of the branches of the RTL, taken over th
 - a model does not build, or a test fails that ``doc/known_issues.txt`` does not name,
 - a file of ``rtl/hfps.f`` is not reached by any passing test,
 - a line of a test list cannot be mapped to Verilator,
-- an exclusion matches no coverage point, or its text is no longer in the file.
+- an exclusion matches no coverage point, or its text is no longer in the file,
+- a cover point of the test plan is missed and has no reason under Missed cover points below,
+- a testbench cover point of the test plan is not in the build.
 
 Building and running
 --------------------
 
-Every model is built with ``--binary --timing --assert --coverage-line --coverage-user --x-initial unique`` from the test's own file list, so the C files of the DPI models are compiled with it. A testbench that calls ``$dumpvars`` is also built with ``--trace``. Lint and style warnings are left to ``make lint``, and other warnings do not stop the build. A model is built once for each testbench, file list and define set, and its tests start as soon as it is built. The arguments of a test list line are mapped as follows.
+Every model is built with ``--binary --timing --assert --coverage-line --coverage-user --x-initial unique`` from the test's own file list, so the C files of the DPI models are compiled with it. A testbench that calls ``$dumpvars`` is also built with ``--trace``. Lint and style warnings are left to ``make lint``, and other warnings do not stop the build. A model is built once for each testbench, file list and define set, and its tests start as soon as it is built. All top-level tests therefore share one model, and ``random_init`` takes its random start state at run time rather than from a build of its own. At least two models build at once, so that the unit models are built and run while the top-level model compiles. The C++ files are compiled with Verilator's own flags and with no machine-specific option such as ``-march=native``, so a model can be run on any x86-64 machine. A generated file above 4 MB is compiled like Verilator's slow files, without optimization. In practice this is the top-level test program, which Verilator turns into a single coroutine of about 200,000 lines. It took most of the former 15-minute build at ``-Os`` and compiles in under a minute of processor time at ``-O0``, and it only drives the host side of the testbench. The arguments of a test list line are mapped as follows.
 
 .. list-table::
    :header-rows: 1
@@ -32,7 +34,7 @@ Every model is built with ``--binary --timing --assert --coverage-line --coverag
 
 The random start state covers the whole model rather than module M alone, and it is drawn from the seed of the line. Without it every variable starts at zero. Note that the two simulators draw different random streams from the same seed, so a coverage run exercises other random cases than ``make test``.
 
-A test passes as in ``make test``: exit status 0, ``TEST PASSED`` in its output and no ``TEST FAILED``. Only passing tests are merged. A test is stopped and failed after 20 minutes (``--timeout``).
+A test passes as in ``make test``: exit status 0, ``TEST PASSED`` in its output and no ``TEST FAILED``. Only passing tests are merged. A test is stopped and failed after 20 minutes of processor time (``--timeout``) or six times that on the wall clock. The limit was on the wall clock alone before, which a loaded or two-core machine can reach in a long test that a quiet machine passes. The testbench's own cycle watchdog still fails a hung test.
 
 Figures
 -------
@@ -58,6 +60,24 @@ Only files under ``rtl/`` count. Testbenches, the SRAM macro models and the C mo
      - sources annotated by ``verilator_coverage``
    * - ``results.txt``, ``tests/``, ``obj/``
      - result, log and coverage file of every test, and the build log of every model
+
+Cover points
+------------
+
+The cover points are listed in the test plan (``verification.rst``, section Cover points), and the script reads their names from that table. Counts come from the merged coverage file, not from ``get_coverage()``, which returns zero under Verilator 5.052. A cover property is found by its label and counted over every instance and testbench. A covergroup point is found by covergroup, coverpoint and bin (``cg_record.status.aborted``), and a row of the plan that names a coverpoint stands for each of its bins. Points of the merged file that the plan does not name are only counted.
+
+A label of a unit that is not in the build is reported as missed with the reason "not in the RTL", and the run goes on. A testbench point that is not in the build fails the run. A point that was built but never hit needs a reason in the table below, and a listed point that is hit is reported so that its row can be removed.
+
+Missed cover points
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - point
+     - reason
+   * - ``cg_record.status.page_overflow``
+     - Page overflow cannot occur at the default configuration, because cube overflow always comes first (``verification.rst``, section Known issues and limits). Only the builder's unit test, which feeds more points than a job may hold, reaches the overflow, and it sees no completion record.
 
 Exclusions
 ----------
@@ -86,7 +106,7 @@ Exclusions
 Results
 -------
 
-The last full run covered 137 tests: all 88 lines of the twelve unit test lists and the 49 lines of the top-level list. 136 passed under Verilator. ``idle_toggle`` failed because Verilator 5.052 dumps the whole model whatever scope is given to ``$dumpvars``, so the test counted the testbench clocks and cycle counters. No signal under ``u_dut`` outside the register block and the Q-Channel logic changed in the idle window of that dump. Its coverage is not merged. A run from scratch takes about 18 minutes on eight otherwise idle cores, 15 of them in building the top-level model, whose test program Verilator compiles into one large function. A second run rebuilds only the models whose sources changed.
+The last full run covered 143 tests: all 88 lines of the twelve unit test lists and the 55 lines of the top-level list, and every one passed under Verilator. ``idle_toggle`` passes now that its toggle count takes only the signals below ``tb_top.u_dut``. It counted no change in the 2,000 idle cycles and 7,429 in 500 cycles of a running job. The run from scratch took 77 minutes with ``JOBS=3`` while other jobs held the eight-core machine at a load average of 45 to 60, and the top-level model took 45 minutes of that to build. Six of the smaller unit models were built by a second process beside the run. A second run rebuilds only the models whose sources changed.
 
 .. list-table:: Coverage by unit, excluded points left out
    :header-rows: 1
@@ -167,7 +187,9 @@ The last full run covered 137 tests: all 88 lines of the twelve unit test lists 
      - 1,543 / 1,550
      - 99.5
 
-``hfps_pkg`` and ``hfps_top`` hold no procedural code and no conditional operator, so they have no points. Taken alone, the unit tests reach 99.9 % of the lines and 99.6 % of the branches of the files they build, and the top-level tests reach 99.9 % and 98.8 % of the whole design. The goal is met, but the run fails while ``idle_toggle`` fails.
+``hfps_pkg`` and ``hfps_top`` hold no procedural code and no conditional operator, so they have no points. The goal is met.
+
+Of the 42 testbench cover points, 41 were hit and ``cg_record.status.page_overflow`` was missed for the reason given above. None of the 24 unit labels is in the RTL yet, so each is reported as missed with the reason "not in the RTL".
 
 The points that no test reaches are listed below with the stimulus that would reach them.
 
