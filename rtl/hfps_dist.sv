@@ -48,6 +48,7 @@ module hfps_dist
   localparam int unsigned SquareBits = 2 * AxisBits;
   localparam int unsigned HighBits = AxisBits - 8;
   localparam int unsigned RecordDepth = 2;
+  localparam int unsigned HalfDistBits = DistBits / 2;
 
   typedef logic [AxisBits-1:0] axis_t;
   typedef logic [SquareBits-1:0] square_t;
@@ -107,11 +108,13 @@ module hfps_dist
   } square_lane_t;
 
   typedef struct packed {
-    logic [SquareBits:0] sxy;
-    square_t             sz;
-    index_t              index;
-    coord_t              pos;
-    dist_t               dval;
+    logic [HalfDistBits-1:0] partial_high;
+    logic [HalfDistBits-1:0] carry_high;
+    logic [HalfDistBits:0]   low;
+    logic [HalfDistBits:0]   low_plus;
+    index_t                  index;
+    coord_t                  pos;
+    dist_t                   dval;
   } sum_lane_t;
 
   typedef struct packed {
@@ -159,6 +162,10 @@ module hfps_dist
 
   function automatic square_t combine(partial_t p);
     return (square_t'(p.high_high) << 16) + (square_t'(p.high_low) << 9) + square_t'(p.low_low);
+  endfunction
+
+  function automatic square_t majority(square_t a, square_t b, square_t c);
+    return (a & b) | (a & c) | (b & c);
   endfunction
 
   function automatic node_t max_node(node_t a, node_t b);
@@ -328,10 +335,17 @@ module hfps_dist
     end
   end
 
-  // x plus y
+  // three squares to sum and carry, then the low half of the add
   logic                      sum_valid_q;
   page_info_t                sum_info_q;
   sum_lane_t  [NumLanes-1:0] sum_q;
+  dist_t      [NumLanes-1:0] partial;
+  dist_t      [NumLanes-1:0] carry;
+
+  for (genvar i = 0; i < NumLanes; i++) begin : g_carry_save
+    assign partial[i] = dist_t'(square_q[i].sx ^ square_q[i].sy ^ square_q[i].sz);
+    assign carry[i]   = dist_t'(majority(square_q[i].sx, square_q[i].sy, square_q[i].sz) << 1);
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -347,8 +361,12 @@ module hfps_dist
     if (run && square_valid_q) begin
       sum_info_q <= square_info_q;
       for (int i = 0; i < NumLanes; i++) begin
-        sum_q[i].sxy <= {1'b0, square_q[i].sx} + {1'b0, square_q[i].sy};
-        sum_q[i].sz <= square_q[i].sz;
+        sum_q[i].partial_high <= partial[i][DistBits-1:HalfDistBits];
+        sum_q[i].carry_high <= carry[i][DistBits-1:HalfDistBits];
+        sum_q[i].low <= (HalfDistBits + 1)'(partial[i][HalfDistBits-1:0])
+            + (HalfDistBits + 1)'(carry[i][HalfDistBits-1:0]);
+        sum_q[i].low_plus <= (HalfDistBits + 1)'(partial[i][HalfDistBits-1:0])
+            + (HalfDistBits + 1)'(carry[i][HalfDistBits-1:0]) + 1'b1;
         sum_q[i].index <= square_q[i].index;
         sum_q[i].pos <= square_q[i].pos;
         sum_q[i].dval <= square_q[i].dval;
@@ -356,7 +374,7 @@ module hfps_dist
     end
   end
 
-  // plus z, with and without the bias of one
+  // high half, with and without the bias of one
   logic                      dist_valid_q;
   page_info_t                dist_info_q;
   dist_lane_t [NumLanes-1:0] dist_q;
@@ -375,8 +393,15 @@ module hfps_dist
     if (run && sum_valid_q) begin
       dist_info_q <= sum_info_q;
       for (int i = 0; i < NumLanes; i++) begin
-        dist_q[i].distance <= dist_t'(sum_q[i].sxy) + dist_t'(sum_q[i].sz);
-        dist_q[i].dist_plus <= dist_t'(sum_q[i].sxy) + dist_t'(sum_q[i].sz) + dist_t'(1);
+        dist_q[i].distance <= {
+          sum_q[i].partial_high + sum_q[i].carry_high + HalfDistBits'(sum_q[i].low[HalfDistBits]),
+          sum_q[i].low[HalfDistBits-1:0]
+        };
+        dist_q[i].dist_plus <= {
+          sum_q[i].partial_high + sum_q[i].carry_high
+              + HalfDistBits'(sum_q[i].low_plus[HalfDistBits]),
+          sum_q[i].low_plus[HalfDistBits-1:0]
+        };
         dist_q[i].index <= sum_q[i].index;
         dist_q[i].pos <= sum_q[i].pos;
         dist_q[i].dval <= sum_q[i].dval;
