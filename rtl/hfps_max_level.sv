@@ -26,8 +26,32 @@ module hfps_max_level
 
   typedef logic [WordBits-1:0] word_t;
 
+  localparam int unsigned ChunkBits = 7;
+  localparam int unsigned Chunks = (KeyBits + ChunkBits - 1) / ChunkBits;
+
+  // Synthesis builds a wide magnitude compare as one ripple chain, about 1.3 ns at the
+  // slow corner for a key, so the keys are compared in short chunks that are then merged.
+  function automatic logic greater(key_t a, key_t b);
+    logic [Chunks*ChunkBits-1:0] wide_a;
+    logic [Chunks*ChunkBits-1:0] wide_b;
+    logic [Chunks-1:0] chunk_greater;
+    logic [Chunks-1:0] chunk_equal;
+    logic result;
+    wide_a = (Chunks * ChunkBits)'(a);
+    wide_b = (Chunks * ChunkBits)'(b);
+    for (int k = 0; k < Chunks; k++) begin
+      chunk_greater[k] = wide_a[k*ChunkBits+:ChunkBits] > wide_b[k*ChunkBits+:ChunkBits];
+      chunk_equal[k]   = wide_a[k*ChunkBits+:ChunkBits] == wide_b[k*ChunkBits+:ChunkBits];
+    end
+    result = 1'b0;
+    for (int k = 0; k < Chunks; k++) begin
+      result = chunk_greater[k] || (chunk_equal[k] && result);
+    end
+    return result;
+  endfunction
+
   function automatic key_t max_key(key_t a, key_t b);
-    return (b > a) ? b : a;
+    return greater(b, a) ? b : a;
   endfunction
 
   // clear walks every word of every bank at once
@@ -181,6 +205,11 @@ module hfps_max_level
     end
   end
 
+  // The quarter stage also compares every key that can win one quarter with every key
+  // that can win its neighbour, so the pair stage only selects a registered result.
+  logic [Lanes/4-1:0] quarter_pick_q;
+  logic [Lanes/8-1:0][1:0][1:0] cross_q;
+
   always_ff @(posedge clk_i) begin
     if (pop) begin
       read_word_q <= head_word;
@@ -198,13 +227,22 @@ module hfps_max_level
     if (half_valid_q) begin
       quarter_word_q <= half_word_q;
       for (int i = 0; i < Lanes / 4; i++) begin
+        quarter_pick_q[i] <= greater(half_q[2*i+1], half_q[2*i]);
         quarter_q[i] <= max_key(half_q[2*i], half_q[2*i+1]);
+      end
+      for (int i = 0; i < Lanes / 8; i++) begin
+        for (int left = 0; left < 2; left++) begin
+          for (int right = 0; right < 2; right++) begin
+            cross_q[i][left][right] <= greater(half_q[4*i+2+right], half_q[4*i+left]);
+          end
+        end
       end
     end
     if (quarter_valid_q) begin
       pair_word_q <= quarter_word_q;
       for (int i = 0; i < Lanes / 8; i++) begin
-        pair_q[i] <= max_key(quarter_q[2*i], quarter_q[2*i+1]);
+        pair_q[i] <= cross_q[i][quarter_pick_q[2*i]][quarter_pick_q[2*i+1]] ? quarter_q[2*i+1]
+                                                                           : quarter_q[2*i];
       end
     end
   end
