@@ -43,7 +43,8 @@ module hfps_ingest
   localparam int unsigned CreditBits = BufPtrBits + 1;
   localparam int unsigned BurstBeats = 16;
   localparam int unsigned BeatBytesLog = 5;
-  localparam int unsigned PageBeats = 4096 >> BeatBytesLog;
+  localparam int unsigned PageLog = 12;
+  localparam int unsigned PageBeats = (1 << PageLog) >> BeatBytesLog;
   localparam int unsigned BeatCountBits = CountBits;
   localparam int unsigned OutDepth = 8;
   localparam int unsigned OutCountBits = $clog2(OutDepth + 1);
@@ -85,6 +86,9 @@ module hfps_ingest
   logic        [   CreditBits-1:0] credit_q;
   logic        [     CreditBits:0] outstanding_q;
   logic        [BeatCountBits-1:0] beats_total;
+  logic                            started_q;
+  logic        [   Addr-1:PageLog] page_next_q;
+  logic        [        PageLog:0] offset_next;
 
   // beat buffer
   logic                            beat_take;
@@ -160,8 +164,8 @@ module hfps_ingest
   assign cmd_ready_o = discard_i || ((state_q == StIdle) && !req_valid_q && (outstanding_q == '0)
                                      && !done_q);
   assign cmd_fire = cmd_valid_i && cmd_ready_o && !discard_i;
-  assign beats_total = (cmd_i.format == FmtInt16) ? BeatCountBits'(({2'b0, cmd_i.count} + 20'd3) >> 2)
-                                                   : BeatCountBits'(({1'b0, cmd_i.count} + 19'd1) >> 1);
+  assign beats_total = int16_q ? BeatCountBits'(({2'b0, count_q} + 20'd3) >> 2)
+                               : BeatCountBits'(({1'b0, count_q} + 19'd1) >> 1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -220,6 +224,21 @@ module hfps_ingest
   assign req_load = running && burst_valid_q && !req_valid_q && (credit_q >= CreditBits'(burst_q));
   assign req_fire = req_valid_q && rd_req_ready_i;
 
+  // A burst ends at most on the next 4 KiB boundary, so only the page offset is added and
+  // the page number steps from a copy that is formed while the next burst is sized.
+  assign offset_next = (PageLog + 1)'(next_addr_q[PageLog-1:0]) + (PageLog + 1)'({burst_q, 5'b0});
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      page_next_q <= '0;
+      started_q   <= 1'b0;
+    end else begin
+      page_next_q <= next_addr_q[Addr-1:PageLog] + 1'b1;
+      started_q   <= cmd_fire;
+    end
+  end
+
+  // the beat count is taken from the registered command a cycle after it is accepted
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       next_addr_q   <= '0;
@@ -232,14 +251,18 @@ module hfps_ingest
     end else begin
       if (cmd_fire) begin
         next_addr_q   <= cmd_i.addr;
-        beats_left_q  <= beats_total;
+        beats_left_q  <= '0;
         burst_valid_q <= 1'b0;
       end else if (discard_i) begin
         beats_left_q  <= '0;
         burst_valid_q <= 1'b0;
+      end else if (started_q) begin
+        beats_left_q <= beats_total;
       end else if (req_load) begin
-        next_addr_q   <= next_addr_q + Addr'({burst_q, 5'b0});
-        beats_left_q  <= beats_left_q - BeatCountBits'(burst_q);
+        next_addr_q <= {
+          offset_next[PageLog] ? page_next_q : next_addr_q[Addr-1:PageLog], offset_next[PageLog-1:0]
+        };
+        beats_left_q <= beats_left_q - BeatCountBits'(burst_q);
         burst_valid_q <= 1'b0;
       end else if (running && !burst_valid_q && (beats_left_q != '0)) begin
         burst_q       <= burst;
@@ -559,6 +582,11 @@ module hfps_ingest
   assert property (@(posedge clk_i) disable iff (!rst_ni) pt_valid_o |-> !$isunknown(pt_o));
   a_done_pulse :
   assert property (@(posedge clk_i) disable iff (!rst_ni) done_o |=> !done_o);
+  a_page_next :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    req_load |-> page_next_q == next_addr_q[Addr-1:PageLog] + 1'b1);
+  a_drained_stays :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) discard_i && !busy_o |=> !rd_req_valid_o);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 
