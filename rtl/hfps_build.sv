@@ -719,6 +719,11 @@ module hfps_build
   assert property (@(posedge clk_i) disable iff (!rst_ni) pt_valid_i |-> !$isunknown(pt_i));
   a_done_pulse :
   assert property (@(posedge clk_i) disable iff (!rst_ni) done_o |=> !done_o);
+  a_drained_stays :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    discard_i && !busy_o |=> !wr_req_valid_o && !wr_dat_valid_o);
+  a_split_decoded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cmd_fire |=> !s1_valid_q);
   a_fault_holds :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     fault_o && !clear_i && !cmd_fire |=> fault_o);

@@ -17,21 +17,26 @@ module hfps_build_morton
   localparam int unsigned Rounds = 8;
   localparam int unsigned ShiftBits = 4;
 
+  // The split is registered on the command and decoded a cycle later, before the
+  // first point of the job can reach stage 1, to keep the decode off the command port.
+  split_t                 split_q;
+  logic                   decode_q;
+
   // code bit c takes the coordinate bits selected by row c
-  logic [    XBits-1:0] select_x_q[CUBE_BITS];
-  logic [    YBits-1:0] select_y_q[CUBE_BITS];
-  logic [    ZBits-1:0] select_z_q[CUBE_BITS];
-  logic [    XBits-1:0] select_x_d[CUBE_BITS];
-  logic [    YBits-1:0] select_y_d[CUBE_BITS];
-  logic [    ZBits-1:0] select_z_d[CUBE_BITS];
+  logic   [    XBits-1:0] select_x_q[CUBE_BITS];
+  logic   [    YBits-1:0] select_y_q[CUBE_BITS];
+  logic   [    ZBits-1:0] select_z_q[CUBE_BITS];
+  logic   [    XBits-1:0] select_x_d[CUBE_BITS];
+  logic   [    YBits-1:0] select_y_d[CUBE_BITS];
+  logic   [    ZBits-1:0] select_z_d[CUBE_BITS];
 
   // in-cube offset of each axis, masked then shifted down to 8 bits
-  logic [    XBits-1:0] mask_x_q;
-  logic [    YBits-1:0] mask_y_q;
-  logic [    ZBits-1:0] mask_z_q;
-  logic [ShiftBits-1:0] shift_x_q;
-  logic [ShiftBits-1:0] shift_y_q;
-  logic [ShiftBits-1:0] shift_z_q;
+  logic   [    XBits-1:0] mask_x_q;
+  logic   [    YBits-1:0] mask_y_q;
+  logic   [    ZBits-1:0] mask_z_q;
+  logic   [ShiftBits-1:0] shift_x_q;
+  logic   [ShiftBits-1:0] shift_y_q;
+  logic   [ShiftBits-1:0] shift_z_q;
 
   function automatic int unsigned inner_bits(input int unsigned width, input int unsigned split);
     return (split >= width) ? 0 : width - split;
@@ -41,38 +46,68 @@ module hfps_build_morton
     return (inner > BoxBits) ? ShiftBits'(inner - BoxBits) : '0;
   endfunction
 
+  // rounds before this one in which an axis gives a bit
+  function automatic int unsigned taken(input int unsigned round, input int unsigned split,
+                                        input int unsigned width);
+    int unsigned first;
+    int unsigned last;
+    first = (split > width) ? split - width : 0;
+    last  = (round < split) ? round : split;
+    return (last > first) ? last - first : 0;
+  endfunction
+
+  // Each row is formed directly from the rounds that precede it, because the
+  // running position count of a sequential decode is too deep for one cycle.
   always_comb begin
-    int unsigned position;
     int unsigned sx;
     int unsigned sy;
     int unsigned sz;
-    sx = int'(split_i.sx);
-    sy = int'(split_i.sy);
-    sz = int'(split_i.sz);
-    position = 0;
-    for (int unsigned c = 0; c < CUBE_BITS; c++) begin
-      select_x_d[c] = '0;
-      select_y_d[c] = '0;
-      select_z_d[c] = '0;
-    end
+    int unsigned preceding;
+    logic [Rounds-1:0] in_x;
+    logic [Rounds-1:0] in_y;
+    logic [Rounds-1:0] in_z;
+    int unsigned position_x[Rounds];
+    int unsigned position_y[Rounds];
+    int unsigned position_z[Rounds];
+    logic [Rounds-1:0] hit_x;
+    logic [Rounds-1:0] hit_y;
+    logic [Rounds-1:0] hit_z;
+    sx = int'(split_q.sx);
+    sy = int'(split_q.sy);
+    sz = int'(split_q.sz);
+
+    // code position of every axis in every round
     for (int unsigned round = 0; round < Rounds; round++) begin
-      if (round < sx && round + XBits >= sx) begin
-        if (position < CUBE_BITS) begin
-          select_x_d[position][round+XBits-sx] = 1'b1;
-        end
-        position++;
+      in_x[round] = (round < sx) && (round + XBits >= sx);
+      in_y[round] = (round < sy) && (round + YBits >= sy);
+      in_z[round] = (round < sz) && (round + ZBits >= sz);
+      preceding = taken(round, sx, XBits) + taken(round, sy, YBits) + taken(round, sz, ZBits);
+      position_x[round] = preceding;
+      position_y[round] = preceding + int'(in_x[round]);
+      position_z[round] = preceding + int'(in_x[round]) + int'(in_y[round]);
+    end
+
+    // round r lands on coordinate bit r + width - split
+    for (int unsigned c = 0; c < CUBE_BITS; c++) begin
+      for (int unsigned round = 0; round < Rounds; round++) begin
+        hit_x[round] = in_x[round] && (position_x[round] == c);
+        hit_y[round] = in_y[round] && (position_y[round] == c);
+        hit_z[round] = in_z[round] && (position_z[round] == c);
       end
-      if (round < sy && round + YBits >= sy) begin
-        if (position < CUBE_BITS) begin
-          select_y_d[position][round+YBits-sy] = 1'b1;
-        end
-        position++;
-      end
-      if (round < sz && round + ZBits >= sz) begin
-        if (position < CUBE_BITS) begin
-          select_z_d[position][round+ZBits-sz] = 1'b1;
-        end
-        position++;
+      select_x_d[c] = XBits'({hit_x, XBits'(0)} >> sx);
+      select_y_d[c] = YBits'({hit_y, YBits'(0)} >> sy);
+      select_z_d[c] = ZBits'({hit_z, ZBits'(0)} >> sz);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      split_q  <= '0;
+      decode_q <= 1'b0;
+    end else begin
+      decode_q <= load_i;
+      if (load_i) begin
+        split_q <= split_i;
       end
     end
   end
@@ -90,18 +125,18 @@ module hfps_build_morton
       shift_x_q <= '0;
       shift_y_q <= '0;
       shift_z_q <= '0;
-    end else if (load_i) begin
+    end else if (decode_q) begin
       for (int unsigned c = 0; c < CUBE_BITS; c++) begin
         select_x_q[c] <= select_x_d[c];
         select_y_q[c] <= select_y_d[c];
         select_z_q[c] <= select_z_d[c];
       end
-      mask_x_q  <= XBits'((1 << inner_bits(XBits, int'(split_i.sx))) - 1);
-      mask_y_q  <= YBits'((1 << inner_bits(YBits, int'(split_i.sy))) - 1);
-      mask_z_q  <= ZBits'((1 << inner_bits(ZBits, int'(split_i.sz))) - 1);
-      shift_x_q <= box_shift(inner_bits(XBits, int'(split_i.sx)));
-      shift_y_q <= box_shift(inner_bits(YBits, int'(split_i.sy)));
-      shift_z_q <= box_shift(inner_bits(ZBits, int'(split_i.sz)));
+      mask_x_q  <= XBits'((1 << inner_bits(XBits, int'(split_q.sx))) - 1);
+      mask_y_q  <= YBits'((1 << inner_bits(YBits, int'(split_q.sy))) - 1);
+      mask_z_q  <= ZBits'((1 << inner_bits(ZBits, int'(split_q.sz))) - 1);
+      shift_x_q <= box_shift(inner_bits(XBits, int'(split_q.sx)));
+      shift_y_q <= box_shift(inner_bits(YBits, int'(split_q.sy)));
+      shift_z_q <= box_shift(inner_bits(ZBits, int'(split_q.sz)));
     end
   end
 
