@@ -49,6 +49,8 @@ module hfps_build_write
   localparam int unsigned PageDistShift = 6;
   localparam int unsigned BeatShift = 5;
   localparam int unsigned PadBits = SlotBits - $bits(point_t);
+  localparam int unsigned CoordLowBits = BeatShift + PAGE_BITS + BeatBits;
+  localparam int unsigned DistLowBits = PageDistShift + PAGE_BITS;
 
   typedef struct packed {
     logic [PAGE_BITS-1:0] page;
@@ -69,20 +71,21 @@ module hfps_build_write
   logic       [SlotLaneBits-1:0] lane;
 
   // coordinate beats, address side and data side read separately
-  beat_addr_t                    coord_addr_q       [QUEUE_DEPTH];
+  logic       [   ADDR_BITS-1:0] coord_addr_q       [QUEUE_DEPTH];
   beat_data_t                    coord_data_q       [QUEUE_DEPTH];
   logic       [       PtrBits:0] coord_wr_q;
   logic       [       PtrBits:0] coord_aw_q;
   logic       [       PtrBits:0] coord_w_q;
   logic                          coord_addr_pending;
-  beat_addr_t                    coord_aw_head;
+  logic       [   ADDR_BITS-1:0] coord_aw_head;
   beat_data_t                    coord_w_head;
 
   // distance records
   logic                          dist_push;
+  logic       [   ADDR_BITS-1:0] dist_push_addr;
   logic                          dist_valid;
   logic                          dist_pop;
-  logic       [   PAGE_BITS-1:0] dist_page;
+  logic       [   ADDR_BITS-1:0] dist_addr;
   logic       [    UsedBits-1:0] dist_count;
   logic                          dist_room;
   logic                          order_room;
@@ -143,9 +146,43 @@ module hfps_build_write
   assign coord_w_head = coord_data_q[coord_w_q[PtrBits-1:0]];
   assign coord_used_o = coord_wr_q - coord_w_q;
 
+  // base addresses with their upper part stepped by one
+  logic [ADDR_BITS-1:CoordLowBits] coord_high_next_q;
+  logic [ADDR_BITS-1:DistLowBits] dist_high_next_q;
+  logic [CoordLowBits:0] coord_low;
+  logic [DistLowBits:0] dist_low;
+  logic [ADDR_BITS-1:0] coord_push_addr;
+
+  // Beat addresses are formed when a beat is queued, so that no adder lies between the
+  // queue pointers and the address register. Only the low part of a base is added, and
+  // the carry takes the upper part from a copy stepped by one, which is ready long before
+  // the first beat of a job because the bases only change with a new command.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      coord_high_next_q <= '0;
+      dist_high_next_q  <= '0;
+    end else begin
+      coord_high_next_q <= coord_base_i[ADDR_BITS-1:CoordLowBits] + 1'b1;
+      dist_high_next_q  <= dist_base_i[ADDR_BITS-1:DistLowBits] + 1'b1;
+    end
+  end
+
+  assign coord_low = (CoordLowBits + 1)'(coord_base_i[CoordLowBits-1:0])
+                   + ((CoordLowBits + 1)'(open_addr_q) << BeatShift);
+  assign coord_push_addr = {
+    coord_low[CoordLowBits] ? coord_high_next_q : coord_base_i[ADDR_BITS-1:CoordLowBits],
+    coord_low[CoordLowBits-1:0]
+  };
+  assign dist_low = (DistLowBits + 1)'(dist_base_i[DistLowBits-1:0])
+                  + ((DistLowBits + 1)'(slot_page_i) << PageDistShift);
+  assign dist_push_addr = {
+    dist_low[DistLowBits] ? dist_high_next_q : dist_base_i[ADDR_BITS-1:DistLowBits],
+    dist_low[DistLowBits-1:0]
+  };
+
   always_ff @(posedge clk_i) begin
     if (close && !discard_i) begin
-      coord_addr_q[coord_wr_q[PtrBits-1:0]] <= open_addr_q;
+      coord_addr_q[coord_wr_q[PtrBits-1:0]] <= coord_push_addr;
       coord_data_q[coord_wr_q[PtrBits-1:0]] <= open_data_q;
     end
   end
@@ -179,7 +216,7 @@ module hfps_build_write
   assign dist_push = page_new_i && !discard_i;
 
   hfps_fifo #(
-      .T    (logic [PAGE_BITS-1:0]),
+      .T    (logic [ADDR_BITS-1:0]),
       .DEPTH(QUEUE_DEPTH)
   ) u_dist (
       .clk_i      (clk_i),
@@ -187,10 +224,10 @@ module hfps_build_write
       .flush_i    (flush_i || discard_i),
       .in_valid_i (dist_push),
       .in_ready_o (dist_room),
-      .in_data_i  (slot_page_i),
+      .in_data_i  (dist_push_addr),
       .out_valid_o(dist_valid),
       .out_ready_i(dist_pop),
-      .out_data_o (dist_page),
+      .out_data_o (dist_addr),
       .count_o    (dist_count)
   );
 
@@ -213,11 +250,7 @@ module hfps_build_write
     end else if (aw_load) begin
       aw_valid_q <= 1'b1;
       aw_dist_q  <= pick_dist;
-      if (pick_dist) begin
-        aw_addr_q <= dist_base_i + (ADDR_BITS'(dist_page) << PageDistShift);
-      end else begin
-        aw_addr_q <= coord_base_i + (ADDR_BITS'({coord_aw_head.page, coord_aw_head.beat}) << BeatShift);
-      end
+      aw_addr_q  <= pick_dist ? dist_addr : coord_aw_head;
     end else if (aw_fire) begin
       aw_valid_q <= 1'b0;
     end
@@ -309,6 +342,11 @@ module hfps_build_write
   assert property (@(posedge clk_i) disable iff (!rst_ni) wr_rsp_valid_i |-> pending_q != '0);
   a_rsp_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) wr_rsp_valid_i |-> !$isunknown(wr_rsp_i));
+  a_high_next :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (close && !discard_i || dist_push)
+    |-> coord_high_next_q == coord_base_i[ADDR_BITS-1:CoordLowBits] + 1'b1
+        && dist_high_next_q == dist_base_i[ADDR_BITS-1:DistLowBits] + 1'b1);
   a_no_4k_cross :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     wr_req_valid_o |-> (wr_req_o.addr[11:BeatShift] != '1) || (wr_req_o.len == '0));
