@@ -250,11 +250,25 @@ module hfps_regs
 
   // descriptor fetch
   logic [BusAddrBits-1:0] fetch_addr;
+  logic [  IndexBits-1:0] cring_next_q;
+  logic                   cring_fresh_q;
+
+  // The next producer index is registered to keep the wrap off the fetch start. It lags
+  // a change of the producer index or the ring size by a cycle, so no fetch starts then.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cring_next_q  <= '0;
+      cring_fresh_q <= 1'b0;
+    end else begin
+      cring_next_q  <= ring_next(cring_prod_q, cring_size_q);
+      cring_fresh_q <= !cpl_done_i && !(wr_valid && hit(wr_addr, RegCringSize));
+    end
+  end
 
   assign fetch_addr = {dring_base_hi_q, dring_base_lo_q, DescShift'(0)}
                     + BusAddrBits'({dring_cons_q, DescShift'(0)});
   assign halted = cpl_error_q;
-  assign cring_free = ring_next(cring_prod_q, cring_size_q) != cring_cons_q;
+  assign cring_free = cring_fresh_q && (cring_next_q != cring_cons_q);
   assign fetch_start = !fetch_busy && !job_open_q && !job_active_i && !halted && !fetch_block_i
                     && (dring_prod_q != dring_cons_q) && cring_free && !dbg_busy;
   assign job_take = job_valid_o && job_ready_i;
@@ -566,6 +580,10 @@ module hfps_regs
   a_fetch_one_job :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     fetch_start |-> !job_open_q && !job_active_i);
+  a_cring_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cring_free |-> ring_next(
+      cring_prod_q, cring_size_q
+  ) != cring_cons_q);
   a_cpl_for_job :
   assert property (@(posedge clk_i) disable iff (!rst_ni) cpl_done_i |-> job_open_q);
   a_job_stable :
