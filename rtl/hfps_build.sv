@@ -116,6 +116,7 @@ module hfps_build
   logic        [              BoxBits-1:0] off_x;
   logic        [              BoxBits-1:0] off_y;
   logic        [              BoxBits-1:0] off_z;
+  logic                                    split_busy;
 
   // stage 2, occupancy read
   logic                                    s2_valid_q;
@@ -272,7 +273,7 @@ module hfps_build
                      + StageBits'(w_valid_q);
   assign advance = s1_valid_q && ((ptrq_count_q == '0) || ((ptrq_count_q == PtrQueueBits'(1))
                                                            && !s2_valid_q));
-  assign pt_ready_o = discard_i || (running && !in_done_q && (!s1_valid_q || advance)
+  assign pt_ready_o = discard_i || (running && !split_busy && !in_done_q && (!s1_valid_q || advance)
                      && (32'(coord_used) + 32'(in_flight) + 32'(write_open) + 1 < QueueDepth)
                      && (32'(dist_used) + 32'(in_flight) + 1 < QueueDepth));
   assign take = pt_valid_i && pt_ready_o && running && !discard_i;
@@ -322,7 +323,8 @@ module hfps_build
       .code_o    (code),
       .offset_x_o(off_x),
       .offset_y_o(off_y),
-      .offset_z_o(off_z)
+      .offset_z_o(off_z),
+      .busy_o    (split_busy)
   );
 
   // pipeline valids
@@ -723,7 +725,7 @@ module hfps_build
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     discard_i && !busy_o |=> !wr_req_valid_o && !wr_dat_valid_o);
   a_split_decoded :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) cmd_fire |=> !s1_valid_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cmd_fire |=> !s1_valid_q [* 2]);
   a_fault_holds :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     fault_o && !clear_i && !cmd_fire |=> fault_o);

@@ -11,32 +11,50 @@ module hfps_build_morton
     output logic   [CUBE_BITS-1:0] code_o,
     output logic   [  BoxBits-1:0] offset_x_o,
     output logic   [  BoxBits-1:0] offset_y_o,
-    output logic   [  BoxBits-1:0] offset_z_o
+    output logic   [  BoxBits-1:0] offset_z_o,
+    output logic                   busy_o
 );
 
   localparam int unsigned Rounds = 8;
   localparam int unsigned ShiftBits = 4;
+  localparam int unsigned PositionBits = $clog2(3 * Rounds + 1);
 
-  // The split is registered on the command and decoded a cycle later, before the
-  // first point of the job can reach stage 1, to keep the decode off the command port.
-  split_t                 split_q;
-  logic                   decode_q;
+  typedef logic [PositionBits-1:0] position_t;
+
+  // The split is registered on the command and decoded in two more cycles, the code
+  // position of every round first and the selects from them. Intake waits for the
+  // first of these cycles, so no point reaches stage 1 before its selects.
+  split_t                    split_q;
+  logic                      decode_q;
+  logic                      rows_q;
+  logic      [   Rounds-1:0] in_x_q;
+  logic      [   Rounds-1:0] in_y_q;
+  logic      [   Rounds-1:0] in_z_q;
+  position_t                 position_x_q[   Rounds];
+  position_t                 position_y_q[   Rounds];
+  position_t                 position_z_q[   Rounds];
+  logic      [   Rounds-1:0] in_x_d;
+  logic      [   Rounds-1:0] in_y_d;
+  logic      [   Rounds-1:0] in_z_d;
+  position_t                 position_x_d[   Rounds];
+  position_t                 position_y_d[   Rounds];
+  position_t                 position_z_d[   Rounds];
 
   // code bit c takes the coordinate bits selected by row c
-  logic   [    XBits-1:0] select_x_q[CUBE_BITS];
-  logic   [    YBits-1:0] select_y_q[CUBE_BITS];
-  logic   [    ZBits-1:0] select_z_q[CUBE_BITS];
-  logic   [    XBits-1:0] select_x_d[CUBE_BITS];
-  logic   [    YBits-1:0] select_y_d[CUBE_BITS];
-  logic   [    ZBits-1:0] select_z_d[CUBE_BITS];
+  logic      [    XBits-1:0] select_x_q  [CUBE_BITS];
+  logic      [    YBits-1:0] select_y_q  [CUBE_BITS];
+  logic      [    ZBits-1:0] select_z_q  [CUBE_BITS];
+  logic      [    XBits-1:0] select_x_d  [CUBE_BITS];
+  logic      [    YBits-1:0] select_y_d  [CUBE_BITS];
+  logic      [    ZBits-1:0] select_z_d  [CUBE_BITS];
 
   // in-cube offset of each axis, masked then shifted down to 8 bits
-  logic   [    XBits-1:0] mask_x_q;
-  logic   [    YBits-1:0] mask_y_q;
-  logic   [    ZBits-1:0] mask_z_q;
-  logic   [ShiftBits-1:0] shift_x_q;
-  logic   [ShiftBits-1:0] shift_y_q;
-  logic   [ShiftBits-1:0] shift_z_q;
+  logic      [    XBits-1:0] mask_x_q;
+  logic      [    YBits-1:0] mask_y_q;
+  logic      [    ZBits-1:0] mask_z_q;
+  logic      [ShiftBits-1:0] shift_x_q;
+  logic      [ShiftBits-1:0] shift_y_q;
+  logic      [ShiftBits-1:0] shift_z_q;
 
   function automatic int unsigned inner_bits(input int unsigned width, input int unsigned split);
     return (split >= width) ? 0 : width - split;
@@ -46,57 +64,47 @@ module hfps_build_morton
     return (inner > BoxBits) ? ShiftBits'(inner - BoxBits) : '0;
   endfunction
 
-  // rounds before this one in which an axis gives a bit
-  function automatic int unsigned taken(input int unsigned round, input int unsigned split,
-                                        input int unsigned width);
-    int unsigned first;
-    int unsigned last;
-    first = (split > width) ? split - width : 0;
-    last  = (round < split) ? round : split;
-    return (last > first) ? last - first : 0;
-  endfunction
-
-  // Each row is formed directly from the rounds that precede it, because the
-  // running position count of a sequential decode is too deep for one cycle.
+  // code position of every axis in every round
   always_comb begin
-    int unsigned sx;
-    int unsigned sy;
-    int unsigned sz;
-    int unsigned preceding;
-    logic [Rounds-1:0] in_x;
-    logic [Rounds-1:0] in_y;
-    logic [Rounds-1:0] in_z;
-    int unsigned position_x[Rounds];
-    int unsigned position_y[Rounds];
-    int unsigned position_z[Rounds];
+    position_t preceding;
+    preceding = '0;
+    for (int unsigned round = 0; round < Rounds; round++) begin
+      in_x_d[round] = (round < split_q.sx) && (round + XBits >= split_q.sx);
+      in_y_d[round] = (round < split_q.sy) && (round + YBits >= split_q.sy);
+      in_z_d[round] = (round < split_q.sz) && (round + ZBits >= split_q.sz);
+      position_x_d[round] = preceding;
+      position_y_d[round] = preceding + position_t'(in_x_d[round]);
+      position_z_d[round] = preceding + position_t'(in_x_d[round]) + position_t'(in_y_d[round]);
+      preceding = preceding + position_t'(in_x_d[round]) + position_t'(in_y_d[round])
+                + position_t'(in_z_d[round]);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (decode_q) begin
+      in_x_q       <= in_x_d;
+      in_y_q       <= in_y_d;
+      in_z_q       <= in_z_d;
+      position_x_q <= position_x_d;
+      position_y_q <= position_y_d;
+      position_z_q <= position_z_d;
+    end
+  end
+
+  // round r lands on coordinate bit r + width - split
+  always_comb begin
     logic [Rounds-1:0] hit_x;
     logic [Rounds-1:0] hit_y;
     logic [Rounds-1:0] hit_z;
-    sx = int'(split_q.sx);
-    sy = int'(split_q.sy);
-    sz = int'(split_q.sz);
-
-    // code position of every axis in every round
-    for (int unsigned round = 0; round < Rounds; round++) begin
-      in_x[round] = (round < sx) && (round + XBits >= sx);
-      in_y[round] = (round < sy) && (round + YBits >= sy);
-      in_z[round] = (round < sz) && (round + ZBits >= sz);
-      preceding = taken(round, sx, XBits) + taken(round, sy, YBits) + taken(round, sz, ZBits);
-      position_x[round] = preceding;
-      position_y[round] = preceding + int'(in_x[round]);
-      position_z[round] = preceding + int'(in_x[round]) + int'(in_y[round]);
-    end
-
-    // round r lands on coordinate bit r + width - split
     for (int unsigned c = 0; c < CUBE_BITS; c++) begin
       for (int unsigned round = 0; round < Rounds; round++) begin
-        hit_x[round] = in_x[round] && (position_x[round] == c);
-        hit_y[round] = in_y[round] && (position_y[round] == c);
-        hit_z[round] = in_z[round] && (position_z[round] == c);
+        hit_x[round] = in_x_q[round] && (position_x_q[round] == position_t'(c));
+        hit_y[round] = in_y_q[round] && (position_y_q[round] == position_t'(c));
+        hit_z[round] = in_z_q[round] && (position_z_q[round] == position_t'(c));
       end
-      select_x_d[c] = XBits'({hit_x, XBits'(0)} >> sx);
-      select_y_d[c] = YBits'({hit_y, YBits'(0)} >> sy);
-      select_z_d[c] = ZBits'({hit_z, ZBits'(0)} >> sz);
+      select_x_d[c] = XBits'({hit_x, XBits'(0)} >> split_q.sx);
+      select_y_d[c] = YBits'({hit_y, YBits'(0)} >> split_q.sy);
+      select_z_d[c] = ZBits'({hit_z, ZBits'(0)} >> split_q.sz);
     end
   end
 
@@ -104,8 +112,10 @@ module hfps_build_morton
     if (!rst_ni) begin
       split_q  <= '0;
       decode_q <= 1'b0;
+      rows_q   <= 1'b0;
     end else begin
       decode_q <= load_i;
+      rows_q   <= decode_q;
       if (load_i) begin
         split_q <= split_i;
       end
@@ -125,7 +135,7 @@ module hfps_build_morton
       shift_x_q <= '0;
       shift_y_q <= '0;
       shift_z_q <= '0;
-    end else if (decode_q) begin
+    end else if (rows_q) begin
       for (int unsigned c = 0; c < CUBE_BITS; c++) begin
         select_x_q[c] <= select_x_d[c];
         select_y_q[c] <= select_y_d[c];
@@ -144,6 +154,8 @@ module hfps_build_morton
     assign code_o[c] = |(select_x_q[c] & pos_i.x) || |(select_y_q[c] & pos_i.y)
                        || |(select_z_q[c] & pos_i.z);
   end
+
+  assign busy_o = decode_q;
 
   assign offset_x_o = BoxBits'((pos_i.x & mask_x_q) >> shift_x_q);
   assign offset_y_o = BoxBits'((pos_i.y & mask_y_q) >> shift_y_q);
