@@ -49,6 +49,8 @@ module hfps_dist
   localparam int unsigned HighBits = AxisBits - 8;
   localparam int unsigned RecordDepth = 2;
   localparam int unsigned HalfDistBits = DistBits / 2;
+  localparam int unsigned ChunkBits = 7;
+  localparam int unsigned Chunks = ($bits(key_t) + ChunkBits - 1) / ChunkBits;
 
   typedef logic [AxisBits-1:0] axis_t;
   typedef logic [SquareBits-1:0] square_t;
@@ -168,8 +170,28 @@ module hfps_dist
     return (a & b) | (a & c) | (b & c);
   endfunction
 
+  // a wide compare would be synthesized as one ripple chain, so it is built from chunks
+  function automatic logic greater(key_t a, key_t b);
+    logic [Chunks*ChunkBits-1:0] wide_a;
+    logic [Chunks*ChunkBits-1:0] wide_b;
+    logic [Chunks-1:0] chunk_greater;
+    logic [Chunks-1:0] chunk_equal;
+    logic result;
+    wide_a = (Chunks * ChunkBits)'(a);
+    wide_b = (Chunks * ChunkBits)'(b);
+    for (int k = 0; k < Chunks; k++) begin
+      chunk_greater[k] = wide_a[k*ChunkBits+:ChunkBits] > wide_b[k*ChunkBits+:ChunkBits];
+      chunk_equal[k]   = wide_a[k*ChunkBits+:ChunkBits] == wide_b[k*ChunkBits+:ChunkBits];
+    end
+    result = 1'b0;
+    for (int k = 0; k < Chunks; k++) begin
+      result = chunk_greater[k] || (chunk_equal[k] && result);
+    end
+    return result;
+  endfunction
+
   function automatic node_t max_node(node_t a, node_t b);
-    return (b.key > a.key) ? b : a;
+    return greater(b.key, a.key) ? b : a;
   endfunction
 
   function automatic logic [LaneBits:0] popcount(mask_t m);

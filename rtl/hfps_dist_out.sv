@@ -41,7 +41,30 @@ module hfps_dist_out
     output logic                                  busy_o
 );
 
+  localparam int unsigned ChunkBits = 7;
+  localparam int unsigned Chunks = ($bits(key_t) + ChunkBits - 1) / ChunkBits;
+
   typedef logic [IdxBits-1:0] index_t;
+
+  // a wide compare would be synthesized as one ripple chain, so it is built from chunks
+  function automatic logic greater(key_t a, key_t b);
+    logic [Chunks*ChunkBits-1:0] wide_a;
+    logic [Chunks*ChunkBits-1:0] wide_b;
+    logic [Chunks-1:0] chunk_greater;
+    logic [Chunks-1:0] chunk_equal;
+    logic result;
+    wide_a = (Chunks * ChunkBits)'(a);
+    wide_b = (Chunks * ChunkBits)'(b);
+    for (int k = 0; k < Chunks; k++) begin
+      chunk_greater[k] = wide_a[k*ChunkBits+:ChunkBits] > wide_b[k*ChunkBits+:ChunkBits];
+      chunk_equal[k]   = wide_a[k*ChunkBits+:ChunkBits] == wide_b[k*ChunkBits+:ChunkBits];
+    end
+    result = 1'b0;
+    for (int k = 0; k < Chunks; k++) begin
+      result = chunk_greater[k] || (chunk_equal[k] && result);
+    end
+    return result;
+  endfunction
 
   typedef struct packed {
     tag_t                tag;
@@ -159,7 +182,7 @@ module hfps_dist_out
 
   // every item moves on to the output stage and a dropped one leaves it
   // without a handshake, so the threshold compare only sets a register
-  assign thresh_hit = thresh_i.valid[item_q.tag] && !(item_q.key < thresh_i.key[item_q.tag]);
+  assign thresh_hit = thresh_i.valid[item_q.tag] && !greater(thresh_i.key[item_q.tag], item_q.key);
   assign item_keep = item_q.real_cand && !discard_i && !thresh_hit;
   assign item_to_out = item_valid_q && out_free;
   assign item_free = !item_valid_q || out_free;
