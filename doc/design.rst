@@ -56,16 +56,20 @@ An fp32 coordinate v becomes ``q = round(v * 2^s) - o``, rounded to the nearest 
 
 Admitted points leave on ``pt`` at up to one per cycle (``readback`` = 0) or on ``ctr`` (``readback`` = 1, used to read the sample coordinates back for grouping). ``done_o`` pulses once the last point of the command has been taken downstream, and the three counts are valid from then until the next command.
 
+Under discard no new burst is sized or requested, and a request already presented is held until the memory port takes it. ``busy_o`` is high while the unit runs, while a request is presented, while a requested beat has yet to arrive and while a point waits at the output. Once it is low under discard, no read is presented or owed, and an assertion checks that none follows in the next cycle.
+
 Build (hfps_build)
 ------------------
 
-The builder takes a command (split, start index, the two page regions) and then the admitted points, one per cycle, until ``in_done_i``. Its pipeline has the four stages of the architecture (Morton code, occupancy read, page-table read, allocation and write) in six clock stages, because each SRAM output is registered before it addresses another SRAM: the occupancy read is followed by a stage that registers the bitmap word and pointer, and the page-table read by a stage that registers the entry. Every later stage forwards what a younger point could read stale (bitmap word, cube existence, page-table index, page-table entry with its running box), and the forwarding compares are made one cycle early so that a stage only selects a registered result. A new cube costs one input bubble, which frees the occupancy pointer table's single port.
+The builder takes a command (split, start index, the two page regions) and then the admitted points, one per cycle, until ``in_done_i``. Its pipeline has the four stages of the architecture (Morton code, occupancy read, page-table read, allocation and write) in six clock stages, because each SRAM output is registered before it addresses another SRAM: the occupancy read is followed by a stage that registers the bitmap word and pointer, and the page-table read by a stage that registers the entry. Every later stage forwards what a younger point could read stale (bitmap word, cube existence, page-table index, page-table entry with its running box), and the forwarding compares are made one cycle early so that a stage only selects a registered result. A new cube costs one input bubble, which frees the occupancy pointer table's single port. The split is decoded into the Morton selects in the two cycles after the command is accepted, so the first point is taken no earlier than the second cycle after the command.
 
 The cube coordinate of an axis is the coordinate shifted right by the axis width minus its split (``cx = x >> (15 - sx)``, ``cz = z >> (11 - sz)``). The Morton code takes bits from rounds 0 to 7 in turn; within a round it takes bit ``i`` of cx, then of cy, then of cz, each only while ``i`` is below that axis's split. Bit ``c`` of the code is occupancy bitmap word ``c >> 6``, bit ``c & 63``.
 
 The page table entry holds the head page, the tail page, the tail fill (1 to 16) and the box of the tail page. The box of a page holds, per axis, the smallest and largest in-cube offset of its points, each shifted right by ``max(0, w - s - 8)`` where ``w`` is the axis width and ``s`` its split. A box entry ``(lo, hi)`` with shift ``h`` covers offsets ``lo << h`` to ``((hi + 1) << h) - 1``.
 
 Each point is written to its slot of the page coordinate record, and each new page's distance record is written with all ones. ``done_o`` pulses when every point has been processed and every write has been issued. ``fault_o`` rises as soon as the 8,193rd cube or the 16,385th page is seen, with ``status_o`` naming which. ``start_found_o`` and ``start_o`` give the start point once ``done_o`` has pulsed.
+
+Under discard no new write address is issued and beats whose address has not gone out are dropped. An address already presented is held until the memory port takes it, and every data beat of a burst whose address was taken is still sent. ``busy_o`` is high while a job runs, while an address or a data beat is pending, while a write response is owed, and while the tables are being cleared or serve a debug read. Once it is low under discard, no write address or data beat is pending, and an assertion checks that none follows in the next cycle.
 
 The five tables are read by ``hfps_cube`` through ports with one cycle of latency: data appear in the cycle after the read enable and are valid for that cycle only. These ports are used only while no build runs. Debug reads are served while no job runs or while the job is paused, one response per request.
 
