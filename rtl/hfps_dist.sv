@@ -166,7 +166,7 @@ module hfps_dist
     return (square_t'(p.high_high) << 16) + (square_t'(p.high_low) << 9) + square_t'(p.low_low);
   endfunction
 
-  function automatic square_t majority(square_t a, square_t b, square_t c);
+  function automatic dist_t majority(dist_t a, dist_t b, dist_t c);
     return (a & b) | (a & c) | (b & c);
   endfunction
 
@@ -365,8 +365,10 @@ module hfps_dist
   dist_t      [NumLanes-1:0] carry;
 
   for (genvar i = 0; i < NumLanes; i++) begin : g_carry_save
-    assign partial[i] = dist_t'(square_q[i].sx ^ square_q[i].sy ^ square_q[i].sz);
-    assign carry[i]   = dist_t'(majority(square_q[i].sx, square_q[i].sy, square_q[i].sz) << 1);
+    assign partial[i] = dist_t'(square_q[i].sx) ^ dist_t'(square_q[i].sy) ^ dist_t'(square_q[i].sz);
+    assign carry[i] = majority(
+        dist_t'(square_q[i].sx), dist_t'(square_q[i].sy), dist_t'(square_q[i].sz)
+    ) << 1;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
