@@ -18,35 +18,33 @@ module hfps_build_morton
   localparam int unsigned Rounds = 8;
   localparam int unsigned ShiftBits = 4;
   localparam int unsigned PositionBits = $clog2(3 * Rounds + 1);
+  localparam int unsigned IndexBits = $clog2(XBits);
 
   typedef logic [PositionBits-1:0] position_t;
+  typedef logic [IndexBits-1:0] index_t;
 
-  // The split is registered on the command and decoded in two more cycles, the code
-  // position of every round first and the selects from them. Intake waits for the
-  // first of these cycles, so no point reaches stage 1 before its selects.
+  // The split is registered on the command and decoded in two more cycles, where and
+  // from which coordinate bit each round lands first and the selects from them. Intake
+  // waits for the first of these cycles, so no point reaches stage 1 before its selects.
   split_t                    split_q;
   logic                      decode_q;
   logic                      rows_q;
+
+  // per round, whether an axis gives a bit, the code bit it lands on and its coordinate bit
   logic      [   Rounds-1:0] in_x_q;
   logic      [   Rounds-1:0] in_y_q;
   logic      [   Rounds-1:0] in_z_q;
   position_t                 position_x_q[   Rounds];
   position_t                 position_y_q[   Rounds];
   position_t                 position_z_q[   Rounds];
-  logic      [   Rounds-1:0] in_x_d;
-  logic      [   Rounds-1:0] in_y_d;
-  logic      [   Rounds-1:0] in_z_d;
-  position_t                 position_x_d[   Rounds];
-  position_t                 position_y_d[   Rounds];
-  position_t                 position_z_d[   Rounds];
+  index_t                    bit_x_q     [   Rounds];
+  index_t                    bit_y_q     [   Rounds];
+  index_t                    bit_z_q     [   Rounds];
 
   // code bit c takes the coordinate bits selected by row c
   logic      [    XBits-1:0] select_x_q  [CUBE_BITS];
   logic      [    YBits-1:0] select_y_q  [CUBE_BITS];
   logic      [    ZBits-1:0] select_z_q  [CUBE_BITS];
-  logic      [    XBits-1:0] select_x_d  [CUBE_BITS];
-  logic      [    YBits-1:0] select_y_d  [CUBE_BITS];
-  logic      [    ZBits-1:0] select_z_d  [CUBE_BITS];
 
   // in-cube offset of each axis, masked then shifted down to 8 bits
   logic      [    XBits-1:0] mask_x_q;
@@ -64,49 +62,34 @@ module hfps_build_morton
     return (inner > BoxBits) ? ShiftBits'(inner - BoxBits) : '0;
   endfunction
 
-  // code position of every axis in every round
-  always_comb begin
-    position_t preceding;
-    preceding = '0;
+  // an axis gives a bit in round r while r is below its split, from bit r + width - split
+  function automatic logic gives(input int unsigned round, input logic [AxisSplitBits-1:0] split,
+                                 input int unsigned width);
+    return (32'(split) > round) && (round + width >= 32'(split));
+  endfunction
+
+  // rounds before this one in which an axis gives a bit
+  function automatic position_t taken(
+      input int unsigned round, input logic [AxisSplitBits-1:0] split, input int unsigned width);
+    position_t first;
+    position_t last;
+    first = (32'(split) > width) ? position_t'(32'(split) - width) : '0;
+    last  = (32'(split) > round) ? position_t'(round) : position_t'(split);
+    return (last > first) ? last - first : '0;
+  endfunction
+
+  // coordinate bit b feeds code bit c when some round of the axis lands there from it
+  function automatic logic selected(input logic [Rounds-1:0] in_round,
+                                    input position_t position[Rounds], input index_t index[Rounds],
+                                    input position_t code_bit, input index_t coord_bit);
+    logic hit;
+    hit = 1'b0;
     for (int unsigned round = 0; round < Rounds; round++) begin
-      in_x_d[round] = (round < split_q.sx) && (round + XBits >= split_q.sx);
-      in_y_d[round] = (round < split_q.sy) && (round + YBits >= split_q.sy);
-      in_z_d[round] = (round < split_q.sz) && (round + ZBits >= split_q.sz);
-      position_x_d[round] = preceding;
-      position_y_d[round] = preceding + position_t'(in_x_d[round]);
-      position_z_d[round] = preceding + position_t'(in_x_d[round]) + position_t'(in_y_d[round]);
-      preceding = preceding + position_t'(in_x_d[round]) + position_t'(in_y_d[round])
-                + position_t'(in_z_d[round]);
+      hit = hit || (in_round[round] && (position[round] == code_bit)
+                    && (index[round] == coord_bit));
     end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (decode_q) begin
-      in_x_q       <= in_x_d;
-      in_y_q       <= in_y_d;
-      in_z_q       <= in_z_d;
-      position_x_q <= position_x_d;
-      position_y_q <= position_y_d;
-      position_z_q <= position_z_d;
-    end
-  end
-
-  // round r lands on coordinate bit r + width - split
-  always_comb begin
-    logic [Rounds-1:0] hit_x;
-    logic [Rounds-1:0] hit_y;
-    logic [Rounds-1:0] hit_z;
-    for (int unsigned c = 0; c < CUBE_BITS; c++) begin
-      for (int unsigned round = 0; round < Rounds; round++) begin
-        hit_x[round] = in_x_q[round] && (position_x_q[round] == position_t'(c));
-        hit_y[round] = in_y_q[round] && (position_y_q[round] == position_t'(c));
-        hit_z[round] = in_z_q[round] && (position_z_q[round] == position_t'(c));
-      end
-      select_x_d[c] = XBits'({hit_x, XBits'(0)} >> split_q.sx);
-      select_y_d[c] = YBits'({hit_y, YBits'(0)} >> split_q.sy);
-      select_z_d[c] = ZBits'({hit_z, ZBits'(0)} >> split_q.sz);
-    end
-  end
+    return hit;
+  endfunction
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -122,6 +105,48 @@ module hfps_build_morton
     end
   end
 
+  // rounds
+  always_ff @(posedge clk_i) begin
+    if (decode_q) begin
+      for (int unsigned round = 0; round < Rounds; round++) begin
+        in_x_q[round] <= gives(round, split_q.sx, XBits);
+        in_y_q[round] <= gives(round, split_q.sy, YBits);
+        in_z_q[round] <= gives(round, split_q.sz, ZBits);
+        position_x_q[round] <= taken(
+            round, split_q.sx, XBits
+        ) + taken(
+            round, split_q.sy, YBits
+        ) + taken(
+            round, split_q.sz, ZBits
+        );
+        position_y_q[round] <= taken(
+            round, split_q.sx, XBits
+        ) + taken(
+            round, split_q.sy, YBits
+        ) + taken(
+            round, split_q.sz, ZBits
+        ) + position_t'(gives(
+            round, split_q.sx, XBits
+        ));
+        position_z_q[round] <= taken(
+            round, split_q.sx, XBits
+        ) + taken(
+            round, split_q.sy, YBits
+        ) + taken(
+            round, split_q.sz, ZBits
+        ) + position_t'(gives(
+            round, split_q.sx, XBits
+        )) + position_t'(gives(
+            round, split_q.sy, YBits
+        ));
+        bit_x_q[round] <= index_t'(round + XBits - 32'(split_q.sx));
+        bit_y_q[round] <= index_t'(round + YBits - 32'(split_q.sy));
+        bit_z_q[round] <= index_t'(round + ZBits - 32'(split_q.sz));
+      end
+    end
+  end
+
+  // selects
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int unsigned c = 0; c < CUBE_BITS; c++) begin
@@ -129,18 +154,31 @@ module hfps_build_morton
         select_y_q[c] <= '0;
         select_z_q[c] <= '0;
       end
+    end else if (rows_q) begin
+      for (int unsigned c = 0; c < CUBE_BITS; c++) begin
+        for (int unsigned b = 0; b < XBits; b++) begin
+          select_x_q[c][b] <= selected(in_x_q, position_x_q, bit_x_q, position_t'(c), index_t'(b));
+        end
+        for (int unsigned b = 0; b < YBits; b++) begin
+          select_y_q[c][b] <= selected(in_y_q, position_y_q, bit_y_q, position_t'(c), index_t'(b));
+        end
+        for (int unsigned b = 0; b < ZBits; b++) begin
+          select_z_q[c][b] <= selected(in_z_q, position_z_q, bit_z_q, position_t'(c), index_t'(b));
+        end
+      end
+    end
+  end
+
+  // offsets
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       mask_x_q  <= '0;
       mask_y_q  <= '0;
       mask_z_q  <= '0;
       shift_x_q <= '0;
       shift_y_q <= '0;
       shift_z_q <= '0;
-    end else if (rows_q) begin
-      for (int unsigned c = 0; c < CUBE_BITS; c++) begin
-        select_x_q[c] <= select_x_d[c];
-        select_y_q[c] <= select_y_d[c];
-        select_z_q[c] <= select_z_d[c];
-      end
+    end else if (decode_q) begin
       mask_x_q  <= XBits'((1 << inner_bits(XBits, int'(split_q.sx))) - 1);
       mask_y_q  <= YBits'((1 << inner_bits(YBits, int'(split_q.sy))) - 1);
       mask_z_q  <= ZBits'((1 << inner_bits(ZBits, int'(split_q.sz))) - 1);
