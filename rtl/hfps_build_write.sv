@@ -71,21 +71,21 @@ module hfps_build_write
   logic       [SlotLaneBits-1:0] lane;
 
   // coordinate beats, address side and data side read separately
-  logic       [   ADDR_BITS-1:0] coord_addr_q       [QUEUE_DEPTH];
+  logic       [  CoordLowBits:0] coord_addr_q       [QUEUE_DEPTH];
   beat_data_t                    coord_data_q       [QUEUE_DEPTH];
   logic       [       PtrBits:0] coord_wr_q;
   logic       [       PtrBits:0] coord_aw_q;
   logic       [       PtrBits:0] coord_w_q;
   logic                          coord_addr_pending;
-  logic       [   ADDR_BITS-1:0] coord_aw_head;
+  logic       [  CoordLowBits:0] coord_aw_head;
   beat_data_t                    coord_w_head;
 
   // distance records
   logic                          dist_push;
-  logic       [   ADDR_BITS-1:0] dist_push_addr;
+  logic       [   DistLowBits:0] dist_push_low;
   logic                          dist_valid;
   logic                          dist_pop;
-  logic       [   ADDR_BITS-1:0] dist_addr;
+  logic       [   DistLowBits:0] dist_head_low;
   logic       [    UsedBits-1:0] dist_count;
   logic                          dist_room;
   logic                          order_room;
@@ -105,6 +105,9 @@ module hfps_build_write
   logic                          w_fire;
   logic                          w_last;
   logic                          dist_second_q;
+  logic                          dat_valid_q;
+  wr_dat_t                       dat_q;
+  wr_dat_t                       dat_next;
   logic       [ PendingBits-1:0] pending_q;
 
   assign lane = slot_index_i[SlotLaneBits-1:0];
@@ -149,14 +152,15 @@ module hfps_build_write
   // base addresses with their upper part stepped by one
   logic [ADDR_BITS-1:CoordLowBits] coord_high_next_q;
   logic [ADDR_BITS-1:DistLowBits] dist_high_next_q;
-  logic [CoordLowBits:0] coord_low;
-  logic [DistLowBits:0] dist_low;
-  logic [ADDR_BITS-1:0] coord_push_addr;
+  logic [CoordLowBits:0] coord_push_low;
+  logic [ADDR_BITS-1:0] coord_aw_addr;
+  logic [ADDR_BITS-1:0] dist_aw_addr;
 
-  // Beat addresses are formed when a beat is queued, so that no adder lies between the
-  // queue pointers and the address register. Only the low part of a base is added, and
-  // the carry takes the upper part from a copy stepped by one, which is ready long before
-  // the first beat of a job because the bases only change with a new command.
+  // The low part of a base is added when a beat or record is queued, and its carry picks
+  // the upper part of the base or a copy stepped by one when the address register loads.
+  // No adder then lies between the queue pointers and the address register. The copies
+  // are ready long before the first beat of a job because the bases only change with a
+  // new command.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       coord_high_next_q <= '0;
@@ -167,22 +171,22 @@ module hfps_build_write
     end
   end
 
-  assign coord_low = (CoordLowBits + 1)'(coord_base_i[CoordLowBits-1:0])
-                   + ((CoordLowBits + 1)'(open_addr_q) << BeatShift);
-  assign coord_push_addr = {
-    coord_low[CoordLowBits] ? coord_high_next_q : coord_base_i[ADDR_BITS-1:CoordLowBits],
-    coord_low[CoordLowBits-1:0]
+  assign coord_push_low = (CoordLowBits + 1)'(coord_base_i[CoordLowBits-1:0])
+                        + ((CoordLowBits + 1)'(open_addr_q) << BeatShift);
+  assign dist_push_low = (DistLowBits + 1)'(dist_base_i[DistLowBits-1:0])
+                       + ((DistLowBits + 1)'(slot_page_i) << PageDistShift);
+  assign coord_aw_addr = {
+    coord_aw_head[CoordLowBits] ? coord_high_next_q : coord_base_i[ADDR_BITS-1:CoordLowBits],
+    coord_aw_head[CoordLowBits-1:0]
   };
-  assign dist_low = (DistLowBits + 1)'(dist_base_i[DistLowBits-1:0])
-                  + ((DistLowBits + 1)'(slot_page_i) << PageDistShift);
-  assign dist_push_addr = {
-    dist_low[DistLowBits] ? dist_high_next_q : dist_base_i[ADDR_BITS-1:DistLowBits],
-    dist_low[DistLowBits-1:0]
+  assign dist_aw_addr = {
+    dist_head_low[DistLowBits] ? dist_high_next_q : dist_base_i[ADDR_BITS-1:DistLowBits],
+    dist_head_low[DistLowBits-1:0]
   };
 
   always_ff @(posedge clk_i) begin
     if (close && !discard_i) begin
-      coord_addr_q[coord_wr_q[PtrBits-1:0]] <= coord_push_addr;
+      coord_addr_q[coord_wr_q[PtrBits-1:0]] <= coord_push_low;
       coord_data_q[coord_wr_q[PtrBits-1:0]] <= open_data_q;
     end
   end
@@ -216,7 +220,7 @@ module hfps_build_write
   assign dist_push = page_new_i && !discard_i;
 
   hfps_fifo #(
-      .T    (logic [ADDR_BITS-1:0]),
+      .T    (logic [DistLowBits:0]),
       .DEPTH(QUEUE_DEPTH)
   ) u_dist (
       .clk_i      (clk_i),
@@ -224,10 +228,10 @@ module hfps_build_write
       .flush_i    (flush_i || discard_i),
       .in_valid_i (dist_push),
       .in_ready_o (dist_room),
-      .in_data_i  (dist_push_addr),
+      .in_data_i  (dist_push_low),
       .out_valid_o(dist_valid),
       .out_ready_i(dist_pop),
-      .out_data_o (dist_addr),
+      .out_data_o (dist_head_low),
       .count_o    (dist_count)
   );
 
@@ -250,7 +254,7 @@ module hfps_build_write
     end else if (aw_load) begin
       aw_valid_q <= 1'b1;
       aw_dist_q  <= pick_dist;
-      aw_addr_q  <= pick_dist ? dist_addr : coord_aw_head;
+      aw_addr_q  <= pick_dist ? dist_aw_addr : coord_aw_addr;
     end else if (aw_fire) begin
       aw_valid_q <= 1'b0;
     end
@@ -283,22 +287,44 @@ module hfps_build_write
 
   // data beats
   assign w_last = !order_dist || dist_second_q;
-  assign w_fire = order_valid && wr_dat_ready_i;
-  assign wr_dat_valid_o = order_valid;
+  assign w_fire = order_valid && (!dat_valid_q || wr_dat_ready_i);
 
   always_comb begin
-    wr_dat_o      = '0;
-    wr_dat_o.last = w_last;
+    dat_next      = '0;
+    dat_next.last = w_last;
     if (order_dist) begin
-      wr_dat_o.data = '1;
-      wr_dat_o.strb = '1;
+      dat_next.data = '1;
+      dat_next.strb = '1;
     end else begin
       for (int s = 0; s < SlotsPerBeat; s++) begin
-        wr_dat_o.data[SlotBits*s+:SlotBits] = {PadBits'(0), coord_w_head.slot[s]};
-        wr_dat_o.strb[8*s+:8] = {8{coord_w_head.mask[s]}};
+        dat_next.data[SlotBits*s+:SlotBits] = {PadBits'(0), coord_w_head.slot[s]};
+        dat_next.strb[8*s+:8] = {8{coord_w_head.mask[s]}};
       end
     end
   end
+
+  // The beat leaves from a register, so the queue read and the beat select stay
+  // inside the unit and the port only sees a flop.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dat_valid_q <= 1'b0;
+    end else if (flush_i) begin
+      dat_valid_q <= 1'b0;
+    end else if (w_fire) begin
+      dat_valid_q <= 1'b1;
+    end else if (wr_dat_ready_i) begin
+      dat_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (w_fire) begin
+      dat_q <= dat_next;
+    end
+  end
+
+  assign wr_dat_valid_o = dat_valid_q;
+  assign wr_dat_o = dat_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -315,7 +341,7 @@ module hfps_build_write
   end
 
   assign idle_o = !open_q && !coord_addr_pending && (coord_w_q == coord_wr_q) && !dist_valid
-                  && !aw_valid_q && !order_valid;
+                  && !aw_valid_q && !order_valid && !dat_valid_q;
   assign busy_o = !idle_o || (pending_q != '0);
 
 `ifndef SYNTHESIS
@@ -344,7 +370,7 @@ module hfps_build_write
   assert property (@(posedge clk_i) disable iff (!rst_ni) wr_rsp_valid_i |-> !$isunknown(wr_rsp_i));
   a_high_next :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (close && !discard_i || dist_push)
+    aw_load
     |-> coord_high_next_q == coord_base_i[ADDR_BITS-1:CoordLowBits] + 1'b1
         && dist_high_next_q == dist_base_i[ADDR_BITS-1:DistLowBits] + 1'b1);
   a_no_4k_cross :
