@@ -111,6 +111,7 @@ module hfps_build
   logic                                    s1_valid_q;
   point_t                                  s1_point_q;
   logic                                    take;
+  logic                                    intake_open;
   logic                                    advance;
   code_t                                   code;
   logic        [              BoxBits-1:0] off_x;
@@ -273,10 +274,11 @@ module hfps_build
                      + StageBits'(w_valid_q);
   assign advance = s1_valid_q && ((ptrq_count_q == '0) || ((ptrq_count_q == PtrQueueBits'(1))
                                                            && !s2_valid_q));
-  assign pt_ready_o = discard_i || (running && !split_busy && !in_done_q && (!s1_valid_q || advance)
+  assign intake_open = running && !split_busy && !in_done_q && (!s1_valid_q || advance)
                      && (32'(coord_used) + 32'(in_flight) + 32'(write_open) + 1 < QueueDepth)
-                     && (32'(dist_used) + 32'(in_flight) + 1 < QueueDepth));
-  assign take = pt_valid_i && pt_ready_o && running && !discard_i;
+                     && (32'(dist_used) + 32'(in_flight) + 1 < QueueDepth);
+  assign pt_ready_o = discard_i || intake_open;
+  assign take = pt_valid_i && intake_open && !discard_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -296,16 +298,24 @@ module hfps_build
     end
   end
 
-  // start point
+  // The start point is copied while it is offered, not only when it is taken, which
+  // keeps discard off the enable of the copy. An offered point stays stable until it
+  // is taken, and only the found flag waits for the handshake.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       start_found_q <= 1'b0;
-      start_q       <= '0;
     end else if (cmd_fire || clear_i) begin
       start_found_q <= 1'b0;
     end else if (take && (pt_i.index == start_index_q)) begin
       start_found_q <= 1'b1;
-      start_q       <= pt_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      start_q <= '0;
+    end else if (running && !start_found_q && pt_valid_i && (pt_i.index == start_index_q)) begin
+      start_q <= pt_i;
     end
   end
 
