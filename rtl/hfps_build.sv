@@ -90,140 +90,141 @@ module hfps_build
     StRun
   } state_e;
 
-  state_e                                  state_q;
-  logic                                    running;
-  logic                                    idle;
+  state_e                          state_q;
+  logic                            running;
+  logic                            idle;
 
   // command
-  logic                                    cmd_fire;
-  logic        [             AddrBits-1:0] coord_base_q;
-  logic        [             AddrBits-1:0] dist_base_q;
-  logic        [              IdxBits-1:0] start_index_q;
-  logic                                    in_done_q;
-  logic                                    done_q;
-  logic                                    finish;
-  logic                                    fault_q;
-  status_e                                 status_q;
-  logic                                    start_found_q;
-  point_t                                  start_q;
+  logic                            cmd_fire;
+  logic        [     AddrBits-1:0] coord_base_q;
+  logic        [     AddrBits-1:0] dist_base_q;
+  logic        [      IdxBits-1:0] start_index_q;
+  logic                            in_done_q;
+  logic                            done_q;
+  logic                            finish;
+  logic                            fault_q;
+  status_e                         status_q;
+  logic                            start_found_q;
+  point_t                          start_q;
 
   // stage 1, Morton code
-  logic                                    s1_valid_q;
-  point_t                                  s1_point_q;
-  logic                                    take;
-  logic                                    intake_open;
-  logic                                    advance;
-  code_t                                   code;
-  logic        [              BoxBits-1:0] off_x;
-  logic        [              BoxBits-1:0] off_y;
-  logic        [              BoxBits-1:0] off_z;
-  logic                                    split_busy;
+  logic                            s1_valid_q;
+  point_t                          s1_point_q;
+  logic                            take;
+  logic                            intake_open;
+  logic                            advance;
+  code_t                           code;
+  logic        [      BoxBits-1:0] off_x;
+  logic        [      BoxBits-1:0] off_y;
+  logic        [      BoxBits-1:0] off_z;
+  logic                            split_busy;
 
   // stage 2, occupancy read
-  logic                                    s2_valid_q;
-  item_t                                   s2_q;
+  logic                            s2_valid_q;
+  item_t                           s2_q;
 
   // stage 3, occupancy data
-  logic                                    s3_valid_q;
-  item_t                                   s3_q;
-  logic                                    s3_fw_word_q;
-  logic        [                     63:0] s3_word;
-  cptr_t                                   s3_ptr;
-  logic                                    s3_queue_hit;
-  cptr_t                                   s3_queue_ptr;
+  logic                            s3_valid_q;
+  item_t                           s3_q;
+  logic                            s3_fw_word_q;
+  logic        [             63:0] s3_word;
+  cptr_t                           s3_ptr;
+  logic                            s3_queue_hit;
+  cptr_t                           s3_queue_ptr;
 
   // stage 4, page-table read
-  logic                                    s4_valid_q;
-  item_t                                   s4_q;
-  logic        [                     63:0] s4_word_q;
-  cptr_t                                   s4_ptr_q;
-  logic                                    s4_fw_cube_q;
-  logic                                    s4_fw_word_q;
-  logic        [                     63:0] s4_word;
-  logic                                    s4_exists;
-  cptr_t                                   s4_ptr;
+  logic                            s4_valid_q;
+  item_t                           s4_q;
+  logic        [             63:0] s4_word_q;
+  cptr_t                           s4_ptr_q;
+  logic                            s4_fw_cube_q;
+  logic                            s4_fw_word_q;
+  logic        [             63:0] s4_word;
+  logic                            s4_exists;
+  cptr_t                           s4_ptr;
 
   // stage 5, page-table data
-  logic                                    s5_valid_q;
-  item_t                                   s5_q;
-  logic        [                     63:0] s5_word_q;
-  logic                                    s5_exists_q;
-  cptr_t                                   s5_ptr_q;
-  logic                                    s5_fw_cube_q;
-  logic                                    s5_fw_word_q;
-  logic        [                     63:0] s5_word;
-  logic                                    s5_exists;
-  cptr_t                                   s5_ptr;
-  ptab_entry_t                             s5_entry;
-  ptab_entry_t                             ptab_rdata;
+  logic                            s5_valid_q;
+  item_t                           s5_q;
+  logic        [             63:0] s5_word_q;
+  logic                            s5_exists_q;
+  cptr_t                           s5_ptr_q;
+  logic                            s5_fw_cube_q;
+  logic                            s5_fw_word_q;
+  logic        [             63:0] s5_word;
+  logic                            s5_exists;
+  cptr_t                           s5_ptr;
+  ptab_entry_t                     s5_entry;
+  ptab_entry_t                     ptab_rdata;
 
   // stage 6, allocation and write
-  logic                                    s6_valid_q;
-  item_t                                   s6_q;
-  logic        [                     63:0] s6_word_q;
-  logic                                    s6_exists_q;
-  cptr_t                                   s6_ptr_q;
-  ptab_entry_t                             s6_entry_q;
-  logic                                    s6_fw_cube_q;
-  logic                                    s6_fw_word_q;
-  logic        [                     63:0] s6_word;
-  logic                                    s6_exists;
-  cptr_t                                   s6_ptr;
-  ptab_entry_t                             s6_entry;
-  logic                                    full_tail;
-  logic                                    want_cube;
-  logic                                    want_page;
-  logic                                    cube_overflow;
-  logic                                    page_overflow;
-  logic                                    commit;
-  ptab_entry_t                             new_entry;
-  box_t                                    point_box;
-  box_t                                    merged_box;
-  logic        [                SlotW-1:0] slot;
-  logic        [                      5:0] bit_index;
-  cptr_t                                   s6_ptr_final;
+  logic                            s6_valid_q;
+  item_t                           s6_q;
+  logic        [             63:0] s6_word_q;
+  logic                            s6_exists_q;
+  cptr_t                           s6_ptr_q;
+  ptab_entry_t                     s6_entry_q;
+  logic                            s6_fw_cube_q;
+  logic                            s6_fw_word_q;
+  logic        [             63:0] s6_word;
+  logic                            s6_exists;
+  cptr_t                           s6_ptr;
+  ptab_entry_t                     s6_entry;
+  logic                            full_tail;
+  logic                            want_cube;
+  logic                            want_page;
+  logic                            cube_overflow;
+  logic                            page_overflow;
+  logic                            commit;
+  ptab_entry_t                     new_entry;
+  box_t                            point_box;
+  box_t                            merged_box;
+  logic        [        SlotW-1:0] slot;
+  logic        [              5:0] bit_index;
+  cptr_t                           s6_ptr_final;
 
   // registered result of stage 6, forwarded to stages 3 to 6
-  logic                                    w_valid_q;
-  logic                                    w_new_cube_q;
-  logic                                    w_new_page_q;
-  cptr_t                                   w_ptr_q;
-  logic        [                     63:0] w_word_q;
-  ptab_entry_t                             w_entry_q;
-  logic        [                SlotW-1:0] w_slot_q;
-  point_t                                  w_point_q;
+  logic                            w_valid_q;
+  logic                            w_new_cube_q;
+  logic                            w_new_page_q;
+  cptr_t                           w_ptr_q;
+  logic        [             63:0] w_word_q;
+  ptab_entry_t                     w_entry_q;
+  logic        [        SlotW-1:0] w_slot_q;
+  point_t                          w_point_q;
 
-  logic        [                   PtrW:0] cube_count_q;
-  logic        [                  PageW:0] page_count_q;
+  logic        [           PtrW:0] cube_count_q;
+  logic        [          PageW:0] page_count_q;
 
   // pointer writes wait for a free cycle of the single-port table
-  logic        [        PtrQueueDepth-1:0] ptrq_valid;
-  code_t                                   ptrq_code_q   [PtrQueueDepth];
-  cptr_t                                   ptrq_ptr_q    [PtrQueueDepth];
-  logic        [         PtrQueueBits-1:0] ptrq_count_q;
-  logic        [$clog2(PtrQueueDepth)-1:0] ptrq_tail;
-  logic                                    ptrq_push;
-  logic                                    ptrq_pop;
+  logic        [PtrQueueDepth-1:0] ptrq_valid;
+  code_t                           ptrq_code_q   [PtrQueueDepth];
+  cptr_t                           ptrq_ptr_q    [PtrQueueDepth];
+  logic        [ PtrQueueBits-1:0] ptrq_count_q;
+  logic        [PtrQueueDepth-1:0] ptrq_fill_q;
+  logic        [PtrQueueDepth-1:0] ptrq_tail;
+  logic                            ptrq_push;
+  logic                            ptrq_pop;
 
   // tables
-  logic                                    clear_busy;
-  logic                                    tables_busy;
-  logic        [                     63:0] occ_rdata;
-  logic                                    occ_write;
-  logic        [                     63:0] occ_wdata;
-  logic                                    ptr_ce;
-  logic                                    ptr_we;
-  code_t                                   ptr_addr;
-  cptr_t                                   ptr_rdata;
-  logic                                    next_write;
+  logic                            clear_busy;
+  logic                            tables_busy;
+  logic        [             63:0] occ_rdata;
+  logic                            occ_write;
+  logic        [             63:0] occ_wdata;
+  logic                            ptr_ce;
+  logic                            ptr_we;
+  code_t                           ptr_addr;
+  cptr_t                           ptr_rdata;
+  logic                            next_write;
 
   // writes
-  logic                                    write_open;
-  logic        [             UsedBits-1:0] coord_used;
-  logic        [             UsedBits-1:0] dist_used;
-  logic                                    write_idle;
-  logic                                    write_busy;
-  logic        [            StageBits-1:0] in_flight;
+  logic                            write_open;
+  logic        [     UsedBits-1:0] coord_used;
+  logic        [     UsedBits-1:0] dist_used;
+  logic                            write_idle;
+  logic                            write_busy;
+  logic        [    StageBits-1:0] in_flight;
 
   assign running = (state_q == StRun);
   assign idle = (state_q == StIdle);
@@ -540,34 +541,45 @@ module hfps_build
   assign ptrq_push = commit && want_cube;
   assign ptrq_pop  = (ptrq_count_q != '0) && !s2_valid_q && running;
 
+  // The fill is also kept as a thermometer, from which the entry a push lands in is
+  // found without subtracting the pop from the count.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ptrq_count_q <= '0;
+      ptrq_fill_q  <= '0;
     end else if (clear_i || cmd_fire || discard_i) begin
       ptrq_count_q <= '0;
+      ptrq_fill_q  <= '0;
     end else begin
       ptrq_count_q <= ptrq_count_q + PtrQueueBits'(ptrq_push) - PtrQueueBits'(ptrq_pop);
-    end
-  end
-
-  assign ptrq_tail = $bits(ptrq_tail)'(ptrq_count_q - PtrQueueBits'(ptrq_pop));
-
-  // entry 0 is the oldest and the queue shifts on a pop
-  always_ff @(posedge clk_i) begin
-    if (ptrq_pop) begin
-      for (int i = 0; i < PtrQueueDepth - 1; i++) begin
-        ptrq_code_q[i] <= ptrq_code_q[i+1];
-        ptrq_ptr_q[i]  <= ptrq_ptr_q[i+1];
+      if (ptrq_push && !ptrq_pop) begin
+        ptrq_fill_q <= {ptrq_fill_q[PtrQueueDepth-2:0], 1'b1};
+      end else if (ptrq_pop && !ptrq_push) begin
+        ptrq_fill_q <= ptrq_fill_q >> 1;
       end
-    end
-    if (ptrq_push) begin
-      ptrq_code_q[ptrq_tail] <= s6_q.code;
-      ptrq_ptr_q[ptrq_tail]  <= cptr_t'(cube_count_q);
     end
   end
 
   for (genvar i = 0; i < PtrQueueDepth; i++) begin : g_ptrq
-    assign ptrq_valid[i] = (PtrQueueBits'(i) < ptrq_count_q);
+    logic last;
+    logic next_free;
+    assign last = ptrq_fill_q[i] && ((i == PtrQueueDepth - 1) || !ptrq_fill_q[(i+1)%PtrQueueDepth]);
+    assign next_free = !ptrq_fill_q[i] && ((i == 0) || ptrq_fill_q[(i+PtrQueueDepth-1)%PtrQueueDepth]);
+    assign ptrq_tail[i] = ptrq_pop ? last : next_free;
+    assign ptrq_valid[i] = ptrq_fill_q[i];
+  end
+
+  // entry 0 is the oldest and the queue shifts on a pop
+  always_ff @(posedge clk_i) begin
+    for (int i = 0; i < PtrQueueDepth; i++) begin
+      if (ptrq_push && ptrq_tail[i]) begin
+        ptrq_code_q[i] <= s6_q.code;
+        ptrq_ptr_q[i]  <= cptr_t'(cube_count_q);
+      end else if (ptrq_pop && (i < PtrQueueDepth - 1)) begin
+        ptrq_code_q[i] <= ptrq_code_q[(i+1)%PtrQueueDepth];
+        ptrq_ptr_q[i]  <= ptrq_ptr_q[(i+1)%PtrQueueDepth];
+      end
+    end
   end
 
   // tables, shared with cube enumeration and debug while no build runs
@@ -722,6 +734,9 @@ module hfps_build
   a_ptrq_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     ptrq_push |-> (ptrq_count_q < PtrQueueBits'(PtrQueueDepth)) || ptrq_pop);
+  a_ptrq_fill :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ptrq_fill_q == PtrQueueDepth'((1 << ptrq_count_q) - 1));
   a_ptrq_single_hit :
   assert property (@(posedge clk_i) disable iff (!rst_ni) s3_valid_q |-> $onehot0(ptrq_hits()));
   a_queue_hit_exists :
