@@ -41,30 +41,7 @@ module hfps_dist_out
     output logic                                  busy_o
 );
 
-  localparam int unsigned ChunkBits = 7;
-  localparam int unsigned Chunks = ($bits(key_t) + ChunkBits - 1) / ChunkBits;
-
   typedef logic [IdxBits-1:0] index_t;
-
-  // a wide compare would be synthesized as one ripple chain, so it is built from chunks
-  function automatic logic greater(key_t a, key_t b);
-    logic [Chunks*ChunkBits-1:0] wide_a;
-    logic [Chunks*ChunkBits-1:0] wide_b;
-    logic [Chunks-1:0] chunk_greater;
-    logic [Chunks-1:0] chunk_equal;
-    logic result;
-    wide_a = (Chunks * ChunkBits)'(a);
-    wide_b = (Chunks * ChunkBits)'(b);
-    for (int k = 0; k < Chunks; k++) begin
-      chunk_greater[k] = wide_a[k*ChunkBits+:ChunkBits] > wide_b[k*ChunkBits+:ChunkBits];
-      chunk_equal[k]   = wide_a[k*ChunkBits+:ChunkBits] == wide_b[k*ChunkBits+:ChunkBits];
-    end
-    result = 1'b0;
-    for (int k = 0; k < Chunks; k++) begin
-      result = chunk_greater[k] || (chunk_equal[k] && result);
-    end
-    return result;
-  endfunction
 
   typedef struct packed {
     tag_t                tag;
@@ -274,6 +251,29 @@ module hfps_dist_out
   assign retire_valid_o = retire_q;
   assign retire_tag_o = retire_tag_q;
   assign busy_o = rec_count != '0 || item_valid_q || out_valid_q || retire_q;
+
+  localparam int unsigned ChunkBits = 7;
+  localparam int unsigned Chunks = ($bits(key_t) + ChunkBits - 1) / ChunkBits;
+
+  // a wide compare would be synthesized as one ripple chain, so it is built from chunks
+  function automatic logic greater(key_t a, key_t b);
+    logic [Chunks*ChunkBits-1:0] wide_a;
+    logic [Chunks*ChunkBits-1:0] wide_b;
+    logic [Chunks-1:0] chunk_greater;
+    logic [Chunks-1:0] chunk_equal;
+    logic result;
+    wide_a = (Chunks * ChunkBits)'(a);
+    wide_b = (Chunks * ChunkBits)'(b);
+    for (int k = 0; k < Chunks; k++) begin
+      chunk_greater[k] = wide_a[k*ChunkBits+:ChunkBits] > wide_b[k*ChunkBits+:ChunkBits];
+      chunk_equal[k]   = wide_a[k*ChunkBits+:ChunkBits] == wide_b[k*ChunkBits+:ChunkBits];
+    end
+    result = 1'b0;
+    for (int k = 0; k < Chunks; k++) begin
+      result = chunk_greater[k] || (chunk_equal[k] && result);
+    end
+    return result;
+  endfunction
 
 `ifndef SYNTHESIS
   // verilog_format: off
