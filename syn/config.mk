@@ -22,6 +22,10 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
+# Rows end 6 um short of both sides of a macro, so that the router can reach the
+# pins on the left edge of a column. A placement blockage on the pin side alone
+# covered the fixed end caps of the rows and failed the placement check.
+export MACRO_ROWS_HALO_X = 6
 export MACRO_PLACEMENT_TCL = $(HFPS_SYN_DIR)/macro_place.tcl
 
 # floorplan and placement

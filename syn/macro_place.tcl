@@ -6,12 +6,6 @@
 set channel 12.0
 set gap 2.0
 
-# Cells stay 6 um clear of the pin edge of every column, so that the router can
-# reach every pin from its M5 track. The back of a column keeps the platform's
-# row halo, and the rows left in each channel take the clock buffers of the
-# macros further right.
-set pin_clearance 6.0
-
 # A pin is reached by a via from the M5 track that stands 18 nm outside the
 # macro's edge (M5 tracks at 12 nm + k * 48 nm), and it must lie on an M4
 # track (12 nm + k * 48 nm).
@@ -57,7 +51,6 @@ proc on_m4_track {y} {
 set column_right $core_right
 set column_width 0.0
 set y $core_top
-set pin_edges {}
 foreach inst [lsort -command by_size $macros] {
   lassign [macro_size $inst] width height
   set y [on_m4_track $y]
@@ -69,19 +62,10 @@ foreach inst [lsort -command by_size $macros] {
     set y [on_m4_track $core_bottom]
   }
   set x [expr {floor(($column_right - $width - $m5_offset) / $m5_pitch) * $m5_pitch + $m5_offset}]
-  if {$x - $pin_clearance < $core_left} {
+  if {$x < $core_left} {
     error "the macros do not fit in columns beside the core"
   }
   place_macro -macro_name [$inst getName] -location [list $x $y] -orientation R0 -exact
   $inst setPlacementStatus LOCKED
-  lappend pin_edges [list $x $y [expr {$y + $height}]]
   set y [expr {$y + $height + $gap}]
-}
-
-# placement blockage in front of the pins of every macro
-foreach edge $pin_edges {
-  lassign $edge x bottom top
-  odb::dbBlockage_create $block \
-    [expr {round(($x - $pin_clearance) * $dbu)}] [expr {round($bottom * $dbu)}] \
-    [expr {round($x * $dbu)}] [expr {round($top * $dbu)}]
 }
