@@ -109,6 +109,8 @@ module hfps_build_write
   wr_dat_t                       dat_q;
   wr_dat_t                       dat_next;
   logic       [ PendingBits-1:0] pending_q;
+  logic                          aw_taken_q;
+  logic                          rsp_taken_q;
 
   assign lane = slot_index_i[SlotLaneBits-1:0];
   assign merge = open_q && slot_valid_i && (slot_page_i == open_addr_q.page)
@@ -336,13 +338,25 @@ module hfps_build_write
       end else if (w_fire && order_dist) begin
         dist_second_q <= !dist_second_q;
       end
-      pending_q <= pending_q + PendingBits'(aw_fire) - PendingBits'(wr_rsp_valid_i);
+      pending_q <= pending_q + PendingBits'(aw_taken_q) - PendingBits'(rsp_taken_q);
+    end
+  end
+
+  // The response count follows the handshakes a cycle late, which keeps its adder off
+  // the ready and response ports, whose paths carry the hold buffers of the layout.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aw_taken_q  <= 1'b0;
+      rsp_taken_q <= 1'b0;
+    end else begin
+      aw_taken_q  <= aw_fire;
+      rsp_taken_q <= wr_rsp_valid_i;
     end
   end
 
   assign idle_o = !open_q && !coord_addr_pending && (coord_w_q == coord_wr_q) && !dist_valid
                   && !aw_valid_q && !order_valid && !dat_valid_q;
-  assign busy_o = !idle_o || (pending_q != '0);
+  assign busy_o = !idle_o || (pending_q != '0) || aw_taken_q;
 
 `ifndef SYNTHESIS
   // assertions sample the reset synchronously through disable iff
@@ -365,7 +379,8 @@ module hfps_build_write
       wr_dat_o
   ));
   a_rsp_expected :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) wr_rsp_valid_i |-> pending_q != '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    wr_rsp_valid_i |-> pending_q + PendingBits'(aw_taken_q) - PendingBits'(rsp_taken_q) != '0);
   a_rsp_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) wr_rsp_valid_i |-> !$isunknown(wr_rsp_i));
   a_high_next :
