@@ -97,6 +97,8 @@ module hfps_build_tables
   box_t                          box_rdata;
 
   logic                          dbg_mine;
+  logic                          dbg_in_valid_q;
+  dbg_req_t                      dbg_in_q;
   logic                          dbg_pending_q;
   dbg_table_e                    dbg_table_q;
   code_t                         dbg_addr_q;
@@ -290,9 +292,21 @@ module hfps_build_tables
   assign next_rdata_o = next_rdata;
   assign box_rdata_o = box_rdata;
 
+  // the request is registered as it arrives, because in a unit laid out
+  // alone the hold buffers on its input pins take most of the cycle
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dbg_in_valid_q <= 1'b0;
+      dbg_in_q       <= '0;
+    end else begin
+      dbg_in_valid_q <= dbg_req_valid_i;
+      dbg_in_q       <= dbg_req_i;
+    end
+  end
+
   // debug reads wait for a cycle in which the table port is free
-  assign dbg_mine = dbg_req_i.table_sel inside {DbgOccBitmap, DbgOccPointer, DbgPageTable,
-                                                DbgNextPage, DbgPageBox};
+  assign dbg_mine = dbg_in_q.table_sel inside {DbgOccBitmap, DbgOccPointer, DbgPageTable,
+                                               DbgNextPage, DbgPageBox};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -304,10 +318,10 @@ module hfps_build_tables
       dbg_rsp_valid_q  <= 1'b0;
       dbg_rsp_q        <= '0;
     end else begin
-      if (dbg_req_valid_i && dbg_mine) begin
+      if (dbg_in_valid_q && dbg_mine) begin
         dbg_pending_q <= 1'b1;
-        dbg_table_q   <= dbg_req_i.table_sel;
-        dbg_addr_q    <= code_t'(dbg_req_i.addr);
+        dbg_table_q   <= dbg_in_q.table_sel;
+        dbg_addr_q    <= code_t'(dbg_in_q.addr);
       end else if (dbg_issue) begin
         dbg_pending_q <= 1'b0;
       end
@@ -330,7 +344,7 @@ module hfps_build_tables
 
   assign dbg_rsp_valid_o = dbg_rsp_valid_q;
   assign dbg_rsp_o = dbg_rsp_q;
-  assign busy_o = clear_q || dbg_pending_q || dbg_read_q || dbg_rsp_valid_q;
+  assign busy_o = clear_q || dbg_in_valid_q || dbg_pending_q || dbg_read_q || dbg_rsp_valid_q;
 
 `ifndef SYNTHESIS
   // assertions sample the reset synchronously through disable iff
@@ -340,7 +354,7 @@ module hfps_build_tables
     run_i || clear_q |-> !occ_re_i && !ptr_re_i && !ptab_re_i && !next_re_i && !box_re_i);
   a_dbg_one_at_a_time :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    dbg_req_valid_i && dbg_mine |-> !dbg_pending_q && !dbg_read_q);
+    dbg_in_valid_q && dbg_mine |-> !dbg_pending_q && !dbg_read_q);
   a_clear_not_running :
   assert property (@(posedge clk_i) disable iff (!rst_ni) clear_q |-> !run_i);
   /* verilator lint_on SYNCASYNCNET */
