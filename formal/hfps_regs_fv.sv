@@ -81,6 +81,7 @@ module hfps_regs_fv
   ) dut (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
+      .live_i            (rst_ni),
       .s_awvalid_i       (s_awvalid_i),
       .s_awready_o       (s_awready),
       .s_awaddr_i        (s_awaddr_i),

@@ -15,6 +15,7 @@ module hfps_regs
     /* verilator lint_off SYNCASYNCNET */
     input logic rst_ni,
     /* verilator lint_on SYNCASYNCNET */
+    input logic live_i,
 
     // register slave
     input  logic        s_awvalid_i,
@@ -121,6 +122,7 @@ module hfps_regs
   ) u_axil (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
+      .live_i     (live_i),
       .enable_i   (!qstopped_i),
       .s_awvalid_i(s_awvalid_i),
       .s_awready_o(s_awready_o),

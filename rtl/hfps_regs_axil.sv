@@ -8,6 +8,7 @@ module hfps_regs_axil #(
     /* verilator lint_off SYNCASYNCNET */
     input logic rst_ni,
     /* verilator lint_on SYNCASYNCNET */
+    input logic live_i,
     input logic enable_i,
 
     // slave
@@ -43,7 +44,6 @@ module hfps_regs_axil #(
 
   localparam logic [1:0] RespOkay = 2'b00;
 
-  logic                 live_q;
   logic                 aw_held_q;
   logic                 w_held_q;
   logic                 b_valid_q;
@@ -60,16 +60,8 @@ module hfps_regs_axil #(
   logic                 ar_take;
   logic                 write_now;
 
-  // readies stay low until the first edge after reset
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      live_q <= 1'b0;
-    end else begin
-      live_q <= 1'b1;
-    end
-  end
-
-  assign open = live_q && enable_i;
+  // readies stay low while the reset synchronizer holds the block
+  assign open = live_i && enable_i;
 
   // write channel
   assign s_awready_o = open && !aw_held_q && !b_valid_q;
@@ -163,7 +155,7 @@ module hfps_regs_axil #(
 
 `ifndef SYNTHESIS
   a_no_take_in_reset :
-  assert property (@(posedge clk_i) !live_q |-> !s_awready_o && !s_wready_o && !s_arready_o);
+  assert property (@(posedge clk_i) !live_i |-> !s_awready_o && !s_wready_o && !s_arready_o);
   a_b_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni) s_bvalid_o && !s_bready_i |=> s_bvalid_o);
   a_r_stable :

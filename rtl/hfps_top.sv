@@ -80,6 +80,7 @@ module hfps_top
 
   // reset and clocks
   logic rst_n;
+  logic rst_live;
   logic [Units-1:0] unit_en;
   logic [Units-1:0] unit_busy;
   logic [Units-1:0] unit_wake;
@@ -89,7 +90,8 @@ module hfps_top
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .test_en_i(test_en_i),
-      .rst_no   (rst_n)
+      .rst_no   (rst_n),
+      .live_o   (rst_live)
   );
 
   for (genvar u = 0; u < Units; u++) begin : g_gate
@@ -292,6 +294,7 @@ module hfps_top
   ) u_regs (
       .clk_i             (clk_i),
       .rst_ni            (rst_n),
+      .live_i            (rst_live),
       .s_awvalid_i       (s_axil_awvalid),
       .s_awready_o       (s_axil_awready),
       .s_awaddr_i        (s_axil_awaddr),

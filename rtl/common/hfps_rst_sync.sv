@@ -2,11 +2,13 @@ module hfps_rst_sync (
     input  logic clk_i,
     input  logic rst_ni,
     input  logic test_en_i,
-    output logic rst_no
+    output logic rst_no,
+    output logic live_o
 );
 
   logic meta_q;
   logic sync_q;
+  logic live_q;
 
   // asserted at once, released after two edges
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -19,6 +21,17 @@ module hfps_rst_sync (
     end
   end
 
+  // a copy of the release for logic that must see it as data, so that the
+  // register ports open in the first cycle after reset
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      live_q <= 1'b0;
+    end else begin
+      live_q <= meta_q;
+    end
+  end
+
   assign rst_no = test_en_i ? rst_ni : sync_q;
+  assign live_o = test_en_i ? rst_ni : live_q;
 
 endmodule

@@ -80,6 +80,7 @@ module tb_hfps_regs;
   ) dut (
     .clk_i             (clk_i),
     .rst_ni            (rst_ni),
+    .live_i            (rst_ni),
     .s_awvalid_i       (s_awvalid),
     .s_awready_o       (s_awready),
     .s_awaddr_i        (s_awaddr),
