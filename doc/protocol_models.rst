@@ -20,13 +20,13 @@ The memory port is modelled as one table of outstanding bursts per client, index
      - 2 lines, 2 MSHRs, 3 pages, 2 write-back entries, 3 requests in flight
      - any interleaving of requests, fills, rets with and without ``write``, flushes and a drop
    * - ``pcache_pipe``
-     - 2 lines, 2 MSHRs, 3 pages, 2 write-back entries, 2 waiters, 2 requests in flight
+     - 2 lines, 2 MSHRs, 3 pages, 2 write-back entries, 2 waiters, 2 requests in flight, one-beat records
      - in every cycle any request, ret, read beat, write response and bus backpressure
    * - ``pcache_pipe_flush``
      - 1 line, 1 MSHR, 2 pages, otherwise as ``pcache_pipe``
      - as ``pcache_pipe``, with flush and drop
 
-The pipeline model holds a request register, the lookup, a one-entry hit queue, the waiter table, the delivery read and a two-entry output queue in front of lanes that hold two deliveries, the ret register, the fill beat register, the two read issue stages, the copy queue, the copy read stage, a one-entry write-back buffer with its address and data phases, and the write-back table. A drop is offered only between phases, with no request in flight, nothing pinned and no MSHR busy. In the message model a drop ends the phase, and no request follows it.
+The pipeline model holds a request register, the registered tag match, the action stage with the victim chosen a cycle ahead, a one-entry hit queue, the waiter table, the delivery read and a two-entry output queue in front of lanes that hold two deliveries, the ret register, the fill beat register, the two read issue stages, the copy queue, the copy read stage, a one-entry write-back buffer with its address and data phases, and the write-back table. A drop is offered only between phases, with no request in flight, nothing pinned and no MSHR busy. In the message model a drop ends the phase, and no request follows it.
 
 Properties
 ----------
@@ -49,6 +49,10 @@ Properties
    * - a refill, and every delivery, carries the latest record of its page
      - both
    * - a delivery carries every ret accepted before its line is read
+     - pipe
+   * - the registered tag match names the line that holds the page, or no line when the page is not cached
+     - pipe
+   * - a victim is replaceable when the action stage uses it
      - pipe
    * - memory is up to date for every page that has no dirty line and no write-back in flight
      - msgs
@@ -74,11 +78,16 @@ The following rules were fixed while writing the models, and the RTL follows the
 8. A copy read has the banks' read port first, and no delivery is read in that cycle.
 9. The flush allocates a write-back only in a cycle in which the lookup allocates none. A ret written in the same cycle as the flush's allocation keeps the line dirty, which costs at most one extra write-back.
 10. A drop invalidates every line that is not filling and leaves pins alone. It is only used between phases.
+11. The lookup takes two stages. The tags are matched against the request at the head of the request FIFO and the result is registered, and the action stage then hits, joins or allocates on that registered result. The line table changes only in the action stage.
+12. A request matched in the cycle in which the action stage allocates is corrected as it is registered. If it asks for the page being allocated, it is registered as found in the victim line and joins that fill. If it matched the victim line, it is registered as not found and misses.
+13. The victim is chosen a cycle ahead from the registered line state, among lines that are not filling, pinned or copying. The line allocated, pinned by a hit or join, or flushed in the choosing cycle is left out, so a victim is never chosen twice.
+14. Invalid lines are taken first, then clean lines, then dirty lines. Within that order the choice goes round from the line after the last one allocated.
+15. A new miss whose victim is clean and whose page has no write-back in flight goes straight into the first read issue stage when no older MSHR is eligible.
 
 Findings
 --------
 
-Each rule above guards a failure that the checker reports when the rule is removed. ``model/run.sh`` applies each removal to a copy of the model and fails unless the checker reports it. Every finding has a directed test in the page cache testbench.
+Rules 2 to 5, 7, 12 and 13 each guard a failure that the checker reports when the rule is removed. ``model/run.sh`` applies each removal to a copy of the model and fails unless the checker reports it. Every finding has a directed test in the page cache testbench.
 
 .. list-table::
    :header-rows: 1
@@ -101,11 +110,20 @@ Each rule above guards a failure that the checker reports when the rule is remov
    * - 7
      - a page is requested again while its first delivery is in the lanes, and its line is read for the second delivery after the first ret has been accepted but before it is written, so the second delivery misses that ret
      - ``pcache_ret_hazard``
+   * - 12, page allocated
+     - two requests for one uncached page arrive back to back, the second is matched before the first allocates, and the action stage finds the page cached in a line it was told is free
+     - ``pcache_back_to_back``
+   * - 12, victim line
+     - a request for a cached page follows a miss that evicts that page, and the action stage hits a line that now holds the new page
+     - ``pcache_back_to_back``
+   * - 13
+     - two misses arrive back to back, and the second takes the victim that the first has just allocated
+     - ``pcache_back_to_back``
 
 Limits
 ------
 
-Both models cover FPS mode only. Grouping reads no distance record and writes none back, so it adds no ordering. Clear, discard, error responses, query tags and slot masks are left out, and so are the other clients of the memory port, whose IDs are kept apart by the client field. The pipeline model is cut down to finish within five minutes. Its queues hold one or two entries instead of the RTL's depths, the write-back buffer holds one record instead of four, the request FIFO is a single register, and the coordinate record is one beat. Flush and drop are checked only at the one-line size, so a flush never meets a second line's fill there. The replacement order is lowest index first in the models and in the RTL.
+Both models cover FPS mode only. Grouping reads no distance record and writes none back, so it adds no ordering. Clear, discard, error responses, query tags and slot masks are left out, and so are the other clients of the memory port, whose IDs are kept apart by the client field. The pipeline model is cut down to finish within five minutes. Its queues hold one or two entries instead of the RTL's depths, the write-back buffer holds one record instead of four, and the request FIFO is a single register. Both records are one beat long, so a fill or a write-back never has a record half written. A run with the two-beat distance record of the RTL found no error in 972,815 states but took six minutes. Flush and drop are checked only at the one-line size, so a flush never meets a second line's fill there. The message model keeps the lowest-index victim choice, because it has no pipeline stage in which a choice could be stale.
 
 Every run below finishes without error, and every seeded fault of `Findings`_ is reported. The times were taken with the checker's default threads on a shared eight-core machine.
 
@@ -119,8 +137,8 @@ Every run below finishes without error, and every seeded fault of `Findings`_ is
      - 198,044
      - 14
    * - ``pcache_pipe``
-     - 737,155
-     - 106
+     - 459,077
+     - 211
    * - ``pcache_pipe_flush``
      - 212,872
      - 13

@@ -12,7 +12,7 @@ const
   LANES_DEPTH: 2;
   OUT_DEPTH: 2;
   COPY_DEPTH: 2;
-  DIST_BEATS: 2;
+  DIST_BEATS: 1;
   -- set to false to keep every bus channel ready
   BUS_BACKPRESSURE: true;
   -- set to false to leave flush and drop out of the environment
@@ -21,6 +21,12 @@ const
   RET_HAZARD_STALL: true;
   -- set to false to let a fill be issued before the victim's copy has been read
   FILL_WAITS_FOR_COPY: true;
+  -- set to false to let a request matched against the tags before an allocation miss the page allocated
+  BYPASS_ALLOC_PAGE: true;
+  -- set to false to let a request matched against the tags before an allocation keep the evicted line
+  BYPASS_EVICTED_LINE: true;
+  -- set to false to let the victim choice see lines taken in the cycle it is made
+  VICTIM_SKIPS_CLAIMED: true;
 
 type
   page_t: 0..PAGES-1;
@@ -30,6 +36,7 @@ type
   waiter_t: 0..WAITERS-1;
   beat_t: 0..DIST_BEATS-1;
   pin_t: 0..REQUESTS;
+  line_set_t: array [line_t] of boolean;
   kind_t: enum { Coord, Dist };
 
   line_rec: record
@@ -137,6 +144,13 @@ var
   waiter: array [waiter_t] of waiter_rec;
   req_q: slot_rec;
   req_page: page_t;
+  -- action stage: the request with its registered tag match
+  act_q: slot_rec;
+  act_found: boolean;
+  act_page: page_t;
+  -- victim chosen a cycle ahead, and the line after the last one allocated
+  victim_q: slot_rec;
+  victim_next: line_t;
   hit_q: slot_rec;
   d0: slot_rec;
   out_q: array [0..OUT_DEPTH-1] of slot_rec;
@@ -237,6 +251,9 @@ begin
   if req_q.valid then
     n := n + 1;
   end;
+  if act_q.valid then
+    n := n + 1;
+  end;
   return n;
 end;
 
@@ -259,22 +276,34 @@ begin
   return true;
 end;
 
--- victim choice: invalid, then clean, then dirty, lowest index first
-function pick_victim(): line_t;
+-- victim choice: invalid, then clean, then dirty, each in turn from the line after the last allocated
+function victim_tier(l: line_t; claimed: line_set_t; tier: 0..2): boolean;
 begin
-  for l: line_t do
-    if replaceable(l) & !line[l].valid then
-      return l;
-    end;
+  if !replaceable(l) | claimed[l] then
+    return false;
   end;
-  for l: line_t do
-    if replaceable(l) & !line[l].dirty then
-      return l;
-    end;
+  if tier = 0 then
+    return !line[l].valid;
+  elsif tier = 1 then
+    return !line[l].dirty;
   end;
-  for l: line_t do
-    if replaceable(l) then
-      return l;
+  return true;
+end;
+
+function victim_exists(claimed: line_set_t): boolean;
+begin
+  return exists l: line_t do victim_tier(l, claimed, 2) end;
+end;
+
+function pick_victim(start: line_t; claimed: line_set_t): line_t;
+var l: line_t;
+begin
+  for tier: 0..2 do
+    for i: 0..LINES-1 do
+      l := (start + i) % LINES;
+      if victim_tier(l, claimed, tier) then
+        return l;
+      end;
     end;
   end;
   error "no victim";
@@ -480,6 +509,11 @@ begin
   end;
   clear_slot(req_q);
   undefine req_page;
+  clear_slot(act_q);
+  undefine act_found;
+  undefine act_page;
+  clear_slot(victim_q);
+  victim_next := 0;
   clear_slot(hit_q);
   clear_slot(d0);
   for i: 0..OUT_DEPTH-1 do
@@ -522,7 +556,7 @@ ruleset req_in: req_t; ret_in: ret_in_t; bus_ready: boolean; beat_in: beat_in_t;
     & beat_ok(beat_in)
     & (BUS_BACKPRESSURE | bus_ready)
     & (FLUSH_DROP | (other != OtherFlush & other != OtherDrop))
-    & !(other = OtherDrop & (req_q.valid | req_in < PAGES))
+    & !(other = OtherDrop & (req_q.valid | act_q.valid | req_in < PAGES))
     & rsp_ok(other)
   ==>
   var
@@ -565,6 +599,14 @@ ruleset req_in: req_t; ret_in: ret_in_t; bus_ready: boolean; beat_in: beat_in_t;
     flush_line: line_t;
     rsp_free: boolean;
     rsp_id: wb_t;
+    load: boolean;
+    load_found: boolean;
+    load_line: line_t;
+    claimed: line_set_t;
+    start: line_t;
+    next_valid: boolean;
+    next_victim: line_t;
+    bypass_issue: boolean;
     m: mshr_t;
     k: kind_t;
     n: 0..LANES_DEPTH;
@@ -609,8 +651,8 @@ ruleset req_in: req_t; ret_in: ret_in_t; bus_ready: boolean; beat_in: beat_in_t;
       undefine ret_line;
     end;
 
-    -- lookup
-    look := req_q.valid;
+    -- action stage, on the tag match registered a cycle before
+    look := act_q.valid;
     look_hit := false;
     look_join := false;
     look_miss := false;
@@ -622,8 +664,11 @@ ruleset req_in: req_t; ret_in: ret_in_t; bus_ready: boolean; beat_in: beat_in_t;
     undefine new_waiter;
     undefine new_wb;
     if look then
-      if cached(req_page) then
-        look_line := line_of(req_page);
+      if act_found then
+        look_line := act_q.line;
+        if !line[look_line].valid | line[look_line].page != act_page then
+          error "registered tag match names a line of another page";
+        end;
         if !line[look_line].filling then
           look_hit := true;
           look_done := !hit_q.valid;
@@ -635,10 +680,15 @@ ruleset req_in: req_t; ret_in: ret_in_t; bus_ready: boolean; beat_in: beat_in_t;
           end;
         end;
       else
+        if cached(act_page) then
+          error "registered tag match misses a cached page";
+        end;
         look_miss := true;
-        if free_mshr_exists() & free_waiter_exists()
-            & (exists l: line_t do replaceable(l) end) then
-          victim := pick_victim();
+        if free_mshr_exists() & free_waiter_exists() & victim_q.valid then
+          victim := victim_q.line;
+          if !replaceable(victim) then
+            error "victim taken in the cycle before is chosen again";
+          end;
           victim_dirty := line[victim].valid & line[victim].dirty;
           look_done := !victim_dirty | (free_wb_exists() & copy_count() < COPY_DEPTH);
           if look_done then
@@ -652,6 +702,28 @@ ruleset req_in: req_t; ret_in: ret_in_t; bus_ready: boolean; beat_in: beat_in_t;
       end;
     end;
 
+    -- tag match of the next request, against the table before this cycle's allocation
+    load := req_q.valid & (!act_q.valid | look_done);
+    load_found := false;
+    undefine load_line;
+    if load then
+      if cached(req_page) then
+        load_found := true;
+        load_line := line_of(req_page);
+      end;
+      if look_done & look_miss then
+        if BYPASS_ALLOC_PAGE & req_page = act_page then
+          load_found := true;
+          load_line := victim;
+        elsif BYPASS_EVICTED_LINE & load_found then
+          if load_line = victim then
+            load_found := false;
+            undefine load_line;
+          end;
+        end;
+      end;
+    end;
+
     -- flush scan, when the lookup allocates no write-back
     flush_alloc := flushing & flush_candidate_exists() & free_wb_exists()
       & copy_count() < COPY_DEPTH & !(look_done & victim_dirty);
@@ -660,6 +732,23 @@ ruleset req_in: req_t; ret_in: ret_in_t; bus_ready: boolean; beat_in: beat_in_t;
       new_wb := first_free_wb();
     else
       undefine flush_line;
+    end;
+
+    -- next victim, leaving out the lines this cycle allocates, pins or flushes
+    for l: line_t do
+      claimed[l] := VICTIM_SKIPS_CLAIMED & ((look_done & look_miss & l = victim)
+        | (look_done & !look_miss & l = look_line) | (flush_alloc & l = flush_line));
+    end;
+    if look_done & look_miss then
+      start := (victim + 1) % LINES;
+    else
+      start := victim_next;
+    end;
+    next_valid := victim_exists(claimed);
+    if next_valid then
+      next_victim := pick_victim(start, claimed);
+    else
+      undefine next_victim;
     end;
 
     -- copy read has the read port first
@@ -727,6 +816,10 @@ ruleset req_in: req_t; ret_in: ret_in_t; bus_ready: boolean; beat_in: beat_in_t;
         end;
       end;
     end;
+    -- a new miss with nothing to wait for goes straight to the first issue stage when no other is eligible
+    bypass_issue := (!i0.valid | i1_load) & !i0_load & look_done & look_miss
+      & !(FILL_WAITS_FOR_COPY & victim_dirty)
+      & (forall w: wb_t do !(wb[w].valid & wb[w].page = act_page & !(rsp_free & rsp_id = w)) end);
 
     -- write-back address and data
     aw_take := wbbuf.aw_loaded & !wbbuf.aw_accepted & bus_ready;
@@ -810,27 +903,48 @@ ruleset req_in: req_t; ret_in: ret_in_t; bus_ready: boolean; beat_in: beat_in_t;
         end;
         mshr[new_mshr].busy := true;
         mshr[new_mshr].line := victim;
-        mshr[new_mshr].page := req_page;
-        mshr[new_mshr].need[Coord] := true;
+        mshr[new_mshr].page := act_page;
+        mshr[new_mshr].need[Coord] := !bypass_issue;
         mshr[new_mshr].need[Dist] := true;
         mshr[new_mshr].done[Coord] := false;
         mshr[new_mshr].done[Dist] := false;
         mshr[new_mshr].dist_beat := 0;
         for w: wb_t do
-          mshr[new_mshr].wait_wb[w] := wb[w].valid & wb[w].page = req_page & !(rsp_free & rsp_id = w);
+          mshr[new_mshr].wait_wb[w] := wb[w].valid & wb[w].page = act_page & !(rsp_free & rsp_id = w);
         end;
         line[victim].valid := true;
         line[victim].filling := true;
         line[victim].dirty := false;
-        line[victim].page := req_page;
+        line[victim].page := act_page;
         line[victim].pin := 1;
         waiter[new_waiter].valid := true;
         waiter[new_waiter].ready := false;
         waiter[new_waiter].line := victim;
       end;
+    end;
+    if load then
+      act_q.valid := true;
+      act_found := load_found;
+      if load_found then
+        act_q.line := load_line;
+      else
+        undefine act_q.line;
+      end;
+      act_page := req_page;
       clear_slot(req_q);
       undefine req_page;
+    elsif look_done then
+      clear_slot(act_q);
+      undefine act_found;
+      undefine act_page;
     end;
+    victim_q.valid := next_valid;
+    if next_valid then
+      victim_q.line := next_victim;
+    else
+      undefine victim_q.line;
+    end;
+    victim_next := start;
 
     -- flush
     if flush_alloc then
@@ -938,6 +1052,10 @@ ruleset req_in: req_t; ret_in: ret_in_t; bus_ready: boolean; beat_in: beat_in_t;
       i0.mshr := i0_m;
       i0.kind := i0_k;
       mshr[i0_m].need[i0_k] := false;
+    elsif bypass_issue then
+      i0.valid := true;
+      i0.mshr := new_mshr;
+      i0.kind := Coord;
     end;
 
     -- inputs of this cycle land in the stage registers

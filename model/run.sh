@@ -22,6 +22,9 @@ faults=(
   "victim_while_copying|pcache_msgs.m|s/\& line\[l\].pin = 0 \& !line\[l\].copying;/\& line[l].pin = 0;/|write-back copied another page's record"
   "pipe_ret_hazard|pcache_pipe.m|s/^  RET_HAZARD_STALL: true;/  RET_HAZARD_STALL: false;/|delivery misses a ret that was already accepted"
   "pipe_fill_before_copy|pcache_pipe.m|s/^  FILL_WAITS_FOR_COPY: true;/  FILL_WAITS_FOR_COPY: false;/|fill overwrites a line before its write-back copy"
+  "pipe_no_alloc_bypass|pcache_pipe.m|s/^  BYPASS_ALLOC_PAGE: true;/  BYPASS_ALLOC_PAGE: false;/|registered tag match misses a cached page"
+  "pipe_no_evict_bypass|pcache_pipe.m|s/^  BYPASS_EVICTED_LINE: true;/  BYPASS_EVICTED_LINE: false;/|registered tag match names a line of another page"
+  "pipe_victim_twice|pcache_pipe.m|s/^  VICTIM_SKIPS_CLAIMED: true;/  VICTIM_SKIPS_CLAIMED: false;/|victim taken in the cycle before is chosen again"
 )
 
 # name, model, sed expression for another size (none for the size in the file)
