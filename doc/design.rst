@@ -89,7 +89,11 @@ Every request is delivered exactly once on ``dlv``. Hits are delivered in arriva
 
 A dirty victim is written back before its line is refilled, and a miss to a page whose write-back has no response yet waits for it. ``flush_i`` writes back every dirty line and keeps the lines valid and clean. ``drop_i`` invalidates every line and discards dirty records. ``idle_o`` is high when no request, fill, write-back or flush is in progress and no line is pinned.
 
-The lookup compares the page with all 64 tags in one stage and picks the victim, the lowest-numbered unpinned line, in the same stage. A request that joins a pending fill counts as a miss. A dirty victim's record is copied to the write-back buffer before its line is refilled, a line with a copy pending is neither chosen as a victim nor flushed again, and two write-backs of one page are never on the bus together. A delivery waits for an accepted ``ret`` of its line to be written. ``drop_i`` is legal only when no request, pin or miss is outstanding, which an assertion checks. Lines filled in a grouping phase hold no distance record, so the cache is dropped before any later FPS use. The clear takes one cycle, so ``clear_busy_o`` stays low. ``busy_o`` does not cover pinned lines, because every ``ret`` wakes the unit's clock. The protocol rules above were found by the Murphi models described in ``protocol_models.rst``.
+The lookup takes two stages. The match stage compares the page at the head of the request FIFO with all 64 tags and registers the result with the request. The action stage then hits, joins a pending fill or allocates on that registered result, and it is the only stage that changes the line table, so a request waiting there keeps a valid match. A request matched in the cycle in which the action stage allocates is corrected as it is registered: if it asks for the page being allocated it joins that fill, and if it matched the victim's line it becomes a miss. A request that joins a pending fill counts as a miss. ``hit_o`` and ``miss_o`` are registered and pulse one cycle after the action.
+
+The victim is chosen a cycle ahead from the registered line state (``hfps_pcache_victim``) among lines that are not filling, pinned or copying. The line that the cycle allocates, pins or flushes is left out of the choice for the next cycle, so a victim is never taken twice. Invalid lines are taken first, then clean lines, then dirty lines, and within that order the choice goes round from the line after the last one allocated. A miss whose victim is clean and whose page has no write-back in flight is sent straight to the read issue stage when no older MSHR is waiting to issue, so a miss reaches the memory port four cycles after the request is accepted.
+
+A dirty victim's record is copied to the write-back buffer before its line is refilled, a line with a copy pending is neither chosen as a victim nor flushed again, and two write-backs of one page are never on the bus together. A delivery waits for an accepted ``ret`` of its line to be written. ``drop_i`` is legal only when no request, pin or miss is outstanding, which an assertion checks. Lines filled in a grouping phase hold no distance record, so the cache is dropped before any later FPS use. The clear takes one cycle, so ``clear_busy_o`` stays low. ``busy_o`` does not cover pinned lines, because every ``ret`` wakes the unit's clock. The protocol rules above were found by the Murphi models described in ``protocol_models.rst``.
 
 Distance lanes (hfps_dist)
 --------------------------

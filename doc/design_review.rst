@@ -97,3 +97,23 @@ The architecture was reviewed before design work by reviewers who had only the r
      - major
      - The producer index holds, the failed record's tag and status are readable, and clearing the error flag resumes the queue, whose next record takes the same slot.
      - ``regs_cpl_error``, ``cpl_error``
+   * - 18
+     - With the lookup in two stages, a second request for an uncached page is matched in the cycle in which the first allocates it, misses and allocates the page into a second line.
+     - critical
+     - A request registered in the cycle of an allocation for the same page is registered as found in the victim line and joins its fill. The action stage asserts that its registered match still names the line holding the page.
+     - ``pcache_back_to_back``, ``pcache_pipe`` in ``make model``
+   * - 19
+     - A request for a cached page is matched in the cycle in which the miss ahead of it evicts that page, then hits the victim line and is delivered the new page's records.
+     - critical
+     - A request that matched the victim line in the cycle of the allocation is registered as a miss and refills the page after its write-back.
+     - ``pcache_back_to_back``, ``pcache_pipe`` in ``make model``
+   * - 20
+     - The victim chosen a cycle ahead is the line that the current cycle allocates, pins or flushes, so two misses in a row refill one line, or a pinned or copying line is overwritten.
+     - critical
+     - The choice leaves out the line allocated, pinned or flushed in the cycle it is made, and an assertion refuses a registered victim that is filling, pinned or copying.
+     - ``pcache_back_to_back``, ``pcache_random``, ``pcache_pipe`` in ``make model``
+   * - 21
+     - The lowest-numbered unpinned victim leaves the high-numbered lines holding pages that are never used again, so the cache works with a fraction of its lines.
+     - major
+     - The victim goes round from the line after the last one allocated, within the order invalid, clean, dirty.
+     - ``pcache_back_to_back`` (a full round of new pages replaces every line)

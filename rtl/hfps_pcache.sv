@@ -73,6 +73,7 @@ module hfps_pcache
   typedef struct packed {
     tag_t                  tag;
     logic [LineIdBits-1:0] line;
+    page_t                 page;
     mask_t                 mask;
   } pending_t;
 
@@ -117,9 +118,9 @@ module hfps_pcache
 
   // requests
   logic      req_fifo_ready;
-  logic      look_valid;
-  page_req_t look;
-  logic      look_pop;
+  logic      head_valid;
+  page_req_t head;
+  logic      head_pop;
 
   assign req_ready_o = req_fifo_ready || discard_i;
 
@@ -133,116 +134,148 @@ module hfps_pcache
       .in_valid_i (req_valid_i && !discard_i),
       .in_ready_o (req_fifo_ready),
       .in_data_i  (req_i),
-      .out_valid_o(look_valid),
-      .out_ready_i(look_pop),
-      .out_data_o (look),
+      .out_valid_o(head_valid),
+      .out_ready_i(head_pop),
+      .out_data_o (head),
       /* verilator lint_off PINCONNECTEMPTY */
       // the fill level is not needed here
       .count_o    ()
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  // lookup
+  // tag match
   logic [     Lines-1:0] match;
-  logic                  look_found;
+  logic                  head_found;
+  logic [LineIdBits-1:0] head_line;
+  logic                  load_found;
+  logic [LineIdBits-1:0] load_line;
+
+  always_comb begin
+    head_found = 1'b0;
+    head_line  = '0;
+    for (int l = 0; l < Lines; l++) begin
+      match[l]   = line_valid_q[l] && line_page_q[l] == head.page;
+      head_found = head_found || match[l];
+      head_line  = head_line | (match[l] ? LineIdBits'(l) : '0);
+    end
+  end
+
+  // The match was taken before this cycle's allocation lands in the table. A request for the page
+  // being allocated joins that fill, and one that matched the victim's old page becomes a miss.
+  logic miss_take;
+  logic miss_alloc;
+  logic victim_valid;
+  logic [LineIdBits-1:0] victim;
+  logic act_valid_q;
+  page_req_t act_q;
+  logic act_found_q;
+  logic [LineIdBits-1:0] act_line_q;
+  logic act_load;
+  logic look_go;
+  logic look_done;
+
+  always_comb begin
+    load_found = head_found;
+    load_line  = head_line;
+    if (miss_take) begin
+      if (head.page == act_q.page) begin
+        load_found = 1'b1;
+        load_line  = victim;
+      end else if (head_line == victim) begin
+        load_found = 1'b0;
+      end
+    end
+  end
+
+  assign act_load = head_valid && !discard_i && (!act_valid_q || look_done);
+  assign head_pop = act_load;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      act_valid_q <= 1'b0;
+    end else if (clear_i || discard_i) begin
+      act_valid_q <= 1'b0;
+    end else if (act_load) begin
+      act_valid_q <= 1'b1;
+    end else if (look_done) begin
+      act_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (act_load) begin
+      act_q       <= head;
+      act_found_q <= load_found;
+      act_line_q  <= load_line;
+    end
+  end
+
+  // action on the registered match
   logic [LineIdBits-1:0] look_line;
   logic                  look_filling;
   logic                  look_pin_full;
   logic                  look_hit;
   logic                  look_join;
   logic                  look_miss;
-  logic                  look_done;
-
-  always_comb begin
-    for (int l = 0; l < Lines; l++) begin
-      match[l] = line_valid_q[l] && line_page_q[l] == look.page;
-    end
-  end
-
-  always_comb begin
-    look_found = 1'b0;
-    look_line  = '0;
-    for (int l = 0; l < Lines; l++) begin
-      if (match[l]) begin
-        look_found = 1'b1;
-        look_line  = LineIdBits'(l);
-      end
-    end
-    look_filling  = line_filling_q[look_line];
-    look_pin_full = (line_pin_q[look_line] == PinMax);
-  end
-
-  // victim, preferring invalid, then clean, then dirty lines
-  logic [     Lines-1:0] replaceable;
-  logic [     Lines-1:0] victim_pool;
-  logic                  victim_found;
-  logic [LineIdBits-1:0] victim;
+  logic                  miss_wait;
   logic                  victim_dirty;
 
-  always_comb begin
-    for (int l = 0; l < Lines; l++) begin
-      replaceable[l] = !line_filling_q[l] && !pinned[l] && !line_copying_q[l];
-    end
-    if ((replaceable & ~line_valid_q) != '0) begin
-      victim_pool = replaceable & ~line_valid_q;
-    end else if ((replaceable & ~line_dirty_q) != '0) begin
-      victim_pool = replaceable & ~line_dirty_q;
-    end else begin
-      victim_pool = replaceable;
-    end
-  end
-
-  always_comb begin
-    victim_found = 1'b0;
-    victim       = '0;
-    for (int l = Lines - 1; l >= 0; l--) begin
-      if (victim_pool[l]) begin
-        victim_found = 1'b1;
-        victim       = LineIdBits'(l);
-      end
-    end
-    victim_dirty = line_valid_q[victim] && line_dirty_q[victim];
-  end
+  assign look_line     = act_line_q;
+  assign look_filling  = line_filling_q[look_line];
+  assign look_pin_full = (line_pin_q[look_line] == PinMax);
+  assign victim_dirty  = line_valid_q[victim] && line_dirty_q[victim];
 
   // the units that take a miss
   logic           mshr_free;
   logic           waiter_free;
   logic           wb_ready;
   logic           hit_fifo_ready;
-  logic           miss_alloc;
   logic           miss_wb;
   logic [Wbs-1:0] wb_match;
   logic [Wbs-1:0] wb_done;
 
-  assign look_hit  = look_found && !look_filling;
-  assign look_join = look_found && look_filling;
-  assign look_miss = !look_found;
+  assign look_hit  = act_found_q && !look_filling;
+  assign look_join = act_found_q && look_filling;
+  assign look_miss = !act_found_q;
+  assign miss_wait = act_valid_q && look_miss;
 
   always_comb begin
-    look_done = 1'b0;
-    if (look_valid && !discard_i) begin
+    look_go = 1'b0;
+    if (act_valid_q) begin
       if (look_hit) begin
-        look_done = hit_fifo_ready && !look_pin_full;
+        look_go = hit_fifo_ready && !look_pin_full;
       end else if (look_join) begin
-        look_done = waiter_free && !look_pin_full;
+        look_go = waiter_free && !look_pin_full;
       end else begin
-        look_done = mshr_free && waiter_free && victim_found && (!victim_dirty || wb_ready);
+        look_go = mshr_free && waiter_free && victim_valid && (!victim_dirty || wb_ready);
       end
     end
   end
 
-  assign look_pop   = look_done;
+  // The victim choice takes the decision before discard gates it, to keep discard_i off that path.
+  // Under discard this can only skip a line for a cycle.
+  assign look_done  = look_go && !discard_i;
+  assign miss_take  = look_go && look_miss;
   assign miss_alloc = look_done && look_miss;
   assign miss_wb    = miss_alloc && victim_dirty;
-  assign hit_o      = look_done && look_hit;
-  assign miss_o     = look_done && !look_hit;
 
-  // flush scan, in cycles where the lookup allocates no write-back
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hit_o  <= 1'b0;
+      miss_o <= 1'b0;
+    end else begin
+      hit_o  <= look_done && look_hit;
+      miss_o <= look_done && !look_hit;
+    end
+  end
+
+  // flush scan
   logic                  flush_q;
   logic [     Lines-1:0] flush_pool;
   logic                  flush_found;
   logic                  flush_left;
   logic [LineIdBits-1:0] flush_line;
+  logic                  flush_take;
   logic                  flush_alloc;
 
   always_comb begin
@@ -261,7 +294,43 @@ module hfps_pcache
     end
   end
 
-  assign flush_alloc = flush_q && flush_found && wb_ready && !miss_wb && !discard_i;
+  // the flush also yields to a miss that has not allocated yet, which keeps the write-back page
+  // select off the victim's dirty bit
+  assign flush_take  = flush_q && flush_found && wb_ready && !miss_wait;
+  assign flush_alloc = flush_take && !discard_i;
+
+  // next victim, without the lines this cycle allocates, pins or flushes
+  logic [Lines-1:0] claimed;
+  logic [Lines-1:0] replaceable;
+
+  always_comb begin
+    claimed = '0;
+    if (miss_take) begin
+      claimed[victim] = 1'b1;
+    end
+    if (look_go && !look_miss) begin
+      claimed[look_line] = 1'b1;
+    end
+    if (flush_take) begin
+      claimed[flush_line] = 1'b1;
+    end
+    for (int l = 0; l < Lines; l++) begin
+      replaceable[l] = !line_filling_q[l] && !pinned[l] && !line_copying_q[l] && !claimed[l];
+    end
+  end
+
+  hfps_pcache_victim #(
+      .CFG(CFG)
+  ) u_victim (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .free_i (replaceable),
+      .valid_i(line_valid_q),
+      .dirty_i(line_dirty_q),
+      .taken_i(miss_take),
+      .valid_o(victim_valid),
+      .line_o (victim)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -303,7 +372,7 @@ module hfps_pcache
       .free_o           (mshr_free),
       .alloc_valid_i    (miss_alloc),
       .alloc_line_i     (victim),
-      .alloc_page_i     (look.page),
+      .alloc_page_i     (act_q.page),
       .alloc_dist_i     (mode_q == ModeFps),
       .alloc_wait_wb_i  (wb_match),
       .alloc_wait_copy_i(victim_dirty),
@@ -336,8 +405,8 @@ module hfps_pcache
   logic                   wb_bus_busy;
 
   assign wb_alloc = miss_wb || flush_alloc;
-  assign wb_page  = miss_wb ? line_page_q[victim] : line_page_q[flush_line];
-  assign wb_line  = miss_wb ? victim : flush_line;
+  assign wb_page  = miss_wait ? line_page_q[victim] : line_page_q[flush_line];
+  assign wb_line  = miss_wait ? victim : flush_line;
 
   hfps_pcache_wb #(
       .CFG     (CFG),
@@ -355,7 +424,7 @@ module hfps_pcache
       .alloc_valid_i (wb_alloc),
       .alloc_page_i  (wb_page),
       .alloc_line_i  (wb_line),
-      .match_page_i  (look.page),
+      .match_page_i  (act_q.page),
       .match_o       (wb_match),
       .done_o        (wb_done),
       .copy_valid_o  (copy_valid),
@@ -408,9 +477,10 @@ module hfps_pcache
   logic                        hit_pop;
 
   assign hit_push       = look_done && look_hit;
-  assign hit_entry.tag  = look.tag;
+  assign hit_entry.tag  = act_q.tag;
   assign hit_entry.line = look_line;
-  assign hit_entry.mask = look.mask;
+  assign hit_entry.page = act_q.page;
+  assign hit_entry.mask = act_q.mask;
 
   hfps_fifo #(
       .T    (pending_t),
@@ -448,9 +518,10 @@ module hfps_pcache
   end
 
   assign waiter_push       = look_done && !look_hit;
-  assign waiter_entry.tag  = look.tag;
+  assign waiter_entry.tag  = act_q.tag;
   assign waiter_entry.line = look_miss ? victim : look_line;
-  assign waiter_entry.mask = look.mask;
+  assign waiter_entry.page = act_q.page;
+  assign waiter_entry.mask = act_q.mask;
 
   // delivery choice. A line whose accepted ret has not been written yet is not read.
   logic                        hit_ok;
@@ -514,7 +585,7 @@ module hfps_pcache
     if (take_waiter || take_hit) begin
       d_meta_q.tag  <= sel.tag;
       d_meta_q.line <= sel.line;
-      d_meta_q.page <= line_page_q[sel.line];
+      d_meta_q.page <= sel.page;
       d_meta_q.mask <= sel.mask;
     end
   end
@@ -668,7 +739,7 @@ module hfps_pcache
 
   always_ff @(posedge clk_i) begin
     if (miss_alloc) begin
-      line_page_q[victim] <= look.page;
+      line_page_q[victim] <= act_q.page;
     end
   end
 
@@ -676,15 +747,25 @@ module hfps_pcache
   logic work;
   logic bus_work;
 
-  assign work = look_valid || hit_valid || (waiter_valid_q != '0) || d_valid_q || dlv_valid_o
-      || ret_valid_q || flush_q || mshr_busy || wb_busy;
-  assign bus_work = mshr_bus_busy || wb_bus_busy || d_valid_q || dlv_valid_o || ret_valid_q;
+  assign work = head_valid || act_valid_q || hit_valid || (waiter_valid_q != '0) || d_valid_q || dlv_valid_o
+      || ret_valid_q || flush_q || mshr_busy || wb_busy || hit_o || miss_o;
+  // a registered hit or miss pulse keeps the clock for the edge that ends it, also under discard
+  assign bus_work = mshr_bus_busy || wb_bus_busy || d_valid_q || dlv_valid_o || ret_valid_q || hit_o
+      || miss_o;
 
   assign idle_o = !work && (pinned == '0);
   assign busy_o = discard_i ? bus_work : work;
   assign clear_busy_o = 1'b0;
 
 `ifndef SYNTHESIS
+  logic [Lines-1:0] act_match;
+
+  always_comb begin
+    for (int l = 0; l < Lines; l++) begin
+      act_match[l] = line_valid_q[l] && line_page_q[l] == act_q.page;
+    end
+  end
+
   // every looked-up request is delivered exactly once
   int unsigned undelivered_q;
 
@@ -712,12 +793,15 @@ module hfps_pcache
   a_out_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i) d_valid_q |-> out_ready);
   a_page_once :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i) look_valid |-> $onehot0(
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i) head_valid |-> $onehot0(
       match
   ));
+  a_act_match :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+    act_valid_q |-> (act_found_q ? act_match[act_line_q] : act_match == '0));
   a_victim_unpinned :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
-    miss_alloc |-> !pinned[victim] && !line_filling_q[victim] && !line_copying_q[victim]);
+    victim_valid |-> !pinned[victim] && !line_filling_q[victim] && !line_copying_q[victim]);
   a_ret_pinned :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
     ret_apply |-> pinned[ret_q.line] && line_valid_q[ret_q.line] && !line_filling_q[ret_q.line]);
@@ -740,7 +824,13 @@ module hfps_pcache
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i) waiter_push |-> waiter_free);
   a_drop_quiet :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
-    drop_i |-> !look_valid && !mshr_busy && pinned == '0);
+    drop_i |-> !head_valid && !act_valid_q && !mshr_busy && pinned == '0);
+  a_wb_source :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+    (miss_wb |-> wb_line == victim) and (flush_alloc |-> wb_line == flush_line));
+  a_read_page :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+    (take_hit || take_waiter) |-> line_page_q[sel.line] == sel.page);
   a_copy_port :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
     copy_valid |-> !(take_hit || take_waiter));
@@ -748,6 +838,19 @@ module hfps_pcache
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
       {req_valid_i, ret_valid_i, dlv_ready_i, flush_i, drop_i, clear_i, discard_i}
   ));
+
+  cp_cache_hit :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) look_done && look_hit);
+  cp_cache_miss :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) miss_alloc);
+  cp_cache_join :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) look_done && look_join);
+  cp_cache_dirty_victim :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) miss_wb);
+  cp_cache_refill_waits_wb :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) miss_alloc && (wb_match & ~wb_done) != '0);
+  cp_cache_all_pinned :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) (~pinned) == '0);
 `endif
 
 endmodule

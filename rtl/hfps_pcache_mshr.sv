@@ -127,16 +127,30 @@ module hfps_pcache_mshr
   logic                     sel_valid_q;
   logic    [MshrIdBits-1:0] sel_id_q;
   logic                     sel_dist_q;
-  page_t                    sel_page_q;
+  logic    [  AddrBits-1:0] sel_base_q;
+  logic    [  AddrBits-1:0] sel_offset_q;
   logic                     req_valid_q;
   rd_req_t                  req_q;
   logic                     req_take;
   logic                     req_load;
+  logic                     sel_free;
+  logic                     pick_load;
+  logic                     alloc_issue;
   logic                     sel_load;
+  logic                     load_dist;
+  page_t                    load_page;
 
+  // A new miss with nothing to wait for goes straight into the select stage when no older entry is
+  // eligible, which keeps the lookup's extra stage out of the miss latency.
   assign req_take = req_valid_q && rd_req_ready_i;
   assign req_load = sel_valid_q && !discard_i && (!req_valid_q || req_take);
-  assign sel_load = pick_valid && !discard_i && (!sel_valid_q || req_load);
+  assign sel_free = !discard_i && (!sel_valid_q || req_load);
+  assign pick_load = pick_valid && sel_free;
+  assign alloc_issue = alloc_valid_i && !pick_valid && sel_free && !alloc_wait_copy_i
+      && (alloc_wait_wb_i == '0);
+  assign sel_load = pick_load || alloc_issue;
+  assign load_dist = pick_load && pick_dist;
+  assign load_page = pick_load ? page_q[pick_id] : alloc_page_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -161,19 +175,20 @@ module hfps_pcache_mshr
 
   always_ff @(posedge clk_i) begin
     if (sel_load) begin
-      sel_id_q   <= pick_id;
-      sel_dist_q <= pick_dist;
-      sel_page_q <= page_q[pick_id];
+      sel_id_q   <= pick_load ? pick_id : free_id;
+      sel_dist_q <= load_dist;
+      if (load_dist) begin
+        sel_base_q   <= dist_base_i;
+        sel_offset_q <= AddrBits'(load_page) << DistShift;
+      end else begin
+        sel_base_q   <= coord_base_i;
+        sel_offset_q <= AddrBits'(load_page) << CoordShift;
+      end
     end
     if (req_load) begin
-      if (sel_dist_q) begin
-        req_q.addr <= dist_base_i + (AddrBits'(sel_page_q) << DistShift);
-        req_q.len  <= LenBits'(DistBeats - 1);
-      end else begin
-        req_q.addr <= coord_base_i + (AddrBits'(sel_page_q) << CoordShift);
-        req_q.len  <= LenBits'(CoordBeats - 1);
-      end
-      req_q.id <= LidBits'({sel_id_q, sel_dist_q});
+      req_q.addr <= sel_base_q + sel_offset_q;
+      req_q.len  <= sel_dist_q ? LenBits'(DistBeats - 1) : LenBits'(CoordBeats - 1);
+      req_q.id   <= LidBits'({sel_id_q, sel_dist_q});
     end
   end
 
@@ -254,7 +269,7 @@ module hfps_pcache_mshr
         end
       end
 
-      if (sel_load) begin
+      if (pick_load) begin
         if (pick_dist) begin
           need_dist_q[pick_id] <= 1'b0;
         end else begin
@@ -282,7 +297,7 @@ module hfps_pcache_mshr
 
       if (alloc_valid_i) begin
         busy_q[free_id]       <= 1'b1;
-        need_coord_q[free_id] <= 1'b1;
+        need_coord_q[free_id] <= !alloc_issue;
         need_dist_q[free_id]  <= alloc_dist_i;
         coord_done_q[free_id] <= 1'b0;
         dist_done_q[free_id]  <= !alloc_dist_i;
@@ -349,7 +364,7 @@ module hfps_pcache_mshr
     rsp_last |-> outstanding_q != '0 || req_take);
   a_issue_after_copy :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
-    sel_load |-> !wait_copy_q[pick_id] && wait_wb_q[pick_id] == '0);
+    pick_load |-> !wait_copy_q[pick_id] && wait_wb_q[pick_id] == '0);
 `endif
 
 endmodule

@@ -89,10 +89,11 @@ module hfps_pcache_wb
     end
   end
 
-  // an entry whose response arrives in this cycle no longer orders anything
+  // An entry whose response arrives in this cycle no longer orders anything. The lookup's match
+  // leaves that to the MSHR, to keep the response off the read issue path.
   always_comb begin
     for (int w = 0; w < WBS; w++) begin
-      match_o[w]   = valid_q[w] && !done_o[w] && page_q[w] == match_page_i;
+      match_o[w]   = valid_q[w] && page_q[w] == match_page_i;
       same_page[w] = valid_q[w] && !done_o[w] && page_q[w] == alloc_page_i;
     end
   end
@@ -129,20 +130,20 @@ module hfps_pcache_wb
   );
 
   // data buffer
-  logic  [    BufDepth-1:0][RecordBits-1:0] buf_data_q;
-  logic  [    BufDepth-1:0][  WbIdBits-1:0] buf_id_q;
-  page_t [    BufDepth-1:0]                 buf_page_q;
-  logic  [  BufPtrBits-1:0]                 buf_head_q;
-  logic  [BufCountBits-1:0]                 buf_count_q;
-  logic  [BufCountBits-1:0]                 aw_loaded_q;
-  logic  [BufCountBits-1:0]                 aw_accepted_q;
-  logic                                     beat_q;
-  logic                                     copy_pending_q;
-  logic  [    WbIdBits-1:0]                 copy_id_q;
-  logic  [  BufPtrBits-1:0]                 buf_tail;
-  logic  [  BufPtrBits-1:0]                 aw_slot;
-  logic                                     buf_push;
-  logic                                     buf_pop;
+  logic [    BufDepth-1:0][RecordBits-1:0] buf_data_q;
+  logic [    BufDepth-1:0][  WbIdBits-1:0] buf_id_q;
+  logic [    BufDepth-1:0][  AddrBits-1:0] buf_addr_q;
+  logic [  BufPtrBits-1:0]                 buf_head_q;
+  logic [  BufPtrBits-1:0]                 aw_slot_q;
+  logic [BufCountBits-1:0]                 buf_count_q;
+  logic [BufCountBits-1:0]                 aw_loaded_q;
+  logic [BufCountBits-1:0]                 aw_accepted_q;
+  logic                                    beat_q;
+  logic                                    copy_pending_q;
+  logic [    WbIdBits-1:0]                 copy_id_q;
+  logic [  BufPtrBits-1:0]                 buf_tail;
+  logic                                    buf_push;
+  logic                                    buf_pop;
 
   assign copy_read = copy_out_valid && !discard_i
       && (BufCountBits'(buf_count_q) + BufCountBits'(copy_pending_q) < BufCountBits'(BufDepth));
@@ -150,7 +151,6 @@ module hfps_pcache_wb
   assign copy_line_o = copy_head.line;
   assign buf_push = copy_pending_q;
   assign buf_tail = buf_head_q + BufPtrBits'(buf_count_q);
-  assign aw_slot = buf_head_q + BufPtrBits'(aw_loaded_q);
 
   // address channel
   logic    aw_valid_q;
@@ -159,7 +159,7 @@ module hfps_pcache_wb
   logic    aw_load;
   logic [WbIdBits-1:0] aw_id;
 
-  assign aw_id = buf_id_q[aw_slot];
+  assign aw_id = buf_id_q[aw_slot_q];
   assign aw_take = aw_valid_q && wr_req_ready_i;
   assign aw_load = !discard_i && (aw_loaded_q < buf_count_q) && (wait_q[aw_id] == '0)
       && (!aw_valid_q || aw_take);
@@ -178,7 +178,7 @@ module hfps_pcache_wb
 
   always_ff @(posedge clk_i) begin
     if (aw_load) begin
-      aw_q.addr <= dist_base_i + (AddrBits'(buf_page_q[aw_slot]) << DistShift);
+      aw_q.addr <= buf_addr_q[aw_slot_q];
       aw_q.len  <= LenBits'(DistBeats - 1);
       aw_q.id   <= LidBits'(aw_id);
     end
@@ -201,6 +201,7 @@ module hfps_pcache_wb
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       buf_head_q     <= '0;
+      aw_slot_q      <= '0;
       buf_count_q    <= '0;
       aw_loaded_q    <= '0;
       aw_accepted_q  <= '0;
@@ -208,6 +209,7 @@ module hfps_pcache_wb
       copy_pending_q <= 1'b0;
     end else if (clear_i) begin
       buf_head_q     <= '0;
+      aw_slot_q      <= '0;
       buf_count_q    <= '0;
       aw_loaded_q    <= '0;
       aw_accepted_q  <= '0;
@@ -220,6 +222,9 @@ module hfps_pcache_wb
       end
       if (buf_pop) begin
         buf_head_q <= buf_head_q + 1'b1;
+      end
+      if (aw_load) begin
+        aw_slot_q <= aw_slot_q + 1'b1;
       end
       buf_count_q   <= buf_count_q + BufCountBits'(buf_push) - BufCountBits'(buf_pop);
       aw_loaded_q   <= aw_loaded_q + BufCountBits'(aw_load) - BufCountBits'(buf_pop);
@@ -234,7 +239,7 @@ module hfps_pcache_wb
     if (buf_push) begin
       buf_data_q[buf_tail] <= copy_data_i;
       buf_id_q[buf_tail]   <= copy_id_q;
-      buf_page_q[buf_tail] <= page_q[copy_id_q];
+      buf_addr_q[buf_tail] <= dist_base_i + (AddrBits'(page_q[copy_id_q]) << DistShift);
     end
   end
 
@@ -287,6 +292,9 @@ module hfps_pcache_wb
   a_buf_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
     buf_count_q <= BufCountBits'(BufDepth) && aw_accepted_q <= aw_loaded_q && aw_loaded_q <= buf_count_q);
+  a_aw_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+    aw_slot_q == buf_head_q + BufPtrBits'(aw_loaded_q));
   // two write-backs of one page never share the bus, because the memory may commit them in either order
   a_one_per_page :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)

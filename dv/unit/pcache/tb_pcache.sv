@@ -890,6 +890,74 @@ module tb_pcache;
     check_memory();
   endtask
 
+  // requests that meet the lookup's back-to-back hazards, then the replacement order
+  task automatic case_back_to_back();
+    int reads_before;
+    int misses_before;
+
+    // the second request for a page matches before the first has allocated it
+    reads_before = coord_reads;
+    for (int p = 0; p < 40; p++) begin
+      send(p, 0);
+      send(p, 1);
+    end
+    drain();
+    if (coord_reads - reads_before != 40) begin
+      fail($sformatf(
+           "%0d fills for 40 pages requested twice back to back", coord_reads - reads_before));
+    end
+    pulse_flush();
+    pulse_drop();
+
+    // each page is requested right behind the miss that evicts it, while its write-back is in flight
+    for (int p = 0; p < Lines; p++) begin
+      send(1000 + p);
+    end
+    drain();
+    wait_idle();
+    misses_before = misses_seen;
+    for (int p = 0; p < 8; p++) begin
+      send(2000 + p);
+      send(1000 + p);
+    end
+    drain();
+    wait_idle();
+    if (misses_seen - misses_before != 16) begin
+      fail($sformatf(
+           "%0d misses for 16 requests that each follow the eviction of their page",
+           misses_seen - misses_before
+           ));
+    end
+    pulse_flush();
+    pulse_drop();
+
+    // a full round of new pages replaces every line, the high-numbered ones included
+    write_pct = 0;
+    for (int p = 0; p < Lines; p++) begin
+      send(3000 + p);
+    end
+    drain();
+    for (int p = 0; p < Lines; p++) begin
+      send(4000 + p);
+    end
+    drain();
+    wait_idle();
+    misses_before = misses_seen;
+    for (int p = 0; p < Lines; p++) begin
+      send(3000 + p);
+    end
+    drain();
+    wait_idle();
+    if (misses_seen - misses_before != Lines) begin
+      fail($sformatf(
+           "%0d of %0d pages still cached after a full round of new pages",
+           Lines - (misses_seen - misses_before),
+           Lines
+           ));
+    end
+    check_memory();
+  endtask
+
   // pages written just before a flush stay cached and clean, and a drop turns them into misses
   task automatic case_flush_drop();
     int hits_before;
@@ -1179,6 +1247,11 @@ module tb_pcache;
       "error_fill": begin
         err_pct = 30;
       end
+      "back_to_back": begin
+        write_pct = 100;
+        req_gap_pct = 0;
+        dlv_ready_pct = 100;
+      end
       default: begin
       end
     endcase
@@ -1210,6 +1283,7 @@ module tb_pcache;
       "copy_race": case_victim_while_copying();
       "ret_hazard": case_ret_hazard();
       "secondary": case_secondary();
+      "back_to_back": case_back_to_back();
       "all_pinned": case_all_pinned();
       "flush_drop": case_flush_drop();
       "discard": case_discard();
