@@ -117,3 +117,8 @@ The architecture was reviewed before design work by reviewers who had only the r
      - major
      - The victim goes round from the line after the last one allocated, within the order invalid, clean, dirty.
      - ``pcache_back_to_back`` (a full round of new pages replaces every line)
+   * - 22
+     - A cyclic scan of one page more than the unpinned lines misses on every page with the round robin, where the lowest-numbered order kept all but one of them cached.
+     - minor
+     - None in the cache. This is the cost of a replacement order that goes round the lines (row 21), and it is bounded by the sampling-loop byte target.
+     - ``tb_pcache_hazard`` ``+case=victim`` (cyclic re-scan), ``perf_16k`` in ``make perf``

@@ -76,13 +76,15 @@ The following rules were fixed while writing the models, and the RTL follows the
 6. A ret is registered and written in the next cycle. A distance fill beat has the banks' write port first, and the ret waits.
 7. A delivery does not read a line while a ret with ``write`` for that line is registered and not yet written.
 8. A copy read has the banks' read port first, and no delivery is read in that cycle.
-9. The flush allocates a write-back only in a cycle in which the lookup allocates none. A ret written in the same cycle as the flush's allocation keeps the line dirty, which costs at most one extra write-back.
+9. While a flush runs, a miss takes no dirty victim, so the flush and the lookup never allocate a write-back in the same cycle. A ret written in the same cycle as the flush's allocation keeps the line dirty, which costs at most one extra write-back.
 10. A drop invalidates every line that is not filling and leaves pins alone. It is only used between phases.
 11. The lookup takes two stages. The tags are matched against the request at the head of the request FIFO and the result is registered, and the action stage then hits, joins or allocates on that registered result. The line table changes only in the action stage.
 12. A request matched in the cycle in which the action stage allocates is corrected as it is registered. If it asks for the page being allocated, it is registered as found in the victim line and joins that fill. If it matched the victim line, it is registered as not found and misses.
-13. The victim is chosen a cycle ahead from the registered line state, among lines that are not filling, pinned or copying. The line allocated, pinned by a hit or join, or flushed in the choosing cycle is left out, so a victim is never chosen twice.
+13. The victim is chosen a cycle ahead from the registered line state, among lines that are not filling, pinned or copying. The victim is kept until a miss takes it or a hit, join or flush claims its line. The next one is searched among the other lines, leaving out the line of a hit or join in the action stage, whether or not it completes, and every line that a running flush may write back. A victim is therefore never chosen twice.
 14. Invalid lines are taken first, then clean lines, then dirty lines. Within that order the choice goes round from the line after the last one allocated.
 15. A new miss whose victim is clean and whose page has no write-back in flight goes straight into the first read issue stage when no older MSHR is eligible.
+16. The flush line is chosen a cycle ahead from the registered line state, without the line offered in the choosing cycle, and it is checked again when it is used.
+17. A hit held back by a ret of its line does not hand its turn to a waiter.
 
 Findings
 --------

@@ -165,6 +165,8 @@ var
   wbbuf: wbbuf_rec;
   wb: array [wb_t] of wb_rec;
   flushing: boolean;
+  -- flush line chosen a cycle ahead
+  flush_next: slot_rec;
   rd_bus: array [mshr_t] of array [kind_t] of rd_bus_rec;
   wr_bus: array [wb_t] of wr_bus_rec;
   dram_fresh: array [page_t] of boolean;
@@ -344,14 +346,9 @@ begin
   return exists l: line_t do line[l].valid & line[l].dirty & !line[l].filling & !line[l].copying end;
 end;
 
-function flush_candidate(): line_t;
+function is_flush_candidate(l: line_t): boolean;
 begin
-  for l: line_t do
-    if line[l].valid & line[l].dirty & !line[l].filling & !line[l].copying then
-      return l;
-    end;
-  end;
-  error "no flush candidate";
+  return line[l].valid & line[l].dirty & !line[l].filling & !line[l].copying;
 end;
 
 function mshr_eligible(m: mshr_t; k: kind_t): boolean;
@@ -539,6 +536,7 @@ begin
     undefine wr_bus[w].fresh;
   end;
   flushing := false;
+  clear_slot(flush_next);
   for p: page_t do
     dram_fresh[p] := true;
     lost[p] := false;
@@ -607,6 +605,9 @@ ruleset req_in: req_t; ret_in: ret_in_t; bus_ready: boolean; beat_in: beat_in_t;
     next_valid: boolean;
     next_victim: line_t;
     bypass_issue: boolean;
+    victim_keep: boolean;
+    next_flush_valid: boolean;
+    next_flush_line: line_t;
     m: mshr_t;
     k: kind_t;
     n: 0..LANES_DEPTH;
@@ -690,7 +691,7 @@ ruleset req_in: req_t; ret_in: ret_in_t; bus_ready: boolean; beat_in: beat_in_t;
             error "victim taken in the cycle before is chosen again";
           end;
           victim_dirty := line[victim].valid & line[victim].dirty;
-          look_done := !victim_dirty | (free_wb_exists() & copy_count() < COPY_DEPTH);
+          look_done := !victim_dirty | (free_wb_exists() & copy_count() < COPY_DEPTH & !flushing);
           if look_done then
             new_mshr := first_free_mshr();
             new_waiter := first_free_waiter();
@@ -724,26 +725,39 @@ ruleset req_in: req_t; ret_in: ret_in_t; bus_ready: boolean; beat_in: beat_in_t;
       end;
     end;
 
-    -- flush scan, when the lookup allocates no write-back
-    flush_alloc := flushing & flush_candidate_exists() & free_wb_exists()
-      & copy_count() < COPY_DEPTH & !(look_done & victim_dirty);
+    -- flush scan; a miss takes no dirty victim while a flush runs
+    flush_alloc := flushing & flush_next.valid & free_wb_exists() & copy_count() < COPY_DEPTH;
     if flush_alloc then
-      flush_line := flush_candidate();
+      flush_alloc := is_flush_candidate(flush_next.line);
+    end;
+    if flush_alloc then
+      flush_line := flush_next.line;
       new_wb := first_free_wb();
     else
       undefine flush_line;
     end;
-
-    -- next victim, leaving out the lines this cycle allocates, pins or flushes
+    next_flush_valid := false;
+    undefine next_flush_line;
     for l: line_t do
-      claimed[l] := VICTIM_SKIPS_CLAIMED & ((look_done & look_miss & l = victim)
-        | (look_done & !look_miss & l = look_line) | (flush_alloc & l = flush_line));
+      if !next_flush_valid & is_flush_candidate(l) & !(flush_next.valid & l = flush_next.line) then
+        next_flush_valid := true;
+        next_flush_line := l;
+      end;
     end;
-    if look_done & look_miss then
-      start := (victim + 1) % LINES;
-    else
-      start := victim_next;
+
+    -- The victim is kept until a miss takes it or a hit, join or flush claims its line. The next
+    -- one is searched among the other lines, leaving out the line of a hit or join in the action
+    -- stage and every line a running flush may take.
+    for l: line_t do
+      claimed[l] := VICTIM_SKIPS_CLAIMED
+        & ((victim_q.valid & l = victim_q.line) | (act_q.valid & act_found & l = act_q.line)
+          | (flushing & line[l].valid & line[l].dirty & !line[l].filling & !line[l].copying));
     end;
+    victim_keep := victim_q.valid & !(look_done & look_miss)
+      & !(act_q.valid & act_found & act_q.line = victim_q.line)
+      & !(flushing & line[victim_q.line].valid & line[victim_q.line].dirty
+        & !line[victim_q.line].filling & !line[victim_q.line].copying);
+    start := victim_next;
     next_valid := victim_exists(claimed);
     if next_valid then
       next_victim := pick_victim(start, claimed);
@@ -767,9 +781,12 @@ ruleset req_in: req_t; ret_in: ret_in_t; bus_ready: boolean; beat_in: beat_in_t;
     undefine sel_w;
     undefine sel_line;
     if !copy_read & credit > 0 then
-      if hit_q.valid & !(RET_HAZARD_STALL & ret_q.valid & ret_q.write & ret_line = hit_q.line) then
-        sel_hit := true;
-        sel_line := hit_q.line;
+      -- a hit held back by a ret of its line does not hand its turn to a waiter
+      if hit_q.valid then
+        if !(RET_HAZARD_STALL & ret_q.valid & ret_q.write & ret_line = hit_q.line) then
+          sel_hit := true;
+          sel_line := hit_q.line;
+        end;
       else
         for w: waiter_t do
           if !sel_waiter & waiter[w].valid & waiter[w].ready
@@ -819,7 +836,7 @@ ruleset req_in: req_t; ret_in: ret_in_t; bus_ready: boolean; beat_in: beat_in_t;
     -- a new miss with nothing to wait for goes straight to the first issue stage when no other is eligible
     bypass_issue := (!i0.valid | i1_load) & !i0_load & look_done & look_miss
       & !(FILL_WAITS_FOR_COPY & victim_dirty)
-      & (forall w: wb_t do !(wb[w].valid & wb[w].page = act_page & !(rsp_free & rsp_id = w)) end);
+      & (forall w: wb_t do !(wb[w].valid & wb[w].page = act_page) end);
 
     -- write-back address and data
     aw_take := wbbuf.aw_loaded & !wbbuf.aw_accepted & bus_ready;
@@ -938,13 +955,17 @@ ruleset req_in: req_t; ret_in: ret_in_t; bus_ready: boolean; beat_in: beat_in_t;
       undefine act_found;
       undefine act_page;
     end;
-    victim_q.valid := next_valid;
-    if next_valid then
-      victim_q.line := next_victim;
-    else
-      undefine victim_q.line;
+    if !victim_keep then
+      victim_q.valid := next_valid;
+      if next_valid then
+        victim_q.line := next_victim;
+      else
+        undefine victim_q.line;
+      end;
     end;
-    victim_next := start;
+    if look_done & look_miss then
+      victim_next := (victim + 1) % LINES;
+    end;
 
     -- flush
     if flush_alloc then
@@ -1089,6 +1110,13 @@ ruleset req_in: req_t; ret_in: ret_in_t; bus_ready: boolean; beat_in: beat_in_t;
     end;
     if other = OtherFlush then
       flushing := true;
+    end;
+    -- the registered choice only matters while a flush runs
+    if flushing & next_flush_valid then
+      flush_next.valid := true;
+      flush_next.line := next_flush_line;
+    else
+      clear_slot(flush_next);
     end;
     if other = OtherDrop then
       for l: line_t do

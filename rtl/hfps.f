@@ -29,6 +29,8 @@ rtl/hfps_mport_skid.sv
 rtl/hfps_mport_track.sv
 rtl/hfps_out.sv
 rtl/hfps_pcache.sv
+rtl/hfps_pcache_add.sv
+rtl/hfps_pcache_first.sv
 rtl/hfps_pcache_victim.sv
 rtl/hfps_pcache_banks.sv
 rtl/hfps_pcache_mshr.sv

@@ -109,10 +109,12 @@ module hfps_pcache
   logic  [Lines-1:0][PinBits-1:0] line_pin_q;
   page_t [Lines-1:0]              line_page_q;
   logic  [Lines-1:0]              pinned;
+  logic  [Lines-1:0]              pin_full;
 
   always_comb begin
     for (int l = 0; l < Lines; l++) begin
-      pinned[l] = (line_pin_q[l] != '0);
+      pinned[l]   = (line_pin_q[l] != '0);
+      pin_full[l] = (line_pin_q[l] == PinMax);
     end
   end
 
@@ -162,7 +164,6 @@ module hfps_pcache
 
   // The match was taken before this cycle's allocation lands in the table. A request for the page
   // being allocated joins that fill, and one that matched the victim's old page becomes a miss.
-  logic miss_take;
   logic miss_alloc;
   logic victim_valid;
   logic [LineIdBits-1:0] victim;
@@ -170,19 +171,28 @@ module hfps_pcache
   page_req_t act_q;
   logic act_found_q;
   logic [LineIdBits-1:0] act_line_q;
+  logic [Lines-1:0] act_onehot_q;
+  logic [Lines-1:0] act_claim_q;
   logic act_load;
-  logic look_go;
   logic look_done;
 
+  logic [Lines-1:0] load_onehot;
+  logic [Lines-1:0] victim_onehot;
+
+  assign victim_onehot = Lines'(1) << victim;
+
   always_comb begin
-    load_found = head_found;
-    load_line  = head_line;
-    if (miss_take) begin
+    load_found  = head_found;
+    load_line   = head_line;
+    load_onehot = match;
+    if (miss_alloc) begin
       if (head.page == act_q.page) begin
-        load_found = 1'b1;
-        load_line  = victim;
+        load_found  = 1'b1;
+        load_line   = victim;
+        load_onehot = victim_onehot;
       end else if (head_line == victim) begin
-        load_found = 1'b0;
+        load_found  = 1'b0;
+        load_onehot = '0;
       end
     end
   end
@@ -190,23 +200,29 @@ module hfps_pcache
   assign act_load = head_valid && !discard_i && (!act_valid_q || look_done);
   assign head_pop = act_load;
 
+  // act_claim_q is the one-hot line of a hit or join in the action stage, zero otherwise
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       act_valid_q <= 1'b0;
+      act_claim_q <= '0;
     end else if (clear_i || discard_i) begin
       act_valid_q <= 1'b0;
+      act_claim_q <= '0;
     end else if (act_load) begin
       act_valid_q <= 1'b1;
+      act_claim_q <= load_onehot;
     end else if (look_done) begin
       act_valid_q <= 1'b0;
+      act_claim_q <= '0;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (act_load) begin
-      act_q       <= head;
-      act_found_q <= load_found;
-      act_line_q  <= load_line;
+      act_q        <= head;
+      act_found_q  <= load_found;
+      act_line_q   <= load_line;
+      act_onehot_q <= load_onehot;
     end
   end
 
@@ -217,12 +233,11 @@ module hfps_pcache
   logic                  look_hit;
   logic                  look_join;
   logic                  look_miss;
-  logic                  miss_wait;
   logic                  victim_dirty;
 
   assign look_line     = act_line_q;
-  assign look_filling  = line_filling_q[look_line];
-  assign look_pin_full = (line_pin_q[look_line] == PinMax);
+  assign look_filling  = (line_filling_q & act_onehot_q) != '0;
+  assign look_pin_full = (pin_full & act_onehot_q) != '0;
   assign victim_dirty  = line_valid_q[victim] && line_dirty_q[victim];
 
   // the units that take a miss
@@ -237,25 +252,20 @@ module hfps_pcache
   assign look_hit  = act_found_q && !look_filling;
   assign look_join = act_found_q && look_filling;
   assign look_miss = !act_found_q;
-  assign miss_wait = act_valid_q && look_miss;
 
   always_comb begin
-    look_go = 1'b0;
-    if (act_valid_q) begin
+    look_done = 1'b0;
+    if (act_valid_q && !discard_i) begin
       if (look_hit) begin
-        look_go = hit_fifo_ready && !look_pin_full;
+        look_done = hit_fifo_ready && !look_pin_full;
       end else if (look_join) begin
-        look_go = waiter_free && !look_pin_full;
+        look_done = waiter_free && !look_pin_full;
       end else begin
-        look_go = mshr_free && waiter_free && victim_valid && (!victim_dirty || wb_ready);
+        look_done = mshr_free && waiter_free && victim_valid && (!victim_dirty || (wb_ready && !flush_q));
       end
     end
   end
 
-  // The victim choice takes the decision before discard gates it, to keep discard_i off that path.
-  // Under discard this can only skip a line for a cycle.
-  assign look_done  = look_go && !discard_i;
-  assign miss_take  = look_go && look_miss;
   assign miss_alloc = look_done && look_miss;
   assign miss_wb    = miss_alloc && victim_dirty;
 
@@ -273,8 +283,12 @@ module hfps_pcache
   logic                  flush_q;
   logic [     Lines-1:0] flush_pool;
   logic                  flush_found;
+  logic                  flush_found_q;
+  logic                  flush_next_found;
+  logic [LineIdBits-1:0] flush_next_line;
+  logic [     Lines-1:0] flush_search;
   logic                  flush_left;
-  logic [LineIdBits-1:0] flush_line;
+  logic [LineIdBits-1:0] flush_line_q;
   logic                  flush_take;
   logic                  flush_alloc;
 
@@ -283,36 +297,58 @@ module hfps_pcache
       flush_pool[l] = line_valid_q[l] && line_dirty_q[l] && !line_filling_q[l] && !line_copying_q[l];
     end
     // a dirty line whose copy is still pending is written back again once the copy is read
-    flush_left  = (line_valid_q & line_dirty_q) != '0;
-    flush_found = 1'b0;
-    flush_line  = '0;
-    for (int l = Lines - 1; l >= 0; l--) begin
-      if (flush_pool[l]) begin
-        flush_found = 1'b1;
-        flush_line  = LineIdBits'(l);
-      end
+    flush_left = (line_valid_q & line_dirty_q) != '0;
+  end
+
+  // The flush line is chosen a cycle ahead, without the line offered in this cycle whether or not
+  // the flush takes it, and checked again when it is used.
+  always_comb begin
+    flush_search = flush_pool;
+    if (flush_found_q) begin
+      flush_search[flush_line_q] = 1'b0;
     end
   end
 
-  // the flush also yields to a miss that has not allocated yet, which keeps the write-back page
-  // select off the victim's dirty bit
-  assign flush_take  = flush_q && flush_found && wb_ready && !miss_wait;
+  hfps_pcache_first #(
+      .WIDTH(Lines)
+  ) u_flush_first (
+      .bits_i (flush_search),
+      .found_o(flush_next_found),
+      .index_o(flush_next_line)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flush_found_q <= 1'b0;
+      flush_line_q  <= '0;
+    end else begin
+      flush_found_q <= flush_next_found;
+      flush_line_q  <= flush_next_line;
+    end
+  end
+
+  assign flush_found = flush_found_q && flush_pool[flush_line_q];
+
+  // a miss takes no dirty victim during a flush, so the write-back page select follows flush_q
+  assign flush_take  = flush_q && flush_found && wb_ready;
   assign flush_alloc = flush_take && !discard_i;
 
-  // next victim, without the lines this cycle allocates, pins or flushes
+  // The victim is kept until a miss takes it or a hit, join or flush claims its line. The next
+  // one is searched meanwhile among the other lines, leaving out the line of a hit or join in the
+  // action stage and every line a running flush may take, so that only registers reach the search.
   logic [Lines-1:0] claimed;
   logic [Lines-1:0] replaceable;
+  logic             victim_lost;
+  logic             victim_keep;
+
+  assign victim_lost = (act_valid_q && act_found_q && act_line_q == victim)
+      || (flush_q && flush_pool[victim]);
+  assign victim_keep = victim_valid && !miss_alloc && !victim_lost;
 
   always_comb begin
-    claimed = '0;
-    if (miss_take) begin
+    claimed = (flush_q ? flush_pool : '0) | act_claim_q;
+    if (victim_valid) begin
       claimed[victim] = 1'b1;
-    end
-    if (look_go && !look_miss) begin
-      claimed[look_line] = 1'b1;
-    end
-    if (flush_take) begin
-      claimed[flush_line] = 1'b1;
     end
     for (int l = 0; l < Lines; l++) begin
       replaceable[l] = !line_filling_q[l] && !pinned[l] && !line_copying_q[l] && !claimed[l];
@@ -327,7 +363,8 @@ module hfps_pcache
       .free_i (replaceable),
       .valid_i(line_valid_q),
       .dirty_i(line_dirty_q),
-      .taken_i(miss_take),
+      .keep_i (victim_keep),
+      .taken_i(miss_alloc),
       .valid_o(victim_valid),
       .line_o (victim)
   );
@@ -405,8 +442,8 @@ module hfps_pcache
   logic                   wb_bus_busy;
 
   assign wb_alloc = miss_wb || flush_alloc;
-  assign wb_page  = miss_wait ? line_page_q[victim] : line_page_q[flush_line];
-  assign wb_line  = miss_wait ? victim : flush_line;
+  assign wb_page  = flush_q ? line_page_q[flush_line_q] : line_page_q[victim];
+  assign wb_line  = flush_q ? flush_line_q : victim;
 
   hfps_pcache_wb #(
       .CFG     (CFG),
@@ -529,6 +566,7 @@ module hfps_pcache
   logic                        waiter_sel_valid;
   logic     [WaiterIdBits-1:0] waiter_sel;
   logic                        prefer_waiter_q;
+  logic                        pick_waiter;
   logic                        take_waiter;
   logic                        take_hit;
   logic                        read_slot;
@@ -543,10 +581,24 @@ module hfps_pcache
   assign ret_pending = ret_valid_q && ret_q.write;
   assign hit_ok = hit_valid && !(ret_pending && ret_q.line == hit_head.line);
 
+  // Each waiter's line is compared with the ret register's next line a cycle ahead, to keep the
+  // compare off the delivery choice. A free slot is compared with the entry that may be pushed.
+  logic [Waiters-1:0] ret_match_q;
+  logic               ret_load;
+
+  assign ret_load = ret_ready_o && ret_valid_i;
+
+  always_ff @(posedge clk_i) begin
+    for (int w = 0; w < Waiters; w++) begin
+      logic [LineIdBits-1:0] line;
+      line = waiter_valid_q[w] ? waiter_q[w].line : waiter_entry.line;
+      ret_match_q[w] <= ret_load ? (ret_i.line == line) : (ret_q.line == line);
+    end
+  end
+
   always_comb begin
     for (int w = 0; w < Waiters; w++) begin
-      waiter_ok[w] = waiter_valid_q[w] && waiter_ready_q[w]
-          && !(ret_pending && ret_q.line == waiter_q[w].line);
+      waiter_ok[w] = waiter_valid_q[w] && waiter_ready_q[w] && !(ret_pending && ret_match_q[w]);
     end
     waiter_sel_valid = 1'b0;
     waiter_sel       = '0;
@@ -561,10 +613,13 @@ module hfps_pcache
   assign out_pop = dlv_valid_o && dlv_ready_i;
   assign read_slot = !copy_valid && !discard_i
       && (32'(out_count) + 32'(d_valid_q) < OutDepth || out_pop);
-  assign take_waiter = read_slot && waiter_sel_valid && (prefer_waiter_q || !hit_ok);
-  assign take_hit = read_slot && hit_ok && !take_waiter;
+  // a hit held back by a ret of its line does not hand its turn to a waiter, to keep the ret
+  // compare off the read address select
+  assign pick_waiter = waiter_sel_valid && (prefer_waiter_q || !hit_valid);
+  assign take_waiter = read_slot && pick_waiter;
+  assign take_hit = read_slot && hit_ok && !pick_waiter;
   assign hit_pop = take_hit;
-  assign sel = take_waiter ? waiter_q[waiter_sel] : hit_head;
+  assign sel = pick_waiter ? waiter_q[waiter_sel] : hit_head;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -581,13 +636,12 @@ module hfps_pcache
     end
   end
 
+  // loaded every cycle, because d_valid_q marks the one cycle in which it is used
   always_ff @(posedge clk_i) begin
-    if (take_waiter || take_hit) begin
-      d_meta_q.tag  <= sel.tag;
-      d_meta_q.line <= sel.line;
-      d_meta_q.page <= sel.page;
-      d_meta_q.mask <= sel.mask;
-    end
+    d_meta_q.tag  <= sel.tag;
+    d_meta_q.line <= sel.line;
+    d_meta_q.page <= sel.page;
+    d_meta_q.mask <= sel.mask;
   end
 
   // waiter table
@@ -694,7 +748,7 @@ module hfps_pcache
       for (int l = 0; l < Lines; l++) begin
         logic inc;
         logic dec;
-        inc = look_done && !look_miss && look_line == LineIdBits'(l);
+        inc = look_done && !look_miss && act_onehot_q[l];
         dec = ret_apply && ret_q.line == LineIdBits'(l);
         if (miss_alloc && victim == LineIdBits'(l)) begin
           line_pin_q[l] <= PinBits'(1);
@@ -715,8 +769,8 @@ module hfps_pcache
       end
 
       if (flush_alloc) begin
-        line_dirty_q[flush_line]   <= 1'b0;
-        line_copying_q[flush_line] <= 1'b1;
+        line_dirty_q[flush_line_q]   <= 1'b0;
+        line_copying_q[flush_line_q] <= 1'b1;
       end
 
       if (miss_alloc) begin
@@ -758,7 +812,14 @@ module hfps_pcache
   assign clear_busy_o = 1'b0;
 
 `ifndef SYNTHESIS
-  logic [Lines-1:0] act_match;
+  logic [  Lines-1:0] act_match;
+  logic [Waiters-1:0] ret_same_line;
+
+  always_comb begin
+    for (int w = 0; w < Waiters; w++) begin
+      ret_same_line[w] = (ret_q.line == waiter_q[w].line);
+    end
+  end
 
   always_comb begin
     for (int l = 0; l < Lines; l++) begin
@@ -827,7 +888,10 @@ module hfps_pcache
     drop_i |-> !head_valid && !act_valid_q && !mshr_busy && pinned == '0);
   a_wb_source :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
-    (miss_wb |-> wb_line == victim) and (flush_alloc |-> wb_line == flush_line));
+    (miss_wb |-> wb_line == victim) and (flush_alloc |-> wb_line == flush_line_q));
+  a_ret_match :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+    ret_pending |-> (waiter_valid_q & (ret_match_q ^ ret_same_line)) == '0);
   a_read_page :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
     (take_hit || take_waiter) |-> line_page_q[sel.line] == sel.page);

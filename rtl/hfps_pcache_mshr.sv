@@ -63,6 +63,7 @@ module hfps_pcache_mshr
   localparam int unsigned OutstandingBits = $clog2(2 * CFG.mshrs + 1);
   localparam int unsigned CoordShift = $clog2(PageCoordBytes);
   localparam int unsigned DistShift = $clog2(PageDistBytes);
+  localparam int unsigned SumBits = AddrBits - DistShift;
 
   typedef struct packed {
     logic                  distance;
@@ -128,7 +129,9 @@ module hfps_pcache_mshr
   logic    [MshrIdBits-1:0] sel_id_q;
   logic                     sel_dist_q;
   logic    [  AddrBits-1:0] sel_base_q;
-  logic    [  AddrBits-1:0] sel_offset_q;
+  logic    [   SumBits-1:0] sel_offset_q;
+  logic    [  AddrBits-1:0] load_base;
+  logic    [   SumBits-1:0] load_offset;
   logic                     req_valid_q;
   rd_req_t                  req_q;
   logic                     req_take;
@@ -149,8 +152,23 @@ module hfps_pcache_mshr
   assign alloc_issue = alloc_valid_i && !pick_valid && sel_free && !alloc_wait_copy_i
       && (alloc_wait_wb_i == '0);
   assign sel_load = pick_load || alloc_issue;
-  assign load_dist = pick_load && pick_dist;
-  assign load_page = pick_load ? page_q[pick_id] : alloc_page_i;
+  // the loaded fields follow pick_valid rather than pick_load, to keep the read port's ready off
+  // the address adder
+  assign load_dist = pick_valid && pick_dist;
+  assign load_page = pick_valid ? page_q[pick_id] : alloc_page_i;
+
+  // both offsets have their low DistShift bits clear, so the sum starts above them
+  logic [SumBits-1:0] req_sum;
+
+  hfps_pcache_add #(
+      .WIDTH(SumBits)
+  ) u_req_add (
+      .a_i  (sel_base_q[AddrBits-1:DistShift]),
+      .b_i  (sel_offset_q),
+      .sum_o(req_sum)
+  );
+  assign load_base = load_dist ? dist_base_i : coord_base_i;
+  assign load_offset = load_dist ? SumBits'(load_page) : SumBits'(load_page) << (CoordShift - DistShift);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -175,18 +193,13 @@ module hfps_pcache_mshr
 
   always_ff @(posedge clk_i) begin
     if (sel_load) begin
-      sel_id_q   <= pick_load ? pick_id : free_id;
+      sel_id_q <= pick_valid ? pick_id : free_id;
       sel_dist_q <= load_dist;
-      if (load_dist) begin
-        sel_base_q   <= dist_base_i;
-        sel_offset_q <= AddrBits'(load_page) << DistShift;
-      end else begin
-        sel_base_q   <= coord_base_i;
-        sel_offset_q <= AddrBits'(load_page) << CoordShift;
-      end
+      sel_base_q <= load_base;
+      sel_offset_q <= load_offset;
     end
     if (req_load) begin
-      req_q.addr <= sel_base_q + sel_offset_q;
+      req_q.addr <= {req_sum, sel_base_q[DistShift-1:0]};
       req_q.len  <= sel_dist_q ? LenBits'(DistBeats - 1) : LenBits'(CoordBeats - 1);
       req_q.id   <= LidBits'({sel_id_q, sel_dist_q});
     end
@@ -336,6 +349,10 @@ module hfps_pcache_mshr
 
   assign busy_o = (busy_q != '0) || sel_valid_q || bus_busy_o;
   assign bus_busy_o = req_valid_q || beat_valid_q || (outstanding_q != '0);
+
+  if (CoordShift < DistShift) begin : g_shift_check
+    $error("the address sum assumes the coordinate record is the larger one");
+  end
 
   if (MshrIdBits + 1 > LidBits) begin : g_lid_check
     $error("local read ID too narrow for the MSHR number and record kind");

@@ -11,46 +11,61 @@ module hfps_pcache_victim
     input logic clk_i,
     input logic rst_ni,
 
-    // line state as it will be after this cycle
     input logic [Lines-1:0] free_i,
     input logic [Lines-1:0] valid_i,
     input logic [Lines-1:0] dirty_i,
+    input logic             keep_i,
     input logic             taken_i,
 
     output logic                  valid_o,
     output logic [LineIdBits-1:0] line_o
 );
 
-  logic [     Lines-1:0] pool;
-  logic [     Lines-1:0] ahead;
-  logic [     Lines-1:0] order;
-  logic [LineIdBits-1:0] start;
-  logic [LineIdBits-1:0] start_q;
-  logic                  found;
-  logic [LineIdBits-1:0] line;
+  localparam int unsigned Tiers = 3;
 
-  // invalid, then clean, then dirty lines
-  always_comb begin
-    if ((free_i & ~valid_i) != '0) begin
-      pool = free_i & ~valid_i;
-    end else if ((free_i & ~dirty_i) != '0) begin
-      pool = free_i & ~dirty_i;
-    end else begin
-      pool = free_i;
-    end
-  end
+  logic [     Tiers-1:0][     Lines-1:0] pool;
+  logic [     Tiers-1:0]                 ahead_found;
+  logic [     Tiers-1:0][LineIdBits-1:0] ahead_line;
+  logic [     Tiers-1:0]                 pool_found;
+  logic [     Tiers-1:0][LineIdBits-1:0] pool_line;
+  logic [     Lines-1:0]                 ahead;
+  logic [LineIdBits-1:0]                 start_q;
+  logic                                  found;
+  logic [LineIdBits-1:0]                 line;
 
   // round robin from the line after the last one taken
-  assign start = taken_i ? line_o + 1'b1 : start_q;
+  assign ahead   = {Lines{1'b1}} << start_q;
+
+  // invalid, then clean, then dirty lines, each searched from the start and from line zero
+  assign pool[0] = free_i & ~valid_i;
+  assign pool[1] = free_i & ~dirty_i;
+  assign pool[2] = free_i;
+
+  for (genvar t = 0; t < Tiers; t++) begin : g_tier
+    hfps_pcache_first #(
+        .WIDTH(Lines)
+    ) u_ahead_first (
+        .bits_i (pool[t] & ahead),
+        .found_o(ahead_found[t]),
+        .index_o(ahead_line[t])
+    );
+
+    hfps_pcache_first #(
+        .WIDTH(Lines)
+    ) u_pool_first (
+        .bits_i (pool[t]),
+        .found_o(pool_found[t]),
+        .index_o(pool_line[t])
+    );
+  end
 
   always_comb begin
-    ahead = pool & ({Lines{1'b1}} << start);
-    order = (ahead != '0) ? ahead : pool;
-    found = (pool != '0);
+    found = 1'b0;
     line  = '0;
-    for (int l = Lines - 1; l >= 0; l--) begin
-      if (order[l]) begin
-        line = LineIdBits'(l);
+    for (int t = Tiers - 1; t >= 0; t--) begin
+      if (pool_found[t]) begin
+        found = 1'b1;
+        line  = ahead_found[t] ? ahead_line[t] : pool_line[t];
       end
     end
   end
@@ -61,9 +76,13 @@ module hfps_pcache_victim
       line_o  <= '0;
       start_q <= '0;
     end else begin
-      valid_o <= found;
-      line_o  <= line;
-      start_q <= start;
+      if (!keep_i) begin
+        valid_o <= found;
+        line_o  <= line;
+      end
+      if (taken_i) begin
+        start_q <= line_o + 1'b1;
+      end
     end
   end
 
@@ -72,11 +91,26 @@ module hfps_pcache_victim
   end
 
 `ifndef SYNTHESIS
+  logic [Lines-1:0] chosen_tier;
+  logic [Lines-1:0] below;
+
+  always_comb begin
+    if (pool[0] != '0) begin
+      chosen_tier = pool[0];
+    end else if (pool[1] != '0) begin
+      chosen_tier = pool[1];
+    end else begin
+      chosen_tier = pool[2];
+    end
+    below = (Lines'(1) << line) - 1'b1;
+  end
+
   a_victim_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni) found |-> free_i[line]);
   a_victim_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    found |-> (pool & ~order) == '0 || line >= start);
+    found |-> chosen_tier[line] && (line >= start_q ? (chosen_tier & ahead & below) == '0
+                                                  : (chosen_tier & (ahead | below)) == '0));
 `endif
 
 endmodule

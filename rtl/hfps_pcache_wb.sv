@@ -130,20 +130,21 @@ module hfps_pcache_wb
   );
 
   // data buffer
-  logic [    BufDepth-1:0][RecordBits-1:0] buf_data_q;
-  logic [    BufDepth-1:0][  WbIdBits-1:0] buf_id_q;
-  logic [    BufDepth-1:0][  AddrBits-1:0] buf_addr_q;
-  logic [  BufPtrBits-1:0]                 buf_head_q;
-  logic [  BufPtrBits-1:0]                 aw_slot_q;
-  logic [BufCountBits-1:0]                 buf_count_q;
-  logic [BufCountBits-1:0]                 aw_loaded_q;
-  logic [BufCountBits-1:0]                 aw_accepted_q;
-  logic                                    beat_q;
-  logic                                    copy_pending_q;
-  logic [    WbIdBits-1:0]                 copy_id_q;
-  logic [  BufPtrBits-1:0]                 buf_tail;
-  logic                                    buf_push;
-  logic                                    buf_pop;
+  logic  [    BufDepth-1:0][RecordBits-1:0] buf_data_q;
+  logic  [    BufDepth-1:0][  WbIdBits-1:0] buf_id_q;
+  logic  [    BufDepth-1:0][  AddrBits-1:0] buf_addr_q;
+  logic  [  BufPtrBits-1:0]                 buf_head_q;
+  logic  [  BufPtrBits-1:0]                 aw_slot_q;
+  logic  [BufCountBits-1:0]                 buf_count_q;
+  logic  [BufCountBits-1:0]                 aw_loaded_q;
+  logic  [BufCountBits-1:0]                 aw_accepted_q;
+  logic                                     beat_q;
+  logic                                     copy_pending_q;
+  logic  [    WbIdBits-1:0]                 copy_id_q;
+  page_t                                    copy_page_q;
+  logic  [  BufPtrBits-1:0]                 buf_tail;
+  logic                                     buf_push;
+  logic                                     buf_pop;
 
   assign copy_read = copy_out_valid && !discard_i
       && (BufCountBits'(buf_count_q) + BufCountBits'(copy_pending_q) < BufCountBits'(BufDepth));
@@ -232,33 +233,55 @@ module hfps_pcache_wb
     end
   end
 
+  logic [AddrBits-DistShift-1:0] buf_sum;
+
+  hfps_pcache_add #(
+      .WIDTH(AddrBits - DistShift)
+  ) u_buf_add (
+      .a_i  (dist_base_i[AddrBits-1:DistShift]),
+      .b_i  ((AddrBits - DistShift)'(copy_page_q)),
+      .sum_o(buf_sum)
+  );
+
   always_ff @(posedge clk_i) begin
     if (copy_read) begin
-      copy_id_q <= copy_head.id;
+      copy_id_q   <= copy_head.id;
+      copy_page_q <= page_q[copy_head.id];
     end
     if (buf_push) begin
       buf_data_q[buf_tail] <= copy_data_i;
       buf_id_q[buf_tail]   <= copy_id_q;
-      buf_addr_q[buf_tail] <= dist_base_i + (AddrBits'(page_q[copy_id_q]) << DistShift);
+      buf_addr_q[buf_tail] <= {buf_sum, dist_base_i[DistShift-1:0]};
     end
   end
 
   // tracking updates
+  logic                alloc_valid_q;
+  logic [WbIdBits-1:0] alloc_id_q;
+  logic [     WBS-1:0] alloc_wait_q;
+
+  // A new entry's wait mask is written a cycle late, to keep the lookup off the table's write
+  // enables. Nothing reads it that early, because the entry's record is still being copied.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_q <= '0;
-      wait_q  <= '0;
+      valid_q       <= '0;
+      wait_q        <= '0;
+      alloc_valid_q <= 1'b0;
     end else if (clear_i) begin
-      valid_q <= '0;
-      wait_q  <= '0;
+      valid_q       <= '0;
+      wait_q        <= '0;
+      alloc_valid_q <= 1'b0;
     end else begin
       for (int w = 0; w < WBS; w++) begin
         wait_q[w] <= wait_q[w] & ~done_o;
       end
       valid_q <= valid_q & ~done_o;
+      alloc_valid_q <= alloc_valid_i;
+      if (alloc_valid_q) begin
+        wait_q[alloc_id_q] <= alloc_wait_q & ~done_o;
+      end
       if (alloc_valid_i) begin
         valid_q[free_id] <= 1'b1;
-        wait_q[free_id]  <= same_page;
       end
     end
   end
@@ -267,6 +290,8 @@ module hfps_pcache_wb
     if (alloc_valid_i) begin
       page_q[free_id] <= alloc_page_i;
     end
+    alloc_id_q   <= free_id;
+    alloc_wait_q <= same_page;
   end
 
   assign busy_o = (valid_q != '0) || copy_out_valid || bus_busy_o;
@@ -292,6 +317,9 @@ module hfps_pcache_wb
   a_buf_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
     buf_count_q <= BufCountBits'(BufDepth) && aw_accepted_q <= aw_loaded_q && aw_loaded_q <= buf_count_q);
+  a_wait_written :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+    aw_load |-> !(alloc_valid_q && alloc_id_q == aw_id));
   a_aw_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
     aw_slot_q == buf_head_q + BufPtrBits'(aw_loaded_q));

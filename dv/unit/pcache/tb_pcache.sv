@@ -1125,6 +1125,8 @@ module tb_pcache;
 
   // a reset in mid-traffic abandons everything, and a request waits in the first cycle after it
   task automatic case_reset();
+    int gap_pct;
+
     random_stream(requests, pages);
     req_enable = 1;
     step(300 + $urandom_range(200));
@@ -1136,6 +1138,9 @@ module tb_pcache;
     step(2);
     accepted_requests = 0;
     lookups = 0;
+    // no random gap before the first request, whose latency is the point of the check
+    gap_pct = req_gap_pct;
+    req_gap_pct = 0;
     send(7);
     req_enable = 1;
     @(negedge clk);
@@ -1153,6 +1158,7 @@ module tb_pcache;
         fail($sformatf("first request after reset taken after %0d cycles", cycle - released));
       end
     end
+    req_gap_pct = gap_pct;
     random_stream(requests / 2, pages);
     drain();
     pulse_flush();
