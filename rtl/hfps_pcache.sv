@@ -162,7 +162,7 @@ module hfps_pcache
     end
   end
 
-  // The match was taken before this cycle's allocation lands in the table. A request for the page
+  // the match was taken before this cycle's allocation lands in the table. A request for the page
   // being allocated joins that fill, and one that matched the victim's old page becomes a miss.
   logic miss_alloc;
   logic victim_valid;
@@ -300,7 +300,7 @@ module hfps_pcache
     flush_left = (line_valid_q & line_dirty_q) != '0;
   end
 
-  // The flush line is chosen a cycle ahead, without the line offered in this cycle whether or not
+  // the flush line is chosen a cycle ahead, without the line offered in this cycle whether or not
   // the flush takes it, and checked again when it is used.
   always_comb begin
     flush_search = flush_pool;
@@ -333,7 +333,7 @@ module hfps_pcache
   assign flush_take  = flush_q && flush_found && wb_ready;
   assign flush_alloc = flush_take && !discard_i;
 
-  // The victim is kept until a miss takes it or a hit, join or flush claims its line. The next
+  // the victim is kept until a miss takes it or a hit, join or flush claims its line. The next
   // one is searched meanwhile among the other lines, leaving out the line of a hit or join in the
   // action stage and every line a running flush may take, so that only registers reach the search.
   logic [Lines-1:0] claimed;
@@ -581,7 +581,7 @@ module hfps_pcache
   assign ret_pending = ret_valid_q && ret_q.write;
   assign hit_ok = hit_valid && !(ret_pending && ret_q.line == hit_head.line);
 
-  // Each waiter's line is compared with the ret register's next line a cycle ahead, to keep the
+  // each waiter's line is compared with the ret register's next line a cycle ahead, to keep the
   // compare off the delivery choice. A free slot is compared with the entry that may be pushed.
   logic [Waiters-1:0] ret_match_q;
   logic               ret_load;

@@ -9,7 +9,7 @@ module hfps_pcache_add #(
     output logic [WIDTH-1:0] sum_o
 );
 
-  // Carry select in three parts: the upper two are added with and without a carry while the lower
+  // carry select in three parts: the upper two are added with and without a carry while the lower
   // one settles, because a ripple adder of this width does not fit the clock.
   logic [LowBits:0] low;
   logic [MidBits:0] mid;

@@ -143,7 +143,7 @@ module hfps_pcache_mshr
   logic                     load_dist;
   page_t                    load_page;
 
-  // A new miss with nothing to wait for goes straight into the select stage when no older entry is
+  // a new miss with nothing to wait for goes straight into the select stage when no older entry is
   // eligible, which keeps the lookup's extra stage out of the miss latency.
   assign req_take = req_valid_q && rd_req_ready_i;
   assign req_load = sel_valid_q && !discard_i && (!req_valid_q || req_take);

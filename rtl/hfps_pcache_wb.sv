@@ -89,7 +89,7 @@ module hfps_pcache_wb
     end
   end
 
-  // An entry whose response arrives in this cycle no longer orders anything. The lookup's match
+  // an entry whose response arrives in this cycle no longer orders anything. The lookup's match
   // leaves that to the MSHR, to keep the response off the read issue path.
   always_comb begin
     for (int w = 0; w < WBS; w++) begin
