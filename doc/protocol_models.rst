@@ -125,7 +125,7 @@ Rules 2 to 5, 7, 12 and 13 each guard a failure that the checker reports when th
 Limits
 ------
 
-Both models cover FPS mode only. Grouping reads no distance record and writes none back, so it adds no ordering. Clear, discard, error responses, query tags and slot masks are left out, and so are the other clients of the memory port, whose IDs are kept apart by the client field. The pipeline model is cut down to finish within five minutes. Its queues hold one or two entries instead of the RTL's depths, the write-back buffer holds one record instead of four, and the request FIFO is a single register. Both records are one beat long, so a fill or a write-back never has a record half written. A run with the two-beat distance record of the RTL found no error in 972,815 states but took six minutes. Flush and drop are checked only at the one-line size, so a flush never meets a second line's fill there. The message model keeps the lowest-index victim choice, because it has no pipeline stage in which a choice could be stale.
+Both models cover FPS mode only. Grouping reads no distance record and writes none back, so it adds no ordering. Clear, discard, error responses, query tags and slot masks are left out, and so are the other clients of the memory port, whose IDs are kept apart by the client field. The pipeline model is cut down to finish within five minutes. Its queues hold one or two entries instead of the RTL's depths, the write-back buffer holds one record instead of four, and the request FIFO is a single register. Both records are one beat long, so a fill or a write-back never has a record half written. A run with the two-beat distance record of the RTL, before the victim and flush rules took their final form, found no error in 972,815 states but took six minutes. Flush and drop are checked only at the one-line size, so a flush never meets a second line's fill there. The message model keeps the lowest-index victim choice, because it has no pipeline stage in which a choice could be stale.
 
 Every run below finishes without error, and every seeded fault of `Findings`_ is reported. The times were taken with the checker's default threads on a shared eight-core machine.
 
@@ -137,10 +137,10 @@ Every run below finishes without error, and every seeded fault of `Findings`_ is
      - seconds
    * - ``pcache_msgs``
      - 198,044
-     - 14
+     - 83
    * - ``pcache_pipe``
-     - 459,077
-     - 211
+     - 460,949
+     - 138
    * - ``pcache_pipe_flush``
-     - 212,872
-     - 13
+     - 261,801
+     - 34
