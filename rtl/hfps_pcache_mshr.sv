@@ -63,6 +63,7 @@ module hfps_pcache_mshr
   localparam int unsigned OutstandingBits = $clog2(2 * CFG.mshrs + 1);
   localparam int unsigned CoordShift = $clog2(PageCoordBytes);
   localparam int unsigned DistShift = $clog2(PageDistBytes);
+  localparam int unsigned SumBits = AddrBits - DistShift;
 
   typedef struct packed {
     logic                  distance;
@@ -127,16 +128,47 @@ module hfps_pcache_mshr
   logic                     sel_valid_q;
   logic    [MshrIdBits-1:0] sel_id_q;
   logic                     sel_dist_q;
-  page_t                    sel_page_q;
+  logic    [  AddrBits-1:0] sel_base_q;
+  logic    [   SumBits-1:0] sel_offset_q;
+  logic    [  AddrBits-1:0] load_base;
+  logic    [   SumBits-1:0] load_offset;
   logic                     req_valid_q;
   rd_req_t                  req_q;
   logic                     req_take;
   logic                     req_load;
+  logic                     sel_free;
+  logic                     pick_load;
+  logic                     alloc_issue;
   logic                     sel_load;
+  logic                     load_dist;
+  page_t                    load_page;
 
+  // a new miss with nothing to wait for goes straight into the select stage when no older entry is
+  // eligible, which keeps the lookup's extra stage out of the miss latency.
   assign req_take = req_valid_q && rd_req_ready_i;
   assign req_load = sel_valid_q && !discard_i && (!req_valid_q || req_take);
-  assign sel_load = pick_valid && !discard_i && (!sel_valid_q || req_load);
+  assign sel_free = !discard_i && (!sel_valid_q || req_load);
+  assign pick_load = pick_valid && sel_free;
+  assign alloc_issue = alloc_valid_i && !pick_valid && sel_free && !alloc_wait_copy_i
+      && (alloc_wait_wb_i == '0);
+  assign sel_load = pick_load || alloc_issue;
+  // the loaded fields follow pick_valid rather than pick_load, to keep the read port's ready off
+  // the address adder
+  assign load_dist = pick_valid && pick_dist;
+  assign load_page = pick_valid ? page_q[pick_id] : alloc_page_i;
+
+  // both offsets have their low DistShift bits clear, so the sum starts above them
+  logic [SumBits-1:0] req_sum;
+
+  hfps_pcache_add #(
+      .WIDTH(SumBits)
+  ) u_req_add (
+      .a_i  (sel_base_q[AddrBits-1:DistShift]),
+      .b_i  (sel_offset_q),
+      .sum_o(req_sum)
+  );
+  assign load_base = load_dist ? dist_base_i : coord_base_i;
+  assign load_offset = load_dist ? SumBits'(load_page) : SumBits'(load_page) << (CoordShift - DistShift);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -161,19 +193,15 @@ module hfps_pcache_mshr
 
   always_ff @(posedge clk_i) begin
     if (sel_load) begin
-      sel_id_q   <= pick_id;
-      sel_dist_q <= pick_dist;
-      sel_page_q <= page_q[pick_id];
+      sel_id_q <= pick_valid ? pick_id : free_id;
+      sel_dist_q <= load_dist;
+      sel_base_q <= load_base;
+      sel_offset_q <= load_offset;
     end
     if (req_load) begin
-      if (sel_dist_q) begin
-        req_q.addr <= dist_base_i + (AddrBits'(sel_page_q) << DistShift);
-        req_q.len  <= LenBits'(DistBeats - 1);
-      end else begin
-        req_q.addr <= coord_base_i + (AddrBits'(sel_page_q) << CoordShift);
-        req_q.len  <= LenBits'(CoordBeats - 1);
-      end
-      req_q.id <= LidBits'({sel_id_q, sel_dist_q});
+      req_q.addr <= {req_sum, sel_base_q[DistShift-1:0]};
+      req_q.len  <= sel_dist_q ? LenBits'(DistBeats - 1) : LenBits'(CoordBeats - 1);
+      req_q.id   <= LidBits'({sel_id_q, sel_dist_q});
     end
   end
 
@@ -254,7 +282,7 @@ module hfps_pcache_mshr
         end
       end
 
-      if (sel_load) begin
+      if (pick_load) begin
         if (pick_dist) begin
           need_dist_q[pick_id] <= 1'b0;
         end else begin
@@ -282,7 +310,7 @@ module hfps_pcache_mshr
 
       if (alloc_valid_i) begin
         busy_q[free_id]       <= 1'b1;
-        need_coord_q[free_id] <= 1'b1;
+        need_coord_q[free_id] <= !alloc_issue;
         need_dist_q[free_id]  <= alloc_dist_i;
         coord_done_q[free_id] <= 1'b0;
         dist_done_q[free_id]  <= !alloc_dist_i;
@@ -322,6 +350,10 @@ module hfps_pcache_mshr
   assign busy_o = (busy_q != '0) || sel_valid_q || bus_busy_o;
   assign bus_busy_o = req_valid_q || beat_valid_q || (outstanding_q != '0);
 
+  if (CoordShift < DistShift) begin : g_shift_check
+    $error("the address sum assumes the coordinate record is the larger one");
+  end
+
   if (MshrIdBits + 1 > LidBits) begin : g_lid_check
     $error("local read ID too narrow for the MSHR number and record kind");
   end
@@ -349,7 +381,7 @@ module hfps_pcache_mshr
     rsp_last |-> outstanding_q != '0 || req_take);
   a_issue_after_copy :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
-    sel_load |-> !wait_copy_q[pick_id] && wait_wb_q[pick_id] == '0);
+    pick_load |-> !wait_copy_q[pick_id] && wait_wb_q[pick_id] == '0);
 `endif
 
 endmodule

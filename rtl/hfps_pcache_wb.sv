@@ -89,10 +89,11 @@ module hfps_pcache_wb
     end
   end
 
-  // an entry whose response arrives in this cycle no longer orders anything
+  // an entry whose response arrives in this cycle no longer orders anything. The lookup's match
+  // leaves that to the MSHR, to keep the response off the read issue path.
   always_comb begin
     for (int w = 0; w < WBS; w++) begin
-      match_o[w]   = valid_q[w] && !done_o[w] && page_q[w] == match_page_i;
+      match_o[w]   = valid_q[w] && page_q[w] == match_page_i;
       same_page[w] = valid_q[w] && !done_o[w] && page_q[w] == alloc_page_i;
     end
   end
@@ -131,16 +132,17 @@ module hfps_pcache_wb
   // data buffer
   logic  [    BufDepth-1:0][RecordBits-1:0] buf_data_q;
   logic  [    BufDepth-1:0][  WbIdBits-1:0] buf_id_q;
-  page_t [    BufDepth-1:0]                 buf_page_q;
+  logic  [    BufDepth-1:0][  AddrBits-1:0] buf_addr_q;
   logic  [  BufPtrBits-1:0]                 buf_head_q;
+  logic  [  BufPtrBits-1:0]                 aw_slot_q;
   logic  [BufCountBits-1:0]                 buf_count_q;
   logic  [BufCountBits-1:0]                 aw_loaded_q;
   logic  [BufCountBits-1:0]                 aw_accepted_q;
   logic                                     beat_q;
   logic                                     copy_pending_q;
   logic  [    WbIdBits-1:0]                 copy_id_q;
+  page_t                                    copy_page_q;
   logic  [  BufPtrBits-1:0]                 buf_tail;
-  logic  [  BufPtrBits-1:0]                 aw_slot;
   logic                                     buf_push;
   logic                                     buf_pop;
 
@@ -150,7 +152,6 @@ module hfps_pcache_wb
   assign copy_line_o = copy_head.line;
   assign buf_push = copy_pending_q;
   assign buf_tail = buf_head_q + BufPtrBits'(buf_count_q);
-  assign aw_slot = buf_head_q + BufPtrBits'(aw_loaded_q);
 
   // address channel
   logic    aw_valid_q;
@@ -159,7 +160,7 @@ module hfps_pcache_wb
   logic    aw_load;
   logic [WbIdBits-1:0] aw_id;
 
-  assign aw_id = buf_id_q[aw_slot];
+  assign aw_id = buf_id_q[aw_slot_q];
   assign aw_take = aw_valid_q && wr_req_ready_i;
   assign aw_load = !discard_i && (aw_loaded_q < buf_count_q) && (wait_q[aw_id] == '0)
       && (!aw_valid_q || aw_take);
@@ -178,7 +179,7 @@ module hfps_pcache_wb
 
   always_ff @(posedge clk_i) begin
     if (aw_load) begin
-      aw_q.addr <= dist_base_i + (AddrBits'(buf_page_q[aw_slot]) << DistShift);
+      aw_q.addr <= buf_addr_q[aw_slot_q];
       aw_q.len  <= LenBits'(DistBeats - 1);
       aw_q.id   <= LidBits'(aw_id);
     end
@@ -201,6 +202,7 @@ module hfps_pcache_wb
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       buf_head_q     <= '0;
+      aw_slot_q      <= '0;
       buf_count_q    <= '0;
       aw_loaded_q    <= '0;
       aw_accepted_q  <= '0;
@@ -208,6 +210,7 @@ module hfps_pcache_wb
       copy_pending_q <= 1'b0;
     end else if (clear_i) begin
       buf_head_q     <= '0;
+      aw_slot_q      <= '0;
       buf_count_q    <= '0;
       aw_loaded_q    <= '0;
       aw_accepted_q  <= '0;
@@ -221,39 +224,64 @@ module hfps_pcache_wb
       if (buf_pop) begin
         buf_head_q <= buf_head_q + 1'b1;
       end
+      if (aw_load) begin
+        aw_slot_q <= aw_slot_q + 1'b1;
+      end
       buf_count_q   <= buf_count_q + BufCountBits'(buf_push) - BufCountBits'(buf_pop);
       aw_loaded_q   <= aw_loaded_q + BufCountBits'(aw_load) - BufCountBits'(buf_pop);
       aw_accepted_q <= aw_accepted_q + BufCountBits'(aw_take) - BufCountBits'(buf_pop);
     end
   end
 
+  logic [AddrBits-DistShift-1:0] buf_sum;
+
+  hfps_pcache_add #(
+      .WIDTH(AddrBits - DistShift)
+  ) u_buf_add (
+      .a_i  (dist_base_i[AddrBits-1:DistShift]),
+      .b_i  ((AddrBits - DistShift)'(copy_page_q)),
+      .sum_o(buf_sum)
+  );
+
   always_ff @(posedge clk_i) begin
     if (copy_read) begin
-      copy_id_q <= copy_head.id;
+      copy_id_q   <= copy_head.id;
+      copy_page_q <= page_q[copy_head.id];
     end
     if (buf_push) begin
       buf_data_q[buf_tail] <= copy_data_i;
       buf_id_q[buf_tail]   <= copy_id_q;
-      buf_page_q[buf_tail] <= page_q[copy_id_q];
+      buf_addr_q[buf_tail] <= {buf_sum, dist_base_i[DistShift-1:0]};
     end
   end
 
   // tracking updates
+  logic                alloc_valid_q;
+  logic [WbIdBits-1:0] alloc_id_q;
+  logic [     WBS-1:0] alloc_wait_q;
+
+  // A new entry's wait mask is written a cycle late, to keep the lookup off the table's write
+  // enables. Nothing reads it that early, because the entry's record is still being copied.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_q <= '0;
-      wait_q  <= '0;
+      valid_q       <= '0;
+      wait_q        <= '0;
+      alloc_valid_q <= 1'b0;
     end else if (clear_i) begin
-      valid_q <= '0;
-      wait_q  <= '0;
+      valid_q       <= '0;
+      wait_q        <= '0;
+      alloc_valid_q <= 1'b0;
     end else begin
       for (int w = 0; w < WBS; w++) begin
         wait_q[w] <= wait_q[w] & ~done_o;
       end
       valid_q <= valid_q & ~done_o;
+      alloc_valid_q <= alloc_valid_i;
+      if (alloc_valid_q) begin
+        wait_q[alloc_id_q] <= alloc_wait_q & ~done_o;
+      end
       if (alloc_valid_i) begin
         valid_q[free_id] <= 1'b1;
-        wait_q[free_id]  <= same_page;
       end
     end
   end
@@ -262,6 +290,8 @@ module hfps_pcache_wb
     if (alloc_valid_i) begin
       page_q[free_id] <= alloc_page_i;
     end
+    alloc_id_q   <= free_id;
+    alloc_wait_q <= same_page;
   end
 
   assign busy_o = (valid_q != '0) || copy_out_valid || copy_pending_q || (buf_count_q != '0)
@@ -290,6 +320,12 @@ module hfps_pcache_wb
   a_buf_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
     buf_count_q <= BufCountBits'(BufDepth) && aw_accepted_q <= aw_loaded_q && aw_loaded_q <= buf_count_q);
+  a_wait_written :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+    aw_load |-> !(alloc_valid_q && alloc_id_q == aw_id));
+  a_aw_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+    aw_slot_q == buf_head_q + BufPtrBits'(aw_loaded_q));
   // two write-backs of one page never share the bus, because the memory may commit them in either order
   a_one_per_page :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
