@@ -1,6 +1,7 @@
 module hfps_topk_chain_fv #(
     parameter int unsigned CELLS = 4,
     parameter int unsigned KEY_BITS = 3,
+    parameter int unsigned CHUNK_BITS = 7,
     localparam int unsigned CountBits = $clog2(2 * CELLS + 1)
 ) (
     input logic                clk_i,
@@ -22,8 +23,9 @@ module hfps_topk_chain_fv #(
   logic moving;
 
   hfps_topk_chain #(
-      .CELLS   (CELLS),
-      .KEY_BITS(KEY_BITS)
+      .CELLS     (CELLS),
+      .KEY_BITS  (KEY_BITS),
+      .CHUNK_BITS(CHUNK_BITS)
   ) dut (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),

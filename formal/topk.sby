@@ -13,8 +13,8 @@ cover: depth 16
 smtbmc yices
 
 [script]
-c4: read_slang -DSYNTHESIS -DFORMAL -G CELLS=4 -G KEY_BITS=3 --top hfps_topk_chain_fv hfps_topk_chain.sv hfps_topk_chain_fv.sv
-c6: read_slang -DSYNTHESIS -DFORMAL -G CELLS=6 -G KEY_BITS=4 --top hfps_topk_chain_fv hfps_topk_chain.sv hfps_topk_chain_fv.sv
+c4: read_slang -DSYNTHESIS -DFORMAL -G CELLS=4 -G KEY_BITS=3 -G CHUNK_BITS=1 --top hfps_topk_chain_fv hfps_topk_chain.sv hfps_topk_chain_fv.sv
+c6: read_slang -DSYNTHESIS -DFORMAL -G CELLS=6 -G KEY_BITS=4 -G CHUNK_BITS=2 --top hfps_topk_chain_fv hfps_topk_chain.sv hfps_topk_chain_fv.sv
 prep -top hfps_topk_chain_fv
 
 [files]

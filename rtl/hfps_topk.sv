@@ -55,6 +55,9 @@ module hfps_topk #(
   logic [KWidth-1:0] k_q[Queries];
   logic [Cells-1:0] kth_select_q[Queries];
   logic [Queries-1:0] alloc;
+  logic [Queries-1:0] alloc_q;
+  logic [KWidth-1:0] alloc_k_q;
+  logic clear_q;
   logic [Queries-1:0] chain_flush;
   logic [Queries-1:0] chain_in_valid;
   logic [Queries-1:0] chain_shift;
@@ -78,12 +81,13 @@ module hfps_topk #(
   row_entry_t row_q;
   logic drained;
   logic emit;
+  logic pop;
   logic last_entry;
   logic [IdxBits-1:0] emit_index;
   logic fin_take;
 
   assign cand_ready_o = 1'b1;
-  assign clear_busy_o = 1'b0;
+  assign clear_busy_o = clear_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -100,11 +104,26 @@ module hfps_topk #(
     end
   end
 
-  // allocation
+  // allocation, registered before it reaches the chains, as the query and clear come
+  // straight from the sequencer's state decode
   always_comb begin
     alloc = '0;
     if (qry_valid_i && !clear_i) begin
       alloc[qry_i.tag] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alloc_q   <= '0;
+      alloc_k_q <= '0;
+      clear_q   <= 1'b0;
+    end else begin
+      alloc_q <= alloc;
+      clear_q <= clear_i;
+      if (qry_valid_i) begin
+        alloc_k_q <= qry_i.k;
+      end
     end
   end
 
@@ -115,15 +134,15 @@ module hfps_topk #(
         k_q[t]          <= '0;
         kth_select_q[t] <= '0;
       end
-    end else if (clear_i) begin
+    end else if (clear_i || clear_q) begin
       open_q <= '0;
     end else begin
       for (int t = 0; t < Queries; t++) begin
-        if (alloc[t]) begin
+        if (alloc_q[t]) begin
           open_q[t] <= 1'b1;
-          k_q[t]    <= qry_i.k;
+          k_q[t]    <= alloc_k_q;
           for (int c = 0; c < Cells; c++) begin
-            kth_select_q[t][c] <= (KWidth'(c + 1) == qry_i.k);
+            kth_select_q[t][c] <= (KWidth'(c + 1) == alloc_k_q);
           end
         end else if (fin_take && fin_tag_i == sel_tag_t'(t)) begin
           open_q[t] <= 1'b0;
@@ -134,9 +153,9 @@ module hfps_topk #(
 
   // one chain per tag
   for (genvar t = 0; t < Queries; t++) begin : g_sel
-    assign chain_flush[t] = clear_i || alloc[t];
+    assign chain_flush[t] = clear_q || alloc_q[t];
     assign chain_in_valid[t] = cand_valid_q && (cand_tag_q == sel_tag_t'(t));
-    assign chain_shift[t] = emit && (fin_tag_q == sel_tag_t'(t));
+    assign chain_shift[t] = pop && (fin_tag_q == sel_tag_t'(t));
 
     hfps_topk_chain #(
         .CELLS   (Cells),
@@ -166,7 +185,7 @@ module hfps_topk #(
       end
     end else begin
       for (int t = 0; t < Queries; t++) begin
-        thresh_valid_q[t] <= open_q[t] && kth_valid[t] && !alloc[t] && !clear_i
+        thresh_valid_q[t] <= open_q[t] && kth_valid[t] && !alloc[t] && !alloc_q[t] && !clear_i
             && !(fin_take && fin_tag_i == sel_tag_t'(t));
         thresh_key_q[t] <= kth_valid[t] ? kth_key[t] : '0;
       end
@@ -185,7 +204,10 @@ module hfps_topk #(
   assign fin_ready_o = (fin_state_q == FinIdle) || discard_i;
   assign fin_take = fin_valid_i && fin_ready_o && !discard_i && !clear_i;
   assign drained = !moving[fin_tag_q] && !(cand_valid_q && cand_tag_q == fin_tag_q);
-  assign emit = (fin_state_q == FinEmit) && (!row_valid_q || row_ready_i) && !discard_i && !clear_i;
+  assign emit = pop && !discard_i && !clear_i;
+
+  // the chain shifts without looking at clear or discard, which empty it in any case
+  assign pop = (fin_state_q == FinEmit) && (!row_valid_q || row_ready_i);
   assign last_entry = (pos_q == k_q[fin_tag_q] - KWidth'(1));
 
   // a short row repeats its first entry
@@ -268,7 +290,8 @@ module hfps_topk #(
     end
   end
 
-  assign busy_o = cand_valid_q || (|moving) || moving_q || (fin_state_q != FinIdle) || row_valid_q;
+  assign busy_o = cand_valid_q || (|moving) || moving_q || (fin_state_q != FinIdle) || row_valid_q
+      || (|alloc_q) || clear_q;
 
 `ifndef SYNTHESIS
   a_row_stable :
@@ -278,7 +301,7 @@ module hfps_topk #(
   ));
   a_cand_open :
   assert property (@(posedge clk_i) disable iff (!rst_ni || discard_i || clear_i)
-    cand_valid_i |-> open_q[cand_i.tag] && !alloc[cand_i.tag]);
+    cand_valid_i |-> open_q[cand_i.tag] && !alloc[cand_i.tag] && !alloc_q[cand_i.tag]);
   a_fin_open :
   assert property (@(posedge clk_i) disable iff (!rst_ni || discard_i || clear_i)
     fin_valid_i && fin_ready_o |-> open_q[fin_tag_i]);
@@ -292,6 +315,13 @@ module hfps_topk #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
       {cand_valid_i, fin_valid_i, qry_valid_i, row_ready_i, clear_i, discard_i}
   ));
+
+  cp_topk_k1 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    row_valid_o && row_ready_i && row_o.last && k_q[row_o.tag] == KWidth'(1));
+  cp_topk_k64 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    row_valid_o && row_ready_i && row_o.last && k_q[row_o.tag] == KWidth'(64));
 `endif
 
 endmodule

@@ -2,7 +2,8 @@
 /* verilator lint_off SYNCASYNCNET */
 module hfps_topk_chain #(
     parameter int unsigned CELLS = 64,
-    parameter int unsigned KEY_BITS = 49
+    parameter int unsigned KEY_BITS = 49,
+    parameter int unsigned CHUNK_BITS = 7
 ) (
     input  logic                clk_i,
     input  logic                rst_ni,
@@ -20,12 +21,36 @@ module hfps_topk_chain #(
 
   logic [CELLS-1:0] held_valid_q;
   logic [KEY_BITS-1:0] held_key_q[CELLS];
+  localparam int unsigned Chunks = (KEY_BITS + CHUNK_BITS - 1) / CHUNK_BITS;
+
   logic [CELLS-1:0] pass_valid_q;
   logic [KEY_BITS-1:0] pass_key_q[CELLS];
 
   logic [CELLS-1:0] arrive_valid;
   logic [KEY_BITS-1:0] arrive_key[CELLS];
   logic [CELLS-1:0] take;
+
+  // a < b from short compares of each chunk, merged as a tree, because the ripple compare
+  // that synthesis builds from a plain < does not fit the cycle with the swap behind it
+  function automatic logic key_less(logic [KEY_BITS-1:0] a, logic [KEY_BITS-1:0] b);
+    logic [Chunks*CHUNK_BITS-1:0] wide_a;
+    logic [Chunks*CHUNK_BITS-1:0] wide_b;
+    logic [Chunks-1:0] less;
+    logic [Chunks-1:0] equal;
+    wide_a = (Chunks * CHUNK_BITS)'(a);
+    wide_b = (Chunks * CHUNK_BITS)'(b);
+    for (int c = 0; c < Chunks; c++) begin
+      less[c]  = wide_a[c*CHUNK_BITS+:CHUNK_BITS] < wide_b[c*CHUNK_BITS+:CHUNK_BITS];
+      equal[c] = wide_a[c*CHUNK_BITS+:CHUNK_BITS] == wide_b[c*CHUNK_BITS+:CHUNK_BITS];
+    end
+    for (int span = 1; span < Chunks; span = span * 2) begin
+      for (int c = 0; c + span < Chunks; c = c + 2 * span) begin
+        less[c]  = less[c+span] || (equal[c+span] && less[c]);
+        equal[c] = equal[c+span] && equal[c];
+      end
+    end
+    return less[0];
+  endfunction
 
   // cell inputs
   always_comb begin
@@ -37,7 +62,7 @@ module hfps_topk_chain #(
         arrive_valid[i] = pass_valid_q[i-1];
         arrive_key[i]   = pass_key_q[i-1];
       end
-      take[i] = arrive_valid[i] && (!held_valid_q[i] || (arrive_key[i] < held_key_q[i]));
+      take[i] = arrive_valid[i] && (!held_valid_q[i] || key_less(arrive_key[i], held_key_q[i]));
     end
   end
 
