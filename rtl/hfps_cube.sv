@@ -61,6 +61,7 @@ module hfps_cube #(
   localparam int unsigned KWidth = $clog2(CFG.k_max + 1);
   localparam int unsigned LengthBits = 6;
   localparam int unsigned ReachBits = 17;
+  localparam int unsigned RingLookahead = 1;
 
   typedef logic [TagBits-1:0] qtag_t;
   typedef logic [2:0][AxisBits-1:0] cube_coord_t;
@@ -111,16 +112,36 @@ module hfps_cube #(
     return length;
   endfunction
 
-  // half-width R of the ball's box with R * R >= D, in eighths of the power of two above sqrt(D)
-  function automatic logic [ReachBits-1:0] reach_of(logic [LengthBits-1:0] length, dist_t bound);
+  typedef struct packed {
+    logic                  wide;
     logic [LengthBits-1:0] half;
-    logic [ ReachBits-1:0] reach;
-    half  = (length + LengthBits'(1)) >> 1;
-    reach = ReachBits'(1) << half;
-    if (half >= LengthBits'(3)) begin
+    logic [LengthBits-1:0] scale;
+    dist_t                 rest_mask;
+  } reach_prep_t;
+
+  // shift amounts of the reach, taken a cycle ahead of it
+  function automatic reach_prep_t reach_prep(dist_t bound);
+    reach_prep_t prep;
+    prep.half = (bit_length(bound) + LengthBits'(1)) >> 1;
+    prep.wide = prep.half >= LengthBits'(3);
+    prep.scale = prep.wide ? (prep.half << 1) - LengthBits'(6) : '0;
+    prep.rest_mask = (dist_t'(1) << prep.scale) - dist_t'(1);
+    return prep;
+  endfunction
+
+  // half-width R of the ball's box with R * R >= D, in eighths of the power of two above sqrt(D);
+  // D <= s * s << e is taken on D >> e, which is below 64, and the bits shifted out
+  function automatic logic [ReachBits-1:0] reach_of(reach_prep_t prep, dist_t bound);
+    logic [ReachBits-1:0] reach;
+    dist_t top;
+    logic rest_zero;
+    reach = ReachBits'(1) << prep.half;
+    top = bound >> prep.scale;
+    rest_zero = (bound & prep.rest_mask) == '0;
+    if (prep.wide) begin
       for (int step = 7; step >= 4; step--) begin
-        if ({2'b00, bound} <= (34'(step * step) << (2 * half - 6))) begin
-          reach = ReachBits'(step) << (half - 3);
+        if (top < dist_t'(step * step) || (top == dist_t'(step * step) && rest_zero)) begin
+          reach = ReachBits'(step) << (prep.half - 3);
         end
       end
     end
@@ -135,15 +156,16 @@ module hfps_cube #(
     endcase
   endfunction
 
+  logic discard_q;
   logic flush;
   logic accept;
+  thresh_t thresh_q;
 
   // geometry of the split
   logic [2:0][3:0] split_axis;
   logic [2:0][AxisBits-1:0][PosBits-1:0] pos;
   logic [2:0][3:0] shift;
   logic [2:0][1:0] block_bits;
-  logic [2:0][4:0] block_shift;
   logic [2:0][2:0] box_shift;
   logic [2:0][AxisBits-1:0] grid_max;
   logic [2:0][AxisBits-1:0][PosBits-1:0] pos_q;
@@ -153,13 +175,18 @@ module hfps_cube #(
   logic [2:0][2:0] box_shift_q;
   logic [2:0][AxisBits-1:0] grid_max_q;
   logic [63:0][2:0][2:0] bit_offset;
+  logic [63:0][2:0][2:0] bit_offset_q;
 
   // queries by tag
   coord_t [Queries-1:0] center_q;
   dist_t [Queries-1:0] bound_q;
   dist_t [Queries-1:0] test_bound_q;
-  logic [LengthBits-1:0] length_q[Queries];
   logic [Queries-1:0][ReachBits-1:0] reach_q;
+  reach_prep_t [Queries-1:0] knn_prep_q;
+  dist_t [Queries-1:0] knn_bound_q;
+  logic [Queries-1:0][ReachBits-1:0] knn_reach_q;
+  logic [2:0] knn_age_q[Queries];
+  logic [Queries-1:0] knn_clamp;
   logic [Queries-1:0] knn_q;
   logic [Queries-1:0][KWidth-1:0] k_q;
   logic [Queries-1:0][2:0][AxisBits-1:0] center_cube_q;
@@ -171,6 +198,8 @@ module hfps_cube #(
   // second query stage, center cube
   logic q1_valid_q;
   qtag_t q1_tag_q;
+  dist_t q1_bound_q;
+  reach_prep_t q1_prep_q;
   cube_coord_t q1_cube;
   logic [CubeBits-1:0] q1_code;
   logic center_push;
@@ -220,7 +249,16 @@ module hfps_cube #(
   job_t ring_job;
   logic ring_busy;
 
-  assign flush = clear_i || discard_i;
+  // discard reaches the queues a cycle late, while the request outputs obey it at once
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      discard_q <= 1'b0;
+    end else begin
+      discard_q <= discard_i;
+    end
+  end
+
+  assign flush = clear_i || discard_q;
 
   // the Morton code takes one bit a round from each axis still within its split
   always_comb begin
@@ -250,9 +288,8 @@ module hfps_cube #(
           block_bits[a] = block_bits[a] + 2'd1;
         end
       end
-      block_shift[a] = 5'(block_bits[a]) + 5'(shift[a]);
       box_shift[a] = (shift[a] > 4'(BoxBits)) ? 3'(shift[a] - 4'(BoxBits)) : '0;
-      grid_max[a] = AxisBits'((9'(1) << split_axis[a]) - 9'(1));
+      grid_max[a]  = AxisBits'((9'(1) << split_axis[a]) - 9'(1));
     end
   end
 
@@ -272,30 +309,38 @@ module hfps_cube #(
     end
   end
 
+  // the split is stable for the job, so the offsets can settle a cycle after the first query
+  always_ff @(posedge clk_i) begin
+    bit_offset_q <= bit_offset;
+  end
+
   // query intake
   assign qry_ready_o = discard_i || (!clear_i
       && ((JobCountBits + 1)'(job_count) + (JobCountBits + 1)'(q1_valid_q)
           < (JobCountBits + 1)'(JobDepth))
       && ((CenterCountBits + 1)'(center_count) + (CenterCountBits + 1)'(q1_valid_q)
           < (CenterCountBits + 1)'(CenterDepth)));
-  assign accept = qry_valid_i && qry_ready_o && !flush;
+  assign accept = qry_valid_i && qry_ready_o && !flush && !discard_i;
 
   always_ff @(posedge clk_i) begin
     if (accept) begin
       pos_q <= pos;
       shift_q <= shift;
       block_bits_q <= block_bits;
-      block_shift_q <= block_shift;
       box_shift_q <= box_shift;
       grid_max_q <= grid_max;
       center_q[qry_i.tag] <= qry_i.center.pos;
       bound_q[qry_i.tag] <= (qry_i.mode == ModeKnn) ? '1 : qry_i.bound;
       knn_q[qry_i.tag] <= (qry_i.mode == ModeKnn);
       k_q[qry_i.tag] <= qry_i.k;
-      length_q[qry_i.tag] <= bit_length(qry_i.bound);
+      q1_bound_q <= (qry_i.mode == ModeKnn) ? '1 : qry_i.bound;
+      q1_prep_q <= reach_prep(qry_i.bound);
     end
     if (q1_valid_q) begin
-      reach_q[q1_tag_q] <= reach_of(length_q[q1_tag_q], bound_q[q1_tag_q]);
+      for (int a = 0; a < 3; a++) begin
+        block_shift_q[a] <= 5'(block_bits_q[a]) + 5'(shift_q[a]);
+      end
+      reach_q[q1_tag_q] <= reach_of(q1_prep_q, q1_bound_q);
       center_cube_q[q1_tag_q] <= q1_cube;
       center_code_q[q1_tag_q] <= q1_code;
     end
@@ -328,14 +373,60 @@ module hfps_cube #(
       .code_o(q1_code)
   );
 
-  // a kNN query tests cubes and pages against its published K-th distance
+  // a kNN query tests cubes and pages against its published K-th distance; the key is
+  // registered on entry and dropped with the accept of its tag, as the selector drops it
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      thresh_q <= '0;
+    end else begin
+      thresh_q <= thresh_i;
+      for (int t = 0; t < Queries; t++) begin
+        if (accept && qry_i.tag == qtag_t'(t)) begin
+          thresh_q.valid[t] <= 1'b0;
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     for (int t = 0; t < Queries; t++) begin
-      if (knn_q[t] && thresh_i.valid[t]) begin
-        test_bound_q[t] <= thresh_i.key[t].dval + 1'b1;
+      if (knn_q[t] && thresh_q.valid[t]) begin
+        test_bound_q[t] <= thresh_q.key[t].dval + 1'b1;
       end else begin
         test_bound_q[t] <= bound_q[t];
       end
+    end
+  end
+
+  // half-width of the box around the published K-th distance, which bounds every later ring;
+  // it follows the threshold by two cycles, so a new query's rings are not clamped until then
+  always_ff @(posedge clk_i) begin
+    for (int t = 0; t < Queries; t++) begin
+      knn_prep_q[t]  <= reach_prep(test_bound_q[t]);
+      knn_bound_q[t] <= test_bound_q[t];
+      knn_reach_q[t] <= reach_of(knn_prep_q[t], knn_bound_q[t]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int t = 0; t < Queries; t++) begin
+        knn_age_q[t] <= '0;
+      end
+    end else begin
+      for (int t = 0; t < Queries; t++) begin
+        if (accept && qry_i.tag == qtag_t'(t)) begin
+          knn_age_q[t] <= 3'd4;
+        end else if (knn_age_q[t] != '0) begin
+          knn_age_q[t] <= knn_age_q[t] - 3'd1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int t = 0; t < Queries; t++) begin
+      knn_clamp[t] = (knn_age_q[t] == '0);
     end
   end
 
@@ -411,10 +502,12 @@ module hfps_cube #(
       .block_shift_i(block_shift_q),
       .grid_max_i   (grid_max_q),
       .pos_i        (pos_q),
-      .bit_offset_i (bit_offset),
+      .bit_offset_i (bit_offset_q),
       .center_i     (center_q),
       .bound_i      (test_bound_q),
       .reach_i      (reach_q),
+      .knn_reach_i  (knn_reach_q),
+      .knn_clamp_i  (knn_clamp),
       .center_cube_i(center_cube_q),
       .job_valid_i  (job_valid),
       .job_ready_o  (job_ready),
@@ -438,7 +531,7 @@ module hfps_cube #(
       .flush_i      (flush),
       .shift_i      (shift_q),
       .block_bits_i (block_bits_q),
-      .bit_offset_i (bit_offset),
+      .bit_offset_i (bit_offset_q),
       .center_i     (center_q),
       .bound_i      (test_bound_q),
       .center_cube_i(center_cube_q),
@@ -491,7 +584,7 @@ module hfps_cube #(
 
   // page requests, with a marker closing each ring or query
   assign req_valid_o = page_valid && !page_item.marker && !discard_i;
-  assign marker_pop = page_valid && page_item.marker && !flush;
+  assign marker_pop = page_valid && page_item.marker && !flush && !discard_i;
   assign page_ready = page_item.marker || req_ready_i || flush;
   assign req_take = req_valid_o && req_ready_i && !clear_i;
 
@@ -553,9 +646,10 @@ module hfps_cube #(
   assign ring_push_ready = !q1_valid_q && !accept && !flush && job_room;
 
   hfps_cube_ring #(
-      .CFG     (CFG),
-      .job_t   (job_t),
-      .thresh_t(thresh_t)
+      .CFG      (CFG),
+      .job_t    (job_t),
+      .thresh_t (thresh_t),
+      .LOOKAHEAD(RingLookahead)
   ) u_ring (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
@@ -573,14 +667,14 @@ module hfps_cube #(
       .query_done_tag_i  (page_item.tag),
       .req_count_i       (req_count_q),
       .retire_count_i    (retire_count_q),
-      .thresh_i          (thresh_i),
+      .thresh_i          (thresh_q),
       .push_valid_o      (ring_push_valid),
       .push_ready_i      (ring_push_ready),
       .push_job_o        (ring_job),
       .busy_o            (ring_busy)
   );
 
-  assign busy_o = (|inflight_q) || q1_valid_q || (job_count != '0) || (center_count != '0)
+  assign busy_o = (|inflight_q) || discard_q || q1_valid_q || (job_count != '0) || (center_count != '0)
       || block_busy || bits_busy || walk_busy || qdone_valid_q || ring_busy;
 
 `ifndef SYNTHESIS
@@ -611,6 +705,9 @@ module hfps_cube #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
       {qry_valid_i, req_ready_i, retire_valid_i, clear_i, discard_i}
   ));
+
+  cp_queries_in_flight_4 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) $countones(inflight_q) == 4);
 `endif
 
 endmodule

@@ -56,6 +56,7 @@ module hfps_cube_bits #(
   block_word_t scan_q;
   logic [5:0] low_index;
   logic [63:0] word_rest;
+  logic word_single;
   logic scan_done;
   logic scan_emit;
   logic scan_load;
@@ -71,6 +72,7 @@ module hfps_cube_bits #(
   logic co_valid;
   cube_test_t co_item;
   logic co_pass;
+  logic co_edge;
   logic cube_push;
   logic cube_fifo_push;
   cube_item_t cube_push_data;
@@ -102,8 +104,9 @@ module hfps_cube_bits #(
         bit_in_group = 3'(i);
       end
     end
-    low_index = {group, bit_in_group};
-    word_rest = scan_q.word & ~(64'(1) << low_index);
+    low_index   = {group, bit_in_group};
+    word_rest   = scan_q.word & ~(64'(1) << low_index);
+    word_single = $onehot(group_any) && $onehot(group_bits);
   end
 
   // cube coordinates of the bit
@@ -115,8 +118,10 @@ module hfps_cube_bits #(
 
   assign cube_credit = (CubeCountBits + 1)'(cube_count) + (CubeCountBits + 1)'(cube_inflight_q)
       < (CubeCountBits + 1)'(CubeDepth);
-  assign scan_emit = scan_valid_q && cube_credit && !flush_i;
-  assign scan_done = scan_q.marker || (word_rest == '0);
+  // the scan steps on through a flush, which empties the stages behind it anyway
+  assign scan_emit = scan_valid_q && cube_credit;
+  // the last bit is known from the two levels of eight rather than from the cleared word
+  assign scan_done = scan_q.marker || word_single;
   assign scan_load = !scan_valid_q || (scan_emit && scan_done);
   assign block_ready_o = scan_load;
 
@@ -180,7 +185,8 @@ module hfps_cube_bits #(
       .bound_i      (bound_i[e_q.tag]),
       .out_valid_o  (co_valid),
       .out_payload_o(co_item),
-      .out_pass_o   (co_pass)
+      .out_pass_o   (co_pass),
+      .out_edge_o   (co_edge)
   );
 
   // the center cube of a ball is requested on its own path
@@ -265,6 +271,10 @@ module hfps_cube_bits #(
   assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
     co_valid && co_item.cube.ring_scan && !co_item.cube.marker |->
       ring_distance == co_item.cube.ring);
+
+  cp_cube_at_bound :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    co_valid && !co_item.cube.marker && co_pass && co_edge);
 `endif
 
 endmodule

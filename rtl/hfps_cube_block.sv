@@ -24,6 +24,8 @@ module hfps_cube_block #(
     input  hfps_pkg::coord_t [    Queries-1:0]                              center_i,
     input  hfps_pkg::dist_t  [    Queries-1:0]                              bound_i,
     input  logic             [    Queries-1:0][ReachBits-1:0]               reach_i,
+    input  logic             [    Queries-1:0][ReachBits-1:0]               knn_reach_i,
+    input  logic             [    Queries-1:0]                              knn_clamp_i,
     input  logic             [    Queries-1:0][          2:0][AxisBits-1:0] center_cube_i,
     input  logic                                                            job_valid_i,
     output logic                                                            job_ready_o,
@@ -42,7 +44,7 @@ module hfps_cube_block #(
   localparam int unsigned RingBits = 8;
   localparam int unsigned SpanBits = 18;
   localparam int unsigned CubeSpanBits = 10;
-  localparam int unsigned BlockDepth = 8;
+  localparam int unsigned BlockDepth = 10;
   localparam int unsigned BlockCountBits = $clog2(BlockDepth + 1);
   localparam int unsigned BlockSide = 8;
 
@@ -77,15 +79,41 @@ module hfps_cube_block #(
     endcase
   endfunction
 
+  // job stage, the query fields of the job's tag
+  logic jb_valid_q;
+  job_t jb_job_q;
+  logic jb_zero_q;
+  logic jb_clamp_q;
+  coord_t jb_center_q;
+  axis_t jb_center_cube_q[3];
+  logic [ReachBits-1:0] jb_reach_q;
+  logic [ReachBits-1:0] jb_knn_reach_q;
+  logic jb_ready;
+
   // box stage, before clamping, in points (ball) or cubes (ring)
   logic bx_valid_q;
   job_t bx_job_q;
   logic bx_empty_q;
   span_t bx_lo_q[3];
   span_t bx_hi_q[3];
+  logic bx_clamp_q;
+  span_t bx_point_lo_q[3];
+  span_t bx_point_hi_q[3];
   cube_span_t bx_inner_lo_q[3];
   cube_span_t bx_inner_hi_q[3];
   logic bx_ready;
+
+  // clamp stage, in cubes
+  logic cl_valid_q;
+  job_t cl_job_q;
+  logic cl_empty_q;
+  axis_t cl_cube_lo_q[3];
+  axis_t cl_cube_hi_q[3];
+  cube_span_t cl_inner_lo_q[3];
+  cube_span_t cl_inner_hi_q[3];
+  logic [CubeSpanBits-1:0] cl_jump_q;
+  logic [CubeSpanBits-1:0] cl_jump_y_q;
+  logic cl_ready;
 
   // stepper
   step_state_e st_state_q;
@@ -128,16 +156,27 @@ module hfps_cube_block #(
   logic [CubeBits-1:0] block_code;
   coord_t block_lo;
   coord_t block_hi;
+  logic bt_valid_q;
+  block_item_t bt_item_q;
+  coord_t bt_lo_q;
+  coord_t bt_hi_q;
+  coord_t bt_center_q;
+  dist_t bt_bound_q;
   logic bo_valid;
   block_item_t bo_item;
   logic bo_pass;
+  // the edge flag feeds a cover point of the cube test only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic bo_edge;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic bo_survive;
   logic oc_take;
   block_item_t oc_next;
   logic oc_valid_q;
   block_item_t oc_item_q;
   logic [63:0] cube_mask;
-  logic [63:0] masked_word;
+  logic om_valid_q;
+  block_word_t om_data_q;
   logic [BlockCountBits-1:0] block_inflight_q;
   logic block_push;
   logic block_fifo_push;
@@ -149,63 +188,125 @@ module hfps_cube_block #(
   logic block_room;
 
   // box of the ball from its half-width, or of the ring
-  assign bx_ready = !bx_valid_q || st_load;
-  assign job_ready_o = bx_ready || flush_i;
+  assign cl_ready = !cl_valid_q || st_load;
+  assign bx_ready = !bx_valid_q || cl_ready;
+  assign jb_ready = !jb_valid_q || bx_ready;
+  assign job_ready_o = jb_ready || flush_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      jb_valid_q <= 1'b0;
       bx_valid_q <= 1'b0;
     end else if (flush_i) begin
+      jb_valid_q <= 1'b0;
       bx_valid_q <= 1'b0;
-    end else if (bx_ready) begin
-      bx_valid_q <= job_valid_i;
+    end else begin
+      if (jb_ready) begin
+        jb_valid_q <= job_valid_i;
+      end
+      if (bx_ready) begin
+        bx_valid_q <= jb_valid_q;
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (bx_ready && job_valid_i) begin
-      bx_job_q   <= job_i;
-      bx_empty_q <= job_i.mark_only || (!job_i.ring_scan && bound_i[job_i.tag] == '0);
+    if (jb_ready && job_valid_i) begin
+      jb_job_q <= job_i;
+      jb_zero_q <= (bound_i[job_i.tag] == '0);
+      jb_clamp_q <= knn_clamp_i[job_i.tag];
+      jb_center_q <= center_i[job_i.tag];
+      jb_reach_q <= reach_i[job_i.tag];
+      jb_knn_reach_q <= knn_reach_i[job_i.tag];
       for (int a = 0; a < 3; a++) begin
-        if (job_i.ring_scan) begin
-          bx_lo_q[a] <= span_t'(center_cube_i[job_i.tag][a]) - span_t'(job_i.ring);
-          bx_hi_q[a] <= span_t'(center_cube_i[job_i.tag][a]) + span_t'(job_i.ring);
-        end else begin
-          bx_lo_q[a] <= span_t'(axis_of(center_i[job_i.tag], a)) - span_t'(reach_i[job_i.tag]);
-          bx_hi_q[a] <= span_t'(axis_of(center_i[job_i.tag], a)) + span_t'(reach_i[job_i.tag]);
-        end
-        bx_inner_lo_q[a] <= cube_span_t'(center_cube_i[job_i.tag][a])
-            - cube_span_t'(job_i.ring) + cube_span_t'(1);
-        bx_inner_hi_q[a] <= cube_span_t'(center_cube_i[job_i.tag][a])
-            + cube_span_t'(job_i.ring) - cube_span_t'(1);
+        jb_center_cube_q[a] <= center_cube_i[job_i.tag][a];
       end
     end
   end
 
-  // clamp to the grid, then to cubes
+  always_ff @(posedge clk_i) begin
+    if (bx_ready && jb_valid_q) begin
+      bx_job_q   <= jb_job_q;
+      bx_empty_q <= jb_job_q.mark_only || (!jb_job_q.ring_scan && jb_zero_q);
+      bx_clamp_q <= jb_clamp_q;
+      for (int a = 0; a < 3; a++) begin
+        logic [ReachBits-1:0] reach;
+        reach = jb_job_q.ring_scan ? jb_knn_reach_q : jb_reach_q;
+        bx_point_lo_q[a] <= span_t'(axis_of(jb_center_q, a)) - span_t'(reach);
+        bx_point_hi_q[a] <= span_t'(axis_of(jb_center_q, a)) + span_t'(reach);
+        bx_lo_q[a] <= span_t'(jb_center_cube_q[a]) - span_t'(jb_job_q.ring);
+        bx_hi_q[a] <= span_t'(jb_center_cube_q[a]) + span_t'(jb_job_q.ring);
+        bx_inner_lo_q[a] <= cube_span_t'(jb_center_cube_q[a]) - cube_span_t'(jb_job_q.ring)
+            + cube_span_t'(1);
+        bx_inner_hi_q[a] <= cube_span_t'(jb_center_cube_q[a]) + cube_span_t'(jb_job_q.ring)
+            - cube_span_t'(1);
+      end
+    end
+  end
+
+  // clamp to the grid, then to cubes; a ring keeps only the cubes within the box of the
+  // published K-th distance, which the cube test would drop anyway, so the stepper skips them
   always_comb begin
-    load_narrow = '0;
     for (int a = 0; a < 3; a++) begin
-      logic [SpanBits-1:0] lo;
-      logic [SpanBits-1:0] hi;
-      logic [SpanBits-1:0] top;
-      if (bx_job_q.ring_scan) begin
-        top = SpanBits'(grid_max_i[a]);
-      end else begin
-        top = (a == 2) ? SpanBits'((1 << ZBits) - 1) : SpanBits'((1 << XBits) - 1);
-      end
-      lo = (bx_lo_q[a] < 0) ? '0 : SpanBits'(bx_lo_q[a]);
-      hi = (bx_hi_q[a] > span_t'(top)) ? top : SpanBits'(bx_hi_q[a]);
+      logic [SpanBits-1:0] point_lo;
+      logic [SpanBits-1:0] point_hi;
+      logic [SpanBits-1:0] point_top;
+      axis_t ball_lo;
+      axis_t ball_hi;
+      axis_t ring_lo;
+      axis_t ring_hi;
+      point_top = (a == 2) ? SpanBits'((1 << ZBits) - 1) : SpanBits'((1 << XBits) - 1);
+      point_lo  = (bx_point_lo_q[a] < 0) ? '0 : SpanBits'(bx_point_lo_q[a]);
+      point_hi  = (bx_point_hi_q[a] > span_t'(point_top)) ? point_top : SpanBits'(bx_point_hi_q[a]);
+      ball_lo   = AxisBits'(point_lo >> shift_i[a]);
+      ball_hi   = AxisBits'(point_hi >> shift_i[a]);
+      ring_lo   = (bx_lo_q[a] < 0) ? '0 : AxisBits'(bx_lo_q[a]);
+      ring_hi   = (bx_hi_q[a] > span_t'(grid_max_i[a])) ? grid_max_i[a] : AxisBits'(bx_hi_q[a]);
       if (!bx_job_q.ring_scan) begin
-        lo = lo >> shift_i[a];
-        hi = hi >> shift_i[a];
+        load_cube_lo[a] = ball_lo;
+        load_cube_hi[a] = ball_hi;
+      end else if (bx_clamp_q) begin
+        load_cube_lo[a] = (ball_lo > ring_lo) ? ball_lo : ring_lo;
+        load_cube_hi[a] = (ball_hi < ring_hi) ? ball_hi : ring_hi;
+      end else begin
+        load_cube_lo[a] = ring_lo;
+        load_cube_hi[a] = ring_hi;
       end
-      load_cube_lo[a] = AxisBits'(lo);
-      load_cube_hi[a] = AxisBits'(hi);
-      load_narrow[a]  = ((hi >> block_bits_i[a]) - (lo >> block_bits_i[a])) <= SpanBits'(1);
     end
     load_jump   = CubeSpanBits'(bx_hi_q[0]) >> block_bits_i[0];
     load_jump_y = CubeSpanBits'(bx_hi_q[1]) >> block_bits_i[1];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cl_valid_q <= 1'b0;
+    end else if (flush_i) begin
+      cl_valid_q <= 1'b0;
+    end else if (cl_ready) begin
+      cl_valid_q <= bx_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (cl_ready && bx_valid_q) begin
+      cl_job_q    <= bx_job_q;
+      cl_empty_q  <= bx_empty_q;
+      cl_jump_q   <= load_jump;
+      cl_jump_y_q <= load_jump_y;
+      for (int a = 0; a < 3; a++) begin
+        cl_cube_lo_q[a]  <= load_cube_lo[a];
+        cl_cube_hi_q[a]  <= load_cube_hi[a];
+        cl_inner_lo_q[a] <= bx_inner_lo_q[a];
+        cl_inner_hi_q[a] <= bx_inner_hi_q[a];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int a = 0; a < 3; a++) begin
+      load_narrow[a] = ((cl_cube_hi_q[a] >> block_bits_i[a]) - (cl_cube_lo_q[a] >> block_bits_i[a]))
+          <= axis_t'(1);
+    end
   end
 
   // every block of a row lies inside the previous rings
@@ -214,15 +315,15 @@ module hfps_cube_block #(
     axis_t last_block;
     cube_span_t first;
     cube_span_t last;
-    first_block = load_cube_lo[0] >> block_bits_i[0];
-    last_block = load_cube_hi[0] >> block_bits_i[0];
+    first_block = cl_cube_lo_q[0] >> block_bits_i[0];
+    last_block = cl_cube_hi_q[0] >> block_bits_i[0];
     first = cube_span_t'(first_block) <<< block_bits_i[0];
     last = (cube_span_t'(last_block) <<< block_bits_i[0]) + cube_span_t'((1 << block_bits_i[0]) - 1);
-    load_row_interior = (first >= bx_inner_lo_q[0]) && (last <= bx_inner_hi_q[0]);
+    load_row_interior = (first >= cl_inner_lo_q[0]) && (last <= cl_inner_hi_q[0]);
   end
 
   // stepper, one block a cycle
-  assign st_load = (st_state_q == StIdle) && bx_valid_q;
+  assign st_load = (st_state_q == StIdle) && cl_valid_q;
   assign block_credit = (BlockCountBits + 1)'(block_count) + (BlockCountBits + 1)'(block_inflight_q)
       < (BlockCountBits + 1)'(BlockDepth);
 
@@ -246,7 +347,7 @@ module hfps_cube_block #(
   assign plane_end = next_y > CubeSpanBits'(st_hi_q[1]);
   // a ring, or a ball whose box spans at most two blocks an axis, skips the block test and
   // takes the bitmap read whenever the test pipeline leaves it free
-  assign step_slot = block_credit && !flush_i && !(st_bypass_q && bo_valid);
+  assign step_slot = block_credit && !(st_bypass_q && bo_valid);
   assign block_emit = (st_state_q == StBlocks) && !interior && step_slot;
   assign mark_emit = (st_state_q == StMark) && step_slot;
   assign bypass_emit = st_bypass_q && (block_emit || mark_emit);
@@ -261,7 +362,7 @@ module hfps_cube_block #(
       case (st_state_q)
         StIdle: begin
           if (st_load) begin
-            st_state_q <= bx_empty_q ? StMark : StBlocks;
+            st_state_q <= cl_empty_q ? StMark : StBlocks;
           end
         end
         StBlocks: begin
@@ -281,19 +382,19 @@ module hfps_cube_block #(
 
   always_ff @(posedge clk_i) begin
     if (st_load) begin
-      st_job_q <= bx_job_q;
-      st_bypass_q <= bx_job_q.ring_scan || (&load_narrow);
-      st_jump_q <= load_jump;
-      st_jump_y_q <= load_jump_y;
-      st_row_interior_q <= bx_job_q.ring_scan && load_row_interior;
+      st_job_q <= cl_job_q;
+      st_bypass_q <= cl_job_q.ring_scan || (&load_narrow);
+      st_jump_q <= cl_jump_q;
+      st_jump_y_q <= cl_jump_y_q;
+      st_row_interior_q <= cl_job_q.ring_scan && load_row_interior;
       for (int a = 0; a < 3; a++) begin
-        st_lo_q[a]       <= load_cube_lo[a] >> block_bits_i[a];
-        st_hi_q[a]       <= load_cube_hi[a] >> block_bits_i[a];
-        st_cur_q[a]      <= load_cube_lo[a] >> block_bits_i[a];
-        st_cube_lo_q[a]  <= load_cube_lo[a];
-        st_cube_hi_q[a]  <= load_cube_hi[a];
-        st_inner_lo_q[a] <= bx_inner_lo_q[a];
-        st_inner_hi_q[a] <= bx_inner_hi_q[a];
+        st_lo_q[a]       <= cl_cube_lo_q[a] >> block_bits_i[a];
+        st_hi_q[a]       <= cl_cube_hi_q[a] >> block_bits_i[a];
+        st_cur_q[a]      <= cl_cube_lo_q[a] >> block_bits_i[a];
+        st_cube_lo_q[a]  <= cl_cube_lo_q[a];
+        st_cube_hi_q[a]  <= cl_cube_hi_q[a];
+        st_inner_lo_q[a] <= cl_inner_lo_q[a];
+        st_inner_hi_q[a] <= cl_inner_hi_q[a];
       end
     end else if (step_advance) begin
       if (!row_end) begin
@@ -353,21 +454,42 @@ module hfps_cube_block #(
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bt_valid_q <= 1'b0;
+    end else if (flush_i) begin
+      bt_valid_q <= 1'b0;
+    end else begin
+      bt_valid_q <= (block_emit || mark_emit) && !st_bypass_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if ((block_emit || mark_emit) && !st_bypass_q) begin
+      bt_item_q   <= block_item;
+      bt_lo_q     <= block_lo;
+      bt_hi_q     <= block_hi;
+      bt_center_q <= center_i[st_job_q.tag];
+      bt_bound_q  <= bound_i[st_job_q.tag];
+    end
+  end
+
   hfps_cube_mindist #(
       .payload_t(block_item_t)
   ) u_block_test (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .flush_i      (flush_i),
-      .in_valid_i   ((block_emit || mark_emit) && !st_bypass_q),
-      .in_payload_i (block_item),
-      .center_i     (center_i[st_job_q.tag]),
-      .lo_i         (block_lo),
-      .hi_i         (block_hi),
-      .bound_i      (bound_i[st_job_q.tag]),
+      .in_valid_i   (bt_valid_q),
+      .in_payload_i (bt_item_q),
+      .center_i     (bt_center_q),
+      .lo_i         (bt_lo_q),
+      .hi_i         (bt_hi_q),
+      .bound_i      (bt_bound_q),
       .out_valid_o  (bo_valid),
       .out_payload_o(bo_item),
-      .out_pass_o   (bo_pass)
+      .out_pass_o   (bo_pass),
+      .out_edge_o   (bo_edge)
   );
 
   assign bo_survive = bo_item.marker || bo_item.ring_scan || bo_pass;
@@ -401,21 +523,34 @@ module hfps_cube_block #(
           && oc_item_q.inner[2][bit_offset_i[c][2]];
       cube_mask[c] = in_outer && !(oc_item_q.ring_scan && in_inner);
     end
-    masked_word = occ_rdata_i & cube_mask;
   end
 
-  assign block_push = oc_valid_q && (oc_item_q.marker || (masked_word != '0)) && !flush_i;
-
-  always_comb begin
-    block_push_data.tag = oc_item_q.tag;
-    block_push_data.marker = oc_item_q.marker;
-    block_push_data.last = oc_item_q.last;
-    block_push_data.ring_scan = oc_item_q.ring_scan;
-    block_push_data.ring = oc_item_q.ring;
-    block_push_data.word_addr = oc_item_q.word_addr;
-    block_push_data.block = oc_item_q.block;
-    block_push_data.word = oc_item_q.marker ? '0 : masked_word;
+  // the masked word is registered before its emptiness decides the push
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      om_valid_q <= 1'b0;
+    end else if (flush_i) begin
+      om_valid_q <= 1'b0;
+    end else begin
+      om_valid_q <= oc_valid_q;
+    end
   end
+
+  always_ff @(posedge clk_i) begin
+    if (oc_valid_q) begin
+      om_data_q.tag <= oc_item_q.tag;
+      om_data_q.marker <= oc_item_q.marker;
+      om_data_q.last <= oc_item_q.last;
+      om_data_q.ring_scan <= oc_item_q.ring_scan;
+      om_data_q.ring <= oc_item_q.ring;
+      om_data_q.word_addr <= oc_item_q.word_addr;
+      om_data_q.block <= oc_item_q.block;
+      om_data_q.word <= oc_item_q.marker ? '0 : (occ_rdata_i & cube_mask);
+    end
+  end
+
+  assign block_push = om_valid_q && (om_data_q.marker || (om_data_q.word != '0));
+  assign block_push_data = om_data_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -424,7 +559,7 @@ module hfps_cube_block #(
       block_inflight_q <= '0;
     end else begin
       block_inflight_q <= block_inflight_q + BlockCountBits'(block_emit || mark_emit)
-          - BlockCountBits'(bo_valid && !bo_survive) - BlockCountBits'(oc_valid_q);
+          - BlockCountBits'(bo_valid && !bo_survive) - BlockCountBits'(om_valid_q);
     end
   end
 
@@ -451,7 +586,7 @@ module hfps_cube_block #(
   assign block_valid_o = block_out_valid || block_push;
   assign block_o = block_out_valid ? block_out : block_push_data;
 
-  assign busy_o = bx_valid_q || (st_state_q != StIdle) || (block_inflight_q != '0)
+  assign busy_o = jb_valid_q || bx_valid_q || cl_valid_q || (st_state_q != StIdle) || bt_valid_q || (block_inflight_q != '0)
       || (block_count != '0);
 
 `ifndef SYNTHESIS

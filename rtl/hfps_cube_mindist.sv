@@ -14,16 +14,18 @@ module hfps_cube_mindist #(
     input  hfps_pkg::dist_t  bound_i,
     output logic             out_valid_o,
     output payload_t         out_payload_o,
-    output logic             out_pass_o
+    output logic             out_pass_o,
+    output logic             out_edge_o
 );
 
   import hfps_pkg::*;
 
-  localparam int unsigned Stages = 5;
+  localparam int unsigned Stages = 6;
   localparam int unsigned GapBits = XBits;
   localparam int unsigned LowBits = 8;
   localparam int unsigned HighBits = GapBits - LowBits;
   localparam int unsigned SquareBits = 2 * GapBits;
+  localparam int unsigned SplitBits = 16;
 
   typedef logic [GapBits-1:0] gap_t;
 
@@ -35,13 +37,19 @@ module hfps_cube_mindist #(
   gap_t hi_axis[3];
   gap_t gap[3];
   gap_t gap_q[3];
-  dist_t bound_q[3];
-  logic [LowBits+GapBits-1:0] low_product_q[3];
-  logic [HighBits+GapBits-1:0] high_product_q[3];
+  dist_t bound_q[4];
+  logic [2*LowBits-1:0] low_low_q[3];
+  logic [LowBits+HighBits-1:0] low_high_q[3];
+  logic [2*HighBits-1:0] high_high_q[3];
   logic [SquareBits-1:0] square_q[3];
+  logic [SplitBits:0] sum_low_q;
+  logic [SplitBits:0] rest_low_q;
+  logic [SquareBits-SplitBits-1:0] sum_high_q[2];
+  logic [SquareBits-SplitBits-1:0] rest_high_q;
   logic [SquareBits:0] sum_q;
   logic [DistBits:0] rest_q;
   logic pass_q;
+  logic edge_q;
 
   always_comb begin
     center_axis[0] = center_i.x;
@@ -89,38 +97,57 @@ module hfps_cube_mindist #(
         payload_q[s] <= payload_q[s-1];
       end
     end
-    for (int s = 1; s < 3; s++) begin
+    for (int s = 1; s < 4; s++) begin
       if (valid_q[s-1]) begin
         bound_q[s] <= bound_q[s-1];
       end
     end
 
-    // square over two stages, as two partial products and their sum
+    // square over two stages, as three byte products and their sum
     if (valid_q[0]) begin
       for (int a = 0; a < 3; a++) begin
-        low_product_q[a]  <= gap_q[a][LowBits-1:0] * gap_q[a];
-        high_product_q[a] <= gap_q[a][GapBits-1:LowBits] * gap_q[a];
+        low_low_q[a]   <= gap_q[a][LowBits-1:0] * gap_q[a][LowBits-1:0];
+        low_high_q[a]  <= gap_q[a][LowBits-1:0] * gap_q[a][GapBits-1:LowBits];
+        high_high_q[a] <= gap_q[a][GapBits-1:LowBits] * gap_q[a][GapBits-1:LowBits];
       end
     end
     if (valid_q[1]) begin
       for (int a = 0; a < 3; a++) begin
-        square_q[a] <= SquareBits'(low_product_q[a]) + (SquareBits'(high_product_q[a]) << LowBits);
+        square_q[a] <= SquareBits'(low_low_q[a]) + (SquareBits'(low_high_q[a]) << (LowBits + 1))
+            + (SquareBits'(high_high_q[a]) << (2 * LowBits));
       end
     end
 
-    // m < D as x2 + y2 < D - z2
+    // m < D as x2 + y2 < D - z2, each sum in two halves over two stages
     if (valid_q[2]) begin
-      sum_q  <= (SquareBits + 1)'(square_q[0]) + (SquareBits + 1)'(square_q[1]);
-      rest_q <= {1'b0, bound_q[2]} - (DistBits + 1)'(square_q[2]);
+      sum_low_q <= (SplitBits + 1)'(square_q[0][SplitBits-1:0])
+          + (SplitBits + 1)'(square_q[1][SplitBits-1:0]);
+      rest_low_q <= (SplitBits + 1)'(bound_q[2][SplitBits-1:0])
+          - (SplitBits + 1)'(square_q[2][SplitBits-1:0]);
+      sum_high_q[0] <= square_q[0][SquareBits-1:SplitBits];
+      sum_high_q[1] <= square_q[1][SquareBits-1:SplitBits];
+      rest_high_q <= square_q[2][SquareBits-1:SplitBits];
     end
     if (valid_q[3]) begin
+      sum_q[SplitBits-1:0] <= sum_low_q[SplitBits-1:0];
+      sum_q[SquareBits:SplitBits] <= (SquareBits - SplitBits + 1)'(sum_high_q[0])
+          + (SquareBits - SplitBits + 1)'(sum_high_q[1])
+          + (SquareBits - SplitBits + 1)'(sum_low_q[SplitBits]);
+      rest_q[SplitBits-1:0] <= rest_low_q[SplitBits-1:0];
+      rest_q[DistBits:SplitBits] <= (DistBits - SplitBits + 1)'(bound_q[3][DistBits-1:SplitBits])
+          - (DistBits - SplitBits + 1)'(rest_high_q)
+          - (DistBits - SplitBits + 1)'(rest_low_q[SplitBits]);
+    end
+    if (valid_q[4]) begin
       pass_q <= !rest_q[DistBits] && ((DistBits + 1)'(sum_q) < rest_q);
+      edge_q <= !rest_q[DistBits] && ((DistBits + 1)'(sum_q) + (DistBits + 1)'(1) == rest_q);
     end
   end
 
   assign out_valid_o = valid_q[Stages-1];
   assign out_payload_o = payload_q[Stages-1];
   assign out_pass_o = pass_q;
+  assign out_edge_o = edge_q;
 
 `ifndef SYNTHESIS
   a_in_known :

@@ -4,6 +4,7 @@ module hfps_cube_ring #(
     parameter hfps_pkg::cfg_t CFG = hfps_pkg::CFG,
     parameter type job_t = logic,
     parameter type thresh_t = hfps_pkg::thresh_t,
+    parameter int unsigned LOOKAHEAD = 2,
     localparam int unsigned TagBits = CFG.tag_bits,
     localparam int unsigned Queries = 1 << CFG.tag_bits,
     localparam int unsigned AxisBits = 8,
@@ -37,21 +38,29 @@ module hfps_cube_ring #(
 
   localparam int unsigned RingBits = 8;
   localparam int unsigned SettleBits = KWidth + 1;
-  localparam int unsigned SettleExtra = 4;
+  localparam int unsigned SettleExtra = 5;
   localparam int unsigned GapBits = 16;
   localparam int unsigned HalfBits = 8;
+  localparam int unsigned RingSlotBits = (LOOKAHEAD > 0) ? $clog2(LOOKAHEAD + 1) : 1;
+  localparam int unsigned RingSlots = 1 << RingSlotBits;
 
   typedef logic [TagBits-1:0] qtag_t;
+  typedef logic [RingBits:0] ring_t;
+  typedef logic [CountWidth-1:0] count_t;
 
   typedef enum logic [2:0] {
     KnnIdle,
-    KnnRing,
-    KnnRetire,
-    KnnSettle,
-    KnnDecide,
-    KnnPush,
+    KnnStart,
+    KnnRun,
+    KnnStop,
     KnnFinish
   } knn_state_e;
+
+  typedef enum logic [1:0] {
+    WaitRetire,
+    WaitSettle,
+    WaitDecide
+  } wait_state_e;
 
   typedef enum logic [3:0] {
     DecIdle,
@@ -60,10 +69,15 @@ module hfps_cube_ring #(
     DecMinAxis,
     DecMinPair,
     DecMinAll,
-    DecSquareParts,
+    DecProducts,
+    DecPartial,
     DecSquare,
     DecCompare
   } dec_state_e;
+
+  function automatic logic [AxisBits-1:0] max_of(logic [AxisBits-1:0] a, logic [AxisBits-1:0] b);
+    return (a > b) ? a : b;
+  endfunction
 
   function automatic logic [15:0] axis_of(coord_t point, int axis);
     case (axis)
@@ -73,37 +87,62 @@ module hfps_cube_ring #(
     endcase
   endfunction
 
-  // ring state and stop test
+  // ring state by tag
   knn_state_e knn_state_q[Queries];
-  logic [RingBits-1:0] ring_q[Queries];
+  wait_state_e wait_state_q[Queries];
+  ring_t push_ring_q[Queries];
+  ring_t marks_q[Queries];
+  ring_t dec_ring_q[Queries];
+  ring_t far_q[Queries];
+  count_t ring_end_q[Queries][RingSlots];
+  count_t dec_base_q[Queries];
   logic [SettleBits-1:0] settle_q[Queries];
-  logic [CountWidth-1:0] ring_base_q[Queries];
-  logic [Queries-1:0] stop_q;
+  logic [Queries-1:0] retired;
   logic [Queries-1:0] want_decide;
+  logic [Queries-1:0] want_ring;
+  logic [Queries-1:0] want_final;
   logic [Queries-1:0] want_push;
+  logic far_valid_q;
+  qtag_t far_tag_q;
+  logic far_axis_valid_q;
+  qtag_t far_axis_tag_q;
+  logic [AxisBits-1:0] far_axis_q[3];
   logic dec_start;
   qtag_t dec_pick;
+  logic push_grant;
+  qtag_t push_pick;
+  logic dec_stop;
+
+  // stop test pipeline
   dec_state_e dec_state_q;
   qtag_t dec_tag_q;
   logic signed [AxisBits+1:0] dec_lo_q[3];
   logic [AxisBits+1:0] dec_hi_q[3];
   logic [2:0] dec_has_lo_q;
   logic [2:0] dec_has_hi_q;
+  logic [15:0] dec_center_q[3];
   logic [GapBits-1:0] dec_gap_lo_q[3];
   logic [GapBits-1:0] dec_gap_hi_q[3];
   logic [GapBits-1:0] dec_min_q[3];
   logic dec_covered_q;
-  logic [2*GapBits-1:0] dec_low_part_q;
-  logic [2*GapBits-1:0] dec_high_part_q;
+  logic [2*HalfBits-1:0] dec_low_low_q;
+  logic [2*HalfBits-1:0] dec_low_high_q;
+  logic [2*HalfBits-1:0] dec_high_high_q;
+  logic [2*GapBits-1:0] dec_partial_q;
   logic [2*GapBits-1:0] dec_square_q;
-  logic push_grant;
-  qtag_t push_pick;
+  logic dec_below;
+  logic [RingBits-1:0] dec_ring;
 
-  // ring state by tag
+  // requests of every ring up to the one under test have been matched by retires
   always_comb begin
     for (int t = 0; t < Queries; t++) begin
-      want_decide[t] = (knn_state_q[t] == KnnDecide);
-      want_push[t]   = (knn_state_q[t] == KnnPush);
+      retired[t] = (marks_q[t] > dec_ring_q[t])
+          && (retire_count_i[t] >= ring_end_q[t][dec_ring_q[t][RingSlotBits-1:0]]);
+      want_decide[t] = (knn_state_q[t] == KnnRun) && (wait_state_q[t] == WaitDecide);
+      want_ring[t] = (knn_state_q[t] == KnnRun) && (push_ring_q[t] <= far_q[t])
+          && ((push_ring_q[t] - dec_ring_q[t]) <= ring_t'(LOOKAHEAD));
+      want_final[t] = (knn_state_q[t] == KnnStop);
+      want_push[t] = want_ring[t] || want_final[t];
     end
     dec_pick  = '0;
     push_pick = '0;
@@ -124,20 +163,32 @@ module hfps_cube_ring #(
 
   always_comb begin
     push_job_o.tag = push_pick;
-    push_job_o.mark_only = stop_q[push_pick];
-    push_job_o.ring_scan = !stop_q[push_pick];
-    push_job_o.ring = ring_q[push_pick] + RingBits'(1);
-    push_job_o.last = stop_q[push_pick];
+    push_job_o.mark_only = want_final[push_pick];
+    push_job_o.ring_scan = !want_final[push_pick];
+    push_job_o.ring = RingBits'(push_ring_q[push_pick]);
+    push_job_o.last = want_final[push_pick];
   end
+
+  assign dec_ring = RingBits'(dec_ring_q[dec_tag_q]);
+
+  assign dec_below = thresh_i.valid[dec_tag_q]
+      && ({1'b0, thresh_i.key[dec_tag_q].dval} < {1'b0, dec_square_q});
+  assign dec_stop = dec_covered_q || dec_below;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int t = 0; t < Queries; t++) begin
         knn_state_q[t] <= KnnIdle;
-        ring_q[t] <= '0;
+        wait_state_q[t] <= WaitRetire;
+        push_ring_q[t] <= '0;
+        marks_q[t] <= '0;
+        dec_ring_q[t] <= '0;
+        far_q[t] <= '0;
+        dec_base_q[t] <= '0;
         settle_q[t] <= '0;
-        ring_base_q[t] <= '0;
-        stop_q[t] <= 1'b0;
+        for (int s = 0; s < RingSlots; s++) begin
+          ring_end_q[t][s] <= '0;
+        end
       end
     end else if (flush_i) begin
       for (int t = 0; t < Queries; t++) begin
@@ -145,42 +196,67 @@ module hfps_cube_ring #(
       end
     end else begin
       for (int t = 0; t < Queries; t++) begin
+        logic pushed;
+        logic decided;
+        pushed  = push_grant && (push_pick == qtag_t'(t));
+        decided = (dec_state_q == DecCompare) && (dec_tag_q == qtag_t'(t));
+
+        if (ring_done_valid_i && ring_done_tag_i == qtag_t'(t)) begin
+          marks_q[t] <= marks_q[t] + ring_t'(1);
+          ring_end_q[t][marks_q[t][RingSlotBits-1:0]] <= req_count_i[t];
+        end
+        if (pushed) begin
+          push_ring_q[t] <= push_ring_q[t] + ring_t'(1);
+        end
+
         case (knn_state_q[t])
           KnnIdle: begin
             if (start_valid_i && start_tag_i == qtag_t'(t)) begin
-              knn_state_q[t] <= KnnRing;
-              ring_q[t] <= '0;
-              ring_base_q[t] <= '0;
+              knn_state_q[t] <= KnnStart;
+              wait_state_q[t] <= WaitRetire;
+              push_ring_q[t] <= ring_t'(1);
+              marks_q[t] <= '0;
+              dec_ring_q[t] <= '0;
+              dec_base_q[t] <= '0;
             end
           end
-          KnnRing: begin
-            if (ring_done_valid_i && ring_done_tag_i == qtag_t'(t)) begin
-              knn_state_q[t] <= KnnRetire;
+          KnnStart: begin
+            if (far_axis_valid_q && far_axis_tag_q == qtag_t'(t)) begin
+              knn_state_q[t] <= KnnRun;
+              far_q[t] <= ring_t'(max_of(max_of(far_axis_q[0], far_axis_q[1]), far_axis_q[2]));
             end
           end
-          KnnRetire: begin
-            // a ring without pages leaves the threshold as it was
-            if (retire_count_i[t] == req_count_i[t]) begin
-              knn_state_q[t] <= (req_count_i[t] == ring_base_q[t]) ? KnnDecide : KnnSettle;
-              settle_q[t] <= SettleBits'(k_i[t]) + SettleBits'(SettleExtra);
-            end
+          KnnRun: begin
+            case (wait_state_q[t])
+              WaitRetire: begin
+                // a ring without pages leaves the threshold as it was
+                if (retired[t]) begin
+                  wait_state_q[t] <= (ring_end_q[t][dec_ring_q[t][RingSlotBits-1:0]] == dec_base_q[t])
+                      ? WaitDecide : WaitSettle;
+                  settle_q[t] <= SettleBits'(k_i[t]) + SettleBits'(SettleExtra);
+                end
+              end
+              WaitSettle: begin
+                settle_q[t] <= settle_q[t] - SettleBits'(1);
+                if (settle_q[t] == '0) begin
+                  wait_state_q[t] <= WaitDecide;
+                end
+              end
+              default: begin
+                if (decided) begin
+                  wait_state_q[t] <= WaitRetire;
+                  dec_ring_q[t]   <= dec_ring_q[t] + ring_t'(1);
+                  dec_base_q[t]   <= ring_end_q[t][dec_ring_q[t][RingSlotBits-1:0]];
+                  if (dec_stop) begin
+                    knn_state_q[t] <= KnnStop;
+                  end
+                end
+              end
+            endcase
           end
-          KnnSettle: begin
-            settle_q[t] <= settle_q[t] - SettleBits'(1);
-            if (settle_q[t] == '0) begin
-              knn_state_q[t] <= KnnDecide;
-            end
-          end
-          KnnDecide: begin
-            if (dec_state_q == DecCompare && dec_tag_q == qtag_t'(t)) begin
-              knn_state_q[t] <= KnnPush;
-            end
-          end
-          KnnPush: begin
-            if (push_grant && push_pick == qtag_t'(t)) begin
-              knn_state_q[t] <= stop_q[t] ? KnnFinish : KnnRing;
-              ring_q[t] <= ring_q[t] + RingBits'(1);
-              ring_base_q[t] <= req_count_i[t];
+          KnnStop: begin
+            if (pushed) begin
+              knn_state_q[t] <= KnnFinish;
             end
           end
           KnnFinish: begin
@@ -190,10 +266,37 @@ module hfps_cube_ring #(
           end
           default: knn_state_q[t] <= KnnIdle;
         endcase
-        if (dec_state_q == DecCompare && dec_tag_q == qtag_t'(t)) begin
-          stop_q[t] <= dec_covered_q || (thresh_i.valid[t]
-              && ({1'b0, thresh_i.key[t].dval} < {1'b0, dec_square_q}));
-        end
+      end
+    end
+  end
+
+  // outermost ring that still holds a cube of the grid, taken once the center cube is known
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      far_valid_q <= 1'b0;
+      far_axis_valid_q <= 1'b0;
+      far_tag_q <= '0;
+      far_axis_tag_q <= '0;
+    end else if (flush_i) begin
+      far_valid_q <= 1'b0;
+      far_axis_valid_q <= 1'b0;
+    end else begin
+      far_valid_q <= start_valid_i;
+      far_axis_valid_q <= far_valid_q;
+      if (start_valid_i) begin
+        far_tag_q <= start_tag_i;
+      end
+      if (far_valid_q) begin
+        far_axis_tag_q <= far_tag_q;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (far_valid_q) begin
+      for (int a = 0; a < 3; a++) begin
+        far_axis_q[a] <=
+            max_of(center_cube_i[far_tag_q][a], grid_max_i[a] - center_cube_i[far_tag_q][a]);
       end
     end
   end
@@ -217,8 +320,9 @@ module hfps_cube_ring #(
         DecGap: dec_state_q <= DecMinAxis;
         DecMinAxis: dec_state_q <= DecMinPair;
         DecMinPair: dec_state_q <= DecMinAll;
-        DecMinAll: dec_state_q <= DecSquareParts;
-        DecSquareParts: dec_state_q <= DecSquare;
+        DecMinAll: dec_state_q <= DecProducts;
+        DecProducts: dec_state_q <= DecPartial;
+        DecPartial: dec_state_q <= DecSquare;
         DecSquare: dec_state_q <= DecCompare;
         DecCompare: dec_state_q <= DecIdle;
         default: dec_state_q <= DecIdle;
@@ -230,16 +334,13 @@ module hfps_cube_ring #(
     case (dec_state_q)
       DecEdge: begin
         for (int a = 0; a < 3; a++) begin
-          dec_lo_q[a] <= $signed(
-              {2'b00, center_cube_i[dec_tag_q][a]}
-          ) - $signed(
-              {2'b00, ring_q[dec_tag_q]}
-          );
+          dec_lo_q[a] <= $signed({2'b00, center_cube_i[dec_tag_q][a]}) - $signed({2'b00, dec_ring});
           dec_hi_q[a] <= (AxisBits + 2)'(center_cube_i[dec_tag_q][a])
-              + (AxisBits + 2)'(ring_q[dec_tag_q]) + (AxisBits + 2)'(1);
-          dec_has_lo_q[a] <= (center_cube_i[dec_tag_q][a] > ring_q[dec_tag_q]);
+              + (AxisBits + 2)'(dec_ring) + (AxisBits + 2)'(1);
+          dec_center_q[a] <= axis_of(center_i[dec_tag_q], a);
+          dec_has_lo_q[a] <= (center_cube_i[dec_tag_q][a] > dec_ring);
           dec_has_hi_q[a] <= ((AxisBits + 1)'(center_cube_i[dec_tag_q][a])
-              + (AxisBits + 1)'(ring_q[dec_tag_q])) < (AxisBits + 1)'(grid_max_i[a]);
+              + (AxisBits + 1)'(dec_ring)) < (AxisBits + 1)'(grid_max_i[a]);
         end
       end
       DecGap: begin
@@ -248,12 +349,10 @@ module hfps_cube_ring #(
           logic [GapBits:0] hi_edge;
           lo_edge = (GapBits + 1)'(dec_lo_q[a]) << shift_i[a];
           hi_edge = (GapBits + 1)'(dec_hi_q[a]) << shift_i[a];
-          dec_gap_lo_q[a] <= dec_has_lo_q[a] ? GapBits'((GapBits + 1)'(axis_of(
-              center_i[dec_tag_q], a
-          )) + (GapBits + 1)'(1) - lo_edge) : '1;
-          dec_gap_hi_q[a] <= dec_has_hi_q[a] ? GapBits'(hi_edge - (GapBits + 1)'(axis_of(
-              center_i[dec_tag_q], a
-          ))) : '1;
+          dec_gap_lo_q[a] <= dec_has_lo_q[a] ? GapBits'((GapBits + 1)'(dec_center_q[a])
+              + (GapBits + 1)'(1) - lo_edge) : '1;
+          dec_gap_hi_q[a] <= dec_has_hi_q[a] ? GapBits'(hi_edge - (GapBits + 1)'(dec_center_q[a]))
+              : '1;
         end
       end
       DecMinAxis: begin
@@ -268,12 +367,19 @@ module hfps_cube_ring #(
       DecMinAll: begin
         dec_min_q[0] <= (dec_min_q[0] < dec_min_q[2]) ? dec_min_q[0] : dec_min_q[2];
       end
-      DecSquareParts: begin
-        dec_low_part_q  <= (2 * GapBits)'(dec_min_q[0][HalfBits-1:0] * dec_min_q[0]);
-        dec_high_part_q <= (2 * GapBits)'(dec_min_q[0][GapBits-1:HalfBits] * dec_min_q[0]);
+
+      // square from three byte products
+      DecProducts: begin
+        dec_low_low_q   <= dec_min_q[0][HalfBits-1:0] * dec_min_q[0][HalfBits-1:0];
+        dec_low_high_q  <= dec_min_q[0][HalfBits-1:0] * dec_min_q[0][GapBits-1:HalfBits];
+        dec_high_high_q <= dec_min_q[0][GapBits-1:HalfBits] * dec_min_q[0][GapBits-1:HalfBits];
+      end
+      DecPartial: begin
+        dec_partial_q <= (2 * GapBits)'(dec_low_low_q)
+            + ((2 * GapBits)'(dec_low_high_q) << (HalfBits + 1));
       end
       DecSquare: begin
-        dec_square_q <= dec_low_part_q + (dec_high_part_q << HalfBits);
+        dec_square_q <= dec_partial_q + ((2 * GapBits)'(dec_high_high_q) << (2 * HalfBits));
       end
       default: begin
       end
@@ -288,7 +394,12 @@ module hfps_cube_ring #(
     start_valid_i |-> knn_state_q[start_tag_i] == KnnIdle);
   a_ring_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
-    ring_done_valid_i |-> knn_state_q[ring_done_tag_i] == KnnRing);
+    ring_done_valid_i |-> knn_state_q[ring_done_tag_i] inside {KnnRun, KnnStop, KnnFinish}
+      && marks_q[ring_done_tag_i] < push_ring_q[ring_done_tag_i]);
+  a_ring_window :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+    push_grant && !want_final[push_pick] |->
+      push_ring_q[push_pick] - dec_ring_q[push_pick] <= ring_t'(LOOKAHEAD));
   a_push_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
     push_valid_o && !push_ready_i |=> push_valid_o);
@@ -297,6 +408,12 @@ module hfps_cube_ring #(
     assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
       retire_count_i[t] <= req_count_i[t]);
   end
+
+  cp_knn_stop_threshold :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    dec_state_q == DecCompare && !dec_covered_q && dec_below);
+  cp_knn_stop_grid :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) dec_state_q == DecCompare && dec_covered_q);
 `endif
 
 endmodule

@@ -102,11 +102,19 @@ module hfps_cube_walk #(
 
   // page box test
   page_item_t test_item;
+  logic box_valid_q;
+  page_item_t box_item_q;
+  logic [2:0][7:0] box_cube_q;
+  box_t box_q;
   coord_t box_lo;
   coord_t box_hi;
   logic to_valid;
   page_item_t to_item;
   logic to_pass;
+  // the edge flag feeds a cover point of the cube test only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic to_edge;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic page_push;
   logic page_fifo_push;
   logic page_queued;
@@ -253,31 +261,8 @@ module hfps_cube_walk #(
     end
   end
 
-  // page box in points
+  // page box in points, from the registered table word
   always_comb begin
-    logic [15:0] origin[3];
-    logic [15:0] lo[3];
-    logic [15:0] hi[3];
-    logic [BoxBits-1:0] box_min[3];
-    logic [BoxBits-1:0] box_max[3];
-    box_min[0] = box_rdata_i.xmin;
-    box_max[0] = box_rdata_i.xmax;
-    box_min[1] = box_rdata_i.ymin;
-    box_max[1] = box_rdata_i.ymax;
-    box_min[2] = box_rdata_i.zmin;
-    box_max[2] = box_rdata_i.zmax;
-    for (int a = 0; a < 3; a++) begin
-      origin[a] = 16'(cur_q.cube[a]) << shift_i[a];
-      lo[a] = origin[a] | (16'(box_min[a]) << box_shift_i[a]);
-      hi[a] = origin[a] | (16'(box_max[a]) << box_shift_i[a])
-          | ((16'(1) << box_shift_i[a]) - 16'(1));
-    end
-    box_lo = '{z: ZBits'(lo[2]), y: YBits'(lo[1]), x: XBits'(lo[0])};
-    box_hi = '{z: ZBits'(hi[2]), y: YBits'(hi[1]), x: XBits'(hi[0])};
-    if (cur_q.marker) begin
-      box_lo = '0;
-      box_hi = '0;
-    end
     test_item.tag = cur_q.tag;
     test_item.marker = cur_q.marker;
     test_item.last = cur_q.last;
@@ -287,21 +272,66 @@ module hfps_cube_walk #(
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      box_valid_q <= 1'b0;
+    end else if (flush_i) begin
+      box_valid_q <= 1'b0;
+    end else begin
+      box_valid_q <= read_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (read_valid_q) begin
+      box_item_q <= test_item;
+      box_cube_q <= cur_q.cube;
+      box_q <= box_rdata_i;
+    end
+  end
+
+  always_comb begin
+    logic [15:0] origin[3];
+    logic [15:0] lo[3];
+    logic [15:0] hi[3];
+    logic [BoxBits-1:0] box_min[3];
+    logic [BoxBits-1:0] box_max[3];
+    box_min[0] = box_q.xmin;
+    box_max[0] = box_q.xmax;
+    box_min[1] = box_q.ymin;
+    box_max[1] = box_q.ymax;
+    box_min[2] = box_q.zmin;
+    box_max[2] = box_q.zmax;
+    for (int a = 0; a < 3; a++) begin
+      origin[a] = 16'(box_cube_q[a]) << shift_i[a];
+      lo[a] = origin[a] | (16'(box_min[a]) << box_shift_i[a]);
+      hi[a] = origin[a] | (16'(box_max[a]) << box_shift_i[a])
+          | ((16'(1) << box_shift_i[a]) - 16'(1));
+    end
+    box_lo = '{z: ZBits'(lo[2]), y: YBits'(lo[1]), x: XBits'(lo[0])};
+    box_hi = '{z: ZBits'(hi[2]), y: YBits'(hi[1]), x: XBits'(hi[0])};
+    if (box_item_q.marker) begin
+      box_lo = '0;
+      box_hi = '0;
+    end
+  end
+
   hfps_cube_mindist #(
       .payload_t(page_item_t)
   ) u_box_test (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .flush_i      (flush_i),
-      .in_valid_i   (read_valid_q),
-      .in_payload_i (test_item),
-      .center_i     (center_i[cur_q.tag]),
+      .in_valid_i   (box_valid_q),
+      .in_payload_i (box_item_q),
+      .center_i     (center_i[box_item_q.tag]),
       .lo_i         (box_lo),
       .hi_i         (box_hi),
-      .bound_i      (bound_i[cur_q.tag]),
+      .bound_i      (bound_i[box_item_q.tag]),
       .out_valid_o  (to_valid),
       .out_payload_o(to_item),
-      .out_pass_o   (to_pass)
+      .out_pass_o   (to_pass),
+      .out_edge_o   (to_edge)
   );
 
   assign page_push = to_valid && (to_item.marker || to_pass) && !flush_i;
@@ -327,7 +357,8 @@ module hfps_cube_walk #(
       .count_o    (page_count)
   );
 
-  assign busy_o = (lookup_inflight != '0) || (chain_count != '0) || read_valid_q || pend_valid_q
+  assign busy_o = (lookup_inflight != '0) || (chain_count != '0) || read_valid_q || box_valid_q
+      || pend_valid_q
       || (walk_inflight_q != '0) || (page_count != '0);
 
 `ifndef SYNTHESIS

@@ -395,6 +395,16 @@ module tb_cube;
     knn_rings_last = rings;
     if (rings > knn_rings_max) knn_rings_max = rings;
 
+    // rings the unit enumerates ahead of its stop test may be requested as well, never required
+    for (int cube = 0; cube < cube_count; cube++) begin
+      int r = chebyshev(cube_coord[cube], center_cube);
+      if (r >= rings && r < rings + dut.RingLookahead) begin
+        for (int i = 0; i < cube_pages[cube].size(); i++) begin
+          expect_mask[tag][cube_pages[cube][i]] = page_mask(cube_pages[cube][i]);
+        end
+      end
+    end
+
     // a page may be skipped once the published K-th distance is below its box, and the
     // published distance never falls below the final one
     required_mask[tag].delete();
