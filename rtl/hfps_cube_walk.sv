@@ -357,9 +357,8 @@ module hfps_cube_walk #(
       .count_o    (page_count)
   );
 
-  assign busy_o = (lookup_inflight != '0) || (chain_count != '0) || read_valid_q || box_valid_q
-      || pend_valid_q
-      || (walk_inflight_q != '0) || (page_count != '0);
+  assign busy_o = (lookup_inflight != '0) || (chain_count != '0) || read_valid_q || pend_valid_q
+      || box_valid_q || (walk_inflight_q != '0) || (page_count != '0);
 
 `ifndef SYNTHESIS
   a_chain_room :
