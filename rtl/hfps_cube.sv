@@ -120,9 +120,9 @@ module hfps_cube #(
   } reach_prep_t;
 
   // shift amounts of the reach, taken a cycle ahead of it
-  function automatic reach_prep_t reach_prep(dist_t bound);
+  function automatic reach_prep_t reach_prep(logic [LengthBits-1:0] length);
     reach_prep_t prep;
-    prep.half = (bit_length(bound) + LengthBits'(1)) >> 1;
+    prep.half = (length + LengthBits'(1)) >> 1;
     prep.wide = prep.half >= LengthBits'(3);
     prep.scale = prep.wide ? (prep.half << 1) - LengthBits'(6) : '0;
     prep.rest_mask = (dist_t'(1) << prep.scale) - dist_t'(1);
@@ -199,7 +199,11 @@ module hfps_cube #(
   logic q1_valid_q;
   qtag_t q1_tag_q;
   dist_t q1_bound_q;
-  reach_prep_t q1_prep_q;
+  logic [LengthBits-1:0] q1_length_q;
+  logic q2_valid_q;
+  qtag_t q2_tag_q;
+  dist_t q2_bound_q;
+  reach_prep_t q2_prep_q;
   cube_coord_t q1_cube;
   logic [CubeBits-1:0] q1_code;
   logic center_push;
@@ -334,15 +338,21 @@ module hfps_cube #(
       knn_q[qry_i.tag] <= (qry_i.mode == ModeKnn);
       k_q[qry_i.tag] <= qry_i.k;
       q1_bound_q <= (qry_i.mode == ModeKnn) ? '1 : qry_i.bound;
-      q1_prep_q <= reach_prep(qry_i.bound);
+      q1_length_q <= bit_length(qry_i.bound);
     end
     if (q1_valid_q) begin
       for (int a = 0; a < 3; a++) begin
         block_shift_q[a] <= 5'(block_bits_q[a]) + 5'(shift_q[a]);
       end
-      reach_q[q1_tag_q] <= reach_of(q1_prep_q, q1_bound_q);
+      q2_bound_q <= q1_bound_q;
+      q2_prep_q <= reach_prep(q1_length_q);
       center_cube_q[q1_tag_q] <= q1_cube;
       center_code_q[q1_tag_q] <= q1_code;
+    end
+
+    // the reach is ready a cycle after the job is queued, before the block unit reads it
+    if (q2_valid_q) begin
+      reach_q[q2_tag_q] <= reach_of(q2_prep_q, q2_bound_q);
     end
   end
 
@@ -350,10 +360,16 @@ module hfps_cube #(
     if (!rst_ni) begin
       q1_valid_q <= 1'b0;
       q1_tag_q   <= '0;
+      q2_valid_q <= 1'b0;
+      q2_tag_q   <= '0;
     end else begin
       q1_valid_q <= accept;
+      q2_valid_q <= q1_valid_q;
       if (accept) begin
         q1_tag_q <= qry_i.tag;
+      end
+      if (q1_valid_q) begin
+        q2_tag_q <= q1_tag_q;
       end
     end
   end
@@ -402,7 +418,7 @@ module hfps_cube #(
   // it follows the threshold by two cycles, so a new query's rings are not clamped until then
   always_ff @(posedge clk_i) begin
     for (int t = 0; t < Queries; t++) begin
-      knn_prep_q[t]  <= reach_prep(test_bound_q[t]);
+      knn_prep_q[t]  <= reach_prep(bit_length(test_bound_q[t]));
       knn_bound_q[t] <= test_bound_q[t];
       knn_reach_q[t] <= reach_of(knn_prep_q[t], knn_bound_q[t]);
     end
@@ -674,7 +690,7 @@ module hfps_cube #(
       .busy_o            (ring_busy)
   );
 
-  assign busy_o = (|inflight_q) || discard_q || q1_valid_q || (job_count != '0) || (center_count != '0)
+  assign busy_o = (|inflight_q) || discard_q || q1_valid_q || q2_valid_q || (job_count != '0) || (center_count != '0)
       || block_busy || bits_busy || walk_busy || qdone_valid_q || ring_busy;
 
 `ifndef SYNTHESIS

@@ -79,14 +79,14 @@ module hfps_cube_block #(
     endcase
   endfunction
 
-  // job stage, the query fields of the job's tag
+  // job stage, the query fields of the job's tag; a ball's reach is read a cycle later, as it
+  // is written a cycle after the job is queued
   logic jb_valid_q;
   job_t jb_job_q;
   logic jb_zero_q;
   logic jb_clamp_q;
   coord_t jb_center_q;
   axis_t jb_center_cube_q[3];
-  logic [ReachBits-1:0] jb_reach_q;
   logic [ReachBits-1:0] jb_knn_reach_q;
   logic jb_ready;
 
@@ -216,7 +216,6 @@ module hfps_cube_block #(
       jb_zero_q <= (bound_i[job_i.tag] == '0);
       jb_clamp_q <= knn_clamp_i[job_i.tag];
       jb_center_q <= center_i[job_i.tag];
-      jb_reach_q <= reach_i[job_i.tag];
       jb_knn_reach_q <= knn_reach_i[job_i.tag];
       for (int a = 0; a < 3; a++) begin
         jb_center_cube_q[a] <= center_cube_i[job_i.tag][a];
@@ -231,7 +230,7 @@ module hfps_cube_block #(
       bx_clamp_q <= jb_clamp_q;
       for (int a = 0; a < 3; a++) begin
         logic [ReachBits-1:0] reach;
-        reach = jb_job_q.ring_scan ? jb_knn_reach_q : jb_reach_q;
+        reach = jb_job_q.ring_scan ? jb_knn_reach_q : reach_i[jb_job_q.tag];
         bx_point_lo_q[a] <= span_t'(axis_of(jb_center_q, a)) - span_t'(reach);
         bx_point_hi_q[a] <= span_t'(axis_of(jb_center_q, a)) + span_t'(reach);
         bx_lo_q[a] <= span_t'(jb_center_cube_q[a]) - span_t'(jb_job_q.ring);

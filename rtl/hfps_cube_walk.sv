@@ -106,6 +106,12 @@ module hfps_cube_walk #(
   page_item_t box_item_q;
   logic [2:0][7:0] box_cube_q;
   box_t box_q;
+  logic range_valid_q;
+  page_item_t range_item_q;
+  coord_t range_lo_q;
+  coord_t range_hi_q;
+  coord_t range_center_q;
+  dist_t range_bound_q;
   coord_t box_lo;
   coord_t box_hi;
   logic to_valid;
@@ -316,18 +322,39 @@ module hfps_cube_walk #(
     end
   end
 
+  // the range in points and the query fields are registered ahead of the test
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      range_valid_q <= 1'b0;
+    end else if (flush_i) begin
+      range_valid_q <= 1'b0;
+    end else begin
+      range_valid_q <= box_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (box_valid_q) begin
+      range_item_q   <= box_item_q;
+      range_lo_q     <= box_lo;
+      range_hi_q     <= box_hi;
+      range_center_q <= center_i[box_item_q.tag];
+      range_bound_q  <= bound_i[box_item_q.tag];
+    end
+  end
+
   hfps_cube_mindist #(
       .payload_t(page_item_t)
   ) u_box_test (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .flush_i      (flush_i),
-      .in_valid_i   (box_valid_q),
-      .in_payload_i (box_item_q),
-      .center_i     (center_i[box_item_q.tag]),
-      .lo_i         (box_lo),
-      .hi_i         (box_hi),
-      .bound_i      (bound_i[box_item_q.tag]),
+      .in_valid_i   (range_valid_q),
+      .in_payload_i (range_item_q),
+      .center_i     (range_center_q),
+      .lo_i         (range_lo_q),
+      .hi_i         (range_hi_q),
+      .bound_i      (range_bound_q),
       .out_valid_o  (to_valid),
       .out_payload_o(to_item),
       .out_pass_o   (to_pass),
@@ -358,7 +385,7 @@ module hfps_cube_walk #(
   );
 
   assign busy_o = (lookup_inflight != '0) || (chain_count != '0) || read_valid_q || pend_valid_q
-      || box_valid_q || (walk_inflight_q != '0) || (page_count != '0);
+      || box_valid_q || range_valid_q || (walk_inflight_q != '0) || (page_count != '0);
 
 `ifndef SYNTHESIS
   a_chain_room :
