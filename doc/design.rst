@@ -76,9 +76,40 @@ A query carries the tag, mode, center point, bound D and K. In FPS and ball mode
 
 Each visited page is requested once with its filled-slot mask (all sixteen for a page that is not the tail of its cube, the low ``fill`` slots for the tail). After the last request of a query has been taken, ``qdone`` pulses with the tag and the number of requests. The next query may be accepted while earlier queries' pages are still in flight.
 
-Tags in flight are distinct, and a tag is used again only after its ``qdone`` and, in grouping, after its row has left the selector. The split input stays stable for the whole job. The first page request of a query follows the query handshake by about 11 cycles, and pages of a neighbouring cube by about 23.
+Tags in flight are distinct, and a tag is used again only after its ``qdone`` and, in grouping, after its row has left the selector. The split input stays stable for the whole job. The first page request of a query follows the query handshake by about 13 cycles, and pages of a neighbouring cube by about 29.
 
-In kNN mode the cubes are visited in rings of growing Chebyshev distance around the center cube. After a ring's pages have retired, enumeration stops when the selector of the tag holds K entries and its K-th distance is strictly below the smallest squared distance from the center to any cube outside the visited rings, or when the rings cover the grid.
+In kNN mode the cubes are visited in rings of growing Chebyshev distance around the center cube. After a ring's pages have retired, enumeration stops when the selector of the tag holds K entries and its K-th distance is strictly below the smallest squared distance from the center to any cube outside the visited rings, or when the rings cover the grid. The test of ring r is made once the tag has counted as many retires as it had page requests when the marker of ring r left the walk, then K + 5 cycles later so that the selector has settled, or at once if the ring requested no page. Pages retire out of order, so a counted retire may belong to the next ring. This only changes which K entries the selector holds at the test, and the K-th distance of any K candidates is no smaller than the final one, so a stop never drops a neighbor.
+
+Grouping rate
+~~~~~~~~~~~~~
+
+Grouping keeps four queries in flight, one per tag (``Queries``). Every stage of the unit carries the tag, so while one query waits for its ring to retire, the jobs of the other three pass through the block stepper, the bit scan, the walk, the cache and the lanes. Two measures keep a kNN query from holding the walk behind its own ring latency:
+
+- Each tag enumerates one ring ahead of its stop test (``RingLookahead`` = 1). Ring r + 1 is queued as soon as ring r has been queued, and ring r + 2 only after the test of ring r has failed. When the test of ring r stops the query, ring r + 1 has already been requested and its candidates enter the selector, which cannot change the row because all of them lie beyond the K-th distance.
+- Once the tag has a published K-th distance d, a ring's box is cut to the box of a ball of bound d + 1, whose half-width is computed like a ball query's. Every cube cut away fails the cube test anyway, so the pages requested are the same, but the stepper no longer walks the blocks of a ring that lie far outside the neighbors. This matters most on flat cubes (the 6/6/5 split has cubes of 512 by 512 by 64), where the ring that settles the z distance spans tens of metres in x and y. The half-width follows the threshold two cycles late, which only widens the box, and a new query's rings are not cut during the first four cycles after its accept, so that no box is taken from the previous query of the tag.
+
+The table gives the grouping cycles per query (``PERF[2]`` over M) from the top-level testbench, with the DRAM model at 100 cycles of read latency and full speed, the street scene with scene seed 1 and K = 32. The misses are those of the whole job, sampling included. Rows marked with an asterisk were taken on an earlier build, before the last registers for timing were added, which changed the 4,096-point figures by less than 2 %.
+
+.. csv-table:: Grouping cycles per query
+   :header-rows: 1
+
+   ring cut, lookahead, points, samples, split, mode, cycles per query, cache misses
+   no, 0, "4,096", "1,024", 6/6/5, kNN, "1,739", "39,500"
+   no, 1, "4,096", "1,024", 6/6/5, kNN, "1,827 *", "46,332"
+   no, 2, "4,096", "1,024", 6/6/5, kNN, "2,038 *", "54,387"
+   yes, 0, "4,096", "1,024", 6/6/5, kNN, 602, "39,309"
+   yes, 1, "4,096", "1,024", 6/6/5, kNN, 467, "47,268"
+   yes, 2, "4,096", "1,024", 6/6/5, kNN, 507 *, "58,085"
+   no, 0, "16,384", "4,096", 6/6/5, kNN, 904, "134,070"
+   yes, 0, "16,384", "4,096", 6/6/5, kNN, 435 *, "134,152"
+   yes, 1, "16,384", "4,096", 6/6/5, kNN, 463 *, "186,434"
+   yes, 0, "16,384", "4,096", 7/7/3, kNN, 282, "117,473"
+   yes, 1, "16,384", "4,096", 7/7/3, kNN, 268, "145,171"
+   no, 0, "16,384", "4,096", 6/6/5, ball (r = 256), 94, "96,253"
+
+The first row is the unit as it was before both measures. Without the ring cut, lookahead makes grouping slower, which points at the stepper's walk over the blocks of wide rings, not at the ring latency, as the limit. With the cut, one ring of lookahead gains 22 % on the sparse frame and 5 % at 16,384 points on the 7/7/3 split, while it loses 6 % on the flat 6/6/5 cubes at 16,384 points, and a second ring costs more misses than it saves. One ring was kept because the street scene is sized on the 7/7/3 split.
+
+The lanes' serializer takes one candidate slot a cycle, including slots that the threshold then drops. With one ring of lookahead at 16,384 points on the 6/6/5 split, 136,016 pages were requested in 1,894,392 grouping cycles, about 14 cycles a page, which suggests that the lanes rather than the ring latency set the pace there, and that the extra pages of the lookahead ring cost time even when they hold no neighbor.
 
 Page cache (hfps_pcache)
 ------------------------
@@ -114,7 +145,7 @@ Refresh of a level waits until the level below has drained, so a continuous stre
 Selectors (hfps_topk)
 ---------------------
 
-Each tag has a selector of up to 64 entries, allocated when a query of that tag is accepted, which keeps the K smallest candidate keys. Once it holds K entries it publishes its K-th key on ``thresh_o``, and it withdraws that key from the cycle after a new query of its tag is accepted, so the kNN pruning in ``hfps_cube`` never uses a stale key. A row with no candidates at all is K copies of index 0. ``fin`` names a tag whose pages have all retired. The selector then drains and sends K ``row`` entries in ascending key order, padding a short row with its first entry, with ``last`` on the final one.
+Each tag has a selector of up to 64 entries, allocated when a query of that tag is accepted, which keeps the K smallest candidate keys. The allocation reaches the chain one cycle after the query handshake, and a clear one cycle after its pulse, with ``clear_busy_o`` high in that cycle, because both come from the sequencer's state decode and fan out to every cell. Once it holds K entries it publishes its K-th key on ``thresh_o``, and it withdraws that key from the cycle after a new query of its tag is accepted, so the kNN pruning in ``hfps_cube`` never uses a stale key. A row with no candidates at all is K copies of index 0. ``fin`` names a tag whose pages have all retired. The selector then drains and sends K ``row`` entries in ascending key order, padding a short row with its first entry, with ``last`` on the final one.
 
 Sequencer (hfps_seq)
 --------------------
