@@ -103,11 +103,13 @@ The table gives the grouping cycles per query (``PERF[2]`` over M) from the top-
    no, 0, "16,384", "4,096", 6/6/5, kNN, 904, "134,070"
    yes, 0, "16,384", "4,096", 6/6/5, kNN, 435 *, "134,152"
    yes, 1, "16,384", "4,096", 6/6/5, kNN, 463 *, "186,434"
+   no, 0, "16,384", "4,096", 7/7/3, kNN, 273, "117,435"
    yes, 0, "16,384", "4,096", 7/7/3, kNN, 282, "117,473"
    yes, 1, "16,384", "4,096", 7/7/3, kNN, 268, "145,171"
    no, 0, "16,384", "4,096", 6/6/5, ball (r = 256), 94, "96,253"
+   yes, 1, "16,384", "4,096", 6/6/5, ball (r = 256), 86, "93,234"
 
-The first row is the unit as it was before both measures. Without the ring cut, lookahead makes grouping slower, which points at the stepper's walk over the blocks of wide rings, not at the ring latency, as the limit. With the cut, one ring of lookahead gains 22 % on the sparse frame and 5 % at 16,384 points on the 7/7/3 split, while it loses 6 % on the flat 6/6/5 cubes at 16,384 points, and a second ring costs more misses than it saves. One ring was kept because the street scene is sized on the 7/7/3 split.
+The first row is the unit as it was before both measures. Without the ring cut, lookahead makes grouping slower, which points at the stepper's walk over the blocks of wide rings, not at the ring latency, as the limit. With the cut, one ring of lookahead gains 22 % on the sparse frame and 5 % at 16,384 points on the 7/7/3 split, while it loses 6 % on the flat 6/6/5 cubes at 16,384 points, and a second ring costs more misses than it saves. One ring was kept because the street scene is sized on the 7/7/3 split. On that split the unit was already near this rate before (273 cycles), because its cubes are cubic and few rings are needed, and the deeper pipeline alone makes a ring round trip a few cycles longer, which is why the cut without lookahead is slower there.
 
 The lanes' serializer takes one candidate slot a cycle, including slots that the threshold then drops. With one ring of lookahead at 16,384 points on the 6/6/5 split, 136,016 pages were requested in 1,894,392 grouping cycles, about 14 cycles a page, which suggests that the lanes rather than the ring latency set the pace there, and that the extra pages of the lookahead ring cost time even when they hold no neighbor.
 
