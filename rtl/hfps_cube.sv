@@ -157,6 +157,7 @@ module hfps_cube #(
   endfunction
 
   logic discard_q;
+  logic clear_q;
   logic flush;
   logic accept;
   thresh_t thresh_q;
@@ -253,16 +254,18 @@ module hfps_cube #(
   job_t ring_job;
   logic ring_busy;
 
-  // discard reaches the queues a cycle late, while the request outputs obey it at once
+  // clear and discard reach the queues a cycle late, while the handshakes obey them at once
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       discard_q <= 1'b0;
+      clear_q   <= 1'b0;
     end else begin
       discard_q <= discard_i;
+      clear_q   <= clear_i;
     end
   end
 
-  assign flush = clear_i || discard_q;
+  assign flush = clear_q || discard_q;
 
   // the Morton code takes one bit a round from each axis still within its split
   always_comb begin
@@ -319,12 +322,12 @@ module hfps_cube #(
   end
 
   // query intake
-  assign qry_ready_o = discard_i || (!clear_i
+  assign qry_ready_o = discard_i || (!clear_i && !clear_q
       && ((JobCountBits + 1)'(job_count) + (JobCountBits + 1)'(q1_valid_q)
           < (JobCountBits + 1)'(JobDepth))
       && ((CenterCountBits + 1)'(center_count) + (CenterCountBits + 1)'(q1_valid_q)
           < (CenterCountBits + 1)'(CenterDepth)));
-  assign accept = qry_valid_i && qry_ready_o && !flush && !discard_i;
+  assign accept = qry_valid_i && qry_ready_o && !flush && !discard_i && !clear_i;
 
   always_ff @(posedge clk_i) begin
     if (accept) begin
@@ -599,8 +602,8 @@ module hfps_cube #(
   );
 
   // page requests, with a marker closing each ring or query
-  assign req_valid_o = page_valid && !page_item.marker && !discard_i;
-  assign marker_pop = page_valid && page_item.marker && !flush && !discard_i;
+  assign req_valid_o = page_valid && !page_item.marker && !discard_i && !clear_q;
+  assign marker_pop = page_valid && page_item.marker && !flush && !discard_i && !clear_i;
   assign page_ready = page_item.marker || req_ready_i || flush;
   assign req_take = req_valid_o && req_ready_i && !clear_i;
 
@@ -690,7 +693,7 @@ module hfps_cube #(
       .busy_o            (ring_busy)
   );
 
-  assign busy_o = (|inflight_q) || discard_q || q1_valid_q || q2_valid_q || (job_count != '0) || (center_count != '0)
+  assign busy_o = (|inflight_q) || discard_q || clear_q || q1_valid_q || q2_valid_q || (job_count != '0) || (center_count != '0)
       || block_busy || bits_busy || walk_busy || qdone_valid_q || ring_busy;
 
 `ifndef SYNTHESIS

@@ -31,7 +31,7 @@ module hfps_cube_bits #(
   import hfps_pkg::*;
 
   localparam int unsigned RingBits = 8;
-  localparam int unsigned CubeDepth = 8;
+  localparam int unsigned CubeDepth = 10;
   localparam int unsigned CubeCountBits = $clog2(CubeDepth + 1);
 
   typedef logic [TagBits-1:0] qtag_t;
@@ -69,6 +69,12 @@ module hfps_cube_bits #(
   cube_test_t cube_test;
   coord_t cube_lo;
   coord_t cube_hi;
+  logic ct_valid_q;
+  cube_test_t ct_item_q;
+  coord_t ct_lo_q;
+  coord_t ct_hi_q;
+  coord_t ct_center_q;
+  dist_t ct_bound_q;
   logic co_valid;
   cube_test_t co_item;
   logic co_pass;
@@ -86,6 +92,7 @@ module hfps_cube_bits #(
   always_comb begin
     logic [7:0] group_any;
     logic [7:0] group_bits;
+    logic [7:0] group_first;
     logic [2:0] group;
     logic [2:0] bit_in_group;
     for (int g = 0; g < 8; g++) begin
@@ -105,8 +112,15 @@ module hfps_cube_bits #(
       end
     end
     low_index   = {group, bit_in_group};
-    word_rest   = scan_q.word & ~(64'(1) << low_index);
     word_single = $onehot(group_any) && $onehot(group_bits);
+
+    // the lowest bit is cleared within its byte, which avoids decoding the full index
+    group_first = group_any & ~(group_any - 8'd1);
+    for (int g = 0; g < 8; g++) begin
+      logic [7:0] byte_bits;
+      byte_bits = scan_q.word[8*g+:8];
+      word_rest[8*g+:8] = group_first[g] ? (byte_bits & (byte_bits - 8'd1)) : byte_bits;
+    end
   end
 
   // cube coordinates of the bit
@@ -171,18 +185,39 @@ module hfps_cube_bits #(
     cube_test.exclude = (e_q.code == center_code_i[e_q.tag]);
   end
 
+  // the cube range and the query fields are registered ahead of the test
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ct_valid_q <= 1'b0;
+    end else if (flush_i) begin
+      ct_valid_q <= 1'b0;
+    end else begin
+      ct_valid_q <= e_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (e_valid_q) begin
+      ct_item_q   <= cube_test;
+      ct_lo_q     <= cube_lo;
+      ct_hi_q     <= cube_hi;
+      ct_center_q <= center_i[e_q.tag];
+      ct_bound_q  <= bound_i[e_q.tag];
+    end
+  end
+
   hfps_cube_mindist #(
       .payload_t(cube_test_t)
   ) u_cube_test (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .flush_i      (flush_i),
-      .in_valid_i   (e_valid_q),
-      .in_payload_i (cube_test),
-      .center_i     (center_i[e_q.tag]),
-      .lo_i         (cube_lo),
-      .hi_i         (cube_hi),
-      .bound_i      (bound_i[e_q.tag]),
+      .in_valid_i   (ct_valid_q),
+      .in_payload_i (ct_item_q),
+      .center_i     (ct_center_q),
+      .lo_i         (ct_lo_q),
+      .hi_i         (ct_hi_q),
+      .bound_i      (ct_bound_q),
       .out_valid_o  (co_valid),
       .out_payload_o(co_item),
       .out_pass_o   (co_pass),

@@ -505,10 +505,10 @@ module hfps_cube_block #(
     end
   end
 
+  // the item is loaded every cycle, as oc_valid_q qualifies it, to keep the stepper's decode
+  // off its enable
   always_ff @(posedge clk_i) begin
-    if (oc_take) begin
-      oc_item_q <= oc_next;
-    end
+    oc_item_q <= oc_next;
   end
 
   // cubes outside the box of a ball, or off the shell of a ring, are never scanned
@@ -562,8 +562,8 @@ module hfps_cube_block #(
     end
   end
 
-  // an empty queue passes the word straight to the scanner
-  assign block_fifo_push = block_push && !(block_ready_i && !block_out_valid);
+  // every word goes through the queue, so that the scanner's ready never reaches its writes
+  assign block_fifo_push = block_push;
 
   hfps_fifo #(
       .T    (block_word_t),
@@ -582,8 +582,8 @@ module hfps_cube_block #(
   );
 
   assign block_pop = block_ready_i && block_out_valid;
-  assign block_valid_o = block_out_valid || block_push;
-  assign block_o = block_out_valid ? block_out : block_push_data;
+  assign block_valid_o = block_out_valid;
+  assign block_o = block_out;
 
   assign busy_o = jb_valid_q || bx_valid_q || cl_valid_q || (st_state_q != StIdle) || bt_valid_q || (block_inflight_q != '0)
       || (block_count != '0);
