@@ -88,7 +88,7 @@ Grouping keeps four queries in flight, one per tag (``Queries``). Every stage of
 - Each tag enumerates one ring ahead of its stop test (``RingLookahead`` = 1). Ring r + 1 is queued as soon as ring r has been queued, and ring r + 2 only after the test of ring r has failed. When the test of ring r stops the query, ring r + 1 has already been requested and its candidates enter the selector, which cannot change the row because all of them lie beyond the K-th distance.
 - Once the tag has a published K-th distance d, a ring's box is cut to the box of a ball of bound d + 1, whose half-width is computed like a ball query's. Every cube cut away fails the cube test anyway, so the pages requested are the same, but the stepper no longer walks the blocks of a ring that lie far outside the neighbors. This matters most on flat cubes (the 6/6/5 split has cubes of 512 by 512 by 64), where the ring that settles the z distance spans tens of metres in x and y. The half-width follows the threshold two cycles late, which only widens the box, and a new query's rings are not cut during the first four cycles after its accept, so that no box is taken from the previous query of the tag.
 
-The table gives the grouping cycles per query (``PERF[2]`` over M) from the top-level testbench, with the DRAM model at 100 cycles of read latency and full speed, the street scene with scene seed 1 and K = 32. The misses are those of the whole job, sampling included. Rows marked with an asterisk were taken on an earlier build, before the last registers for timing were added, which changed the 4,096-point figures by less than 2 %.
+The table gives the grouping cycles per query (``PERF[2]`` over M) from the top-level testbench, with the DRAM model at 100 cycles of read latency and full speed, the street scene with scene seed 1 and K = 32. The misses are those of the whole job, sampling included. The rows with the ring cut were taken on builds that lacked some of the final timing registers, and rows marked with an asterisk on an earlier one still. The extra registers change little: the 4,096-point kNN run with one ring of lookahead gives 469 cycles per query and 47,309 misses on the final build, and the asterisked builds differed from the later ones by less than 2 % at that size.
 
 .. csv-table:: Grouping cycles per query
    :header-rows: 1
