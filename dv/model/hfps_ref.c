@@ -420,6 +420,47 @@ uint32_t ref_group(uint32_t j, uint32_t slot) {
 
 uint32_t ref_group_k(void) { return state.group_k; }
 
+static int compare_u32(const void *a, const void *b) {
+  uint32_t x = *(const uint32_t *)a;
+  uint32_t y = *(const uint32_t *)b;
+  return (x > y) - (x < y);
+}
+
+/* median over the rows of a kNN table of the squared distance from the
+   sample to the last entry of its row. The upper median is taken, so that at
+   least half of the samples hold K points within that distance. */
+uint32_t ref_knn_median_dist2(void) {
+  if (!state.groups || state.m == 0 || state.group_k == 0) return 0;
+  uint32_t *far = (uint32_t *)grow(NULL, (size_t)state.m * sizeof(uint32_t));
+  for (uint32_t j = 0; j < state.m; j++)
+    far[j] = (uint32_t)ref_dist2(state.samples[j],
+                                 state.groups[(size_t)j * state.group_k + state.group_k - 1]);
+  qsort(far, state.m, sizeof(uint32_t), compare_u32);
+  uint32_t median = far[state.m / 2];
+  free(far);
+  return median;
+}
+
+/* admitted points within radius2 of each sample, uncapped: the median count
+   and the number of samples with fewer than k */
+void ref_ball_count_stats(uint32_t radius2, uint32_t k, uint32_t *median, uint32_t *short_rows) {
+  *median = 0;
+  *short_rows = 0;
+  if (state.m == 0) return;
+  uint32_t *count = (uint32_t *)grow(NULL, (size_t)state.m * sizeof(uint32_t));
+  for (uint32_t j = 0; j < state.m; j++) {
+    uint32_t center = state.samples[j];
+    uint32_t inside = 0;
+    for (uint32_t i = 0; i < state.n; i++)
+      if (state.admitted[i] && ref_dist2(i, center) <= (uint64_t)radius2) inside++;
+    count[j] = inside;
+    if (inside < k) (*short_rows)++;
+  }
+  qsort(count, state.m, sizeof(uint32_t), compare_u32);
+  *median = count[(state.m - 1) / 2];
+  free(count);
+}
+
 void ref_biased_prepare(uint32_t centers) {
   free(state.biased);
   state.biased = (uint32_t *)grow(NULL, (size_t)state.n * sizeof(uint32_t));

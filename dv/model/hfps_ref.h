@@ -84,6 +84,10 @@ int ref_knn(uint32_t k);
 uint32_t ref_group(uint32_t j, uint32_t slot);
 uint32_t ref_group_k(void);
 
+/* radius statistics for grouping runs */
+uint32_t ref_knn_median_dist2(void);
+void ref_ball_count_stats(uint32_t radius2, uint32_t k, uint32_t *median, uint32_t *short_rows);
+
 /* biased distance after a number of centers */
 void ref_biased_prepare(uint32_t centers);
 uint32_t ref_biased(uint32_t index);
