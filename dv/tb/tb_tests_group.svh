@@ -288,6 +288,7 @@
     run_group_job(job);
     make_group_job(job, 2, SCENE_DUPLICATES, 960, 40, 665, MODE_BALL, 63);
     job.radius2 = 32'hFFFF_FFFF;
+    $display("job 2: r2 of all ones");
     run_group_job(job);
   endtask
 
@@ -382,7 +383,7 @@
                       u_dram.first_error_addr));
       expect_no_record(2000);
       u_dram.clear_errors();
-      make_group_job(next, 2 * round + 1, SCENE_STREET, 2000, 100, 665,
+      make_group_job(next, 2 * round + 1, SCENE_STREET, 2000, 60, 665,
                      round ? MODE_KNN : MODE_BALL, 32);
       run_group_job(next);
       reg_read(REG_BUSERR_INFO, info);
