@@ -50,8 +50,12 @@
     look.phase = value[6:4];
   endtask
 
-  // polls STATUS from the doorbell until the job has left its last phase
-  task automatic watch_phases(int gap, longint unsigned progress_every);
+  bit stopped_in_grouping = 0;
+
+  // polls STATUS from the doorbell until the job has left its last phase, or
+  // until the grouping phase has certainly lasted longer than stop_after cycles
+  task automatic watch_phases(int gap, longint unsigned progress_every,
+                              longint unsigned stop_after = 0);
     phase_look_t previous, current;
     bit started = 0;
     longint unsigned next_report = cycle + progress_every;
@@ -69,10 +73,18 @@
         look_first[current.phase] = current;
         look_before[current.phase] = previous;
       end
-      if (previous.phase != current.phase) look_after[previous.phase] = current;
+      if (previous.phase != current.phase) begin
+        look_after[previous.phase] = current;
+        $display("cycle %0d: phase %0d", current.resp, current.phase);
+      end
       look_last[current.phase] = current;
       previous = current;
       if (started && current.phase == PHASE_IDLE) break;
+      if (stop_after != 0 && current.phase == PHASE_GROUP &&
+          current.issue > look_first[PHASE_GROUP].resp + stop_after) begin
+        stopped_in_grouping = 1;
+        break;
+      end
       if (cycle >= next_report) begin
         logic [31:0] iteration, written;
         reg_read(REG_ITERATION, iteration);
@@ -152,7 +164,24 @@
     u_dram.clear_counters();
     serial = job_serial;
     submit(job);
-    watch_phases(plus_int("poll", 32), plus_int("progress", 2_000_000));
+    watch_phases(plus_int("poll", 32), plus_int("progress", 1_000_000),
+                 plus_int("stop_at_limit", 0) ? group_limit : 0);
+
+    // a run cut short proves the miss but leaves the tables unchecked
+    if (stopped_in_grouping) begin
+      logic [31:0] written;
+      read_perf(perf);
+      written = perf[PERF_WR_GROUP];
+      fail($sformatf("target missed: grouping still running %0d cycles after STATUS first showed it, limit %0d",
+                     cycle - look_first[PHASE_GROUP].resp, group_limit));
+      $display("stopped at cycle %0d: build %0d and sampling %0d cycles, %0d group table bytes written (%0.1f rows of %0d)",
+               cycle, perf[PERF_CYC_BUILD], perf[PERF_CYC_SAMPLE], written,
+               real'(written) / (4.0 * job.k), job.m);
+      $display("  bytes read in grouping so far %0d, cache hits %0d, misses %0d", perf[PERF_RD_GROUP],
+               perf[PERF_HITS], perf[PERF_MISSES]);
+      return;
+    end
+
     wait_record(cpl);
     elapsed = record_cycle - doorbell_cycle;
     read_perf(perf);
