@@ -10,12 +10,11 @@
   localparam int PHASE_GROUP = 4;
 
   // read beats and the record response at the memory port
-
-  // sampled on the falling edge, when the handshake of the next rising edge is settled
   longint unsigned port_read_beats = 0;
   longint unsigned record_cycle = 0;
   int records_counted = 0;
 
+  // sampled on the falling edge, where the handshake of the next rising edge has settled
   always @(negedge clk) begin
     if (rst_n && m_axi_rvalid === 1'b1 && m_axi_rready === 1'b1) port_read_beats++;
     if (u_dram.cpl_writes != records_counted) begin
