@@ -25,6 +25,10 @@ Reference model
      - non-empty cubes and pages of a split, counted in arrival order as the build allocates them, and which overflow is reached first
    * - ``ref_expected_status``
      - the completion status of a descriptor: descriptor error, cube or page overflow, not enough points, completed with drops or completed
+   * - ``ref_knn_median_dist2``
+     - the median over the rows of the last kNN table of the squared distance from the sample to its K-th neighbor (the upper median for even M)
+   * - ``ref_ball_count_stats``
+     - the median number of admitted points within r² of a sample, uncapped, and the number of samples with fewer than K
 
 The sampling loop keeps one running minimum per live point and compares keys ``{distance, ~index}``, so it is exact and fast enough for the 120,000-point target run (about ten seconds for 30,000 samples).
 
@@ -164,7 +168,17 @@ Tests are selected by ``+test=NAME`` and listed one to a line in ``dv/tb/tests.l
      - abort during grouping, SLVERR on a grouping fill, DECERR on a group table write, and a grouping job paused twice with a denied quiescence request and the invariants checked while paused
    * - ``irq``
      - the interrupt with every enable low, the record and paused enables alone, and checkpoints beyond the last iteration or in a job without iterations, which never pause
-   * - ``perf_16k``, ``perf_street_120k``
+   * - ``group_one_cube``
+     - ball query and kNN at K = 32 with every point in one cube (6/6/5 and 8/8/1), 120 samples, memory at 50 % with reordering
+   * - ``group_sparse_knn``
+     - kNN at K = 32 and 64 on 600 and 1,200 uniform points, so that each query walks many rings, memory at 50 % with reordering
+   * - ``group_dup_k_above``
+     - duplicates with K and M above the distinct count (kNN and ball at K = 64), and a ball of r² 0xFFFFFFFF at K = 63, memory at 40 % with host delays
+   * - ``group_abort``
+     - abort while STATUS shows the grouping phase, in ball and kNN jobs: aborted status, no second record, then an exact grouping job in the other mode
+   * - ``group_fill_error``
+     - SLVERR and then DECERR on the first cache fill after STATUS shows the grouping phase: bus error status with client 3, ``BUSERR_INFO`` and ``BUSERR_ADDR`` against the failing burst, then an exact grouping job and ``BUSERR_INFO`` cleared
+   * - ``perf_16k``, ``perf_street_120k``, ``perf_group_*``
      - the performance targets below
 
 Performance targets
@@ -187,6 +201,23 @@ Performance targets
    * - same run
      - distance evaluations (``PERF[10]``)
      - 4 % of NM, 2,684,354
+
+The grouping runs take the same scene and start at K = 32 in ball-query and kNN modes. The ball radius is the median over the samples of the model's squared distance to the 32nd nearest point, so that about half of the balls hold at least 32 points. The grouping figure is the record's cycle count less counters 0 and 1, that is from the end of the sampling phase to the completion record.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - figure
+     - limit
+   * - 120,000 points to 30,000 samples, K = 32, ball query and kNN (``perf_group_ball_120k``, ``perf_group_knn_120k``)
+     - grouping cycles
+     - 9,000,000
+   * - 16,384 points to 4,096 samples, K = 32, both modes (``perf_group_ball_16k``, ``perf_group_knn_16k``)
+     - grouping cycles
+     -
+
+While a grouping run is in progress the testbench reads ``STATUS`` every 32 cycles and notes the cycle and the read beats seen at the port before and after each read. The reads just inside and just outside a phase bound its length and its read beats, and counters 1, 2, 5 and 6 must lie within these bounds. The grouping figure must not exceed the cycles from the last read that showed the sampling phase to the record's write response. With ``+stop_at_limit=1`` a run ends, failed, once ``STATUS`` has shown the grouping phase for longer than the limit. Such a run proves the miss but checks no table.
 
 Distance evaluations cannot be seen at the ports, so that figure is the block's own counter. The testbench checks that the sampling-phase read counter equals the bytes read from the page regions at the port, that the cycle counters do not exceed the cycles seen at the port, and that the iteration counter is M - 1.
 
