@@ -471,6 +471,39 @@ In every grouping run the sample list and the group table equal the model's. Cyc
      - 8,437,760
      -
 
+The same runs were repeated after the cube unit's changes were merged, in which each kNN query enumerates the next ring before the stop test of the current one and cuts rings to the box of the K-th distance. The tables still equal the model's, but kNN grouping of the 120,000-point scene reads twice the bytes and misses the limit. Sampling also takes 107,490 more cycles on 120,000 points (7,763,066) and 21,552 more on 16,384 (1,076,098).
+
+.. list-table:: Grouping runs with the cube unit's kNN look-ahead, K = 32, 7/7/3
+   :header-rows: 1
+
+   * - run
+     - grouping cycles
+     - cycles per query
+     - bytes read in grouping (counter and port)
+     - result
+   * - 120,000 to 30,000, ball query
+     - 3,422,639
+     - 114.1
+     - 51,274,112
+     - passed
+   * - 120,000 to 30,000, kNN
+     - 15,720,441
+     - 524.0
+     - 121,050,240
+     - failed, over 9,000,000
+   * - 16,384 to 4,096, ball query
+     - 404,294
+     - 98.7
+     - 5,297,536
+     - passed
+   * - 16,384 to 4,096, kNN
+     - 1,094,316
+     - 267.2
+     - 11,911,168
+     - passed
+
+The five grouping tests also passed with these changes.
+
 Known issues and limits
 -----------------------
 
@@ -482,3 +515,5 @@ Known issues and limits
 - An abort in the exact cycle of the completion commit, and a doorbell in the exact cycle in which the synchronized quiescence request falls, cannot be aimed at from the ports. The tests sweep the timing around both and check the documented outcomes (one record, and a fetch only after the request is withdrawn).
 - In the checkpoint check, coordinates and D are read from the paused page regions in memory, which the specification allows, and D is read through the debug window for 64 random slots only.
 - Distance evaluations are taken from the block's counter, because the ports do not show them.
+- The ports do not show how many grouping queries are in flight. The grouping tests give each job 32 to 200 samples and throttle the memory, so that several queries can be open, but they cannot show that four were.
+- The grouping runs bound each phase by ``STATUS`` reads 32 cycles apart, so a counter that is off by fewer cycles than that gap at a phase boundary is not caught, unless reads cross the boundary.
