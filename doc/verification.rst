@@ -516,4 +516,4 @@ Known issues and limits
 - In the checkpoint check, coordinates and D are read from the paused page regions in memory, which the specification allows, and D is read through the debug window for 64 random slots only.
 - Distance evaluations are taken from the block's counter, because the ports do not show them.
 - The ports do not show how many grouping queries are in flight. The grouping tests give each job 32 to 200 samples and throttle the memory, so that several queries can be open, but they cannot show that four were.
-- The grouping runs bound each phase by ``STATUS`` reads 32 cycles apart, so a counter that is off by fewer cycles than that gap at a phase boundary is not caught, unless reads cross the boundary.
+- The grouping runs bound each phase by ``STATUS`` reads 32 cycles apart. A cycle counter that is wrong by less than about 40 cycles, or a read counter that puts a beat in the wrong phase when the beat arrives within that window of a phase change, therefore passes.
