@@ -25,6 +25,10 @@ Reference model
      - non-empty cubes and pages of a split, counted in arrival order as the build allocates them, and which overflow is reached first
    * - ``ref_expected_status``
      - the completion status of a descriptor: descriptor error, cube or page overflow, not enough points, completed with drops or completed
+   * - ``ref_knn_median_dist2``
+     - the median over the rows of the last kNN table of the squared distance from the sample to its K-th neighbor (the upper median for even M)
+   * - ``ref_ball_count_stats``
+     - the median number of admitted points within r² of a sample, uncapped, and the number of samples with fewer than K
 
 The sampling loop keeps one running minimum per live point and compares keys ``{distance, ~index}``, so it is exact and fast enough for the 120,000-point target run (about ten seconds for 30,000 samples).
 
@@ -197,7 +201,17 @@ Tests are selected by ``+test=NAME`` and listed one to a line in ``dv/tb/tests.l
      - abort at the first write-back and at the 101st, and a bus error at the first
    * - ``drain_output``
      - abort at the first output write (the first coordinate burst, 32 samples from a 512-byte boundary) and at the last one before the record, and a bus error at the last one
-   * - ``perf_16k``, ``perf_street_120k``
+   * - ``group_one_cube``
+     - ball query and kNN at K = 32 with every point in one cube (6/6/5 and 8/8/1), 120 samples, memory at 50 % with reordering
+   * - ``group_sparse_knn``
+     - kNN at K = 32 and 64 on 600 and 1,200 uniform points, so that each query walks many rings, memory at 50 % with reordering
+   * - ``group_dup_k_above``
+     - duplicates with K and M above the distinct count (kNN and ball at K = 64), and a ball of r² 0xFFFFFFFF at K = 63, memory at 40 % with host delays
+   * - ``group_abort``
+     - abort while STATUS shows the grouping phase, in ball and kNN jobs: aborted status, no second record, then an exact grouping job in the other mode
+   * - ``group_fill_error``
+     - SLVERR and then DECERR on the first cache fill after STATUS shows the grouping phase: bus error status with client 3, ``BUSERR_INFO`` and ``BUSERR_ADDR`` against the failing burst, then an exact grouping job and ``BUSERR_INFO`` cleared
+   * - ``perf_16k``, ``perf_street_120k``, ``perf_group_*``
      - the performance targets below
 
 Cover points
@@ -377,6 +391,23 @@ Performance targets
    * - same run
      - distance evaluations (``PERF[10]``)
      - 4 % of NM, 2,684,354
+
+The grouping runs take the same scene and start at K = 32 in ball-query and kNN modes. The ball radius is the median over the samples of the model's squared distance to the 32nd nearest point, so that about half of the balls hold at least 32 points. The grouping figure is the record's cycle count less counters 0 and 1, that is from the end of the sampling phase to the completion record.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - figure
+     - limit
+   * - 120,000 points to 30,000 samples, K = 32, ball query and kNN (``perf_group_ball_120k``, ``perf_group_knn_120k``)
+     - grouping cycles
+     - 9,000,000
+   * - 16,384 points to 4,096 samples, K = 32, both modes (``perf_group_ball_16k``, ``perf_group_knn_16k``)
+     - grouping cycles
+     -
+
+While a grouping run is in progress the testbench reads ``STATUS`` every 32 cycles and notes the cycle and the read beats seen at the port before and after each read. The reads just inside and just outside a phase bound its length and its read beats, and counters 1, 2, 5 and 6 must lie within these bounds. The grouping figure must not exceed the cycles from the last read that showed the sampling phase to the record's write response. With ``+stop_at_limit=1`` a run ends, failed, once ``STATUS`` has shown the grouping phase for longer than the limit. Such a run proves the miss but checks no table.
 
 Distance evaluations cannot be seen at the ports, so that figure is the block's own counter. The testbench checks that the sampling-phase read counter equals the bytes read from the page regions at the port, that the cycle counters do not exceed the cycles seen at the port, and that the iteration counter is M - 1.
 
@@ -625,6 +656,97 @@ The drain tests were added later and run on the RTL of the revision that added t
      - 35
      - 865,384
 
+Grouping tests and runs
+-----------------------
+
+The grouping tests and runs below were run on the RTL of the revision that added them.
+
+.. list-table:: Grouping tests
+   :header-rows: 1
+
+   * - test
+     - result
+     - cycles
+   * - ``group_one_cube``
+     - passed
+     - 441,733
+   * - ``group_sparse_knn``
+     - passed
+     - 359,558
+   * - ``group_dup_k_above``
+     - passed
+     - 144,603
+   * - ``group_abort``
+     - passed
+     - 582,397
+   * - ``group_fill_error``
+     - passed
+     - 718,011
+
+In every grouping run the sample list and the group table equal the model's. Cycles are counted from the end of the sampling phase to the completion record, and the phase counters and read counters were within the bounds seen at the ports in every run. The sampling phase took 7,655,576 cycles on 120,000 points and 1,054,546 on 16,384.
+
+.. list-table:: Grouping runs, K = 32, 7/7/3
+   :header-rows: 1
+
+   * - run
+     - grouping cycles
+     - cycles per query
+     - bytes read in grouping (counter and port)
+     - limit
+   * - 120,000 to 30,000, ball query (r² = 9,307, median 32 points)
+     - 3,405,967
+     - 113.5
+     - 51,267,200
+     - 9,000,000
+   * - 120,000 to 30,000, kNN
+     - 8,663,804
+     - 288.8
+     - 61,611,904
+     - 9,000,000
+   * - 16,384 to 4,096, ball query (r² = 93,645, median 32 points)
+     - 401,864
+     - 98.1
+     - 5,293,568
+     -
+   * - 16,384 to 4,096, kNN
+     - 1,115,248
+     - 272.3
+     - 8,437,760
+     -
+
+The same runs were repeated after the cube unit's changes were merged, in which each kNN query enumerates the next ring before the stop test of the current one and cuts rings to the box of the K-th distance. The tables still equal the model's, but kNN grouping of the 120,000-point scene reads twice the bytes and misses the limit. Sampling also takes 107,490 more cycles on 120,000 points (7,763,066) and 21,552 more on 16,384 (1,076,098).
+
+.. list-table:: Grouping runs with the cube unit's kNN look-ahead, K = 32, 7/7/3
+   :header-rows: 1
+
+   * - run
+     - grouping cycles
+     - cycles per query
+     - bytes read in grouping (counter and port)
+     - result
+   * - 120,000 to 30,000, ball query
+     - 3,422,639
+     - 114.1
+     - 51,274,112
+     - passed
+   * - 120,000 to 30,000, kNN
+     - 15,720,441
+     - 524.0
+     - 121,050,240
+     - failed, over 9,000,000
+   * - 16,384 to 4,096, ball query
+     - 404,294
+     - 98.7
+     - 5,297,536
+     - passed
+   * - 16,384 to 4,096, kNN
+     - 1,094,316
+     - 267.2
+     - 11,911,168
+     - passed
+
+The five grouping tests also passed with these changes.
+
 Gate-level simulation
 ---------------------
 
@@ -679,6 +801,9 @@ The testbenches refer to no signal inside the design, so the gate build needs no
 
 The whole target took 18 minutes on a shared eight-core machine under heavy load. The netlist holds 592,702 cells. ``gate_reset_first_cycle`` fails in the RTL in the same way. After ``rst_ni`` rises, the AXI4-Lite readies stay low for three edges, so a read or write presented in the cycle after the two-cycle window is taken one cycle later than in steady state (after 1 cycle instead of 0, answered after 3 instead of 2). It is answered correctly, which ``gate_reset`` checks.
 
+Continuous integration time
+---------------------------
+
 Continuous integration runs ``bash .ci/run``, which installs NumPy and SciPy and then runs ``make ci``: lint, the model cross-check, every test list in the simulator, elaboration, the formal proofs, the mutants and coverage. Every step takes its parallelism from ``nproc``. Before coverage joined it the run took 10.5 minutes on eight idle cores. The run with coverage was timed in a working tree with ``JOBS=3`` while other jobs held the eight-core machine at a load average of 45 to 60, so its figures are far above those of an idle machine.
 
 .. list-table:: ``.ci/run`` on the loaded machine, ``JOBS=3``
@@ -715,3 +840,5 @@ Known issues and limits
 - An abort in the exact cycle of the completion commit, and a doorbell in the exact cycle in which the synchronized quiescence request falls, cannot be aimed at from the ports. The tests sweep the timing around both and check the documented outcomes (one record, and a fetch only after the request is withdrawn).
 - In the checkpoint check, coordinates and D are read from the paused page regions in memory, which the specification allows, and D is read through the debug window for 64 random slots only.
 - Distance evaluations are taken from the block's counter, because the ports do not show them.
+- The ports do not show how many grouping queries are in flight. The grouping tests give each job 32 to 200 samples and throttle the memory, so that several queries can be open, but they cannot show that four were.
+- The grouping runs bound each phase by ``STATUS`` reads 32 cycles apart. A cycle counter that is wrong by less than about 40 cycles, or a read counter that puts a beat in the wrong phase when the beat arrives within that window of a phase change, therefore passes.
