@@ -42,7 +42,7 @@ The block has one clock and one active-low reset. All inputs are sampled on the 
 Reset
 -----
 
-While ``rst_ni`` is low, and for two clock cycles after it rises, every control register is in its reset state. The AXI4-Lite ready outputs (``awready``, ``wready``, ``arready``), the master's valid outputs and its ``rready`` and ``bready`` are low, so no port accepts or starts a transfer while the logic behind it is in reset. A register access presented in the first cycle after that is accepted normally. A reset in the middle of a job abandons the job without a completion record. The memory slave and any interconnect must be reset together with the block, as AXI requires, because the master forgets its outstanding transactions. Register state after reset is given in the register table. The page regions and output arrays in memory are not touched by reset.
+``rst_ni`` must stay low over at least one rising edge of ``clk_i``, because the unit clocks are gated and a register whose asynchronous reset saw no falling edge at power-up takes its reset value at that edge. While ``rst_ni`` is low, and for two clock cycles after it rises, every control register is in its reset state. The AXI4-Lite ready outputs (``awready``, ``wready``, ``arready``), the master's valid outputs and its ``rready`` and ``bready`` are low, so no port accepts or starts a transfer while the logic behind it is in reset. A register access presented in the first cycle after that is accepted normally. A reset in the middle of a job abandons the job without a completion record. The memory slave and any interconnect must be reset together with the block, as AXI requires, because the master forgets its outstanding transactions. Register state after reset is given in the register table. The page regions and output arrays in memory are not touched by reset.
 
 Memory master
 -------------

@@ -771,7 +771,7 @@ Gate-level simulation
      - ``tb_top``
      - ball query with K = 16 on a street scene of 300 int16 records, 24 samples at 7/7/3, group table against the model
 
-``tb_gate_reset`` drives the ports directly. The reset input is unknown at power-up and falls before the first clock edge. The interface specification gives no minimum reset length, so the test holds ``rst_ni`` low over a single rising edge, the least with which every register can take its reset value at a clock edge. Outputs are sampled just before each rising edge. From the first edge after the release every control output must be known: ``irq_o``, the Q-Channel outputs, the AXI4-Lite readies and response valids, and the master's valids, ``rready`` and ``bready``. At the two edges after the release every AXI4-Lite ready and every master valid, ``rready`` and ``bready`` must be low, ``irq_o`` low and the Q-Channel in its run state. A read of ``ID`` is presented in the cycle after those two and must return the identifier, and ``STATUS`` and ``IRQ_STATUS`` must read zero. A second reset of the same length follows from a known state with ``IRQ_ENABLE`` set. A write presented in the first cycle after it must take effect, and ``IRQ_ENABLE`` must read zero. Removing the reset from a copy of the test makes every output unknown and fails it, so the check cannot pass on an unreset netlist.
+``tb_gate_reset`` drives the ports directly. The reset input is unknown at power-up and falls before the first clock edge. The test holds ``rst_ni`` low over a single rising edge, the minimum that the interface specification allows. Outputs are sampled just before each rising edge. From the first edge after the release every control output must be known: ``irq_o``, the Q-Channel outputs, the AXI4-Lite readies and response valids, and the master's valids, ``rready`` and ``bready``. At the two edges after the release every AXI4-Lite ready and every master valid, ``rready`` and ``bready`` must be low, ``irq_o`` low and the Q-Channel in its run state. A read of ``ID`` is presented in the cycle after those two and must return the identifier, and ``STATUS`` and ``IRQ_STATUS`` must read zero. A second reset of the same length follows from a known state with ``IRQ_ENABLE`` set. A write presented in the first cycle after it must take effect, and ``IRQ_ENABLE`` must read zero. Removing the reset from a copy of the test makes every output unknown and fails it, so the check cannot pass on an unreset netlist.
 
 The testbenches refer to no signal inside the design, so the gate build needs no define of its own. Two checks of the RTL runs are absent. The concurrent assertions inside the design are not in the netlist, because synthesis drops them. ``idle_toggle`` selects instances by name, so it is not run on the netlist.
 
