@@ -14,6 +14,9 @@ dv/macros/fakeregfile_128x64.sv
 dv/macros/fakeregfile_64x64.sv
 rtl/hfps_pcache_mshr.sv
 rtl/hfps_pcache_wb.sv
+rtl/hfps_pcache_add.sv
+rtl/hfps_pcache_first.sv
+rtl/hfps_pcache_victim.sv
 rtl/hfps_pcache_banks.sv
 rtl/hfps_pcache.sv
 dv/unit/pcache/tb_pcache_hazard.sv
