@@ -234,6 +234,7 @@ module hfps_pcache
   logic                  look_join;
   logic                  look_miss;
   logic                  victim_dirty;
+  logic                  flush_q;
 
   assign look_line     = act_line_q;
   assign look_filling  = (line_filling_q & act_onehot_q) != '0;
@@ -280,7 +281,6 @@ module hfps_pcache
   end
 
   // flush scan
-  logic                  flush_q;
   logic [     Lines-1:0] flush_pool;
   logic                  flush_found;
   logic                  flush_found_q;
