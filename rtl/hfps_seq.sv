@@ -217,6 +217,7 @@ module hfps_seq #(
   seq_tag_t                                       fin_tag_q;
   logic        [CountBits-1:0]                    queries_q;
   logic        [CountBits-1:0]                    fins_q;
+  logic        [CountBits-1:0]                    fins_inc_q;
   logic        [     Tags-1:0]                    tag_busy_q;
   logic        [     Tags-1:0]                    tag_qdone_q;
   logic        [     Tags-1:0][PageCountBits-1:0] tag_pages_q;
@@ -903,7 +904,7 @@ module hfps_seq #(
             if (fin_wait_q && fin_ready_i) begin
               fin_wait_q <= 1'b0;
               fin_tag_q <= fin_tag_q + 1'b1;
-              fins_q <= fins_q + 1'b1;
+              fins_q <= fins_inc_q;
             end
             if (group_end) begin
               group_done_q <= 1'b1;
@@ -981,6 +982,16 @@ module hfps_seq #(
   assign cpl_o = cpl_q;
 
 
+  // the row count is stepped from a registered increment, because the step
+  // enable decodes the state; rows finish at least three cycles apart
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fins_inc_q <= '0;
+    end else begin
+      fins_inc_q <= fins_q + 1'b1;
+    end
+  end
+
 `ifndef SYNTHESIS
   logic [1:0] records_q;
   logic       mem_quiet;
@@ -999,6 +1010,9 @@ module hfps_seq #(
     end
   end
 
+  a_fins_step_fresh :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    fin_wait_q && fin_ready_i |-> fins_inc_q == fins_q + 1'b1);
   a_one_record :
   assert property (@(posedge clk_i) disable iff (!rst_ni) records_q <= 2'd1);
   a_qry_stable :
