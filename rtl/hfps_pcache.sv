@@ -164,35 +164,46 @@ module hfps_pcache
 
   // the match was taken before this cycle's allocation lands in the table. A request for the page
   // being allocated joins that fill, and one that matched the victim's old page becomes a miss.
-  logic miss_alloc;
-  logic victim_valid;
-  logic [LineIdBits-1:0] victim;
-  logic act_valid_q;
-  page_req_t act_q;
-  logic act_found_q;
-  logic [LineIdBits-1:0] act_line_q;
-  logic [Lines-1:0] act_onehot_q;
-  logic [Lines-1:0] act_claim_q;
-  logic act_load;
-  logic look_done;
+  logic                       miss_alloc;
+  logic                       victim_valid;
+  logic      [LineIdBits-1:0] victim;
+  logic                       act_valid_q;
+  page_req_t                  act_q;
+  logic                       act_found_q;
+  logic      [LineIdBits-1:0] act_line_q;
+  logic      [     Lines-1:0] act_onehot_q;
+  logic      [     Lines-1:0] act_claim_q;
+  logic                       act_load;
+  logic                       look_done;
+  logic                       flush_q;
 
-  logic [Lines-1:0] load_onehot;
-  logic [Lines-1:0] victim_onehot;
+  logic      [     Lines-1:0] load_onehot;
+  logic      [     Lines-1:0] victim_onehot;
+  logic      [     Lines-1:0] alloc_onehot;
+  logic                       head_same_page;
 
-  assign victim_onehot = Lines'(1) << victim;
+  assign head_same_page = head.page == act_q.page;
 
   always_comb begin
-    load_found  = head_found;
-    load_line   = head_line;
-    load_onehot = match;
+    load_found = head_found;
+    load_line  = head_line;
     if (miss_alloc) begin
-      if (head.page == act_q.page) begin
-        load_found  = 1'b1;
-        load_line   = victim;
-        load_onehot = victim_onehot;
+      if (head_same_page) begin
+        load_found = 1'b1;
+        load_line  = victim;
       end else if (head_line == victim) begin
-        load_found  = 1'b0;
-        load_onehot = '0;
+        load_found = 1'b0;
+      end
+    end
+  end
+
+  // per line, since match holds at most one line
+  always_comb begin
+    for (int l = 0; l < Lines; l++) begin
+      if (miss_alloc && head_same_page) begin
+        load_onehot[l] = victim_onehot[l];
+      end else begin
+        load_onehot[l] = match[l] && !alloc_onehot[l];
       end
     end
   end
@@ -238,7 +249,7 @@ module hfps_pcache
   assign look_line     = act_line_q;
   assign look_filling  = (line_filling_q & act_onehot_q) != '0;
   assign look_pin_full = (pin_full & act_onehot_q) != '0;
-  assign victim_dirty  = line_valid_q[victim] && line_dirty_q[victim];
+  assign victim_dirty  = (victim_onehot & line_valid_q & line_dirty_q) != '0;
 
   // the units that take a miss
   logic           mshr_free;
@@ -280,7 +291,6 @@ module hfps_pcache
   end
 
   // flush scan
-  logic                  flush_q;
   logic [     Lines-1:0] flush_pool;
   logic                  flush_found;
   logic                  flush_found_q;
@@ -333,6 +343,21 @@ module hfps_pcache
   assign flush_take  = flush_q && flush_found && wb_ready;
   assign flush_alloc = flush_take && !discard_i;
 
+  // the line table takes the allocation from its own line's dirty bit rather than from
+  // victim_dirty, to keep the wide reduction off the paths into the 64 lines
+  logic miss_ready;
+  logic wb_free;
+
+  assign miss_ready = act_valid_q && !discard_i && look_miss && mshr_free && waiter_free;
+  assign wb_free    = wb_ready && !flush_q;
+
+  always_comb begin
+    for (int l = 0; l < Lines; l++) begin
+      alloc_onehot[l] = miss_ready && victim_onehot[l]
+          && (!(line_valid_q[l] && line_dirty_q[l]) || wb_free);
+    end
+  end
+
   // the victim is kept until a miss takes it or a hit, join or flush claims its line. The next
   // one is searched meanwhile among the other lines, leaving out the line of a hit or join in the
   // action stage and every line a running flush may take, so that only registers reach the search.
@@ -342,14 +367,11 @@ module hfps_pcache
   logic             victim_keep;
 
   assign victim_lost = (act_valid_q && act_found_q && act_line_q == victim)
-      || (flush_q && flush_pool[victim]);
+      || (flush_q && (flush_pool & victim_onehot) != '0);
   assign victim_keep = victim_valid && !miss_alloc && !victim_lost;
 
   always_comb begin
-    claimed = (flush_q ? flush_pool : '0) | act_claim_q;
-    if (victim_valid) begin
-      claimed[victim] = 1'b1;
-    end
+    claimed = (flush_q ? flush_pool : '0) | act_claim_q | victim_onehot;
     for (int l = 0; l < Lines; l++) begin
       replaceable[l] = !line_filling_q[l] && !pinned[l] && !line_copying_q[l] && !claimed[l];
     end
@@ -358,15 +380,16 @@ module hfps_pcache
   hfps_pcache_victim #(
       .CFG(CFG)
   ) u_victim (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .free_i (replaceable),
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .free_i(replaceable),
       .valid_i(line_valid_q),
       .dirty_i(line_dirty_q),
-      .keep_i (victim_keep),
+      .keep_i(victim_keep),
       .taken_i(miss_alloc),
       .valid_o(victim_valid),
-      .line_o (victim)
+      .line_o(victim),
+      .onehot_o(victim_onehot)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -750,7 +773,7 @@ module hfps_pcache
         logic dec;
         inc = look_done && !look_miss && act_onehot_q[l];
         dec = ret_apply && ret_q.line == LineIdBits'(l);
-        if (miss_alloc && victim == LineIdBits'(l)) begin
+        if (alloc_onehot[l]) begin
           line_pin_q[l] <= PinBits'(1);
         end else if (inc && !dec) begin
           line_pin_q[l] <= line_pin_q[l] + 1'b1;
@@ -773,11 +796,13 @@ module hfps_pcache
         line_copying_q[flush_line_q] <= 1'b1;
       end
 
-      if (miss_alloc) begin
-        line_valid_q[victim]   <= 1'b1;
-        line_filling_q[victim] <= 1'b1;
-        line_dirty_q[victim]   <= 1'b0;
-        line_copying_q[victim] <= victim_dirty;
+      for (int l = 0; l < Lines; l++) begin
+        if (alloc_onehot[l]) begin
+          line_valid_q[l]   <= 1'b1;
+          line_filling_q[l] <= 1'b1;
+          line_dirty_q[l]   <= 1'b0;
+          line_copying_q[l] <= line_valid_q[l] && line_dirty_q[l];
+        end
       end
 
       if (done_valid) begin
@@ -792,8 +817,10 @@ module hfps_pcache
   end
 
   always_ff @(posedge clk_i) begin
-    if (miss_alloc) begin
-      line_page_q[victim] <= act_q.page;
+    for (int l = 0; l < Lines; l++) begin
+      if (alloc_onehot[l]) begin
+        line_page_q[l] <= act_q.page;
+      end
     end
   end
 
@@ -863,6 +890,9 @@ module hfps_pcache
   a_victim_unpinned :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
     victim_valid |-> !pinned[victim] && !line_filling_q[victim] && !line_copying_q[victim]);
+  a_alloc_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    alloc_onehot == (miss_alloc ? victim_onehot : '0));
   a_ret_pinned :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
     ret_apply |-> pinned[ret_q.line] && line_valid_q[ret_q.line] && !line_filling_q[ret_q.line]);

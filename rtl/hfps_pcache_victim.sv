@@ -18,7 +18,8 @@ module hfps_pcache_victim
     input logic             taken_i,
 
     output logic                  valid_o,
-    output logic [LineIdBits-1:0] line_o
+    output logic [LineIdBits-1:0] line_o,
+    output logic [     Lines-1:0] onehot_o
 );
 
   localparam int unsigned Tiers = 3;
@@ -72,13 +73,15 @@ module hfps_pcache_victim
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_o <= 1'b0;
-      line_o  <= '0;
-      start_q <= '0;
+      valid_o  <= 1'b0;
+      line_o   <= '0;
+      onehot_o <= '0;
+      start_q  <= '0;
     end else begin
       if (!keep_i) begin
-        valid_o <= found;
-        line_o  <= line;
+        valid_o  <= found;
+        line_o   <= line;
+        onehot_o <= found ? Lines'(1) << line : '0;
       end
       if (taken_i) begin
         start_q <= line_o + 1'b1;
@@ -111,6 +114,9 @@ module hfps_pcache_victim
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     found |-> chosen_tier[line] && (line >= start_q ? (chosen_tier & ahead & below) == '0
                                                   : (chosen_tier & (ahead | below)) == '0));
+  a_victim_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    onehot_o == (valid_o ? Lines'(1) << line_o : '0));
 `endif
 
 endmodule
