@@ -1,29 +1,35 @@
 module hfps_pcache_add #(
-    parameter  int unsigned WIDTH    = 34,
-    localparam int unsigned LowBits  = WIDTH / 3,
-    localparam int unsigned MidBits  = WIDTH / 3,
-    localparam int unsigned HighBits = WIDTH - LowBits - MidBits
+    parameter  int unsigned WIDTH  = 34,
+    localparam int unsigned Levels = $clog2(WIDTH)
 ) (
     input  logic [WIDTH-1:0] a_i,
     input  logic [WIDTH-1:0] b_i,
     output logic [WIDTH-1:0] sum_o
 );
 
-  // carry select in three parts: the upper two are added with and without a carry while the lower
-  // one settles, because a ripple adder of this width does not fit the clock.
-  logic [LowBits:0] low;
-  logic [MidBits:0] mid;
-  logic [MidBits:0] mid_carry;
-  logic [HighBits-1:0] high;
-  logic [HighBits-1:0] high_carry;
-  logic [MidBits:0] mid_sum;
+  // the carries are written out as a Kogge-Stone tree, because synthesis turned a plain or carry
+  // select add of this width into a ripple chain that did not fit the clock
+  logic [  Levels:0][WIDTH-1:0] g;
+  logic [Levels-1:0][WIDTH-1:0] p;
+  logic [ WIDTH-1:0]            carry;
 
-  assign low = {1'b0, a_i[LowBits-1:0]} + {1'b0, b_i[LowBits-1:0]};
-  assign mid = {1'b0, a_i[LowBits+:MidBits]} + {1'b0, b_i[LowBits+:MidBits]};
-  assign mid_carry = {1'b0, a_i[LowBits+:MidBits]} + {1'b0, b_i[LowBits+:MidBits]} + 1'b1;
-  assign high = a_i[WIDTH-1:LowBits+MidBits] + b_i[WIDTH-1:LowBits+MidBits];
-  assign high_carry = a_i[WIDTH-1:LowBits+MidBits] + b_i[WIDTH-1:LowBits+MidBits] + 1'b1;
-  assign mid_sum = low[LowBits] ? mid_carry : mid;
-  assign sum_o = {mid_sum[MidBits] ? high_carry : high, mid_sum[MidBits-1:0], low[LowBits-1:0]};
+  assign g[0] = a_i & b_i;
+  assign p[0] = a_i ^ b_i;
+
+  for (genvar k = 1; k <= Levels; k++) begin : g_level
+    localparam int unsigned Span = 1 << (k - 1);
+
+    assign g[k][Span-1:0] = g[k-1][Span-1:0];
+    assign g[k][WIDTH-1:Span] = g[k-1][WIDTH-1:Span]
+        | (p[k-1][WIDTH-1:Span] & g[k-1][WIDTH-1-Span:0]);
+
+    if (k < Levels) begin : g_propagate
+      assign p[k][Span-1:0] = p[k-1][Span-1:0];
+      assign p[k][WIDTH-1:Span] = p[k-1][WIDTH-1:Span] & p[k-1][WIDTH-1-Span:0];
+    end
+  end
+
+  assign carry = {g[Levels][WIDTH-2:0], 1'b0};
+  assign sum_o = p[0] ^ carry;
 
 endmodule
