@@ -754,6 +754,10 @@ module hfps_pcache
   );
 
   // line table updates
+  logic hit_ready;
+
+  assign hit_ready = act_valid_q && !discard_i && act_found_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       line_valid_q   <= '0;
@@ -771,7 +775,9 @@ module hfps_pcache
       for (int l = 0; l < Lines; l++) begin
         logic inc;
         logic dec;
-        inc = look_done && !look_miss && act_onehot_q[l];
+        // look_done of a hit or join, taken from this line's own pin and fill state
+        inc = hit_ready && act_onehot_q[l] && !pin_full[l]
+            && (line_filling_q[l] ? waiter_free : hit_fifo_ready);
         dec = ret_apply && ret_q.line == LineIdBits'(l);
         if (alloc_onehot[l]) begin
           line_pin_q[l] <= PinBits'(1);
@@ -890,6 +896,9 @@ module hfps_pcache
   a_victim_unpinned :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
     victim_valid |-> !pinned[victim] && !line_filling_q[victim] && !line_copying_q[victim]);
+  a_act_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+    act_valid_q |-> act_onehot_q == (act_found_q ? Lines'(1) << act_line_q : '0));
   a_alloc_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     alloc_onehot == (miss_alloc ? victim_onehot : '0));
