@@ -623,15 +623,15 @@ module hfps_pcache
     for (int w = 0; w < Waiters; w++) begin
       waiter_ok[w] = waiter_valid_q[w] && waiter_ready_q[w] && !(ret_pending && ret_match_q[w]);
     end
+    waiter_sel_valid = 1'b0;
+    waiter_sel       = '0;
+    for (int w = Waiters - 1; w >= 0; w--) begin
+      if (waiter_ok[w]) begin
+        waiter_sel_valid = 1'b1;
+        waiter_sel       = WaiterIdBits'(w);
+      end
+    end
   end
-
-  hfps_pcache_first #(
-      .WIDTH(Waiters)
-  ) u_waiter_first (
-      .bits_i (waiter_ok),
-      .found_o(waiter_sel_valid),
-      .index_o(waiter_sel)
-  );
 
   assign out_pop = dlv_valid_o && dlv_ready_i;
   assign read_slot = !copy_valid && !discard_i
