@@ -18,6 +18,8 @@ module hfps_mport_track #(
     output logic                 empty_o
 );
 
+  localparam int unsigned TreeWidth = 1 << IndexBits;
+
   // every id keeps its bursts as a chain from head (oldest) to tail
   logic [  ENTRIES-1:0] valid_q;
   logic [  ENTRIES-1:0] head_q;
@@ -30,9 +32,14 @@ module hfps_mport_track #(
   logic [  ENTRIES-1:0] free_q;
   logic [IndexBits-1:0] free_index_q;
   logic                 free_found_q;
-  logic [  ENTRIES-1:0] taken;
   logic [  ENTRIES-1:0] free_next;
   logic [IndexBits-1:0] free_index_next;
+  logic                 free_found_next;
+  logic [  ENTRIES-1:0] taken_fill;
+  logic [  ENTRIES-1:0] free_hold;
+  logic [  ENTRIES-1:0] free_fill;
+  logic [IndexBits-1:0] free_index_hold;
+  logic [IndexBits-1:0] free_index_fill;
   logic [  ENTRIES-1:0] tail;
   logic [  ENTRIES-1:0] hit;
   logic [  ENTRIES-1:0] release_entry;
@@ -40,19 +47,43 @@ module hfps_mport_track #(
   logic                 promote;
   logic [IndexBits-1:0] promote_index;
 
-  // the free entry is chosen a cycle ahead, from the entries in use or
-  // being filled, so that a release shows up one cycle late
-  assign taken = valid_q | (free_q & {ENTRIES{ins_valid_i}});
-  assign free_next = ~taken & (taken + 1'b1);
+  // the lowest set bit, found by trees because an increment would ripple
+  function automatic logic [ENTRIES-1:0] lowest_bit(logic [ENTRIES-1:0] bits);
+    logic [ENTRIES-1:0] below;
+    below = bits << 1;
+    for (int unsigned shift = 1; shift < ENTRIES; shift = shift * 2) begin
+      below = below | (below << shift);
+    end
+    return bits & ~below;
+  endfunction
 
-  always_comb begin
-    free_index_next = '0;
-    for (int unsigned i = 0; i < ENTRIES; i++) begin
-      if (free_next[i]) begin
-        free_index_next = free_index_next | IndexBits'(i);
+  function automatic logic [IndexBits-1:0] lowest_index(logic [ENTRIES-1:0] bits);
+    logic [TreeWidth-1:0] found;
+    logic [IndexBits-1:0] index [TreeWidth];
+    found = TreeWidth'(bits);
+    for (int unsigned i = 0; i < TreeWidth; i++) begin
+      index[i] = '0;
+    end
+    for (int unsigned level = 0; level < IndexBits; level++) begin
+      for (int unsigned i = 0; i < (TreeWidth >> (level + 1)); i++) begin
+        index[i] = found[2*i] ? index[2*i] : (index[2*i+1] | IndexBits'(1 << level));
+        found[i] = found[2*i] || found[2*i+1];
       end
     end
-  end
+    return found[0] ? index[0] : '0;
+  endfunction
+
+  // the free entry is chosen a cycle ahead, so a release shows up one cycle late.
+  // it is searched from registers with and without this cycle's insert, and the
+  // insert only selects, because it arrives late from the skid buffer
+  assign taken_fill = valid_q | free_q;
+  assign free_hold = lowest_bit(~valid_q);
+  assign free_fill = lowest_bit(~taken_fill);
+  assign free_index_hold = lowest_index(~valid_q);
+  assign free_index_fill = lowest_index(~taken_fill);
+  assign free_next = ins_valid_i ? free_fill : free_hold;
+  assign free_index_next = ins_valid_i ? free_index_fill : free_index_hold;
+  assign free_found_next = ins_valid_i ? (taken_fill != '1) : (valid_q != '1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -62,7 +93,7 @@ module hfps_mport_track #(
     end else begin
       free_q       <= free_next;
       free_index_q <= free_index_next;
-      free_found_q <= (taken != '1);
+      free_found_q <= free_found_next;
     end
   end
 
