@@ -46,10 +46,13 @@ module hfps_dist
   localparam int unsigned NumLanes = CFG.lanes;
   localparam int unsigned AxisBits = XBits;
   localparam int unsigned SquareBits = 2 * AxisBits;
-  localparam int unsigned HighBits = AxisBits - 8;
+  localparam int unsigned PieceBits = (AxisBits + 2) / 3;
+  localparam int unsigned ProductBits = 2 * PieceBits;
   localparam int unsigned RecordDepth = 2;
   localparam int unsigned HalfDistBits = DistBits / 2;
   localparam int unsigned ChunkBits = 7;
+  localparam int unsigned LanesPerCenter = 4;
+  localparam int unsigned CenterCopies = (NumLanes + LanesPerCenter - 1) / LanesPerCenter;
   localparam int unsigned Chunks = ($bits(key_t) + ChunkBits - 1) / ChunkBits;
 
   typedef logic [AxisBits-1:0] axis_t;
@@ -84,11 +87,12 @@ module hfps_dist
     dist_t  dval;
   } diff_lane_t;
 
-  // partial products of one axis, high and low parts of the difference
+  // partial products of one axis from three equal pieces of the difference,
+  // packed so that the second stage adds three words
   typedef struct packed {
-    logic [2*HighBits-1:0] high_high;
-    logic [HighBits+7:0]   high_low;
-    logic [15:0]           low_low;
+    logic [3*ProductBits-1:0] squares;
+    logic [2*ProductBits-1:0] cross_near;
+    logic [ProductBits-1:0]   cross_far;
   } partial_t;
 
   typedef struct packed {
@@ -150,20 +154,25 @@ module hfps_dist
     return forward[AxisBits] ? backward : axis_t'(forward);
   endfunction
 
+  // the difference is cut in three so that every product is small, which moves
+  // most of the carries to the sum of the second stage
   function automatic partial_t partials(axis_t a);
     partial_t p;
-    logic [HighBits-1:0] high;
-    logic [7:0] low;
-    high = a[AxisBits-1:8];
-    low = a[7:0];
-    p.high_high = high * high;
-    p.high_low = high * low;
-    p.low_low = low * low;
+    logic [3*PieceBits-1:0] wide;
+    logic [ProductBits-1:0] piece[3];
+    wide = (3 * PieceBits)'(a);
+    for (int k = 0; k < 3; k++) begin
+      piece[k] = ProductBits'(wide[k*PieceBits+:PieceBits]);
+      p.squares[k*ProductBits+:ProductBits] = piece[k] * piece[k];
+    end
+    p.cross_near = {piece[2] * piece[1], piece[1] * piece[0]};
+    p.cross_far  = piece[2] * piece[0];
     return p;
   endfunction
 
   function automatic square_t combine(partial_t p);
-    return (square_t'(p.high_high) << 16) + (square_t'(p.high_low) << 9) + square_t'(p.low_low);
+    return square_t'(p.squares) + (square_t'(p.cross_near) << (PieceBits + 1))
+        + (square_t'(p.cross_far) << (2 * PieceBits + 1));
   endfunction
 
   function automatic dist_t majority(dist_t a, dist_t b, dist_t c);
@@ -223,13 +232,16 @@ module hfps_dist
   assign query_sel = query_q[dlv_i.tag];
 
   // input stage
-  logic                      in_valid_q;
-  page_info_t                in_info_q;
-  coord_t                    in_center_q;
-  point_t     [NumLanes-1:0] in_slot_q;
-  dist_t      [NumLanes-1:0] in_dval_q;
-  logic                      dlv_fire;
-  logic                      alive_q;
+  logic                          in_valid_q;
+  page_info_t                    in_info_q;
+  // one copy of the center for every four lanes, kept apart in synthesis to cut
+  // the fanout of each bit
+  (* keep *)
+  coord_t     [CenterCopies-1:0] in_center_q;
+  point_t     [    NumLanes-1:0] in_slot_q;
+  dist_t      [    NumLanes-1:0] in_dval_q;
+  logic                          dlv_fire;
+  logic                          alive_q;
 
   // no delivery is taken while in reset
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -264,7 +276,7 @@ module hfps_dist
           center_index: query_sel.center_index,
           bound: query_sel.bound
       };
-      in_center_q <= query_sel.center;
+      in_center_q <= {CenterCopies{query_sel.center}};
       in_slot_q <= dlv_i.slot;
       in_dval_q <= dlv_i.dval;
     end
@@ -289,9 +301,15 @@ module hfps_dist
     if (run && in_valid_q) begin
       diff_info_q <= in_info_q;
       for (int i = 0; i < NumLanes; i++) begin
-        diff_q[i].dx <= abs_diff(axis_t'(in_slot_q[i].pos.x), axis_t'(in_center_q.x));
-        diff_q[i].dy <= abs_diff(axis_t'(in_slot_q[i].pos.y), axis_t'(in_center_q.y));
-        diff_q[i].dz <= abs_diff(axis_t'(in_slot_q[i].pos.z), axis_t'(in_center_q.z));
+        diff_q[i].dx <= abs_diff(
+            axis_t'(in_slot_q[i].pos.x), axis_t'(in_center_q[i/LanesPerCenter].x)
+        );
+        diff_q[i].dy <= abs_diff(
+            axis_t'(in_slot_q[i].pos.y), axis_t'(in_center_q[i/LanesPerCenter].y)
+        );
+        diff_q[i].dz <= abs_diff(
+            axis_t'(in_slot_q[i].pos.z), axis_t'(in_center_q[i/LanesPerCenter].z)
+        );
         diff_q[i].index <= in_slot_q[i].index;
         diff_q[i].pos <= in_slot_q[i].pos;
         diff_q[i].dval <= in_dval_q[i];
