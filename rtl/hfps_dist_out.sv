@@ -41,6 +41,8 @@ module hfps_dist_out
     output logic                                  busy_o
 );
 
+  localparam int unsigned RecCountBits = $clog2(DEPTH + 1);
+
   typedef logic [IdxBits-1:0] index_t;
 
   typedef struct packed {
@@ -64,12 +66,20 @@ module hfps_dist_out
     key_t key;
   } item_t;
 
+  // the fields that steer the serializer
+  typedef struct packed {
+    logic  fps;
+    logic  write;
+    mask_t cand;
+  } head_t;
+
   // record queue
-  logic                              rec_valid;
-  logic                              rec_pop;
-  record_t                           rec_in;
-  record_t                           rec;
-  logic    [$clog2(DEPTH + 1) - 1:0] rec_count;
+  logic                       rec_valid;
+  logic                       rec_pop;
+  record_t                    rec_in;
+  record_t                    rec;
+  logic    [RecCountBits-1:0] rec_count;
+  head_t                      head;
 
   assign rec_in = '{
           tag: tag_i,
@@ -100,6 +110,28 @@ module hfps_dist_out
       .count_o    (rec_count)
   );
 
+  // the steering fields also go through a shift register, so that the head is
+  // read from its first slot and not through the read pointer of the records
+  head_t [       DEPTH-1:0] head_q;
+  head_t [       DEPTH-1:0] head_moved;
+  logic                     head_push;
+  logic  [RecCountBits-1:0] head_slot;
+
+  assign head_push = push_i && ready_o && !clear_i;
+  assign head_slot = rec_count - rec_pop;
+  assign head_moved = rec_pop ? head_q >> $bits(head_t) : head_q;
+  assign head = head_q[0];
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned i = 0; i < DEPTH; i++) begin
+      if (head_push && (head_slot == RecCountBits'(i))) begin
+        head_q[i] <= '{fps: fps_i, write: write_i, cand: cand_i};
+      end else begin
+        head_q[i] <= head_moved[i];
+      end
+    end
+  end
+
   // ret and upd of the head record
   logic ret_done_q;
   logic upd_done_q;
@@ -112,11 +144,11 @@ module hfps_dist_out
   assign ret_valid_o = rec_valid && !ret_done_q;
   assign ret_o = '{line: rec.line, write: rec.write, dval: rec.dval};
   assign ret_fire = ret_valid_o && ret_ready_i;
-  assign upd_valid_o = rec_valid && rec.write && !upd_done_q;
+  assign upd_valid_o = rec_valid && head.write && !upd_done_q;
   assign upd_o = '{page: rec.page, key: rec.best_key, pos: rec.best_pos};
   assign upd_fire = upd_valid_o && upd_ready_i;
   assign ret_ok = ret_done_q || ret_fire;
-  assign upd_ok = !rec.write || upd_done_q || upd_fire;
+  assign upd_ok = !head.write || upd_done_q || upd_fire;
 
   // candidate serializer, pick then output
   logic                 item_valid_q;
@@ -139,7 +171,7 @@ module hfps_dist_out
   logic                 thresh_hit;
 
   always_comb begin
-    remaining = rec.cand & ~picked_q;
+    remaining = head.cand & ~picked_q;
     pick_lane = '0;
     for (int i = Lanes - 1; i >= 0; i--) begin
       if (remaining[i]) begin
@@ -152,9 +184,9 @@ module hfps_dist_out
 
   // the last item of a page waits for its ret so that retire follows both, and
   // an FPS page waits for the serializer to empty so that pages retire in order
-  assign group_pick = rec_valid && !rec.fps && item_free && (!pick_last || ret_ok);
+  assign group_pick = rec_valid && !head.fps && item_free && (!pick_last || ret_ok);
   assign group_pop = group_pick && pick_last;
-  assign fps_pop = rec_valid && rec.fps && ret_ok && upd_ok && !item_valid_q && !out_valid_q;
+  assign fps_pop = rec_valid && head.fps && ret_ok && upd_ok && !item_valid_q && !out_valid_q;
   assign rec_pop = fps_pop || group_pop;
 
   // every item moves on to the output stage and a dropped one leaves it
@@ -291,6 +323,8 @@ module hfps_dist_out
     cand_valid_o |-> !$isunknown(cand_o));
   a_upd_needs_write: assert property (@(posedge clk_i) disable iff (!rst_ni)
     upd_valid_o |-> rec.write && rec.fps);
+  a_heads_match: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rec_valid |-> head == head_t'{fps: rec.fps, write: rec.write, cand: rec.cand});
   a_push_room: assert property (@(posedge clk_i) disable iff (!rst_ni)
     push_i |-> ready_o);
   a_record_room: assert property (@(posedge clk_i) disable iff (!rst_ni)
