@@ -245,7 +245,6 @@ module hfps_pcache
   logic                  look_join;
   logic                  look_miss;
   logic                  victim_dirty;
-  logic                  flush_q;
 
   assign look_line     = act_line_q;
   assign look_filling  = (line_filling_q & act_onehot_q) != '0;
