@@ -88,6 +88,8 @@ module hfps_cube_block #(
   coord_t jb_center_q;
   axis_t jb_center_cube_q[3];
   logic [ReachBits-1:0] jb_knn_reach_q;
+  logic [Queries-1:0] jb_ball_pick_q;
+  logic [ReachBits-1:0] jb_reach;
   logic jb_ready;
 
   // box stage, before clamping, in points (ball) or cubes (ring)
@@ -216,10 +218,22 @@ module hfps_cube_block #(
       jb_zero_q <= (bound_i[job_i.tag] == '0);
       jb_clamp_q <= knn_clamp_i[job_i.tag];
       jb_center_q <= center_i[job_i.tag];
-      jb_knn_reach_q <= knn_reach_i[job_i.tag];
+      jb_knn_reach_q <= job_i.ring_scan ? knn_reach_i[job_i.tag] : '0;
+      for (int t = 0; t < Queries; t++) begin
+        jb_ball_pick_q[t] <= !job_i.ring_scan && (job_i.tag == qtag_t'(t));
+      end
       for (int a = 0; a < 3; a++) begin
         jb_center_cube_q[a] <= center_cube_i[job_i.tag][a];
       end
+    end
+  end
+
+  // the reach is picked by flags decoded a stage early, which keeps the tag and the ring flag
+  // off the box adders
+  always_comb begin
+    jb_reach = jb_knn_reach_q;
+    for (int t = 0; t < Queries; t++) begin
+      jb_reach = jb_reach | ({ReachBits{jb_ball_pick_q[t]}} & reach_i[t]);
     end
   end
 
@@ -229,10 +243,8 @@ module hfps_cube_block #(
       bx_empty_q <= jb_job_q.mark_only || (!jb_job_q.ring_scan && jb_zero_q);
       bx_clamp_q <= jb_clamp_q;
       for (int a = 0; a < 3; a++) begin
-        logic [ReachBits-1:0] reach;
-        reach = jb_job_q.ring_scan ? jb_knn_reach_q : reach_i[jb_job_q.tag];
-        bx_point_lo_q[a] <= span_t'(axis_of(jb_center_q, a)) - span_t'(reach);
-        bx_point_hi_q[a] <= span_t'(axis_of(jb_center_q, a)) + span_t'(reach);
+        bx_point_lo_q[a] <= span_t'(axis_of(jb_center_q, a)) - span_t'(jb_reach);
+        bx_point_hi_q[a] <= span_t'(axis_of(jb_center_q, a)) + span_t'(jb_reach);
         bx_lo_q[a] <= span_t'(jb_center_cube_q[a]) - span_t'(jb_job_q.ring);
         bx_hi_q[a] <= span_t'(jb_center_cube_q[a]) + span_t'(jb_job_q.ring);
         bx_inner_lo_q[a] <= cube_span_t'(jb_center_cube_q[a]) - cube_span_t'(jb_job_q.ring)

@@ -87,6 +87,18 @@ module hfps_cube_ring #(
     endcase
   endfunction
 
+  // low bits of a - b in two halves, the upper half formed for both borrows, which halves the
+  // carry chain
+  function automatic logic [GapBits-1:0] split_sub(logic [GapBits:0] a, logic [GapBits:0] b);
+    logic [HalfBits:0] low;
+    logic [GapBits-HalfBits-1:0] high;
+    logic [GapBits-HalfBits-1:0] high_borrow;
+    low = {1'b0, a[HalfBits-1:0]} - {1'b0, b[HalfBits-1:0]};
+    high = a[GapBits-1:HalfBits] - b[GapBits-1:HalfBits];
+    high_borrow = a[GapBits-1:HalfBits] + ~b[GapBits-1:HalfBits];
+    return {low[HalfBits] ? high_borrow : high, low[HalfBits-1:0]};
+  endfunction
+
   // ring state by tag
   knn_state_e knn_state_q[Queries];
   wait_state_e wait_state_q[Queries];
@@ -94,6 +106,8 @@ module hfps_cube_ring #(
   ring_t marks_q[Queries];
   ring_t dec_ring_q[Queries];
   ring_t far_q[Queries];
+  logic [Queries-1:0] window_q;
+  logic [Queries-1:0] more_q;
   count_t ring_end_q[Queries][RingSlots];
   count_t dec_base_q[Queries];
   logic [SettleBits-1:0] settle_q[Queries];
@@ -107,6 +121,7 @@ module hfps_cube_ring #(
   logic far_axis_valid_q;
   qtag_t far_axis_tag_q;
   logic [AxisBits-1:0] far_axis_q[3];
+  ring_t far_ring;
   logic dec_start;
   qtag_t dec_pick;
   logic push_grant;
@@ -121,6 +136,7 @@ module hfps_cube_ring #(
   logic [2:0] dec_has_lo_q;
   logic [2:0] dec_has_hi_q;
   logic [15:0] dec_center_q[3];
+  logic [GapBits:0] dec_center_up_q[3];
   logic [GapBits-1:0] dec_gap_lo_q[3];
   logic [GapBits-1:0] dec_gap_hi_q[3];
   logic [GapBits-1:0] dec_min_q[3];
@@ -139,8 +155,7 @@ module hfps_cube_ring #(
       retired[t] = (marks_q[t] > dec_ring_q[t])
           && (retire_count_i[t] >= ring_end_q[t][dec_ring_q[t][RingSlotBits-1:0]]);
       want_decide[t] = (knn_state_q[t] == KnnRun) && (wait_state_q[t] == WaitDecide);
-      want_ring[t] = (knn_state_q[t] == KnnRun) && (push_ring_q[t] <= far_q[t])
-          && ((push_ring_q[t] - dec_ring_q[t]) <= ring_t'(LOOKAHEAD));
+      want_ring[t] = (knn_state_q[t] == KnnRun) && more_q[t] && window_q[t];
       want_final[t] = (knn_state_q[t] == KnnStop);
       want_push[t] = want_ring[t] || want_final[t];
     end
@@ -155,6 +170,8 @@ module hfps_cube_ring #(
       end
     end
   end
+
+  assign far_ring = ring_t'(max_of(max_of(far_axis_q[0], far_axis_q[1]), far_axis_q[2]));
 
   assign dec_start = (dec_state_q == DecIdle) && (|want_decide) && !flush_i;
 
@@ -184,6 +201,8 @@ module hfps_cube_ring #(
         marks_q[t] <= '0;
         dec_ring_q[t] <= '0;
         far_q[t] <= '0;
+        window_q[t] <= 1'b1;
+        more_q[t] <= 1'b1;
         dec_base_q[t] <= '0;
         settle_q[t] <= '0;
         for (int s = 0; s < RingSlots; s++) begin
@@ -196,10 +215,17 @@ module hfps_cube_ring #(
       end
     end else begin
       for (int t = 0; t < Queries; t++) begin
-        logic pushed;
-        logic decided;
+        logic  pushed;
+        logic  decided;
+        logic  stepped;
+        logic  started;
+        logic  reached;
+        ring_t ahead;
         pushed  = push_grant && (push_pick == qtag_t'(t));
         decided = (dec_state_q == DecCompare) && (dec_tag_q == qtag_t'(t));
+        stepped = 1'b0;
+        started = 1'b0;
+        reached = 1'b0;
 
         if (ring_done_valid_i && ring_done_tag_i == qtag_t'(t)) begin
           marks_q[t] <= marks_q[t] + ring_t'(1);
@@ -218,12 +244,14 @@ module hfps_cube_ring #(
               marks_q[t] <= '0;
               dec_ring_q[t] <= '0;
               dec_base_q[t] <= '0;
+              started = 1'b1;
             end
           end
           KnnStart: begin
             if (far_axis_valid_q && far_axis_tag_q == qtag_t'(t)) begin
               knn_state_q[t] <= KnnRun;
-              far_q[t] <= ring_t'(max_of(max_of(far_axis_q[0], far_axis_q[1]), far_axis_q[2]));
+              far_q[t] <= far_ring;
+              reached = 1'b1;
             end
           end
           KnnRun: begin
@@ -244,6 +272,7 @@ module hfps_cube_ring #(
               end
               default: begin
                 if (decided) begin
+                  stepped = 1'b1;
                   wait_state_q[t] <= WaitRetire;
                   dec_ring_q[t]   <= dec_ring_q[t] + ring_t'(1);
                   dec_base_q[t]   <= ring_end_q[t][dec_ring_q[t][RingSlotBits-1:0]];
@@ -266,6 +295,24 @@ module hfps_cube_ring #(
           end
           default: knn_state_q[t] <= KnnIdle;
         endcase
+
+        // push window and ring limit kept as flags, to keep the ring pointers off the push path
+        ahead = push_ring_q[t] - dec_ring_q[t];
+        if (started) begin
+          window_q[t] <= (ring_t'(1) <= ring_t'(LOOKAHEAD));
+          more_q[t]   <= (ring_t'(1) <= far_q[t]);
+        end else begin
+          if (pushed && !stepped) begin
+            window_q[t] <= (ahead + ring_t'(1) <= ring_t'(LOOKAHEAD));
+          end else if (stepped && !pushed) begin
+            window_q[t] <= (ahead - ring_t'(1) <= ring_t'(LOOKAHEAD));
+          end
+          if (reached) begin
+            more_q[t] <= (push_ring_q[t] <= far_ring);
+          end else if (pushed) begin
+            more_q[t] <= (push_ring_q[t] + ring_t'(1) <= far_q[t]);
+          end
+        end
       end
     end
   end
@@ -338,6 +385,7 @@ module hfps_cube_ring #(
           dec_hi_q[a] <= (AxisBits + 2)'(center_cube_i[dec_tag_q][a])
               + (AxisBits + 2)'(dec_ring) + (AxisBits + 2)'(1);
           dec_center_q[a] <= axis_of(center_i[dec_tag_q], a);
+          dec_center_up_q[a] <= (GapBits + 1)'(axis_of(center_i[dec_tag_q], a)) + 1'b1;
           dec_has_lo_q[a] <= (center_cube_i[dec_tag_q][a] > dec_ring);
           dec_has_hi_q[a] <= ((AxisBits + 1)'(center_cube_i[dec_tag_q][a])
               + (AxisBits + 1)'(dec_ring)) < (AxisBits + 1)'(grid_max_i[a]);
@@ -347,12 +395,12 @@ module hfps_cube_ring #(
         for (int a = 0; a < 3; a++) begin
           logic [GapBits:0] lo_edge;
           logic [GapBits:0] hi_edge;
+          logic [GapBits:0] center;
           lo_edge = (GapBits + 1)'(dec_lo_q[a]) << shift_i[a];
           hi_edge = (GapBits + 1)'(dec_hi_q[a]) << shift_i[a];
-          dec_gap_lo_q[a] <= dec_has_lo_q[a] ? GapBits'((GapBits + 1)'(dec_center_q[a])
-              + (GapBits + 1)'(1) - lo_edge) : '1;
-          dec_gap_hi_q[a] <= dec_has_hi_q[a] ? GapBits'(hi_edge - (GapBits + 1)'(dec_center_q[a]))
-              : '1;
+          center  = (GapBits + 1)'(dec_center_q[a]);
+          dec_gap_lo_q[a] <= dec_has_lo_q[a] ? split_sub(dec_center_up_q[a], lo_edge) : '1;
+          dec_gap_hi_q[a] <= dec_has_hi_q[a] ? split_sub(hi_edge, center) : '1;
         end
       end
       DecMinAxis: begin
@@ -389,6 +437,16 @@ module hfps_cube_ring #(
   assign busy_o = (dec_state_q != DecIdle);
 
 `ifndef SYNTHESIS
+  logic [Queries-1:0] window_check;
+  logic [Queries-1:0] more_check;
+
+  always_comb begin
+    for (int t = 0; t < Queries; t++) begin
+      window_check[t] = (push_ring_q[t] - dec_ring_q[t]) <= ring_t'(LOOKAHEAD);
+      more_check[t]   = push_ring_q[t] <= far_q[t];
+    end
+  end
+
   a_start_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
     start_valid_i |-> knn_state_q[start_tag_i] == KnnIdle);
@@ -400,6 +458,9 @@ module hfps_cube_ring #(
   assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
     push_grant && !want_final[push_pick] |->
       push_ring_q[push_pick] - dec_ring_q[push_pick] <= ring_t'(LOOKAHEAD));
+  a_window_flags :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    window_q == window_check && more_q == more_check);
   a_push_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
     push_valid_o && !push_ready_i |=> push_valid_o);
