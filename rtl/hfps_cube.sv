@@ -131,21 +131,22 @@ module hfps_cube #(
 
   // half-width R of the ball's box with R * R >= D, in eighths of the power of two above sqrt(D);
   // D <= s * s << e is taken on D >> e, which is below 64, and the bits shifted out
-  function automatic logic [ReachBits-1:0] reach_of(reach_prep_t prep, dist_t bound);
+  function automatic logic [ReachBits-1:0] reach_from(logic wide, logic [LengthBits-1:0] half,
+                                                      dist_t top, logic rest_zero);
     logic [ReachBits-1:0] reach;
-    dist_t top;
-    logic rest_zero;
-    reach = ReachBits'(1) << prep.half;
-    top = bound >> prep.scale;
-    rest_zero = (bound & prep.rest_mask) == '0;
-    if (prep.wide) begin
+    reach = ReachBits'(1) << half;
+    if (wide) begin
       for (int step = 7; step >= 4; step--) begin
         if (top < dist_t'(step * step) || (top == dist_t'(step * step) && rest_zero)) begin
-          reach = ReachBits'(step) << (prep.half - 3);
+          reach = ReachBits'(step) << (half - 3);
         end
       end
     end
     return reach;
+  endfunction
+
+  function automatic logic [ReachBits-1:0] reach_of(reach_prep_t prep, dist_t bound);
+    return reach_from(prep.wide, prep.half, bound >> prep.scale, (bound & prep.rest_mask) == '0);
   endfunction
 
   function automatic logic [15:0] axis_of(coord_t point, int axis);
@@ -184,7 +185,8 @@ module hfps_cube #(
   dist_t [Queries-1:0] test_bound_q;
   logic [Queries-1:0][ReachBits-1:0] reach_q;
   reach_prep_t [Queries-1:0] knn_prep_q;
-  dist_t [Queries-1:0] knn_bound_q;
+  dist_t [Queries-1:0] knn_top_q;
+  logic [Queries-1:0] knn_rest_zero_q;
   logic [Queries-1:0][ReachBits-1:0] knn_reach_q;
   logic [2:0] knn_age_q[Queries];
   logic [Queries-1:0] knn_clamp;
@@ -421,9 +423,17 @@ module hfps_cube #(
   // it follows the threshold by two cycles, so a new query's rings are not clamped until then
   always_ff @(posedge clk_i) begin
     for (int t = 0; t < Queries; t++) begin
-      knn_prep_q[t]  <= reach_prep(bit_length(test_bound_q[t]));
-      knn_bound_q[t] <= test_bound_q[t];
-      knn_reach_q[t] <= reach_of(knn_prep_q[t], knn_bound_q[t]);
+      reach_prep_t prep;
+      prep = reach_prep(bit_length(test_bound_q[t]));
+      knn_prep_q[t] <= prep;
+
+      // the wide shift goes with the prep, as the shift amount fans out too far for one stage
+      knn_top_q[t] <= test_bound_q[t] >> prep.scale;
+      knn_rest_zero_q[t] <= (test_bound_q[t] & prep.rest_mask) == '0;
+
+      knn_reach_q[t] <= reach_from(
+          knn_prep_q[t].wide, knn_prep_q[t].half, knn_top_q[t], knn_rest_zero_q[t]
+      );
     end
   end
 

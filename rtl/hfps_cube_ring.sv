@@ -89,7 +89,7 @@ module hfps_cube_ring #(
 
   // low bits of a - b in two halves, the upper half formed for both borrows, which halves the
   // carry chain
-  function automatic logic [GapBits-1:0] split_sub(logic [GapBits:0] a, logic [GapBits:0] b);
+  function automatic logic [GapBits-1:0] split_sub(logic [GapBits-1:0] a, logic [GapBits-1:0] b);
     logic [HalfBits:0] low;
     logic [GapBits-HalfBits-1:0] high;
     logic [GapBits-HalfBits-1:0] high_borrow;
@@ -136,7 +136,7 @@ module hfps_cube_ring #(
   logic [2:0] dec_has_lo_q;
   logic [2:0] dec_has_hi_q;
   logic [15:0] dec_center_q[3];
-  logic [GapBits:0] dec_center_up_q[3];
+  logic [GapBits-1:0] dec_center_up_q[3];
   logic [GapBits-1:0] dec_gap_lo_q[3];
   logic [GapBits-1:0] dec_gap_hi_q[3];
   logic [GapBits-1:0] dec_min_q[3];
@@ -385,7 +385,7 @@ module hfps_cube_ring #(
           dec_hi_q[a] <= (AxisBits + 2)'(center_cube_i[dec_tag_q][a])
               + (AxisBits + 2)'(dec_ring) + (AxisBits + 2)'(1);
           dec_center_q[a] <= axis_of(center_i[dec_tag_q], a);
-          dec_center_up_q[a] <= (GapBits + 1)'(axis_of(center_i[dec_tag_q], a)) + 1'b1;
+          dec_center_up_q[a] <= GapBits'(axis_of(center_i[dec_tag_q], a)) + 1'b1;
           dec_has_lo_q[a] <= (center_cube_i[dec_tag_q][a] > dec_ring);
           dec_has_hi_q[a] <= ((AxisBits + 1)'(center_cube_i[dec_tag_q][a])
               + (AxisBits + 1)'(dec_ring)) < (AxisBits + 1)'(grid_max_i[a]);
@@ -393,12 +393,12 @@ module hfps_cube_ring #(
       end
       DecGap: begin
         for (int a = 0; a < 3; a++) begin
-          logic [GapBits:0] lo_edge;
-          logic [GapBits:0] hi_edge;
-          logic [GapBits:0] center;
-          lo_edge = (GapBits + 1)'(dec_lo_q[a]) << shift_i[a];
-          hi_edge = (GapBits + 1)'(dec_hi_q[a]) << shift_i[a];
-          center  = (GapBits + 1)'(dec_center_q[a]);
+          logic [GapBits-1:0] lo_edge;
+          logic [GapBits-1:0] hi_edge;
+          logic [GapBits-1:0] center;
+          lo_edge = GapBits'(dec_lo_q[a]) << shift_i[a];
+          hi_edge = GapBits'(dec_hi_q[a]) << shift_i[a];
+          center  = GapBits'(dec_center_q[a]);
           dec_gap_lo_q[a] <= dec_has_lo_q[a] ? split_sub(dec_center_up_q[a], lo_edge) : '1;
           dec_gap_hi_q[a] <= dec_has_hi_q[a] ? split_sub(hi_edge, center) : '1;
         end
