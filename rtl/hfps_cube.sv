@@ -145,10 +145,6 @@ module hfps_cube #(
     return reach;
   endfunction
 
-  function automatic logic [ReachBits-1:0] reach_of(reach_prep_t prep, dist_t bound);
-    return reach_from(prep.wide, prep.half, bound >> prep.scale, (bound & prep.rest_mask) == '0);
-  endfunction
-
   function automatic logic [15:0] axis_of(coord_t point, int axis);
     case (axis)
       0: return 16'(point.x);
@@ -205,8 +201,11 @@ module hfps_cube #(
   logic [LengthBits-1:0] q1_length_q;
   logic q2_valid_q;
   qtag_t q2_tag_q;
-  dist_t q2_bound_q;
-  reach_prep_t q2_prep_q;
+  reach_prep_t q1_prep;
+  logic q2_wide_q;
+  logic [LengthBits-1:0] q2_half_q;
+  dist_t q2_top_q;
+  logic q2_rest_zero_q;
   cube_coord_t q1_cube;
   logic [CubeBits-1:0] q1_code;
   logic center_push;
@@ -349,17 +348,21 @@ module hfps_cube #(
       for (int a = 0; a < 3; a++) begin
         block_shift_q[a] <= 5'(block_bits_q[a]) + 5'(shift_q[a]);
       end
-      q2_bound_q <= q1_bound_q;
-      q2_prep_q <= reach_prep(q1_length_q);
+      q2_wide_q <= q1_prep.wide;
+      q2_half_q <= q1_prep.half;
+      q2_top_q <= q1_bound_q >> q1_prep.scale;
+      q2_rest_zero_q <= (q1_bound_q & q1_prep.rest_mask) == '0;
       center_cube_q[q1_tag_q] <= q1_cube;
       center_code_q[q1_tag_q] <= q1_code;
     end
 
     // the reach is ready a cycle after the job is queued, before the block unit reads it
     if (q2_valid_q) begin
-      reach_q[q2_tag_q] <= reach_of(q2_prep_q, q2_bound_q);
+      reach_q[q2_tag_q] <= reach_from(q2_wide_q, q2_half_q, q2_top_q, q2_rest_zero_q);
     end
   end
+
+  assign q1_prep = reach_prep(q1_length_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -427,7 +430,8 @@ module hfps_cube #(
       prep = reach_prep(bit_length(test_bound_q[t]));
       knn_prep_q[t] <= prep;
 
-      // the wide shift goes with the prep, as the shift amount fans out too far for one stage
+      // the wide shift goes with the prep, as the shift amount fans out too far to share a
+      // stage with the reach compare
       knn_top_q[t] <= test_bound_q[t] >> prep.scale;
       knn_rest_zero_q[t] <= (test_bound_q[t] & prep.rest_mask) == '0;
 
