@@ -131,17 +131,14 @@ module hfps_cube #(
 
   // half-width R of the ball's box with R * R >= D, in eighths of the power of two above sqrt(D);
   // D <= s * s << e is taken on D >> e, which is below 64, and the bits shifted out
-  function automatic logic [ReachBits-1:0] reach_of(reach_prep_t prep, dist_t bound);
+  function automatic logic [ReachBits-1:0] reach_from(logic wide, logic [LengthBits-1:0] half,
+                                                      dist_t top, logic rest_zero);
     logic [ReachBits-1:0] reach;
-    dist_t top;
-    logic rest_zero;
-    reach = ReachBits'(1) << prep.half;
-    top = bound >> prep.scale;
-    rest_zero = (bound & prep.rest_mask) == '0;
-    if (prep.wide) begin
+    reach = ReachBits'(1) << half;
+    if (wide) begin
       for (int step = 7; step >= 4; step--) begin
         if (top < dist_t'(step * step) || (top == dist_t'(step * step) && rest_zero)) begin
-          reach = ReachBits'(step) << (prep.half - 3);
+          reach = ReachBits'(step) << (half - 3);
         end
       end
     end
@@ -184,7 +181,8 @@ module hfps_cube #(
   dist_t [Queries-1:0] test_bound_q;
   logic [Queries-1:0][ReachBits-1:0] reach_q;
   reach_prep_t [Queries-1:0] knn_prep_q;
-  dist_t [Queries-1:0] knn_bound_q;
+  dist_t [Queries-1:0] knn_top_q;
+  logic [Queries-1:0] knn_rest_zero_q;
   logic [Queries-1:0][ReachBits-1:0] knn_reach_q;
   logic [2:0] knn_age_q[Queries];
   logic [Queries-1:0] knn_clamp;
@@ -203,8 +201,11 @@ module hfps_cube #(
   logic [LengthBits-1:0] q1_length_q;
   logic q2_valid_q;
   qtag_t q2_tag_q;
-  dist_t q2_bound_q;
-  reach_prep_t q2_prep_q;
+  reach_prep_t q1_prep;
+  logic q2_wide_q;
+  logic [LengthBits-1:0] q2_half_q;
+  dist_t q2_top_q;
+  logic q2_rest_zero_q;
   cube_coord_t q1_cube;
   logic [CubeBits-1:0] q1_code;
   logic center_push;
@@ -347,17 +348,21 @@ module hfps_cube #(
       for (int a = 0; a < 3; a++) begin
         block_shift_q[a] <= 5'(block_bits_q[a]) + 5'(shift_q[a]);
       end
-      q2_bound_q <= q1_bound_q;
-      q2_prep_q <= reach_prep(q1_length_q);
+      q2_wide_q <= q1_prep.wide;
+      q2_half_q <= q1_prep.half;
+      q2_top_q <= q1_bound_q >> q1_prep.scale;
+      q2_rest_zero_q <= (q1_bound_q & q1_prep.rest_mask) == '0;
       center_cube_q[q1_tag_q] <= q1_cube;
       center_code_q[q1_tag_q] <= q1_code;
     end
 
     // the reach is ready a cycle after the job is queued, before the block unit reads it
     if (q2_valid_q) begin
-      reach_q[q2_tag_q] <= reach_of(q2_prep_q, q2_bound_q);
+      reach_q[q2_tag_q] <= reach_from(q2_wide_q, q2_half_q, q2_top_q, q2_rest_zero_q);
     end
   end
+
+  assign q1_prep = reach_prep(q1_length_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -421,9 +426,18 @@ module hfps_cube #(
   // it follows the threshold by two cycles, so a new query's rings are not clamped until then
   always_ff @(posedge clk_i) begin
     for (int t = 0; t < Queries; t++) begin
-      knn_prep_q[t]  <= reach_prep(bit_length(test_bound_q[t]));
-      knn_bound_q[t] <= test_bound_q[t];
-      knn_reach_q[t] <= reach_of(knn_prep_q[t], knn_bound_q[t]);
+      reach_prep_t prep;
+      prep = reach_prep(bit_length(test_bound_q[t]));
+      knn_prep_q[t] <= prep;
+
+      // the wide shift goes with the prep, as the shift amount fans out too far to share a
+      // stage with the reach compare
+      knn_top_q[t] <= test_bound_q[t] >> prep.scale;
+      knn_rest_zero_q[t] <= (test_bound_q[t] & prep.rest_mask) == '0;
+
+      knn_reach_q[t] <= reach_from(
+          knn_prep_q[t].wide, knn_prep_q[t].half, knn_top_q[t], knn_rest_zero_q[t]
+      );
     end
   end
 
