@@ -112,7 +112,8 @@ module hfps_cube_bits #(
       end
     end
     low_index   = {group, bit_in_group};
-    word_single = $onehot(group_any) && $onehot(group_bits);
+    word_single = (group_any != '0) && ((group_any & (group_any - 8'd1)) == '0)
+                  && (group_bits != '0) && ((group_bits & (group_bits - 8'd1)) == '0);
 
     // the lowest bit is cleared within its byte, which avoids decoding the full index
     group_first = group_any & ~(group_any - 8'd1);
