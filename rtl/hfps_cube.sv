@@ -61,7 +61,7 @@ module hfps_cube #(
   localparam int unsigned KWidth = $clog2(CFG.k_max + 1);
   localparam int unsigned LengthBits = 6;
   localparam int unsigned ReachBits = 17;
-  localparam int unsigned RingLookahead = 1;
+  localparam int unsigned RingLookahead = 0;
 
   typedef logic [TagBits-1:0] qtag_t;
   typedef logic [2:0][AxisBits-1:0] cube_coord_t;
