@@ -95,7 +95,7 @@ Grouping rate
 
 Grouping keeps four queries in flight, one per tag (``Queries``). Every stage of the unit carries the tag, so while one query waits for its ring to retire, the jobs of the other three pass through the block stepper, the bit scan, the walk, the cache and the lanes. Two measures keep a kNN query from holding the walk behind its own ring latency:
 
-- Each tag enumerates one ring ahead of its stop test (``RingLookahead`` = 1). Ring r + 1 is queued as soon as ring r has been queued, and ring r + 2 only after the test of ring r has failed. When the test of ring r stops the query, ring r + 1 has already been requested and its candidates enter the selector, which cannot change the row because all of them lie beyond the K-th distance.
+- A tag may enumerate rings ahead of its stop test (``RingLookahead``, 0 in the shipped design). With a lookahead of one, ring r + 1 is queued as soon as ring r has been queued, and ring r + 2 only after the test of ring r has failed. When the test of ring r stops the query, ring r + 1 has already been requested and its candidates enter the selector, which cannot change the row because all of them lie beyond the K-th distance.
 - Once the tag has a published K-th distance d, a ring's box is cut to the box of a ball of bound d + 1, whose half-width is computed like a ball query's. Every cube cut away fails the cube test anyway, so the pages requested are the same, but the stepper no longer walks the blocks of a ring that lie far outside the neighbors. This matters most on flat cubes (the 6/6/5 split has cubes of 512 by 512 by 64), where the ring that settles the z distance spans tens of metres in x and y. The half-width follows the threshold two cycles late, which only widens the box, and a new query's rings are not cut during the first four cycles after its accept, so that no box is taken from the previous query of the tag.
 
 The table gives the grouping cycles per query (``PERF[2]`` over M) from the top-level testbench, with the DRAM model at 100 cycles of read latency and full speed, the street scene with scene seed 1 and K = 32. The misses are those of the whole job, sampling included. The rows with the ring cut were taken on builds that lacked some of the final timing registers, and rows marked with an asterisk on an earlier one still. The extra registers change little: the 4,096-point kNN run with one ring of lookahead gives 469 cycles per query and 47,309 misses on the final build, and the asterisked builds differed from the later ones by less than 2 % at that size.
@@ -119,7 +119,9 @@ The table gives the grouping cycles per query (``PERF[2]`` over M) from the top-
    no, 0, "16,384", "4,096", 6/6/5, ball (r = 256), 94, "96,253"
    yes, 1, "16,384", "4,096", 6/6/5, ball (r = 256), 86, "93,234"
 
-The first row is the unit as it was before both measures. Without the ring cut, lookahead makes grouping slower, which points at the stepper's walk over the blocks of wide rings, not at the ring latency, as the limit. With the cut, one ring of lookahead gains 22 % on the sparse frame and 5 % at 16,384 points on the 7/7/3 split, while it loses 6 % on the flat 6/6/5 cubes at 16,384 points, and a second ring costs more misses than it saves. One ring was kept because the street scene is sized on the 7/7/3 split. On that split the unit was already near this rate before (273 cycles), because its cubes are cubic and few rings are needed, and the deeper pipeline alone makes a ring round trip a few cycles longer, which is why the cut without lookahead is slower there.
+The first row is the unit as it was before both measures. Without the ring cut, lookahead makes grouping slower, which points at the stepper's walk over the blocks of wide rings, not at the ring latency, as the limit. With the cut, one ring of lookahead gains 22 % on the sparse frame and 5 % at 16,384 points on the 7/7/3 split, while it loses 6 % on the flat 6/6/5 cubes at 16,384 points, and a second ring costs more misses than it saves. On the 7/7/3 split the unit was already near this rate before (273 cycles), because its cubes are cubic and few rings are needed, and the deeper pipeline alone makes a ring round trip a few cycles longer, which is why the cut without lookahead is slower there at 16,384 points.
+
+The 120,000-point street scene decided the setting. With one ring of lookahead, kNN grouping of its 30,000 samples at K = 32 took 15,720,441 cycles and 1,364,324 cache misses, because the extra ring of every query on that dense scene fetches pages that hold no neighbor, against 8,663,804 cycles for the unit before both measures. Without lookahead and with the ring cut it took about 8.77 million cycles (``perf_group_knn_120k``), so the lookahead is set to 0. The shipped design therefore gains the cut's factor of three on the flat 6/6/5 cubes and keeps the rate of the street scene.
 
 The lanes' serializer takes one candidate slot a cycle, including slots that the threshold then drops. With one ring of lookahead at 16,384 points on the 6/6/5 split, 136,016 pages were requested in 1,894,392 grouping cycles, about 14 cycles a page, which suggests that the lanes rather than the ring latency set the pace there, and that the extra pages of the lookahead ring cost time even when they hold no neighbor.
 
