@@ -23,7 +23,7 @@ A row leaves the table only when it does not build or its line is gone, and each
      - the line was rewritten when the sequencer's cycle count moved to registered flags
      - 33
 
-Two survivors are waived, with their reasons in the table (rows 2 and 29): each changes a value that no output can observe. Rows 17, 18 and 32 survive every test of their unit and are proved equivalent. Each moves a loop bound one step past the end of a vector, so the extra iteration sets a bit that does not exist (17), resets the state of a tag that does not exist (32) or tests a bit that does not exist, which is false in a condition (18).
+Two survivors are waived, with their reasons in the table (rows 2 and 29): each changes a value that no output can observe. Rows 17, 18 and 32 survive every test of their unit and are proved equivalent. Each moves a loop bound one step past the end of a vector, so the extra iteration sets a bit that does not exist (17), reads or writes the flags of a tag that does not exist (32) or tests a bit that does not exist, which is false in a condition (18). Row 14 names ``pcache_random_s7``, because ``pcache_random`` no longer catches it once the cache lookup was split in two stages.
 
 Equivalence proofs
 ------------------

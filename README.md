@@ -35,8 +35,9 @@ Haslemere-FPS is an exact farthest-point-sampling and neighbor-grouping engine f
 - Exact FPS over quantized 15/15/11-bit coordinates with exact 32-bit squared distances, ties to the lowest input index.
 - fp32 records scaled by a power of two with round-to-nearest-even, or int16 records, with an integer origin, crop and NaN drop counts.
 - Morton cubes with a run-time split, 16-point pages with bounding boxes, a 64-page cache with 16 miss registers, and a four-level max hierarchy refreshed only where distances changed.
-- Ball-query and kNN grouping with K up to 64 through a systolic selector per query.
+- Ball-query and kNN grouping with K up to 64 through a systolic selector per query, with four queries in flight and kNN rings cut to the published K-th distance.
 - Descriptor and completion rings, a level interrupt, an abort register, checkpoints with a debug window, and performance counters.
+- Bus errors, overflows and aborts end the job with a status after an exact drain: every memory client reports itself empty and the memory port has nothing outstanding before the next job starts.
 - Per-unit clock gating and an AMBA Q-Channel.
 
 The specification of everything visible at the ports is in `doc/interface.rst`, the unit design in `doc/design.rst`, the review findings and their tests in `doc/design_review.rst`, and the verification plan in `doc/verification.rst`. The C register header is `sw/hfps_regs.h`.
@@ -49,7 +50,7 @@ The test command, which CI runs through `.ci/run`, is:
 make ci
 ```
 
-It runs `make lint` (Verilator `-Wall` and slang `-Werror` on the default and 16K configurations), `make test` (the C model's cross-check against SciPy, every unit test, the formal properties as concurrent assertions under random traffic, and the top-level tests in the simulator), `make elab` (synthesis elaboration that refuses latches, combinational loops and undriven or multiply driven nets), `make formal` (SymbiYosys proofs at reduced sizes, `doc/formal.rst`) and `make mutants` (the mutant table, `doc/mutants.rst`). Outside CI, `make coverage` measures line and branch coverage with Verilator (`doc/coverage.rst`), `make perf` and `make long` run the large scenes, and `make model` runs the Murphi models of the page cache protocol (`doc/protocol_models.rst`). The tools that run each step, and their versions, are listed in `tools/README.rst`.
+It runs `make lint` (Verilator `-Wall` and slang `-Werror` on the default and 16K configurations), `make test` (the C model's cross-check against SciPy, every unit test, the formal properties as concurrent assertions under random traffic, and the top-level tests in the simulator, `perf_16k` among them), `make elab` (synthesis elaboration that refuses latches, combinational loops and undriven or multiply driven nets), `make formal` (SymbiYosys proofs at reduced sizes, `doc/formal.rst`), `make mutants` (the mutant table, `doc/mutants.rst`) and `make coverage` (line and branch coverage with Verilator and the cover points of the test plan, `doc/coverage.rst`). Outside CI, `make perf` and `make long` run the large scenes, `make model` runs the Murphi models of the page cache protocol (`doc/protocol_models.rst`), and the implementation targets below run synthesis, layout, the equivalence check and the netlist simulation. The tools that run each step, and their versions, are listed in `tools/README.rst`.
 
 ## Measured results
 
