@@ -34,6 +34,11 @@ export CORE_ASPECT_RATIO ?= 1
 export PLACE_DENSITY ?= 0.60
 export TNS_END_PERCENT = 100
 
+# Hold is repaired to 15 ps rather than 0, because the builder, with its clock
+# tree deep behind the macro columns, ended 0.4 ps short at the fast corner
+# once the routed layout was extracted.
+export HOLD_SLACK_MARGIN = 15
+
 # Some blocks have more port bits than a small die holds at every second
 # track, so pins may take every track.
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
