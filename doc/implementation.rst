@@ -83,107 +83,68 @@ Measured by ``make synth``. Area is in square micrometers and includes the SRAM 
 .. csv-table:: Synthesis, default configuration
    :header: block, cells, registers, area, estimated slack, worst path slack, late endpoints, seconds
 
-   ``hfps_top``, "591,080", "149,231", "522,518", -323, -657, "29,526", 175
-   ``hfps_regs``, "5,698", "1,397", 893, 0, -1, 1, 2
-   ``hfps_pwr``, "2,500", 501, 345, 7, -126, 59, 0
-   ``hfps_mport``, "27,530", "7,237", "4,060", 45, 1, 0, 4
-   ``hfps_ingest``, "6,699", "1,738", "2,126", 17, -100, 8, 2
-   ``hfps_build``, "32,713", "6,925", "339,469", 18, -458, 460, 22
-   ``hfps_cube``, "40,476", "6,901", "5,478", 1, -127, 613, 10
-   ``hfps_pcache``, "45,117", "10,070", "11,905", -163, -179, "1,502", 31
-   ``hfps_dist``, "84,271", "23,443", "13,347", 12, -63, 54, 16
-   ``hfps_max``, "230,126", "62,159", "125,534", 34, -23, 48, 43
-   ``hfps_topk``, "103,174", "25,997", "16,084", 1, -78, 579, 15
-   ``hfps_seq``, "5,691", "1,541", 942, 9, -136, 59, 1
-   ``hfps_out``, "9,128", "2,500", "2,325", 8, -130, 168, 3
+   ``hfps_top``, "618,103", "155,633", "526,476", 36, -42, 29, 736
+   ``hfps_regs``, "5,724", "1,413", 900, 18, 37, 0, 7
+   ``hfps_pwr``, "2,553", 522, 352, 114, 62, 0, 2
+   ``hfps_mport``, "27,948", "7,242", "4,111", 12, 86, 0, 18
+   ``hfps_ingest``, "6,694", "1,767", "2,133", 51, 136, 0, 5
+   ``hfps_build``, "34,929", "7,717", "339,908", 31, 50, 0, 25
+   ``hfps_cube``, "43,689", "9,876", "6,434", 6, 60, 0, 24
+   ``hfps_pcache``, "47,292", "11,042", "12,270", 10, 5, 0, 24
+   ``hfps_dist``, "87,582", "24,304", "13,788", 8, 73, 0, 38
+   ``hfps_max``, "234,533", "62,195", "125,979", 14, 103, 0, 72
+   ``hfps_topk``, "111,510", "26,009", "17,129", 176, 197, 0, 20
+   ``hfps_seq``, "6,254", "1,742", "1,050", 100, 12, 0, 2
+   ``hfps_out``, "9,496", "2,547", "2,347", 5, 44, 0, 2
 
 .. csv-table:: Synthesis, default configuration, units inside the top
    :header: unit, cells, area
 
-   ``hfps_build``, "31,702", "339,421"
-   ``hfps_cube``, "41,320", "5,601"
-   ``hfps_dist``, "83,908", "13,337"
-   ``hfps_ingest``, "6,595", "2,118"
-   ``hfps_max``, "230,870", "125,532"
-   ``hfps_mport``, "24,403", "3,639"
-   ``hfps_out``, "8,961", "2,278"
-   ``hfps_pcache``, "49,055", "12,392"
-   ``hfps_pwr``, "2,697", 372
-   ``hfps_regs``, "5,628", 880
-   ``hfps_seq``, "5,307", 880
-   ``hfps_topk``, "100,530", "16,055"
+   ``hfps_build``, "35,445", "339,972"
+   ``hfps_cube``, "46,980", "6,778"
+   ``hfps_dist``, "86,506", "13,817"
+   ``hfps_ingest``, "6,683", "2,132"
+   ``hfps_max``, "234,456", "126,009"
+   ``hfps_mport``, "26,749", "3,923"
+   ``hfps_out``, "9,203", "2,294"
+   ``hfps_pcache``, "46,853", "12,251"
+   ``hfps_pwr``, "2,631", 370
+   ``hfps_regs``, "5,688", 886
+   ``hfps_seq``, "5,905", 984
+   ``hfps_topk``, "110,912", "17,051"
 
-The whole design misses the clock by 323 ps in the estimate, which is past the point where synthesis gives up the given clock. The path behind the miss starts at the read pointer of the request FIFO in ``hfps_pcache`` (``u_req_fifo.rd_ptr_q``) and runs through the tag lookup into the write-back and line state (``u_wb.wait_q``, ``line_pin_q``). ``hfps_pcache`` alone misses by 163 ps on the same start point. Every other unit meets its estimate when synthesized alone.
+Every unit synthesized alone meets the clock, in the estimate and path by path, with no late endpoint at its ports either. The whole design meets the clock in the estimate (+36 ps), so synthesis keeps the given clock and the path-by-path list is meaningful. It leaves 29 late endpoints, all inside one unit each:
 
-The late register-to-register paths of the units synthesized alone, and the paths between units that only the whole design shows, are these. Slack is the path-by-path figure, in picoseconds.
+.. csv-table:: Late paths of the whole design, default configuration
+   :header: unit, from, to, slack, endpoints
 
-.. csv-table:: Late paths, default configuration
-   :header: unit, from, to, slack, endpoints, run
+   ``hfps_pwr``, ``phase_build_q``, ``perf_q`` (the top bit of a 32-bit counter), -42, 1
+   ``hfps_pcache``, ``u_wb.valid_q``, "``u_mshr.sel_base_q``, ``u_mshr.sel_offset_q``", -37, 28
 
-   ``hfps_pcache``, ``u_req_fifo.rd_ptr_q``, "``waiter_ready_q``, ``line_pin_q``, ``u_wb.wait_q``, ``waiter_q``", -179, "1,357", unit
-   ``hfps_pcache``, ``line_pin_q``, "``u_wb.wait_q``, ``line_copying_q``", -92, 26, unit
-   ``hfps_pcache``, ``ret_q``, ``d_meta_q``, -89, 14, unit
-   ``hfps_pcache``, ``u_wb.buf_head_q``, ``u_wb.aw_q``, -51, 4, unit
-   ``hfps_pcache``, ``u_mshr.sel_dist_q``, ``u_mshr.req_q``, -46, 6, unit
-   ``hfps_build``, ``u_write.coord_aw_q``, ``u_write.aw_addr_q``, -140, 16, unit
-   ``hfps_build``, ``u_write.u_dist.rd_ptr_q``, ``u_write.aw_addr_q``, -110, 1, unit
-   ``hfps_topk``, ``held_key_q``, "``pass_key_q``, ``held_key_q``, ``held_valid_q``", -78, 579, unit
-   ``hfps_cube``, ``u_ring.dec_min_q``, ``u_ring.dec_high_part_q``, -69, 3, unit
-   ``hfps_cube``, ``square_q`` of the three distance tests, "``sum_q``, ``rest_q``", -46, 13, unit
-   ``hfps_cube``, ``q1_tag_q``, ``reach_q``, -16, 8, unit
-   ``hfps_cube``, ``u_block.bx_job_q``, ``u_block.st_bypass_q``, -9, 1, unit
-   ``hfps_dist``, ``square_q``, ``sum_q``, -63, 16, unit
-   ``hfps_dist``, ``sum_q``, ``dist_q``, -42, 37, unit
-   ``hfps_ingest``, ``burst_q``, ``next_addr_q``, -31, 2, unit
-   ``hfps_max``, ``u_level0.quarter_q``, ``u_level0.pair_q``, -23, 42, unit
-   ``hfps_max``, ``u_level0.keys_q``, ``u_level0.half_q``, -9, 6, unit
-   ``hfps_regs``, ``cring_prod_q``, ``u_fetch.state_q``, -1, 1, unit
-   ``hfps_seq`` to ``hfps_pwr``, ``state_q``, ``perf_q``, -324, 120, whole
-   ``hfps_seq`` to ``hfps_topk``, ``state_q``, "``pass_key_q``, ``held_key_q``", -176, 88, whole
-   ``hfps_seq`` to ``hfps_build``, ``job_q``, ``u_morton.select_z_q``, -145, 126, whole
-   ``hfps_seq`` to ``hfps_out``, ``state_q``, ``beat_q``, -121, 169, whole
+Both paths meet in the unit synthesized alone, and the whole design's path-by-path figures take wire loads from the area of the whole die, which is pessimistic for paths that stay inside one unit. They are still listed as misses (``clock-full`` in ``doc/known_issues.txt``), because they were not closed in the two rounds of RTL changes made for this clock.
 
-The paths between units come from the whole design, whose clock was given up, so their slack is a bound that will improve once the cache's lookup path is fixed. The units synthesized alone also show late paths from their own input ports (``cmd_i`` of ``hfps_build`` by 458 ps, ``wr_pending_i`` of ``hfps_seq``, ``discard_i`` of ``hfps_out`` and ``hfps_cube``, ``phase_i`` of ``hfps_pwr``, ``thresh_i`` of ``hfps_cube``, ``cmd_i`` of ``hfps_ingest``, all by 100 to 140 ps). These count the full 500 ps port budget and no clock tree. In the whole design the command path of ``hfps_build`` and the phase path of ``hfps_pwr`` are still late, as the table shows, while the others meet.
+The first round registered the sequencer's commands and phase towards the other units, split the cache lookup into a registered tag match and an action stage, decoded the builder's split once per job, pipelined the address adds of the builder, the ingest unit and the cache, split the distance sums and the max tree's compares into chunks, and moved the cube unit's ring decode, reach and distance sums a stage earlier. It took the whole design from -323 ps in the estimate (clock given up, 29,526 late endpoints) to +18 ps with 420 late endpoints. The second round registered the cache victim one-hot, searched the memory port's free write entry from registers, cut the lane multiplies into 5-bit products within their two stages, and moved the cube unit's ring window and stop test off the ring register, which left the 29 endpoints above. Note that unrelated edits move individual paths of this synthesis by up to about 100 ps, so a unit that meets by a few picoseconds (``hfps_pcache`` by 5 ps) can miss in another run.
 
 Results, 16K-point configuration
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Measured by ``make synth-16k``, which is also the first step of ``make pnr``.
+Each unit was synthesized with the 16K-point tables as the first step of its ``make pnr`` run. The whole design was not synthesized again at this size after the changes above.
 
 .. csv-table:: Synthesis, 16K-point configuration
-   :header: block, cells, registers, area, estimated slack, worst path slack, late endpoints, seconds
+   :header: block, cells, registers, area, estimated slack, worst path slack, late endpoints
 
-   ``hfps_top``, "399,505", "99,631", "121,030", -104, -400, "22,772", 424
-   ``hfps_regs``, "5,688", "1,397", 892, 22, 14, 0, 3
-   ``hfps_pwr``, "2,496", 501, 348, 15, -131, 59, 1
-   ``hfps_mport``, "27,530", "7,237", "4,060", 45, 1, 0, 8
-   ``hfps_ingest``, "6,699", "1,738", "2,126", 17, -100, 8, 3
-   ``hfps_build``, "26,997", "6,622", "45,777", 2, -269, 342, 25
-   ``hfps_cube``, "36,024", "6,616", "5,046", 33, -88, 41, 15
-   ``hfps_pcache``, "43,346", "9,752", "11,651", -195, -282, "1,894", 28
-   ``hfps_dist``, "84,300", "23,407", "13,348", 28, -126, 17, 26
-   ``hfps_max``, "48,141", "12,643", "18,211", 5, 34, 0, 15
-   ``hfps_topk``, "103,174", "25,997", "16,084", 1, -78, 579, 27
-   ``hfps_seq``, "5,541", "1,517", 921, 41, -113, 39, 1
-   ``hfps_out``, "9,128", "2,500", "2,325", 8, -130, 168, 5
-
-.. csv-table:: Synthesis, 16K-point configuration, units inside the top
-   :header: unit, cells, area
-
-   ``hfps_build``, "26,385", "45,753"
-   ``hfps_cube``, "37,677", "5,152"
-   ``hfps_dist``, "84,099", "13,315"
-   ``hfps_ingest``, "6,789", "2,118"
-   ``hfps_max``, "51,593", "18,732"
-   ``hfps_mport``, "24,320", "3,619"
-   ``hfps_out``, "8,930", "2,275"
-   ``hfps_pcache``, "45,542", "11,893"
-   ``hfps_pwr``, "2,737", 374
-   ``hfps_regs``, "5,642", 875
-   ``hfps_seq``, "5,163", 859
-   ``hfps_topk``, "100,511", "16,051"
-
-At 16K points the whole design misses its estimate by 104 ps, which leaves the clock in force, and the worst paths are again those of the cache lookup (``line_pin_q`` and ``u_req_fifo.rd_ptr_q`` into ``u_wb.wait_q`` and the line state).
+   ``hfps_regs``, "5,727", "1,413", 900, 53, 72, 0
+   ``hfps_pwr``, "2,553", 522, 352, 114, 62, 0
+   ``hfps_mport``, "27,948", "7,242", "4,111", 12, 86, 0
+   ``hfps_ingest``, "6,694", "1,767", "2,133", 51, 136, 0
+   ``hfps_build``, "29,528", "7,380", "46,228", 55, 118, 0
+   ``hfps_cube``, "42,670", "9,516", "6,213", 29, 68, 0
+   ``hfps_pcache``, "45,324", "10,622", "12,005", 15, 33, 0
+   ``hfps_dist``, "87,313", "24,268", "13,773", 1, 94, 0
+   ``hfps_max``, "50,850", "12,673", "18,560", 3, 43, 0
+   ``hfps_topk``, "111,510", "26,009", "17,129", 176, 197, 0
+   ``hfps_seq``, "6,074", "1,706", "1,025", 146, 103, 0
+   ``hfps_out``, "9,496", "2,547", "2,347", 5, 44, 0
 
 Layout
 ------
@@ -208,6 +169,9 @@ Layout
    * - ``MACRO_PLACE_HALO``
      - 2 2
      - keeps the macros close to their logic
+   * - ``MACRO_ROWS_HALO_X``
+     - 6
+     - rows end 6 um short of both sides of a macro, so that the router reaches the pins on the left edge of a column
    * - ``MACRO_PLACEMENT_TCL``
      - ``syn/macro_place.tcl``
      - see below
@@ -223,6 +187,9 @@ Layout
    * - ``TNS_END_PERCENT``
      - 100
      - every failing endpoint is repaired, not only the worst
+   * - ``HOLD_SLACK_MARGIN``
+     - 15
+     - hold is repaired to 15 ps, because ``hfps_build`` ended 0.4 ps short of hold at the fast corner after extraction when repaired to 0
    * - ``PRE_FLOORPLAN_TCL``, ``PRE_MACRO_PLACE_TCL``, ``PRE_GLOBAL_PLACE_TCL``
      - ``syn/data_pins_only.tcl``
      - see below
@@ -239,24 +206,22 @@ A unit passes when every net is routed, the router reports no DRC violation, set
 .. csv-table:: Layout, 16K-point configuration (slack in ps)
    :header: block, cells, setup WC, hold WC, setup BC, hold BC, router violations, unrouted nets, equivalence, minutes
 
-   ``hfps_regs``, "8,581", 289.5, 21.9, 561.9, 15.4, 0, 0, proved, 2
-   ``hfps_pwr``, "3,320", 152.4, 28.8, 512.2, 21.0, 0, 0, proved, 2
-   ``hfps_mport``, "34,642", 246.9, 57.6, 434.9, 17.6, 0, 0, proved, 3
-   ``hfps_ingest``, "10,047", 29.6, 43.1, 576.5, 12.3, 0, 0, proved, 2
-   ``hfps_build``, "26,997", , , , , 6, , proved, 
-   ``hfps_cube``, "39,284", 73.5, 35.1, 386.6, 17.3, 0, 0, proved, 4
-   ``hfps_pcache``, "62,167", -240.0, 59.9, 408.2, 16.4, 0, 0, proved, 5
-   ``hfps_dist``, "104,453", 94.9, 44.6, 551.8, 11.2, 0, 0, proved, 9
-   ``hfps_max``, "54,488", 126.6, 56.2, 408.3, 18.9, 0, 0, proved, 7
-   ``hfps_topk``, "109,458", 131.3, 72.7, 569.2, 23.8, 0, 0, proved, 5
-   ``hfps_seq``, "9,024", 216.0, 22.6, 707.9, 13.7, 0, 0, proved, 2
-   ``hfps_out``, "15,039", 145.3, 51.5, 429.7, 23.2, 0, 0, proved, 2
+   ``hfps_regs``, "8,620", 342.9, 21.3, 556.8, 15.4, 0, 0, proved, 9
+   ``hfps_pwr``, "3,291", 252.5, 26.6, 524.0, 20.4, 0, 0, proved, 12
+   ``hfps_mport``, "34,993", 147.4, 61.2, 392.9, 23.8, 0, 0, proved, 4
+   ``hfps_ingest``, "9,763", 443.6, 29.4, 560.0, 15.3, 0, 0, proved, 8
+   ``hfps_build``, "48,123", 48.9, 37.5, 364.2, 14.6, 0, 0, proved, 17
+   ``hfps_cube``, "47,591", 101.7, 44.9, 517.0, 11.3, 0, 0, proved, 14
+   ``hfps_pcache``, "62,697", 145.6, 61.7, 400.7, 15.2, 0, 0, proved, 16
+   ``hfps_dist``, "107,041", 281.7, 46.0, 539.9, 12.1, 0, 0, proved, 17
+   ``hfps_max``, "57,431", 202.4, 58.8, 418.0, 8.3, 0, 0, proved, 31
+   ``hfps_topk``, "117,522", 180.2, 72.7, 570.5, 26.3, 0, 0, proved, 51
+   ``hfps_seq``, "9,691", 318.7, 24.1, 815.7, 14.0, 0, 0, proved, 2
+   ``hfps_out``, "12,907", 287.5, 24.8, 481.3, 10.9, 0, 0, proved, 11
 
-The table was measured by ``make pnr``, and the equivalence column by the same script's last step. Cells count the instances after layout, macros, buffers and hold cells included, and the slack is that of the extracted layout. ``hfps_build`` kept 6 router violations at the pin edge of two ``fakeregfile_128x64`` macros of the page table, so the flow stopped at the extraction of the final report and its slack was not measured. The row gives its synthesized cell count, and its routed netlist was proved equal to the RTL by ``make eqcheck``.
+The table was measured by ``tools/pnr.sh``, the script behind ``make pnr``, run on groups of units side by side on the final RTL of each unit, and the equivalence column by the same script's last step. Cells count the instances after layout, macros, buffers and hold cells included, and the slack is that of the extracted layout. The minutes are those of a shared, heavily loaded machine. ``HOLD_SLACK_MARGIN`` was added for ``hfps_build`` after the other units had been laid out, so only the ``hfps_build`` row was taken with it. The setting only raises the target of the hold repair, so the other rows, all of which meet hold at both corners, would not get worse hold from it, but they were not run again with it. Every unit meets every criterion.
 
-``hfps_pcache`` misses setup at the slow corner by 240 ps on the path from the read pointer of its request FIFO through the tag lookup to the ``miss_o`` and ``hit_o`` outputs, which carry the full 500 ps output budget. Its register-to-register paths meet. Every other unit meets every criterion.
-
-A second layout of ``hfps_build`` with ``MACRO_ROWS_HALO_X`` raised from 2 to 6 um routed without violations, but its clock tree grew to about 450 ps, and the paths from ``cmd_i`` to ``u_morton.select_*_q`` then missed setup by 85 ps and hold by 187 ps at the slow corner, so the setting was not kept.
+The builder's earlier routing violations at the page-table macros are gone with ``MACRO_ROWS_HALO_X`` at 6 um. The larger clock tree that the wider halo brings no longer costs setup, because the split is decoded once per job into registered selects and the debug request is registered as it reaches the tables. A placement blockage on the pin side of the macros alone was tried and failed the detailed placement check, because it covered the fixed end caps of the rows.
 
 Equivalence
 -----------
@@ -271,7 +236,8 @@ These steps have not run, and no figure in this manual stands for them:
 * Layout of the whole block. At 16K points it has about 400,000 cells, so only the units are laid out, and the paths between units are timed by synthesis alone.
 * Layout of the full-size configuration, which is only synthesized.
 * Scan mode. ``test_en_i`` is held low in every timing run.
-* Simulation of the synthesized netlist and its start from unknown values.
+* Simulation of the routed netlists, and of any netlist with timing. ``make gate`` simulates the synthesized full-size netlist with zero delay (``doc/verification.rst``, Gate-level simulation).
+* Synthesis of the whole design with the 16K-point tables after the timing changes, whose units were only synthesized one by one.
 * A design rule check of the merged GDS beyond the router's own checks, since the platform has no sign-off deck.
 
 In the fast-corner libraries the ``XOR2`` and ``XNOR2`` cells lack the timing arc from input A, which the timer passes by with a warning, so hold at the fast corner is not checked through that arc.

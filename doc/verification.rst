@@ -374,7 +374,7 @@ A point whose label is missing from the build is reported as missed with the rea
 Performance targets
 -------------------
 
-``perf_16k`` runs in the continuous-integration list and ``perf_street_120k`` in ``dv/tb/perf.list``, both with the memory at full speed. ``perf_16k`` takes 1,079,168 cycles, as long as the longest tests already in that list, and ran in 161 seconds on a loaded machine. The 120,000-point run takes about 7.8 million cycles, so it stays outside. The testbench measures cycles from the doorbell to the completion record's response and bytes read from the two page regions at the memory port, and compares them with the block's counters.
+``perf_16k`` runs in the continuous-integration list and ``perf_street_120k`` in ``dv/tb/perf.list``, both with the memory at full speed. ``perf_16k`` takes about 1.1 million cycles, as long as the longest tests already in that list, and ran in 161 seconds on a loaded machine. The 120,000-point run takes about 7.9 million cycles, so it stays outside. The testbench measures cycles from the doorbell to the completion record's response and bytes read from the two page regions at the memory port, and compares them with the block's counters.
 
 .. list-table::
    :header-rows: 1
@@ -414,7 +414,7 @@ Distance evaluations cannot be seen at the ports, so that figure is the block's 
 Results
 -------
 
-The results below were obtained with the simulator on the RTL of the revision that added this section. Every test of the three lists passed.
+The performance targets below were measured by ``make perf`` (``perf_street_120k``) and ``make test`` (``perf_16k``) on the final RTL, after the timing changes. The long-list and continuous-integration figures further down are from the runs of the revisions that added them, and every test of the continuous-integration list passed again on the final RTL.
 
 .. list-table:: Performance targets
    :header-rows: 1
@@ -424,12 +424,12 @@ The results below were obtained with the simulator on the RTL of the revision th
      - measured
      - limit
    * - 120,000 to 30,000 samples
-     - cycles, doorbell to completion record (build 148,796, sampling 7,655,576)
-     - 7,804,505
+     - cycles, doorbell to completion record (build 148,285, sampling 7,777,207)
+     - 7,925,627
      - 9,000,000
    * - 120,000 to 30,000 samples
      - bytes read in the sampling loop
-     - 78,885,504 (0.18 % of 12NM)
+     - 78,641,664 (0.18 % of 12NM)
      - 1,296,000,000
    * - 120,000 to 30,000 samples
      - distance evaluations
@@ -437,11 +437,11 @@ The results below were obtained with the simulator on the RTL of the revision th
      - 144,000,000
    * - 16,384 to 4,096 samples
      - cycles, doorbell to completion record
-     - 1,079,088
+     - 1,105,401
      -
    * - 16,384 to 4,096 samples
      - bytes read in the sampling loop (port and counter agree)
-     - 10,558,080 (1.31 % of 12NM)
+     - 10,526,592 (1.31 % of 12NM)
      - 24,159,191
    * - 16,384 to 4,096 samples
      - distance evaluations
@@ -683,69 +683,38 @@ The grouping tests and runs below were run on the RTL of the revision that added
      - passed
      - 718,011
 
-In every grouping run the sample list and the group table equal the model's. Cycles are counted from the end of the sampling phase to the completion record, and the phase counters and read counters were within the bounds seen at the ports in every run. The sampling phase took 7,655,576 cycles on 120,000 points and 1,054,546 on 16,384.
+In every grouping run the sample list and the group table equal the model's. Cycles are counted from the end of the sampling phase to the completion record, and the phase counters and read counters were within the bounds seen at the ports in every run. The table gives the runs of ``make perf`` on the final design, in which kNN looks no ring ahead and cuts its rings to the box of the K-th distance. The sampling phase took 7,777,207 cycles on 120,000 points and 1,080,886 on 16,384.
 
-.. list-table:: Grouping runs, K = 32, 7/7/3
+.. list-table:: Grouping runs, K = 32, 7/7/3, final design
    :header-rows: 1
 
    * - run
      - grouping cycles
      - cycles per query
      - bytes read in grouping (counter and port)
-     - limit
-   * - 120,000 to 30,000, ball query (r² = 9,307, median 32 points)
-     - 3,405,967
-     - 113.5
-     - 51,267,200
+     - goal
+   * - ``perf_group_ball_120k``, 120,000 to 30,000, ball query (r² = 9,307, median 32 points)
+     - 3,400,495
+     - 113.3
+     - 50,568,576
      - 9,000,000
-   * - 120,000 to 30,000, kNN
-     - 8,663,804
-     - 288.8
-     - 61,611,904
+   * - ``perf_group_knn_120k``, 120,000 to 30,000, kNN
+     - 8,770,791
+     - 292.4
+     - 60,104,192
      - 9,000,000
-   * - 16,384 to 4,096, ball query (r² = 93,645, median 32 points)
-     - 401,864
-     - 98.1
-     - 5,293,568
+   * - ``perf_group_ball_16k``, 16,384 to 4,096, ball query (r² = 93,645, median 32 points)
+     - 406,884
+     - 99.3
+     - 5,202,560
      -
-   * - 16,384 to 4,096, kNN
-     - 1,115,248
-     - 272.3
-     - 8,437,760
+   * - ``perf_group_knn_16k``, 16,384 to 4,096, kNN
+     - 1,159,775
+     - 283.1
+     - 8,178,944
      -
 
-The same runs were repeated after the cube unit's changes were merged, in which each kNN query enumerates the next ring before the stop test of the current one and cuts rings to the box of the K-th distance. The tables still equal the model's, but kNN grouping of the 120,000-point scene reads twice the bytes and misses the limit. Sampling also takes 107,490 more cycles on 120,000 points (7,763,066) and 21,552 more on 16,384 (1,076,098).
-
-.. list-table:: Grouping runs with the cube unit's kNN look-ahead, K = 32, 7/7/3
-   :header-rows: 1
-
-   * - run
-     - grouping cycles
-     - cycles per query
-     - bytes read in grouping (counter and port)
-     - result
-   * - 120,000 to 30,000, ball query
-     - 3,422,639
-     - 114.1
-     - 51,274,112
-     - passed
-   * - 120,000 to 30,000, kNN
-     - 15,720,441
-     - 524.0
-     - 121,050,240
-     - failed, over 9,000,000
-   * - 16,384 to 4,096, ball query
-     - 404,294
-     - 98.7
-     - 5,297,536
-     - passed
-   * - 16,384 to 4,096, kNN
-     - 1,094,316
-     - 267.2
-     - 11,911,168
-     - passed
-
-The five grouping tests also passed with these changes.
+Before the grouping changes the same runs took 3,405,967, 8,663,804, 401,864 and 1,115,248 grouping cycles. With one ring of kNN lookahead, which was tried and left off, kNN grouping of the 120,000-point scene took 15,720,441 cycles and read 121,050,240 bytes, over the goal, while the other three runs changed by less than 3 %. The sampling phase is about 120,000 cycles longer than before the timing changes (7,655,576 cycles), because the registered controls add cycles to every iteration.
 
 Gate-level simulation
 ---------------------
