@@ -744,7 +744,7 @@ Gate-level simulation
 
 The testbenches refer to no signal inside the design, so the gate build needs no define of its own. Two checks of the RTL runs are absent. The concurrent assertions inside the design are not in the netlist, because synthesis drops them. ``idle_toggle`` selects instances by name, so it is not run on the netlist.
 
-.. list-table:: Results on the netlist of the revision that added this section
+.. list-table:: Results of ``make gate`` on the netlist of the final RTL
    :header-rows: 1
 
    * - test
@@ -753,51 +753,29 @@ The testbenches refer to no signal inside the design, so the gate build needs no
      - run time
    * - ``gate_reset``
      - passed
-     - 65
-     - 10 s
+     - 63
+     - 8 s
    * - ``gate_reset_first_cycle``
-     - failed
-     - 65
-     - 11 s
+     - passed
+     - 63
+     - 9 s
    * - ``gate_fps``
      - passed
-     - 10,735
-     - 554 s
+     - 10,686
+     - 268 s
    * - ``gate_ball``
      - passed
-     - 10,932
-     - 497 s
+     - 12,599
+     - 383 s
 
-The whole target took 18 minutes on a shared eight-core machine under heavy load. The netlist holds 592,702 cells. ``gate_reset_first_cycle`` fails in the RTL in the same way. After ``rst_ni`` rises, the AXI4-Lite readies stay low for three edges, so a read or write presented in the cycle after the two-cycle window is taken one cycle later than in steady state (after 1 cycle instead of 0, answered after 3 instead of 2). It is answered correctly, which ``gate_reset`` checks.
+The netlist holds 618,103 cells. The target took about 11 minutes on the eight-core machine while layout runs shared it. ``gate_ball`` was run a second time alone, because its first run stopped when the disk filled up while its C model was compiled. In the first netlist run, before the final RTL, ``gate_reset_first_cycle`` failed, and the RTL did the same: the AXI4-Lite readies stayed low for three edges after ``rst_ni`` rose, one more than the interface specifies. The register slave now opens on a copy of the reset synchronizer's release, so an access presented in the first cycle after the two-cycle window is taken at once.
 
 Continuous integration time
 ---------------------------
 
-Continuous integration runs ``bash .ci/run``, which installs NumPy and SciPy and then runs ``make ci``: lint, the model cross-check, every test list in the simulator, elaboration, the formal proofs, the mutants and coverage. Every step takes its parallelism from ``nproc``. Before coverage joined it the run took 10.5 minutes on eight idle cores. The run with coverage was timed in a working tree with ``JOBS=3`` while other jobs held the eight-core machine at a load average of 45 to 60, so its figures are far above those of an idle machine.
+Continuous integration runs ``bash .ci/run``, which installs NumPy and SciPy and then runs ``make ci``: lint, the model cross-check, every test list in the simulator, elaboration, the formal proofs, the mutants and coverage. Every step takes its parallelism from ``nproc``. Before coverage joined it the run took 10.5 minutes on eight idle cores.
 
-.. list-table:: ``.ci/run`` on the loaded machine, ``JOBS=3``
-   :header-rows: 1
-
-   * - step
-     - time
-     - result
-   * - lint and model cross-check
-     - 2 min 15 s
-     - passed
-   * - test lists in the simulator
-     - 36 min
-     - 152 passed, ``formal_sim_mport_b`` failed as listed in ``known_issues.txt``
-   * - elaboration
-     - 7 s
-     - passed
-   * - formal proofs
-     - stopped after 11 minutes in the third of six proofs
-     - ``fifo`` and ``max`` passed, the rest not run
-   * - coverage, a separate run from scratch
-     - 77 min
-     - passed, 143 tests, 99.9 % of lines and 99.5 % of branches, 41 of 42 testbench cover points hit
-
-The formal step was stopped to leave the machine to the coverage run, so mutants were not timed, and the full run with coverage has not been timed in one piece. Six of the smaller unit models of the coverage run were built by a second process beside it, and the coverage process itself used 53 minutes of processor time. On a two-core machine the coverage step alone therefore needs at least half an hour, which leaves the other steps about half an hour within the hour's limit. That has not been measured.
+The final run was made in a fresh clone on the eight-core machine. Lint, the test lists (179 passed), elaboration, the formal proofs (33 passed) and the mutants (25 killed, 3 proved equivalent, 2 waived) took 22 minutes 17 seconds while layout, performance and netlist runs held about six of the eight cores. Its coverage step then stopped when the disk filled up and was run again from scratch in the same clone, on a machine that was otherwise nearly idle, in 20 minutes 20 seconds (111 minutes of processor time, most of it in compiling the top-level model and running the top-level tests). The whole run therefore takes about 45 minutes on eight cores. On a two-core machine the coverage step alone would take about an hour from its processor time, which is past the hour's limit. That has not been measured.
 
 Known issues and limits
 -----------------------

@@ -54,13 +54,42 @@ It runs `make lint` (Verilator `-Wall` and slang `-Werror` on the default and 16
 
 ## Measured results
 
-| figure | result | limit | measured by |
-| --- | --- | --- | --- |
-| 120,000-point street scene to 30,000 samples, build included | 7,804,765 cycles | 9,000,000 | `make perf` (`perf_street_120k`) |
-| 16,384 points to 4,096 samples, bytes read in the sampling loop | 10,558,080 | 24,159,191 (3% of 12NM) | `make perf` (`perf_16k`) |
-| same run, distance evaluations | 496,035 | 2,684,354 (4% of NM) | `make perf` (`perf_16k`) |
+Measured with the DRAM model at 100 cycles of read latency and full speed. Every run checks the sample list, the coordinates and, when grouping, the group table against the C model.
 
-Both runs check the sample list and coordinates against the C model, and the byte and evaluation figures are counted at the ports by the testbench and checked against the block's own counters.
+| figure | result | limit or goal | measured by |
+| --- | --- | --- | --- |
+| 120,000-point street scene to 30,000 samples, build included | 7,925,627 cycles | 9,000,000 | `make perf` (`perf_street_120k`) |
+| 16,384 points to 4,096 samples, bytes read in the sampling loop | 10,526,592 | 24,159,191 (3% of 12NM) | `make test` (`perf_16k`) |
+| same run, distance evaluations | 496,035 | 2,684,354 (4% of NM) | `make test` (`perf_16k`) |
+| grouping of the street scene's 30,000 samples at K = 32, ball query | 3,400,495 cycles (113 per query) | 9,000,000 (architecture goal) | `make perf` (`perf_group_ball_120k`) |
+| the same in kNN mode | 8,770,791 cycles (292 per query) | 9,000,000 (architecture goal) | `make perf` (`perf_group_knn_120k`) |
+| grouping of 16,384 points to 4,096 samples at K = 32, ball query and kNN | 406,884 and 1,159,775 cycles (99 and 283 per query) | none | `make perf` (`perf_group_ball_16k`, `perf_group_knn_16k`) |
+| line and branch coverage of the RTL, cover points of the test plan | 99.8 % of lines, 99.2 % of branches, 64 of 66 cover points hit (the two misses have written reasons) | 90 % each | `make coverage` |
+
+The byte and evaluation figures are counted at the ports by the testbench and checked against the block's own counters. Grouping is counted from the end of the sampling phase to the completion record.
+
+## Implementation
+
+The block is implemented on the ASAP7 PDK at 600 MHz (1,667 ps) with the constraints of `syn/hfps.sdc`, which serve synthesis and layout alike. `doc/implementation.rst` gives the constraints, the layout settings, every figure and the steps that were not run.
+
+| target | what it runs |
+| --- | --- |
+| `make synth` | synthesis of the full-size design (131,072-point tables) at the slow corner, the whole block with its units kept as modules and each unit alone, with netlists and timing reports in `build/synth/default` |
+| `make synth-16k` | the same with the 16K-point tables |
+| `make pnr` | synthesis with the 16K-point tables, then layout of each unit as a block of its own under the stock OpenROAD-flow-scripts ASAP7 flow, every unit from the same configuration (`syn/config.mk`) and constraints, then the equivalence check of each routed netlist against its RTL |
+| `make eqcheck` | the equivalence check of every routed netlist of `make pnr` against its RTL |
+| `make gate` | the testbench on the full-size netlist of `make synth`: reset from unknown values, an access in the first cycle after reset, and an FPS and a ball-query job checked against the C model |
+
+The whole block at 16K points has about 400,000 cells, far more than one layout run takes, so the layout is built unit by unit, and the paths between units are timed by synthesis of the whole design.
+
+| result | figure | measured by |
+| --- | --- | --- |
+| full-size design, synthesis estimate at the slow corner | +36 ps slack, 618,103 cells | `make synth` |
+| full-size design, path-by-path worst slack | -42 ps, 29 late endpoints (listed in `doc/known_issues.txt`) | `make synth` |
+| each unit synthesized alone, full size | no late endpoint | `make synth` |
+| 16K layout, every unit | routed with no router violation and no unrouted net, setup and hold slack not negative at the slow and fast corners | `make pnr` |
+| routed netlists against RTL | every unit proved equal | the last step of `make pnr`, which runs the check of `make eqcheck` |
+| netlist simulation from unknown values, reset and first access, FPS and ball-query jobs | all four tests pass, every control output known after reset | `make gate` |
 
 ## Known issues
 
