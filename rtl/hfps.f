@@ -1,4 +1,5 @@
 rtl/hfps_pkg.sv
+rtl/hfps_seq_pkg.sv
 rtl/common/hfps_clkgate.sv
 rtl/common/hfps_fifo.sv
 rtl/common/hfps_ram_1r1w.sv
@@ -41,6 +42,12 @@ rtl/hfps_regs_axil.sv
 rtl/hfps_regs_dbg.sv
 rtl/hfps_regs_fetch.sv
 rtl/hfps_seq.sv
+rtl/hfps_seq_bound.sv
+rtl/hfps_seq_fatal.sv
+rtl/hfps_seq_record.sv
+rtl/hfps_seq_rows.sv
+rtl/hfps_seq_state.sv
+rtl/hfps_seq_tags.sv
 rtl/hfps_topk.sv
 rtl/hfps_topk_chain.sv
 rtl/hfps_top.sv
