@@ -176,6 +176,26 @@ A checkpoint flushes the cache and waits for ``idle_o`` and the cache's write po
 
 A fatal cause (bus error, overflow, abort) raises ``discard``. From the second cycle of the drain the sequencer samples the four memory clients' ``busy_o`` and the port's ``idle_o``. The drain ends in the first sample in which every client is empty and the port is idle. Nothing can start a request after that, because the clients obey the discard and no response is due. The sequencer then pulses ``clear``, lowers ``discard`` and hands the completion record to ``hfps_out``. A fatal cause is registered before it acts, so ``discard`` rises two cycles after the cause reaches the sequencer, and a cause that arrives in the cycle before the commit of the completion record or later has no effect. A bus error from the descriptor client is not a job fault, because the register block fetches no descriptor during a job and a debug read while paused uses that client. Descriptor error and fetch error jobs go straight to completion, with no clear and no other memory access.
 
+``hfps_seq`` holds the job registers, the commands, the query register and the sample stream, and places the rest of the sequencer in the modules below. The state type and the phase decode are shared through ``hfps_seq_pkg``, which must be read before the sequencer's modules.
+
+.. list-table:: Sequencer modules
+   :header-rows: 1
+
+   * - module
+     - contents
+   * - ``hfps_seq_state``
+     - state register, next state, and the control outputs and phase registered from the next state
+   * - ``hfps_seq_fatal``
+     - fatal causes, the cause kept for the completion record, and the end of the drain
+   * - ``hfps_seq_record``
+     - completion status, commit, cycle count and completion record
+   * - ``hfps_seq_tags``
+     - query tags with their page and retire counts, and the tag of the next row to finish
+   * - ``hfps_seq_rows``
+     - counts of the grouping queries issued and the rows finished
+   * - ``hfps_seq_bound``
+     - ball bound, min(r^2, largest distance) + 1, or all ones in kNN mode
+
 Output (hfps_out)
 -----------------
 
