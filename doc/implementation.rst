@@ -216,10 +216,10 @@ A unit passes when every net is routed, the router reports no DRC violation, set
    ``hfps_dist``, "107,041", 281.7, 46.0, 539.9, 12.1, 0, 0, proved, 17
    ``hfps_max``, "57,431", 202.4, 58.8, 418.0, 8.3, 0, 0, proved, 31
    ``hfps_topk``, "117,522", 180.2, 72.7, 570.5, 26.3, 0, 0, proved, 51
-   ``hfps_seq``, "9,691", 318.7, 24.1, 815.7, 14.0, 0, 0, proved, 2
+   ``hfps_seq``, "10,204", 387.6, 36.1, 804.5, 21.7, 0, 0, proved, 9
    ``hfps_out``, "12,907", 287.5, 24.8, 481.3, 10.9, 0, 0, proved, 11
 
-The table was measured by ``tools/pnr.sh``, the script behind ``make pnr``, run on groups of units side by side on the final RTL of each unit, and the equivalence column by the same script's last step. Cells count the instances after layout, macros, buffers and hold cells included, and the slack is that of the extracted layout. The minutes are those of a shared, heavily loaded machine. ``HOLD_SLACK_MARGIN`` was added for ``hfps_build`` after the other units had been laid out, so only the ``hfps_build`` row was taken with it. The setting only raises the target of the hold repair, so the other rows, all of which meet hold at both corners, would not get worse hold from it, but they were not run again with it. Every unit meets every criterion.
+The table was measured by ``tools/pnr.sh``, the script behind ``make pnr``, run on groups of units side by side on the final RTL of each unit, and the equivalence column by the same script's last step. Cells count the instances after layout, macros, buffers and hold cells included, and the slack is that of the extracted layout. The minutes are those of a shared, heavily loaded machine. ``HOLD_SLACK_MARGIN`` was added for ``hfps_build`` after the other units had been laid out, so only the ``hfps_build`` row and the ``hfps_seq`` row, laid out again after the sequencer was split into submodules, were taken with it. The setting only raises the target of the hold repair, so the other rows, all of which meet hold at both corners, would not get worse hold from it, but they were not run again with it. Every unit meets every criterion.
 
 The builder's earlier routing violations at the page-table macros are gone with ``MACRO_ROWS_HALO_X`` at 6 um. The larger clock tree that the wider halo brings no longer costs setup, because the split is decoded once per job into registered selects and the debug request is registered as it reaches the tables. A placement blockage on the pin side of the macros alone was tried and failed the detailed placement check, because it covered the fixed end caps of the rows.
 
@@ -227,6 +227,8 @@ Equivalence
 -----------
 
 The reference is the RTL of the block elaborated as a flat netlist of word-level cells, with the SRAM macros left as black boxes that are compared at their pins. The candidate is the routed netlist that the flow writes at the end (``6_final.v``). The inner stages of the same unit's synthesis guide the proof. Registers are not paired one to one, because synthesis removes constant registers and layout may resize or rebuffer them. The proof is one-way: for every power-up state of the netlist there is a state of the RTL that behaves the same at every output in every cycle. Only a completed proof counts as a pass, and a check that ends without an answer is a failure.
+
+The split of the sequencer into ``hfps_seq`` and its submodules was checked in both directions at the default configuration. The unit synthesized from the split RTL by ``tools/synth.sh`` was proved equal to the RTL before the split by ``tools/eqcheck.sh``, given the source list of the earlier RTL and the stages of the new synthesis, and the unit synthesized from the earlier RTL was proved equal to the split RTL in the same way. Both proofs ended with exit 0. A copy of the split RTL with one planted fault (a released tag left busy) gave no proof (exit 2) against the earlier RTL, so it did not pass.
 
 Not run
 -------
