@@ -26,7 +26,6 @@ module tb_mport;
   } wexp_t;
 
   typedef struct packed {
-    longint     cycle;
     logic [2:0] client;
     logic [1:0] resp;
     addr_t      addr;
@@ -260,11 +259,17 @@ module tb_mport;
   int                        wr_dat_allowed     [           WrPorts];
   beat_t                     expected_mem       [            addr_t];
 
-  // bus error model
-  err_event_t                err_events         [                 $];
+  // bus error model, in the order responses are taken from the bus
+  longint                    r_bus_cycles       [                 $];
+  longint                    b_bus_cycles       [                 $];
   longint                    all_err_events     [                 $];
+  bit                        first_taken;
+  bit                        first_read;
+  longint                    first_bus_cycle;
+  bit                        first_delivered;
+  longint                    first_deliver_cycle;
+  err_event_t                first_event;
   longint                    clear_cycle;
-  bit                        cleared_once;
   bus_err_t                  bus_err_prev;
   logic                      err_clear_prev;
 
@@ -387,7 +392,9 @@ module tb_mport;
     cmd_t        cmd;
     int          beat;
     addr_t       addr;
+    longint      bus_cycle;
     slot = port * LidCount + int'(rd_rsp.id);
+    bus_cycle = r_bus_cycles.pop_front();
     if (rd_expect[slot].size() == 0) begin
       fail($sformatf("read port %0d: beat for local id %0d with no burst", port, rd_rsp.id));
       return;
@@ -423,9 +430,8 @@ module tb_mport;
     end
     if (rd_rsp.resp[1] === 1'b1) begin
       all_err_events.push_back(cycle);
-      // descriptor and debug read errors are left to the register block
-      if (rd_client_of(port) != 3'(ClientDesc)) begin
-        err_events.push_back('{cycle, rd_client_of(port), rd_rsp.resp, cmd.addr});
+      if (first_taken && !first_delivered && first_read && bus_cycle == first_bus_cycle) begin
+        deliver_first('{rd_client_of(port), rd_rsp.resp, cmd.addr});
       end
       rd_err_beats++;
     end
@@ -442,7 +448,9 @@ module tb_mport;
   function automatic void check_write_rsp(int unsigned port);
     int unsigned slot;
     wexp_t       expected;
+    longint      bus_cycle;
     slot = port * LidCount + int'(wr_rsp.id);
+    bus_cycle = b_bus_cycles.pop_front();
     if (wr_expect[slot].size() == 0) begin
       fail($sformatf("write port %0d: response for local id %0d with no burst", port, wr_rsp.id));
       return;
@@ -460,7 +468,9 @@ module tb_mport;
     end
     if (wr_rsp.resp[1] === 1'b1) begin
       all_err_events.push_back(cycle);
-      err_events.push_back('{cycle, wr_client_of(port), wr_rsp.resp, expected.cmd.addr});
+      if (first_taken && !first_delivered && !first_read && bus_cycle == first_bus_cycle) begin
+        deliver_first('{wr_client_of(port), wr_rsp.resp, expected.cmd.addr});
+      end
       wr_err_rsps++;
     end
     wr_rsps_checked++;
@@ -491,22 +501,17 @@ module tb_mport;
     end
   endfunction
 
-  // bus error: first error since the last clear, checked with the pipeline slack
-  // of the design left open (an error may appear up to three cycles late)
-  function automatic void check_bus_err();
-    longint first_sure;
-    bit     any_sure;
-    any_sure   = 1'b0;
-    first_sure = 0;
-    foreach (err_events[i]) begin
-      if (!cleared_once || err_events[i].cycle > clear_cycle) begin
-        if (!any_sure || err_events[i].cycle < first_sure) begin
-          first_sure = err_events[i].cycle;
-        end
-        any_sure = 1'b1;
-      end
-    end
+  // bus error: the first error response taken from the bus in or after the cycle of the
+  // last clear, valid two to three cycles after it reaches its client
+  function automatic void deliver_first(err_event_t event_value);
+    first_delivered     = 1'b1;
+    first_deliver_cycle = cycle;
+    first_event         = event_value;
+  endfunction
 
+  function automatic void check_bus_err();
+    err_event_t seen;
+    seen = '{3'(bus_err.client), bus_err.resp, addr_t'(bus_err.addr)};
     if (err_clear_prev) begin
       if (bus_err.valid !== 1'b0) begin
         fail("bus error still valid after the clear");
@@ -516,41 +521,41 @@ module tb_mport;
         fail($sformatf("bus error changed from %p to %p without a clear", bus_err_prev, bus_err));
       end
     end else if (bus_err.valid === 1'b1) begin
-      bit found_event;
-      found_event = 1'b0;
-      foreach (err_events[i]) begin
-        if (err_events[i].client == 3'(bus_err.client) && err_events[i].resp == bus_err.resp
-            && err_events[i].addr == addr_t'(bus_err.addr)
-            && (!any_sure || err_events[i].cycle <= first_sure + 1)
-            && err_events[i].cycle <= cycle - 2) begin
-          found_event = 1'b1;
+      if (!first_delivered || cycle < first_deliver_cycle + 2 || seen !== first_event) begin
+        fail($sformatf("bus error %p is not the first error since the clear of cycle %0d", bus_err,
+                       clear_cycle));
+        if (first_taken) begin
+          $display("  first error taken in cycle %0d, %s", first_bus_cycle,
+                   first_delivered ? $sformatf("delivered in cycle %0d: %p", first_deliver_cycle,
+                                               first_event) : "not delivered");
         end
-      end
-      if (!found_event) begin
-        fail($sformatf("bus error %p is not the first error since the clear", bus_err));
-        foreach (err_events[i]) begin
-          $display("  error event %p", err_events[i]);
-        end
-        $display("  last clear in cycle %0d", clear_cycle);
       end
       bus_err_captures++;
     end
+    if (bus_err.valid !== 1'b1 && first_delivered && cycle >= first_deliver_cycle + 3) begin
+      fail($sformatf("error taken in cycle %0d and delivered in cycle %0d not captured",
+                     first_bus_cycle, first_deliver_cycle));
+    end
+  endfunction
 
-    if (bus_err.valid !== 1'b1 && any_sure && first_sure <= cycle - 4) begin
-      fail($sformatf("error of cycle %0d not captured", first_sure));
+  // runs after the clear of the same cycle, because an error taken with the clear is kept
+  function automatic void note_bus_errors();
+    bit r_err;
+    bit b_err;
+    r_err = m_rvalid && m_rready && m_rresp[1] === 1'b1 && m_rid[IdBits-1-:3] != 3'(ClientDesc);
+    b_err = m_bvalid && m_bready && m_bresp[1] === 1'b1;
+    if (!first_taken && (r_err || b_err)) begin
+      first_taken     = 1'b1;
+      first_read      = r_err;
+      first_bus_cycle = cycle;
+      first_delivered = 1'b0;
     end
   endfunction
 
   function automatic void note_clear();
-    err_event_t kept[$];
-    foreach (err_events[i]) begin
-      if (err_events[i].cycle >= cycle - 1) begin
-        kept.push_back(err_events[i]);
-      end
-    end
-    err_events   = kept;
-    clear_cycle  = cycle;
-    cleared_once = 1'b1;
+    first_taken     = 1'b0;
+    first_delivered = 1'b0;
+    clear_cycle     = cycle;
     err_clears++;
   endfunction
 
@@ -782,6 +787,7 @@ module tb_mport;
       progress = 1'b1;
     end
     if (m_rvalid && m_rready) begin
+      r_bus_cycles.push_back(cycle);
       r_handshakes++;
       progress = 1'b1;
     end
@@ -790,6 +796,7 @@ module tb_mport;
       progress = 1'b1;
     end
     if (m_bvalid && m_bready) begin
+      b_bus_cycles.push_back(cycle);
       progress = 1'b1;
     end
     if (m_bready !== 1'b1 && m_bvalid) begin
@@ -813,6 +820,7 @@ module tb_mport;
     if (err_clear) begin
       note_clear();
     end
+    note_bus_errors();
     bus_err_prev   = bus_err;
     err_clear_prev = err_clear;
 
