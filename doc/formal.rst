@@ -76,7 +76,7 @@ Assumptions
    * - ``hfps_pwr_fv``
      - the controller lowers ``QREQn`` only after a cycle in the run state (accept high, deny low) and raises it only after a cycle with accept low or deny high
    * - ``hfps_mport_fv``
-     - clients and slave hold a request or beat until it is taken, the slave answers only bursts it has accepted, per ID, and ``err_clear_i`` is raised only while no error response is inside the port
+     - clients and slave hold a request or beat until it is taken, and the slave answers only bursts it has accepted, per ID. ``err_clear_i`` is free, so it can also come while an error response waits in the read skid buffer
    * - ``hfps_regs_fv``
      - the host holds an AXI4-Lite access until it is taken, the read slave serves one burst at a time with its ID, a completion comes only for a job taken by the sequencer, and the Q-Channel controller follows the rules above
 
@@ -272,7 +272,7 @@ Results are those of the last run of ``formal/run.sh`` on the committed RTL. The
      - pass
    * - ``a_err_first``
      - ``hfps_mport``
-     - the captured client and response are those of the first error response on the bus after the clear
+     - the captured client and response are those of the first error response taken from the bus in or after the cycle of the clear, and never those of one taken before it and still inside the port
      - bmc3
      - 12
      - pass

@@ -367,12 +367,6 @@ module hfps_mport_fv
   m_b_open :
   assume property (@(posedge clk_i) !m_bvalid || b_open);
 
-  // errors are cleared only while no error response is on its way in
-  m_clear_quiet :
-  assume property (@(posedge clk_i) !err_clear_i
-      || (m_rready && !dut.r_out_valid && !dut.r_ret_valid_q && !dut.b_valid_q
-          && !dut.err_stage_valid_q));
-
   // outstanding bursts as the clients see them
   logic [2:0] rd_open_q;
   logic [2:0] wr_open_q;
@@ -840,6 +834,9 @@ module hfps_mport_fv
   cover property (@(posedge clk_i) rst_ni && bus_err.valid && err_r_q && !err_held_q);
   c_err_write :
   cover property (@(posedge clk_i) rst_ni && bus_err.valid && err_b_q && !err_held_q);
+  c_err_clear_held :
+  cover property (@(posedge clk_i) rst_ni && err_clear_i && dut.r_out_valid && dut.r_out.resp[1]
+      && dut.r_out.first_err);
 `endif
 
 `ifdef FV_ERROR

@@ -691,6 +691,10 @@ module hfps_mport
   logic               r_first;
   logic               b_first;
   logic               err_open;
+  logic         [1:0] r_flags_q;
+  logic         [1:0] r_stale_q;
+  logic               r_live;
+  logic               b_live;
   logic               err_stage_write_q;
   client_code_t       err_stage_client_q;
   logic         [1:0] err_stage_resp_q;
@@ -721,7 +725,28 @@ module hfps_mport
   assign b_err = b_valid_q && b_q.resp[1];
   assign r_first = r_ret_valid_q && r_ret_q.first_err;
   assign b_first = b_valid_q && b_q.first_err;
-  assign err_open = err_clear_i || (!bus_err_q.valid && !err_stage_valid_q);
+
+  // A first error taken from the bus before a clear can still wait in the read skid buffer
+  // after it, and it must not be captured there. Read beats retire in bus order, so the
+  // flagged beats inside at the clear are counted and the same number of flags is dropped.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      r_flags_q <= '0;
+      r_stale_q <= '0;
+    end else begin
+      r_flags_q <= r_flags_q + 2'(r_bus_first) - 2'(r_first);
+      if (err_clear_i) begin
+        r_stale_q <= r_flags_q - 2'(r_first);
+      end else if (r_first && r_stale_q != '0) begin
+        r_stale_q <= r_stale_q - 1'b1;
+      end
+    end
+  end
+
+  // a response retiring in the cycle of a clear was taken from the bus before it
+  assign r_live = r_first && (r_stale_q == '0) && !err_clear_i;
+  assign b_live = b_first && !err_clear_i;
+  assign err_open = !bus_err_q.valid && !err_stage_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -730,12 +755,12 @@ module hfps_mport
       err_stage_client_q <= '0;
       err_stage_resp_q   <= '0;
     end else begin
-      err_stage_valid_q <= (r_first || b_first) && err_open;
-      if (r_first) begin
+      err_stage_valid_q <= (r_live || b_live) && err_open;
+      if (r_live) begin
         err_stage_write_q  <= 1'b0;
         err_stage_client_q <= r_ret_q.id[AxiIdBits-1-:ClientCodeBits];
         err_stage_resp_q   <= r_ret_q.resp;
-      end else if (b_first) begin
+      end else if (b_live) begin
         err_stage_write_q  <= 1'b1;
         err_stage_client_q <= b_q.id[AxiIdBits-1-:ClientCodeBits];
         err_stage_resp_q   <= b_q.resp;
@@ -849,6 +874,9 @@ module hfps_mport
   a_w_order_port :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     order_valid |-> (int'(order_head.port) < WrPorts));
+
+  a_stale_flags :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) r_stale_q <= r_flags_q);
 
   a_client_inputs_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(

@@ -68,7 +68,8 @@ module hfps_mport_sva
     input bus_err_t                           bus_err,
     input logic                               err_clear_i,
     input logic                               err_match,
-    input logic                               ret_match
+    input logic                               ret_match,
+    input logic                               clear_held
 );
 
   import formal_sim_pkg::*;
@@ -197,8 +198,9 @@ module hfps_mport_sva
 
   // triggers
   string names[] = '{"rd_route", "rd_full", "rd_fair", "b_route", "wr_full", "aw_order",
-                     "w_port_last", "wr_fair", "err_capture", "err_hold", "rd_progress"};
-  int unsigned hits[11] = '{default: 0};
+                     "w_port_last", "wr_fair", "err_capture", "err_hold", "rd_progress",
+                     "err_clear_held"};
+  int unsigned hits[12] = '{default: 0};
   logic        err_valid_q;
 
   always_ff @(posedge clk_i) begin
@@ -215,6 +217,7 @@ module hfps_mport_sva
       hits[8] <= hits[8] + int'(bus_err.valid && !err_valid_q);
       hits[9] <= hits[9] + int'(bus_err.valid && !err_clear_i);
       hits[10] <= hits[10] + int'(rd_wait_ready_q != '0);
+      hits[11] <= hits[11] + int'(clear_held);
     end
   end
 

@@ -126,7 +126,8 @@ module tb_mport_sva;
       .bus_err       (bus_err),
       .err_clear_i   (err_clear_i),
       .err_match     (err_match),
-      .ret_match     (ret_match)
+      .ret_match     (ret_match),
+      .clear_held    (err_clear_i && dut.r_out_valid && dut.r_out.resp[1] && dut.r_out.first_err)
   );
 
   // slave state: beats left of each open read burst per id, open write bursts in address
@@ -295,9 +296,7 @@ module tb_mport_sva;
       end
       wr_last[p] <= client_len[p].size() != 0 && client_beat[p] == client_len[p][0];
     end
-    err_clear <= u_mport.m_rready && !u_mport.dut.r_out_valid && !u_mport.dut.r_ret_valid_q
-              && !u_mport.dut.b_valid_q && !u_mport.dut.err_stage_valid_q
-              && ($urandom_range(0, 49) == 0);
+    err_clear <= ($urandom_range(0, 49) == 0);
     pick_r <= ($urandom_range(0, 3) == 0);
     pick_w <= ($urandom_range(0, 3) == 0);
   endtask

@@ -1049,6 +1049,16 @@ module tb_mport;
     end
   endtask
 
+  task automatic wait_held_read(int unsigned port);
+    while (rd_rsp_valid[port] !== 1'b1) begin
+      @(negedge clk);
+    end
+    repeat (4) @(negedge clk);
+    if (rd_rsp_valid[port] !== 1'b1 || rd_rsp.resp[1] !== 1'b1) begin
+      fail($sformatf("read port %0d: no error beat held", port));
+    end
+  endtask
+
   task automatic expect_bus_err(logic [2:0] client, logic [1:0] resp, addr_t addr);
     if (bus_err.valid !== 1'b1 || 3'(bus_err.client) !== client || bus_err.resp !== resp
         || addr_t'(bus_err.addr) !== addr) begin
@@ -1297,6 +1307,35 @@ module tb_mport;
     push_read(RdPortCache, cmd);
     drain("fill error");
     expect_bus_err(3'(ClientCacheFill), DecErr, cmd.addr);
+
+    // a first error held in the read skid buffer across a clear is left out of the capture
+    clear_errors();
+    set_knobs(100, 100, 0, 0);
+    rsp_ready_pct = 0;
+    cmd = '{page_addr(ReadBase, int'(PageSlvErr), 0), LenBits'(0), 3};
+    push_read(RdPortCache, cmd);
+    wait_held_read(RdPortCache);
+    clear_errors();
+    rsp_ready_pct = 100;
+    drain("first error held across a clear");
+    if (bus_err.valid !== 1'b0) begin
+      fail($sformatf("error taken from the bus before the clear captured after it: %p", bus_err));
+    end
+    cmd = '{page_addr(WriteBase + 2 * RegionBytes, int'(PageDecErr), 8), LenBits'(1), 5};
+    push_write(WrPortOut, cmd);
+    drain("write error after a held read error");
+    expect_bus_err(3'(ClientOut), DecErr, cmd.addr);
+
+    // so is a later error held there while the first is captured
+    rsp_ready_pct = 0;
+    push_read(RdPortIngest, '{page_addr(ReadBase, int'(PageDecErr), 4), LenBits'(0), 2});
+    wait_held_read(RdPortIngest);
+    clear_errors();
+    rsp_ready_pct = 100;
+    drain("second error held across a clear");
+    if (bus_err.valid !== 1'b0) begin
+      fail($sformatf("error taken from the bus before the clear captured after it: %p", bus_err));
+    end
 
     // clear while errors keep arriving
     for (int unsigned phase = 0; phase < 3; phase++) begin
