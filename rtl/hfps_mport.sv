@@ -806,80 +806,86 @@ module hfps_mport
                || !wr_track_empty;
 
 `ifndef SYNTHESIS
-  // the checks below sample the reset on the clock, which is intended
+  // The checks read the reset as sampled at the clock. At the top level it is released by a
+  // register on the same edge, and simulators differ on when a plain disable is evaluated.
   /* verilator lint_off SYNCASYNCNET */
 
   // axi handshakes
   a_ar_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!$sampled(rst_ni))
     m_arvalid_o && !m_arready_i |=> m_arvalid_o && $stable(
       {m_arid_o, m_araddr_o, m_arlen_o}
   ));
   a_aw_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!$sampled(rst_ni))
     m_awvalid_o && !m_awready_i |=> m_awvalid_o && $stable(
       {m_awid_o, m_awaddr_o, m_awlen_o}
   ));
   a_w_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!$sampled(rst_ni))
     m_wvalid_o && !m_wready_i |=> m_wvalid_o && $stable(
       {m_wdata_o, m_wstrb_o, m_wlast_o}
   ));
   a_axi_inputs_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+  assert property (@(posedge clk_i) disable iff (!$sampled(rst_ni)) !$isunknown(
       {m_awready_i, m_wready_i, m_bvalid_i, m_arready_i, m_rvalid_i}
   ));
 
   // bursts stay inside one 4 KiB page
   a_ar_page :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!$sampled(rst_ni))
     m_arvalid_o |-> (m_araddr_o[BeatOffsetBits-1:0] == '0)
       && (int'(m_araddr_o[PageOffsetBits-1:BeatOffsetBits]) + int'(m_arlen_o) < (1 << PageBeatBits)));
   a_aw_page :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!$sampled(rst_ni))
     m_awvalid_o |-> (m_awaddr_o[BeatOffsetBits-1:0] == '0)
       && (int'(m_awaddr_o[PageOffsetBits-1:BeatOffsetBits]) + int'(m_awlen_o) < (1 << PageBeatBits)));
 
   // outstanding limits
   a_rd_limit :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_count_q <= RdCountBits'(RdLimit));
+  assert property (@(posedge clk_i) disable iff (!$sampled(rst_ni))
+    rd_count_q <= RdCountBits'(RdLimit));
   a_wr_limit :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) wr_count_q <= WrCountBits'(WrLimit));
+  assert property (@(posedge clk_i) disable iff (!$sampled(rst_ni))
+    wr_count_q <= WrCountBits'(WrLimit));
   a_rd_underflow :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) r_done |-> (rd_count_q != '0) || rd_take);
+  assert property (@(posedge clk_i) disable iff (!$sampled(rst_ni))
+    r_done |-> (rd_count_q != '0) || rd_take);
   a_wr_underflow :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) b_valid_q |-> (wr_count_q != '0));
+  assert property (@(posedge clk_i) disable iff (!$sampled(rst_ni))
+    b_valid_q |-> (wr_count_q != '0));
 
   // responses belong to outstanding bursts of a known client
   a_rid_client :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) m_rvalid_i |-> (rd_port_of(
+  assert property (@(posedge clk_i) disable iff (!$sampled(rst_ni)) m_rvalid_i |-> (rd_port_of(
       m_rid_i[AxiIdBits-1-:ClientCodeBits]
   ) != '0));
   a_bid_client :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) m_bvalid_i |-> (wr_port_of(
+  assert property (@(posedge clk_i) disable iff (!$sampled(rst_ni)) m_bvalid_i |-> (wr_port_of(
       m_bid_i[AxiIdBits-1-:ClientCodeBits]
   ) != '0));
   a_r_tracked :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) r_ret_valid_q |-> rd_hit);
+  assert property (@(posedge clk_i) disable iff (!$sampled(rst_ni)) r_ret_valid_q |-> rd_hit);
   a_b_tracked :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) b_valid_q |-> wr_hit);
+  assert property (@(posedge clk_i) disable iff (!$sampled(rst_ni)) b_valid_q |-> wr_hit);
   a_rd_rsp_onehot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(rd_rsp_valid_o));
+  assert property (@(posedge clk_i) disable iff (!$sampled(rst_ni)) $onehot0(rd_rsp_valid_o));
   a_wr_rsp_onehot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(wr_rsp_valid_o));
+  assert property (@(posedge clk_i) disable iff (!$sampled(rst_ni)) $onehot0(wr_rsp_valid_o));
 
   // write data follow the accepted addresses
   a_w_client_last :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) w_fire |-> (w_sel_last == w_last));
+  assert property (@(posedge clk_i) disable iff (!$sampled(rst_ni))
+    w_fire |-> (w_sel_last == w_last));
   a_w_order_port :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!$sampled(rst_ni))
     order_valid |-> (int'(order_head.port) < WrPorts));
 
   a_stale_flags :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) r_stale_q <= r_flags_q);
+  assert property (@(posedge clk_i) disable iff (!$sampled(rst_ni)) r_stale_q <= r_flags_q);
 
   a_client_inputs_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+  assert property (@(posedge clk_i) disable iff (!$sampled(rst_ni)) !$isunknown(
       {rd_req_valid_i, rd_rsp_ready_i, wr_req_valid_i, wr_dat_valid_i, err_clear_i}
   ));
 

@@ -51,13 +51,13 @@ module hfps_mport_arb #(
 
 `ifndef SYNTHESIS
   a_grant_onehot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(grant_o));
+  assert property (@(posedge clk_i) disable iff (!$sampled(rst_ni)) $onehot0(grant_o));
   a_grant_requested :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (grant_o & ~req_i) == '0);
+  assert property (@(posedge clk_i) disable iff (!$sampled(rst_ni)) (grant_o & ~req_i) == '0);
   a_take_granted :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) take_i |-> found);
+  assert property (@(posedge clk_i) disable iff (!$sampled(rst_ni)) take_i |-> found);
   a_start_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) int'(start_q) < N);
+  assert property (@(posedge clk_i) disable iff (!$sampled(rst_ni)) int'(start_q) < N);
 `endif
 
 endmodule

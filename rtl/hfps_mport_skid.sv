@@ -59,14 +59,15 @@ module hfps_mport_skid #(
 
 `ifndef SYNTHESIS
   a_spare_behind_out :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !spare_free_q |-> out_valid_q);
+  assert property (@(posedge clk_i) disable iff (!$sampled(rst_ni)) !spare_free_q |-> out_valid_q);
   a_out_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!$sampled(rst_ni))
     out_valid_o && !out_ready_i |=> out_valid_o && $stable(
       out_data_o
   ));
   a_in_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown({in_valid_i, out_ready_i}));
+  assert property (@(posedge clk_i) disable iff (!$sampled(rst_ni))
+    !$isunknown({in_valid_i, out_ready_i}));
 `endif
 
 endmodule

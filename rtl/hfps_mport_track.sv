@@ -176,24 +176,25 @@ module hfps_mport_track #(
 
 `ifndef SYNTHESIS
   a_hit_onehot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(hit));
+  assert property (@(posedge clk_i) disable iff (!$sampled(rst_ni)) $onehot0(hit));
   a_tail_onehot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ins_valid_i |-> $onehot0(tail));
+  assert property (@(posedge clk_i) disable iff (!$sampled(rst_ni)) ins_valid_i |-> $onehot0(tail));
   a_insert_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ins_valid_i |-> free_found_q);
+  assert property (@(posedge clk_i) disable iff (!$sampled(rst_ni)) ins_valid_i |-> free_found_q);
   a_free_entry :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) free_found_q |-> $onehot(
+  assert property (@(posedge clk_i) disable iff (!$sampled(rst_ni)) free_found_q |-> $onehot(
       free_q
   ) && ((free_q & valid_q) == '0) && free_q[free_index_q]);
   a_head_valid :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (head_q & ~valid_q) == '0);
+  assert property (@(posedge clk_i) disable iff (!$sampled(rst_ni)) (head_q & ~valid_q) == '0);
   a_linked_valid :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (linked_q & ~valid_q) == '0);
+  assert property (@(posedge clk_i) disable iff (!$sampled(rst_ni)) (linked_q & ~valid_q) == '0);
   a_promote_valid :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!$sampled(rst_ni))
     promote |-> valid_q[promote_index] && !head_q[promote_index]);
   a_inputs_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown({ins_valid_i, ret_valid_i}));
+  assert property (@(posedge clk_i) disable iff (!$sampled(rst_ni))
+    !$isunknown({ins_valid_i, ret_valid_i}));
 `endif
 
 endmodule
