@@ -691,6 +691,10 @@ module hfps_mport
   logic               r_first;
   logic               b_first;
   logic               err_open;
+  logic         [1:0] r_flags_q;
+  logic         [1:0] r_stale_q;
+  logic               r_live;
+  logic               b_live;
   logic               err_stage_write_q;
   client_code_t       err_stage_client_q;
   logic         [1:0] err_stage_resp_q;
@@ -721,7 +725,28 @@ module hfps_mport
   assign b_err = b_valid_q && b_q.resp[1];
   assign r_first = r_ret_valid_q && r_ret_q.first_err;
   assign b_first = b_valid_q && b_q.first_err;
-  assign err_open = err_clear_i || (!bus_err_q.valid && !err_stage_valid_q);
+
+  // A first error taken from the bus before a clear can still wait in the read skid buffer
+  // after it, and it must not be captured there. Read beats retire in bus order, so the
+  // flagged beats inside at the clear are counted and the same number of flags is dropped.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      r_flags_q <= '0;
+      r_stale_q <= '0;
+    end else begin
+      r_flags_q <= r_flags_q + 2'(r_bus_first) - 2'(r_first);
+      if (err_clear_i) begin
+        r_stale_q <= r_flags_q - 2'(r_first);
+      end else if (r_first && r_stale_q != '0) begin
+        r_stale_q <= r_stale_q - 1'b1;
+      end
+    end
+  end
+
+  // a response retiring in the cycle of a clear was taken from the bus before it
+  assign r_live = r_first && (r_stale_q == '0) && !err_clear_i;
+  assign b_live = b_first && !err_clear_i;
+  assign err_open = !bus_err_q.valid && !err_stage_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -730,12 +755,12 @@ module hfps_mport
       err_stage_client_q <= '0;
       err_stage_resp_q   <= '0;
     end else begin
-      err_stage_valid_q <= (r_first || b_first) && err_open;
-      if (r_first) begin
+      err_stage_valid_q <= (r_live || b_live) && err_open;
+      if (r_live) begin
         err_stage_write_q  <= 1'b0;
         err_stage_client_q <= r_ret_q.id[AxiIdBits-1-:ClientCodeBits];
         err_stage_resp_q   <= r_ret_q.resp;
-      end else if (b_first) begin
+      end else if (b_live) begin
         err_stage_write_q  <= 1'b1;
         err_stage_client_q <= b_q.id[AxiIdBits-1-:ClientCodeBits];
         err_stage_resp_q   <= b_q.resp;
@@ -781,77 +806,86 @@ module hfps_mport
                || !wr_track_empty;
 
 `ifndef SYNTHESIS
-  // the checks below sample the reset on the clock, which is intended
+  // The checks read the reset as sampled at the clock. At the top level it is released by a
+  // register on the same edge, and simulators differ on when a plain disable is evaluated.
   /* verilator lint_off SYNCASYNCNET */
 
   // axi handshakes
   a_ar_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!$sampled(rst_ni))
     m_arvalid_o && !m_arready_i |=> m_arvalid_o && $stable(
       {m_arid_o, m_araddr_o, m_arlen_o}
   ));
   a_aw_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!$sampled(rst_ni))
     m_awvalid_o && !m_awready_i |=> m_awvalid_o && $stable(
       {m_awid_o, m_awaddr_o, m_awlen_o}
   ));
   a_w_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!$sampled(rst_ni))
     m_wvalid_o && !m_wready_i |=> m_wvalid_o && $stable(
       {m_wdata_o, m_wstrb_o, m_wlast_o}
   ));
   a_axi_inputs_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+  assert property (@(posedge clk_i) disable iff (!$sampled(rst_ni)) !$isunknown(
       {m_awready_i, m_wready_i, m_bvalid_i, m_arready_i, m_rvalid_i}
   ));
 
   // bursts stay inside one 4 KiB page
   a_ar_page :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!$sampled(rst_ni))
     m_arvalid_o |-> (m_araddr_o[BeatOffsetBits-1:0] == '0)
       && (int'(m_araddr_o[PageOffsetBits-1:BeatOffsetBits]) + int'(m_arlen_o) < (1 << PageBeatBits)));
   a_aw_page :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!$sampled(rst_ni))
     m_awvalid_o |-> (m_awaddr_o[BeatOffsetBits-1:0] == '0)
       && (int'(m_awaddr_o[PageOffsetBits-1:BeatOffsetBits]) + int'(m_awlen_o) < (1 << PageBeatBits)));
 
   // outstanding limits
   a_rd_limit :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_count_q <= RdCountBits'(RdLimit));
+  assert property (@(posedge clk_i) disable iff (!$sampled(rst_ni))
+    rd_count_q <= RdCountBits'(RdLimit));
   a_wr_limit :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) wr_count_q <= WrCountBits'(WrLimit));
+  assert property (@(posedge clk_i) disable iff (!$sampled(rst_ni))
+    wr_count_q <= WrCountBits'(WrLimit));
   a_rd_underflow :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) r_done |-> (rd_count_q != '0) || rd_take);
+  assert property (@(posedge clk_i) disable iff (!$sampled(rst_ni))
+    r_done |-> (rd_count_q != '0) || rd_take);
   a_wr_underflow :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) b_valid_q |-> (wr_count_q != '0));
+  assert property (@(posedge clk_i) disable iff (!$sampled(rst_ni))
+    b_valid_q |-> (wr_count_q != '0));
 
   // responses belong to outstanding bursts of a known client
   a_rid_client :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) m_rvalid_i |-> (rd_port_of(
+  assert property (@(posedge clk_i) disable iff (!$sampled(rst_ni)) m_rvalid_i |-> (rd_port_of(
       m_rid_i[AxiIdBits-1-:ClientCodeBits]
   ) != '0));
   a_bid_client :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) m_bvalid_i |-> (wr_port_of(
+  assert property (@(posedge clk_i) disable iff (!$sampled(rst_ni)) m_bvalid_i |-> (wr_port_of(
       m_bid_i[AxiIdBits-1-:ClientCodeBits]
   ) != '0));
   a_r_tracked :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) r_ret_valid_q |-> rd_hit);
+  assert property (@(posedge clk_i) disable iff (!$sampled(rst_ni)) r_ret_valid_q |-> rd_hit);
   a_b_tracked :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) b_valid_q |-> wr_hit);
+  assert property (@(posedge clk_i) disable iff (!$sampled(rst_ni)) b_valid_q |-> wr_hit);
   a_rd_rsp_onehot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(rd_rsp_valid_o));
+  assert property (@(posedge clk_i) disable iff (!$sampled(rst_ni)) $onehot0(rd_rsp_valid_o));
   a_wr_rsp_onehot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(wr_rsp_valid_o));
+  assert property (@(posedge clk_i) disable iff (!$sampled(rst_ni)) $onehot0(wr_rsp_valid_o));
 
   // write data follow the accepted addresses
   a_w_client_last :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) w_fire |-> (w_sel_last == w_last));
+  assert property (@(posedge clk_i) disable iff (!$sampled(rst_ni))
+    w_fire |-> (w_sel_last == w_last));
   a_w_order_port :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!$sampled(rst_ni))
     order_valid |-> (int'(order_head.port) < WrPorts));
 
+  a_stale_flags :
+  assert property (@(posedge clk_i) disable iff (!$sampled(rst_ni)) r_stale_q <= r_flags_q);
+
   a_client_inputs_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+  assert property (@(posedge clk_i) disable iff (!$sampled(rst_ni)) !$isunknown(
       {rd_req_valid_i, rd_rsp_ready_i, wr_req_valid_i, wr_dat_valid_i, err_clear_i}
   ));
 
