@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before design work by reviewers who had only the requirements and the plan, and a second set of cases was raised later against the same plan. Each row gives the failing case, its severity, the fix that the design carries, and the test or run that covers it. Test names refer to the unit lists in ``dv/unit/*/tests.list`` and the top-level list ``dv/tb/tests.list``.
+The architecture was reviewed before design work by reviewers who had only the requirements and the plan, and a second set of cases was raised later against the same plan. Each row gives the failing case, its severity, the fix that the design carries, and the test or run that covers it. Test names refer to the unit lists in ``dv/unit/*/tests.list``, the top-level list ``dv/tb/tests.list`` and the performance list ``dv/tb/perf.list``. A run named by its make target is one of the implementation or model steps.
 
 .. list-table::
    :header-rows: 1
@@ -16,17 +16,17 @@ The architecture was reviewed before design work by reviewers who had only the r
      - Consecutive points of a new cube read the occupancy bitmap before the first one has written it, so the cube is allocated several times, pages become unreachable and a scene of 3,000 cubes reports overflow. A bitmap word rewritten whole also loses a second new cube of the same 64-cube block.
      - critical
      - The build pipeline forwards cube existence, page-table index, bitmap word and page-table entry from every later stage. A new cube sets one bit of the forwarded word. An assertion refuses a cube allocated twice.
-     - ``build_mixed_s1``, ``build_mixed_s2``, ``build_splits`` (new cube every cycle, whole blocks back to back, every forwarding distance), ``checkpoint_773`` (every admitted point in one slot)
+     - ``build_mixed_s1``, ``build_mixed_s2`` (new cube every cycle, whole blocks back to back), ``build_spacing``, ``build_spacing_16k`` (a cube seen again after 1 to 6 points, as an old cube, a new cube and a new neighbor in the same block), ``build_splits`` (the same tables at two other splits), ``checkpoint_773`` (every admitted point in one slot)
    * - 2
      - Job B with 90 pages after job A with 9,000 refreshes words whose keys still hold A's values, and the walk returns A's index. The same after reset or after an abort that left a dedup bit set.
      - critical
      - Every job starts by clearing the bitmap, every hierarchy level, the change FIFOs and dedup bits, the cache tags and the selectors.
-     - ``max_seed1`` (small job after a large one across a clear), ``fps_m1`` (two jobs), ``mix40``, ``faults``, ``abort``
+     - ``max_seed1`` (small job after a large one across a clear), ``fps_m1`` (two jobs), ``mix40``, ``faults``, ``abort``, ``reset_mid`` (an exact job after a reset in mid-job)
    * - 3
      - A bus error on a build write with input beats in flight stalls the pipeline, so ingest stops taking read data and the bursts never finish. An abort one cycle after the completion record's address handshake writes a second record.
      - critical
      - A fatal cause puts every unit into a discard state in which it issues nothing and keeps consuming. The queues are cleared once the memory port is idle, and only then is the record written. An abort after the record is committed has no effect.
-     - ``seq_fatal``, ``seq_commit_abort``, ``bus_error_ingest``, ``bus_error_build``, ``bus_error_fill_thrash``, ``bus_error_writeback``, ``bus_error_output``, ``abort``
+     - ``seq_fatal``, ``seq_commit_abort``, ``seq_drain``, ``drain_ingest``, ``drain_build`` (abort, bus error and cube overflow aimed at input reads and build writes), ``bus_error_ingest``, ``bus_error_build``, ``bus_error_fill_thrash``, ``bus_error_writeback``, ``bus_error_output``, ``abort``
    * - 4
      - A quiescence request and a doorbell in the same cycle: the request is accepted and a descriptor read is issued while the clock may stop, and nothing wakes the controller.
      - major
@@ -36,27 +36,27 @@ The architecture was reviewed before design work by reviewers who had only the r
      - A ball query with r² = 0xFFFFFFFF computes the bound r² + 1 = 0 and visits only the center cube.
      - major
      - The bound is min(r², 2,151,542,787) + 1.
-     - ``seq_group`` (bound sent to the cube unit), ``ball_all`` (r² of all ones), ``ball_radius_edge``
+     - ``seq_group`` (bound sent to the cube unit, r² of all ones in about one job in five), ``ball_all`` (r² of all ones), ``group_dup_k_above`` (r² of all ones at K = 63), ``ball_radius_edge``
    * - 6
      - A ball query over 100 one-point cubes pins all 64 lines, because grouping writes no distance record and the pin was released only by the write-back, and lookup 65 hangs.
      - critical
      - A line is unpinned when the lanes return it, after the write-back data in FPS and after the match stage in grouping.
-     - ``pcache_all_pinned``, ``pcache_grouping``, ``ball_smoke``, ``knn_smoke``
+     - ``pcache_grouping`` (2,000 ball-query requests over 100 pages, more than the 64 lines, with no distance record read or written), ``pcache_all_pinned``, ``group_sparse_knn``, ``ball_smoke``, ``knn_smoke``
    * - 7
      - Late iterations on a 120,000-point street scene touch one or two dense cubes but fetch about 22 pages each, and the loop takes about 10.4 million cycles.
      - critical
      - Each page has a bounding box, tested before the page is requested. Scenes are generated in scan order.
-     - ``cube_773``, ``cube_881``, ``cube_665`` (page box test against a brute-force page list), ``perf_street_120k`` in ``make perf`` (7,804,765 cycles)
+     - ``cube_773``, ``cube_881``, ``cube_665`` (page box test against a brute-force page list), ``perf_street_120k`` in ``make perf`` (7,925,627 cycles)
    * - 8
      - The budget ignored the limit of 16 pages per round trip, the write-back beats of dirty victims, a two-cycle chain hop and the refresh time.
      - major
      - The budget counts 7 cycles per further missed page, 2 per dirty victim and 30 for refresh. The chain walk takes one hop per cycle with the next-page table addressing its own next read.
-     - ``perf_street_120k`` and ``perf_16k`` in ``make perf`` (cycle, byte and evaluation targets), ``pcache_timing``
+     - ``perf_street_120k`` in ``make perf`` and ``perf_16k`` in ``make test`` (cycle, byte and evaluation targets), ``pcache_timing`` (7 cycles per further miss, 2 per dirty victim). The refresh time and the chain hop are bounded only through the cycle targets, because ``max_seed1`` prints the time from the last update to the sample without a limit.
    * - 9
      - A top-k insertion of one candidate per cycle into 64 entries needs a broadcast, a 49-bit compare and a 3:1 merge in one cycle, 1.6 to 1.7 ns.
      - major
      - A systolic chain of 64 cells, each with one compare and one swap per cycle. The stop test and row write wait until the chain has drained.
-     - ``topk_random``, ``topk_random_s2``
+     - ``topk_random``, ``topk_random_s2``, ``formal_sim_topk`` (function of the chain), ``make synth`` and ``make pnr`` (``hfps_topk`` meets the clock)
    * - 10
      - A selector reused for query 2 while the lanes still hold query 0's K-th key drops valid candidates, and overlapping queries filter each other's pages.
      - major
@@ -76,7 +76,7 @@ The architecture was reviewed before design work by reviewers who had only the r
      - A DECERR on a descriptor fetch had two possible statuses and no tag.
      - minor
      - Bus error status, client 0, tag zero, and the consumer index advances.
-     - ``regs_fetch_error``, ``bus_error_desc``
+     - ``regs_fetch_error`` (SLVERR and DECERR on either beat), ``bus_error_desc_decerr``, ``bus_error_desc`` (SLVERR)
    * - 14
      - A doorbell written while the clock is stopped cannot wake the block, because ``QACTIVE`` needs a clock edge to see it. Open register accesses and debug reads did not block the accept.
      - major
@@ -101,12 +101,12 @@ The architecture was reviewed before design work by reviewers who had only the r
      - With the lookup in two stages, a second request for an uncached page is matched in the cycle in which the first allocates it, misses and allocates the page into a second line.
      - critical
      - A request registered in the cycle of an allocation for the same page is registered as found in the victim line and joins its fill. The action stage asserts that its registered match still names the line holding the page.
-     - ``pcache_back_to_back``, ``pcache_pipe`` in ``make model``
+     - ``pcache_back_to_back``, ``pcache_hazard_back_to_back``, ``pcache_hazard_join_fill``, ``pcache_pipe`` in ``make model``
    * - 19
      - A request for a cached page is matched in the cycle in which the miss ahead of it evicts that page, then hits the victim line and is delivered the new page's records.
      - critical
      - A request that matched the victim line in the cycle of the allocation is registered as a miss and refills the page after its write-back.
-     - ``pcache_back_to_back``, ``pcache_pipe`` in ``make model``
+     - ``pcache_back_to_back``, ``pcache_hazard_victim``, ``pcache_pipe`` in ``make model``
    * - 20
      - The victim chosen a cycle ahead is the line that the current cycle allocates, pins or flushes, so two misses in a row refill one line, or a pinned or copying line is overwritten.
      - critical
@@ -154,5 +154,5 @@ No case broke the split design or the single-stage lookup before it. The one fin
    * - P1
      - Round-robin replacement misses every page of a cyclic re-scan one page larger than the free lines. When the lines hold pages filled in one order and, after one new page, the same pages are requested again in that order, each miss evicts the page requested next. All 63 pages are read again, where the lowest-numbered order reads one of them again.
      - minor
-     - None, because the targets hold. In ``perf_16k`` the split design reads 10,514,496 bytes in the sampling loop in 1,077,016 cycles with 1,004 cache hits, against 10,558,080 bytes, 1,079,051 cycles and 777 hits with the single-stage lookup.
+     - None, because the targets hold. In ``perf_16k`` (``make test``), run on the revision that split the lookup, the split design reads 10,514,496 bytes in the sampling loop in 1,077,016 cycles with 1,004 cache hits, against 10,558,080 bytes, 1,079,051 cycles and 777 hits with the single-stage lookup.
      - ``pcache_hazard_victim`` (its log gives the pages read again), ``perf_16k``
