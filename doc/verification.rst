@@ -154,7 +154,7 @@ Tests are selected by ``+test=NAME`` and listed one to a line in ``dv/tb/tests.l
    * - ``checkpoint_*``
      - pauses at iterations 1, 37 and the last (and 5 and the last under backpressure) with the three invariants
    * - ``bus_error_*``
-     - SLVERR and DECERR on each client, one response per test: descriptor fetch (record with tag zero, ``IRQ_STATUS`` bit 3, consumer index advanced), input read, build write, page fill in mid-iteration with the cache thrashed under backpressure, write-back and output write. The record's status and client, ``BUSERR_INFO`` and ``BUSERR_ADDR`` against the failing burst, then an exact job and ``BUSERR_INFO`` cleared. The input case injects two errors and expects the first captured, and the descriptor case also fails a debug read (``DBG_STATUS`` bit 3, data registers unchanged)
+     - SLVERR and DECERR on each client but the output (SLVERR only, DECERR on an output write is in ``grouping_faults``), one response per test: descriptor fetch (record with tag zero, ``IRQ_STATUS`` bit 3, consumer index advanced), input read, build write, page fill in mid-iteration with the cache thrashed under backpressure, write-back and output write. The record's status and client, ``BUSERR_INFO`` and ``BUSERR_ADDR`` against the failing burst, then an exact job and ``BUSERR_INFO`` cleared. The input case injects two errors and expects the first captured, and the descriptor case also fails a debug read (``DBG_STATUS`` bit 3, data registers unchanged)
    * - ``cpl_error``
      - a failed completion-record write: producer index held, ``CPL_ERR_*``, ``IRQ_STATUS`` bit 1, interrupt and halted queue, no fetch while halted, the next job's record in the same slot after the flag is cleared
    * - ``desc_errors``
@@ -213,6 +213,147 @@ Tests are selected by ``+test=NAME`` and listed one to a line in ``dv/tb/tests.l
      - SLVERR and then DECERR on the first cache fill after STATUS shows the grouping phase: bus error status with client 3, ``BUSERR_INFO`` and ``BUSERR_ADDR`` against the failing burst, then an exact grouping job and ``BUSERR_INFO`` cleared
    * - ``perf_16k``, ``perf_street_120k``, ``perf_group_*``
      - the performance targets below
+
+The long list runs outside continuous integration under ``make long``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - checks
+   * - ``long_fps_16k_773``, ``long_fps_16k_881``, ``long_fps_16k_665``
+     - FPS of 16,384 street points to 4,096 samples at the three splits (fp32, int16 and fp32)
+   * - ``long_fps_131k``, ``long_fps_131k_881``, ``long_fps_131k_665``
+     - FPS of 131,072 street points to 2,000 samples at 7/7/3 (fp32), 8/8/1 (int16) and 6/6/5 (fp32)
+   * - ``long_fps_m_equals_n``
+     - M = N on 4,000 street points at 6/6/5 in int16
+   * - ``long_checkpoint_16k``
+     - pauses at iterations 1, 500 and the last of 1,024 samples on 16,384 points, with the three invariants
+   * - ``long_duplicates``
+     - 8,000 duplicate points with M above the distinct count at 8/8/1
+   * - ``long_mix40``
+     - 40 random jobs through rings of 4 slots, every memory channel at 70 % with reordering
+   * - ``long_ball_16k``, ``long_knn_16k``
+     - ball query (K = 64, r² = 250,000) and kNN (K = 32) of 16,384 points to 4,096 samples
+   * - ``long_chain_16k``
+     - the chain of 16,384 to 4,096 to 1,024 to 256 samples
+   * - ``long_tiny_jobs_knn``
+     - the jobs of ``tiny_jobs`` with kNN included, so K is often above the point count
+
+The tests of ``dv/formal_sim/tests.list`` are described in ``formal.rst`` (section Simulation counterpart) and those of ``dv/gate/tests.list`` in the section Gate-level simulation below.
+
+Unit tests
+----------
+
+Each unit has its own testbench in ``dv/unit``, which drives the unit's ports and checks them against a reference model inside the testbench (in C for the input unit). The lists ``dv/unit/*/tests.list`` have the same format as the top-level list, and ``make test`` runs them with it. A test whose name ends in ``_random_state`` starts the unit from a random two-state initial state, and one ending in ``_gated`` runs the unit on a clock gated as in the block.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - checks
+   * - ``build_mixed_s1``, ``build_mixed_s2``
+     - builds of no points, random walks, recently seen cubes, one cube, whole 64-cube blocks shuffled and back to back, a new cube every cycle and a slow memory, and a discard and a reset in mid-build each followed by an exact build. Every table is compared with the model after each build
+   * - ``build_splits``
+     - random walks, recent cubes and whole blocks at two other splits
+   * - ``build_spacing``, ``build_spacing_16k``
+     - a cube seen again after 1 to 6 other points, as an old cube, as a new cube and as a new neighbor in the same block, at full rate and with a busy memory (the second with the 16K-point tables)
+   * - ``build_cube_limit``, ``build_page_limit``
+     - the cube table and the page table filled exactly, then one entry past each (and three cubes past with two points each): overflow status
+   * - ``build_rate``
+     - 120,000 points at full rate in at most 300,000 cycles
+   * - ``cube_773``, ``cube_881``, ``cube_665``, ``cube_773_seed4``
+     - 60 random ball, kNN and FPS queries on clusters, a dense cube in scan order, uniform points, duplicates and the coordinate limits, with backpressure. The pages requested and their masks are compared with a brute-force page list. Directed queries cover the whole frame, radius zero, a cube at exactly r², kNN with the center on a cube face, and a discard in mid-query followed by a clear
+   * - ``cube_one_cube_773``, ``cube_one_cube_881``
+     - the random queries on 300 points in one cube, in scan order
+   * - ``cube_sparse_773``, ``cube_sparse_278``
+     - 12 queries on 16 points with K at or above the point count, so kNN walks rings over the whole grid
+   * - ``dist_seed1``, ``dist_seed2``, ``dist_seed3``
+     - every update, candidate and retire of the lanes against the model: directed FPS pages (only the center changing, every slot already sampled, the farthest corner, equal distances), FPS over each coordinate style with backpressure, ball and kNN with fixed thresholds and with thresholds falling while pages flow, modes mixed across tags, thresholds equal to candidate keys, and a discard, a clear and a reset in mid-traffic (800 pages in seed 3, 400 otherwise)
+   * - ``dist_random_state``, ``dist_gated``
+     - the same sequence with other seeds, from a random state and on a gated clock
+   * - ``ingest_mix_s1``, ``ingest_mix_s2``, ``ingest_mix_s3``
+     - directed record counts, scales from -128 to 127 and origins at the limits in both formats, a slow sink with bursty memory, a discard in mid-stream, error responses, a reset under traffic and six random commands, every output point and count against the C model
+   * - ``ingest_rate``
+     - 8,192 fp32 and 8,192 int16 records, each within 8,492 cycles with a 100-cycle memory
+   * - ``max_fifo_seed1``, ``max_fifo_seed2``
+     - the change queue in flops and in macros against a model, through phases of filling, draining and streaming, with the empty flag and the head latency checked
+   * - ``max_seed1``, ``max_seed2``, ``max_16k_seed3``
+     - every page written, then bursts of updates and walks against the reference argmax (20 rounds in seed 2, 16K-point tables in seed 3), an update taken in the walk's cycle, a single live key, a small job after a large one across a clear, debug reads, a discard and a reset during updates
+   * - ``max_random_state``, ``max_gated``
+     - the same sequence with other seeds, from a random state and on a gated clock
+   * - ``mport_basic``
+     - one burst per port, the last beats of a page, several local IDs under backpressure, 32 reads and 64 writes outstanding, all three write ports with reads alongside, and write data long after its address
+   * - ``mport_random_s1``, ``mport_random_s2``, ``mport_random_s3``
+     - random traffic with responses held until the limits: every beat routed to its port in order, write order, the pending and idle flags
+   * - ``mport_errors``
+     - an error in mid-burst, a second error that leaves the first captured, a clear and the next error, a failing burst among several of one ID, every client code, and a clear while errors arrive
+   * - ``out_basic``
+     - 30 jobs of sample, coordinate and group streams and their completion records, every byte in memory against the expected bytes, and one ``cpl_done`` per job
+   * - ``out_discard_cplerr``, ``out_discard_heavy``
+     - discards at random points of 40 % and 50 % of the jobs, and failed record writes in 30 % (first test)
+   * - ``out_backpressure``
+     - write ready at 25 %, responses delayed up to 80 cycles and error responses on 10 % of data writes
+   * - ``out_long_streams``
+     - 8 jobs of up to 600 samples
+   * - ``pcache_random``, ``pcache_random_s7``
+     - random request streams over 100 (seed 7, 60) pages with writes through ``ret``, every delivery and the memory after a flush against the versions the testbench recorded
+   * - ``pcache_thrash``, ``pcache_error_fill``
+     - 400 pages with 5 % error responses under heavy backpressure, and 30 % error responses
+   * - ``pcache_refill_wb``, ``pcache_two_wb``, ``pcache_copy_race``
+     - a dirty page requested again while its slow write-back is open, a page written back twice with the later write answered first, and write-back copies racing the refills of their lines
+   * - ``pcache_ret_hazard``, ``pcache_secondary``
+     - one page delivered again and again while its rets land, and joins on fills with a long read latency
+   * - ``pcache_all_pinned``
+     - the lanes keep every delivery, so 64 pages are delivered and later requests stall until the lines are returned
+   * - ``pcache_flush_drop``, ``pcache_discard``, ``pcache_reset``
+     - cached pages stay clean hits after a flush and miss after a drop, a discard in a random stream, and a reset in mid-traffic with a request taken within 3 cycles after it
+   * - ``pcache_grouping``
+     - 2,000 ball-query requests over 100 pages with no distance record read or written
+   * - ``pcache_timing``
+     - the latency budget: 4 cycles from a miss to its read address, 10 from the first beat to the lanes, eight misses within 4 + 7 × 7 cycles, 2 more per dirty victim, and 16 write-back beats within 18 cycles
+   * - ``pcache_back_to_back``
+     - a page requested twice back to back is filled once, a page requested right behind the miss that evicts it misses, and a full round of new pages replaces every line
+   * - ``pcache_hazard_*``
+     - the cases of the page cache pipeline review (``design_review.rst``), one to a test, against the testbench's own model of the cache on a gated clock: back-to-back pages, joins around the last fill beat, the only victim, a ret in the action cycle of a hit, flushes, drops and discards at every offset, a discard while a miss is stalled, an error on a fill with joins waiting, one page pinned by many requests, random streams over 80 and 130 pages and jobs of all phases
+   * - ``pwr_qchannel``, ``pwr_qchannel_b``
+     - the Q-Channel handshake against a reference: every busy term alone, requests at random points, a job that is denied, a reset while stopped, no fetch from the cycle the synchronized request is low, and a register access while stopped raising ``QACTIVE``
+   * - ``pwr_qactive``, ``pwr_units``
+     - ``QACTIVE`` follows every activity term without a clock edge, and each unit enable is its busy or wake input, high in reset
+   * - ``pwr_counters``
+     - every performance counter against a reference over at least 10 jobs, and zero after reset
+   * - ``pwr_regs_doorbell``, ``pwr_regs_doorbell_b``
+     - the power unit with the register block: doorbells at any time, bursts of them meeting quiescence requests, no fetch from the cycle the synchronized request is low, and every posted descriptor consumed
+   * - ``regs_header``
+     - the register offsets against the C header
+   * - ``regs_reset``
+     - a write and a read presented during reset, and a reset with an address taken and its data missing, with a read response waiting, with a descriptor fetch in flight and with a job and a debug read open, each followed by normal accesses
+   * - ``regs_access``
+     - random strobes on the writable registers, the registers that show the sequencer, the memory port and the counters, and an access held while the block is stopped
+   * - ``regs_ring``, ``regs_ring_b``, ``regs_ring_full``
+     - 40 jobs through rings of random sizes, and a full completion ring that stops the fetch until the host frees a slot
+   * - ``regs_desc_checks``
+     - every checked descriptor field at and past its limits, with reserved bits ignored
+   * - ``regs_fetch_error``, ``regs_cpl_error``
+     - SLVERR and DECERR on either beat of a descriptor fetch (bus error status, tag zero, interrupt, then a good job), and a failed record write that halts the queue until the flag is cleared, the next record taking the same slot
+   * - ``regs_irq``, ``regs_controls``
+     - the interrupt line for every status and enable, and the abort and resume pulses and the checkpoint level
+   * - ``regs_debug``
+     - the debug window with no job, with a late answer, for a missing table, refused while a job runs, served while paused (page distance records through the memory master) and after the job
+   * - ``regs_random``, ``regs_random_b``
+     - random descriptors, fetch and record errors and blocked fetches
+   * - ``seq_fps``, ``seq_group``, ``seq_long``, ``seq_large``
+     - FPS and grouping jobs against a model of the sequencer's environment: phase order, commands, query centers and bounds, samples, rows and the completion record, with checkpoints (up to 3,000 samples in ``seq_large``)
+   * - ``seq_fatal``, ``seq_drain``
+     - bus errors, build faults, aborts and descriptor errors in every phase: one record with the right status and client after the drain (and clients that issue one more request in their last busy cycle in ``seq_drain``)
+   * - ``seq_commit_abort``
+     - an abort 0 to 5 cycles after the last write response of the finish phase, so that it lands on either side of the commit, and the record that each side must give
+   * - ``seq_checkpoint``
+     - pauses with a flush before the drop, an abort or bus error while paused, and resumes
+   * - ``seq_mix``
+     - all of these mixed over 150 jobs, with more jobs of too few points and of failed descriptors
+   * - ``topk_random``, ``topk_random_s2``
+     - directed rows (K of 1 and 64, short rows, more candidates than 64 entries, duplicates), 40 random rounds over several selectors with interleaved tags, a clear in mid-stream and a discard in mid-row. Every row is compared with a sorted model, and each published K-th key is checked to be no lower than the true one and exact once the chain has settled
 
 Cover points
 ------------
