@@ -1,9 +1,9 @@
 Mutation testing
 ================
 
-Thirty one-line faults of the RTL are kept in ``dv/mutants/mutants.tsv``, one row each with the file, line, old text, new text and the test that must catch it. ``dv/mutants/mutate.py draw`` drew the lines once with ``shuf`` across the units, half of them in control logic (lines that name a state, a valid, ready, busy, done, pending, count or pointer, or a condition) and half in data paths, and took each line's fault from a fixed list of operators, the first that applies: ``==`` and ``!=`` swapped, ``&&`` and ``||`` swapped, ``<`` to ``<=``, ``>`` to ``>=``, ``+`` and ``-`` swapped, ``1'b1`` and ``1'b0`` swapped, a ``!`` or ``~`` removed, ``&`` and ``|`` swapped. The table was committed before any run.
+Thirty one-line faults of the RTL are kept in ``dv/mutants/mutants.tsv``, one row each with the file, line, old text, new text and the test that must catch it. ``dv/mutants/mutate.py draw`` drew the lines once with ``shuf`` across the units, half of them in control logic (lines that name a state, a valid, ready, busy, done, pending, count or pointer, or a condition) and half in data paths, and took each line's fault from a fixed list of operators, the first that applies: ``==`` and ``!=`` swapped, ``&&`` and ``||`` swapped, ``<`` to ``<=``, ``>`` to ``>=``, ``+`` and ``-`` swapped, ``1'b1`` and ``1'b0`` swapped, a ``!`` or ``~`` removed, ``&`` and ``|`` swapped. The table was committed before any run. The draw names the first test of the unit's list. Rows 7 and 14 were later given another test of their unit that catches them (``out_discard_heavy`` and ``pcache_random_s7``, below), and row 33 was added with ``regs_controls``.
 
-``make mutants`` applies each row to a copy of ``rtl/`` and runs the row's test there. A row is found by its old text at the recorded line or the nearest line that holds it. A mutant is killed when the test fails, which includes the testbench's cycle watchdog. A build error or a wall-clock time-out is not a kill.
+``make mutants`` applies each row to a copy of ``rtl/`` and runs the row's test there. A row is found by its old text at the recorded line or the nearest line that holds it. A mutant is killed when the test fails: the testbench reports a failure or its cycle watchdog, or an assertion fails, which makes the simulator exit with an error even after ``TEST PASSED``. A build error is not a kill. The simulation has no wall-clock limit, so only the testbench's watchdog ends a hang.
 
 A row leaves the table only when it does not build or its line is gone, and each replacement is drawn the same way and added with a new number:
 
@@ -23,7 +23,9 @@ A row leaves the table only when it does not build or its line is gone, and each
      - the line was rewritten when the sequencer's cycle count moved to registered flags
      - 33
 
-Two survivors are waived, with their reasons in the table (rows 2 and 29): each changes a value that no output can observe. Rows 17, 18 and 32 survive every test of their unit and are proved equivalent. Each moves a loop bound one step past the end of a vector, so the extra iteration sets a bit that does not exist (17), reads or writes the flags of a tag that does not exist (32) or tests a bit that does not exist, which is false in a condition (18). Row 14 names ``pcache_random_s7``, because ``pcache_random`` no longer catches it once the cache lookup was split in two stages.
+Two survivors are waived, with their reasons in the table (rows 2 and 29): each changes a value that no output can observe. Rows 17, 18 and 32 survive every test of their unit and are proved equivalent. Each moves a loop bound one step past the end of a vector, so the extra iteration sets a bit that does not exist (17), resets the state of a tag that does not exist (32) or tests a bit that does not exist, which is false in a condition (18).
+
+Row 10 moved with its line when the sequencer was split into submodules. Its text occurs once in ``rtl/hfps_seq_tags.sv``, so the row still names the tag release it was drawn on. Rows 5, 7, 14 and 32 name a text that occurs several times in their file, and later edits above the drawn lines have moved them further than another occurrence. The nearest-line rule therefore now mutates that other occurrence, at lines 241, 332, 176 and 154 instead of the drawn lines 245, 348, 179 and 213. This began with the cache lookup split and the cube unit's timing changes. Each drawn line was also run from a copy of the table that gives its drawn number (``mutate.py run --table`` and ``mutate.py equiv --table``): rows 5, 7 and 14 are killed by their tests and row 32 is proved equivalent. Row 14 names ``pcache_random_s7`` because ``pcache_random`` lets the mutant of line 176 survive, although it kills the mutant of the drawn line.
 
 Equivalence proofs
 ------------------
@@ -36,4 +38,4 @@ A row whose test column begins with ``equivalent`` is proved again in every ``ma
 
 A flop or pin found in one copy only makes the miter fail to build. The miter is written as AIGER, and ABC's ``dprove`` must report it equivalent, its output zero for every input sequence from the all-zero state. Any other answer, a build error or a run over 30 minutes fails the row. ``mutate.py equiv --ids ID...`` runs the same proof alone.
 
-The proofs run at the default configuration on the whole unit. Row 17 (memory port) and rows 18 and 32 (cube enumeration) each take a few minutes, most of it in Yosys. As a check of the flow, the killed rows 3 (build, with its SRAM macros cut) and 4 (memory port) are reported not equivalent. The last ``make mutants`` run with two jobs killed 25 rows, proved the three equivalent and took ten minutes, the proofs included.
+The proofs run at the default configuration on the whole unit. Row 17 (memory port) and rows 18 and 32 (cube enumeration) each take a few minutes, most of it in Yosys. As a check of the flow, the killed rows 3 (build, with its SRAM macros cut) and 4 (memory port) are reported not equivalent. The last full run, ``dv/mutants/mutate.py run`` with two jobs as ``make mutants JOBS=2`` calls it, was made on the RTL after the sequencer split. It killed 25 rows, proved the three equivalent and took six minutes, the proofs included. Rows 10 (``seq_fps``) and 28 (``mport_basic``) are killed only by an assertion inside the RTL (``a_fps_one_query`` in ``hfps_seq_tags`` and ``a_r_tracked`` in ``hfps_mport``), while their testbenches print ``TEST PASSED``, so a run without the design's assertions, such as the netlist simulation, would not catch them.
