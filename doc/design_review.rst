@@ -41,7 +41,7 @@ The architecture was reviewed before design work by reviewers who had only the r
      - A ball query over 100 one-point cubes pins all 64 lines, because grouping writes no distance record and the pin was released only by the write-back, and lookup 65 hangs.
      - critical
      - A line is unpinned when the lanes return it, after the write-back data in FPS and after the match stage in grouping.
-     - ``pcache_grouping`` (2,000 ball-query requests over 100 pages, more than the 64 lines, with no distance record read or written), ``pcache_all_pinned``, ``group_sparse_knn``, ``ball_smoke``, ``knn_smoke``
+     - ``pcache_grouping`` (2,000 ball-query requests over 100 pages, more than the 64 lines, with no distance record read or written), ``pcache_all_pinned``, ``ball_all`` (every query visits all pages of a 1,200-point scene, more than 64), ``group_sparse_knn``, ``ball_smoke``, ``knn_smoke``
    * - 7
      - Late iterations on a 120,000-point street scene touch one or two dense cubes but fetch about 22 pages each, and the loop takes about 10.4 million cycles.
      - critical
