@@ -1,7 +1,7 @@
 Page cache protocol models
 ==========================
 
-The page cache (``hfps_pcache``) and its traffic through the memory port are model-checked in Murphi. Two models are kept in ``model/``. ``pcache_msgs.m`` describes the cache one message at a time: request lookup, MSHR allocation, fills, secondary requests, pins and rets, victim write-back, flush and drop, and the memory's responses. ``pcache_pipe.m`` describes the cache pipeline cycle by cycle, with the tables and stage registers of ``hfps_pcache`` and only the stalls and bypasses listed under `Decisions`_. Both are run by ``model/run.sh`` (``make model``), which is not part of CI.
+The page cache (``hfps_pcache``) and its traffic through the memory port are model-checked in Murphi. Two models are kept in ``model/``. ``pcache_msgs.m`` describes the cache one message at a time: request lookup, MSHR allocation, fills, secondary requests, pins and rets, victim write-back, flush and drop, the memory's responses with and without errors, and the discard and drain that follow a fatal cause. ``pcache_pipe.m`` describes the cache pipeline cycle by cycle, with the tables and stage registers of ``hfps_pcache`` and only the stalls and bypasses listed under `Decisions`_. Both are run by ``model/run.sh`` (``make model``), which is not part of CI.
 
 Model contents
 --------------
@@ -9,6 +9,8 @@ Model contents
 A page's distance record is the only data that changes, so both models track it as a freshness flag on every copy: the line banks, the write-back buffer, a write burst on the bus and the memory. A ret with ``write`` set makes the line's copy fresh and every other copy of that page stale. Coordinate records never change and are tracked only by the page whose record a bank holds.
 
 The memory port is modelled as one table of outstanding bursts per client, indexed by local ID (fill reads by MSHR and record kind, write-backs by write-back entry). A response is matched to its client and local ID, and a response that the receiving state does not expect is an error. The memory serves a read and commits a write at the moment it responds, and responses of different IDs come back in any order, so a read may overtake a write to the same address and two writes may commit in either order.
+
+In the ``pcache_msgs_fatal`` run any response may be an error, and discard may rise in any state, because any unit's fatal cause raises it. A read or a write-back is presented to the port and taken by it in two steps, and a presented request stays until it is taken, also under discard. In ``pcache_msgs`` the port takes it at once, which without discard changes no outcome. Under discard the cache starts nothing and drops what arrives, and the drain ends with the clear, which returns the cache to its reset state for the next job. The bus tables are not cleared, so a response that is still owed at the clear reaches a cache that expects none and is reported. The records of a job are not checked after an error or under discard, because such a job reports no samples. Its freshness flags are then all set, which keeps the lost job's states from multiplying.
 
 .. list-table::
    :header-rows: 1
@@ -19,6 +21,9 @@ The memory port is modelled as one table of outstanding bursts per client, index
    * - ``pcache_msgs``
      - 2 lines, 2 MSHRs, 3 pages, 2 write-back entries, 3 requests in flight
      - any interleaving of requests, fills, rets with and without ``write``, flushes and a drop
+   * - ``pcache_msgs_fatal``
+     - as ``pcache_msgs``
+     - as ``pcache_msgs``, with error responses to fills and write-backs, discard at any time, and the drain and clear
    * - ``pcache_pipe``
      - 2 lines, 2 MSHRs, 3 pages, 2 write-back entries, 2 waiters, 2 requests in flight, one-beat records
      - in every cycle any request, ret, read beat, write response and bus backpressure
@@ -58,10 +63,14 @@ Properties
      - msgs
    * - a local ID is never reused while its burst is outstanding
      - both
+   * - no read beat or write response of a job arrives after its clear
+     - msgs
    * - every request is delivered and returned, and every fill and write-back completes
      - msgs (liveness), both (deadlock)
+   * - every drain ends
+     - msgs (liveness and deadlock)
 
-In the pipeline model a page given up by a drop while dirty is not checked again until the next ret writes it.
+In the pipeline model a page given up by a drop while dirty is not checked again until the next ret writes it. In ``pcache_msgs_fatal`` the record checks (the latest record on a refill and a delivery, and memory up to date) apply only until the first error response or discard of a job, and every other check applies throughout. The liveness of requests holds trivially there, because discard and the clear can end every job, so it is checked only by ``pcache_msgs``, which has no errors and no discard.
 
 Decisions
 ---------
@@ -86,10 +95,18 @@ The following rules were fixed while writing the models, and the RTL follows the
 16. The flush line is chosen a cycle ahead from the registered line state, without the line offered in the choosing cycle, and it is checked again when it is used.
 17. A hit held back by a ret of its line does not hand its turn to a waiter.
 
+The message model adds the following for errors and the drain. The RTL follows them as well, except where the last paragraph of `Findings`_ says otherwise.
+
+18. An error response ends its burst for the cache as an OKAY response does. A fill keeps the beats it is given and its line becomes valid, and a write-back entry is freed and releases the refills and write-backs that wait for it. The memory port captures the error and the sequencer raises discard later, so the cache serves requests from the bad record until then.
+19. A write with an error response leaves the record in memory unknown, whether it was written or not.
+20. Under discard the cache drops every request, issues no read, copies no record to the write-back buffer, presents no write-back, runs no flush and reads no line for delivery. The beats of a fill are taken and dropped, so its line stays filling until the clear. A ret unpins its line and its ``write`` is ignored. Write responses free their entries as usual.
+21. The drain ends once the cache presents no request, owes no read beat and expects no write response. A write-back whose address was never presented does not hold it, because the clear removes that work. The next job starts with every record in memory up to date, because the build writes them.
+22. The model obeys discard at once. The cycle in which a unit may still act on a discard that it registers first is left to the RTL tests.
+
 Findings
 --------
 
-Rules 2 to 5, 7, 12 and 13 each guard a failure that the checker reports when the rule is removed. ``model/run.sh`` applies each removal to a copy of the model and fails unless the checker reports it. Every finding has a directed test in the page cache testbench.
+Rules 2 to 5, 7, 12, 13 and 21 each guard a failure that the checker reports when the rule is removed. ``model/run.sh`` applies each removal to a copy of the model and fails unless the checker reports it. Every finding of rules 2 to 13 has a directed test in the page cache testbench.
 
 .. list-table::
    :header-rows: 1
@@ -121,13 +138,24 @@ Rules 2 to 5, 7, 12 and 13 each guard a failure that the checker reports when th
    * - 13
      - two misses arrive back to back, and the second takes the victim that the first has just allocated
      - ``pcache_back_to_back``
+   * - 21, reads left out of the drain
+     - a miss's read is taken by the port, discard rises, the drain ends before the read beats, and a beat reaches the cleared cache
+     - ``drain_fill``
+   * - 21, write responses left out of the drain
+     - a flush's write-back is taken by the port, discard rises, the drain ends before the write response, and the response reaches the cleared cache
+     - ``drain_writeback``
+   * - 21, unpresented write-backs kept in the drain
+     - a flush allocates a write-back, discard rises before its record is copied, and the drain never ends
+     - none aimed at it, ``pcache_discard`` waits for ``busy_o`` to fall after random traffic
+
+With errors and discard added, the model with every rule in place reports no error. The RTL differs from rule 21 in one point. Under discard ``busy_o`` of ``hfps_pcache`` counts a write-back until its last data beat is taken, not until its write response arrives, so it can fall while a response is owed. The drain still waits for that response, because the sequencer also requires the memory port's ``idle_o``. No unit test checks ``busy_o`` against the owed responses, because the cache testbenches end the drain on their own bus queues.
 
 Limits
 ------
 
-Both models cover FPS mode only. Grouping reads no distance record and writes none back, so it adds no ordering. Clear, discard, error responses, query tags and slot masks are left out, and so are the other clients of the memory port, whose IDs are kept apart by the client field. The pipeline model is cut down to finish within five minutes. Its queues hold one or two entries instead of the RTL's depths, the write-back buffer holds one record instead of four, and the request FIFO is a single register. Both records are one beat long, so a fill or a write-back never has a record half written. A run with the two-beat distance record of the RTL, before the victim and flush rules took their final form, found no error in 972,815 states but took six minutes. Flush and drop are checked only at the one-line size, so a flush never meets a second line's fill there. The message model keeps the lowest-index victim choice, because it has no pipeline stage in which a choice could be stale.
+Both models cover FPS mode only. Grouping reads no distance record and writes none back, so it adds no ordering. The pipeline model leaves out clear, discard and error responses, and both leave out query tags and slot masks, and the other clients of the memory port, whose IDs are kept apart by the client field. The message model sends a write-back's data beats in the step in which the port takes its address, and it obeys discard at once (rule 22). The pipeline model is cut down to finish within five minutes. Its queues hold one or two entries instead of the RTL's depths, the write-back buffer holds one record instead of four, and the request FIFO is a single register. Both records are one beat long, so a fill or a write-back never has a record half written. A run with the two-beat distance record of the RTL, before the victim and flush rules took their final form, found no error in 972,815 states but took six minutes. Flush and drop are checked only at the one-line size, so a flush never meets a second line's fill there. The message model keeps the lowest-index victim choice, because it has no pipeline stage in which a choice could be stale.
 
-Every run below finishes without error, and every seeded fault of `Findings`_ is reported. The times were taken with the checker's default threads on a shared eight-core machine.
+Every run below finishes without error, and every seeded fault of `Findings`_ is reported. The times were taken by ``make model`` with the checker's default threads on an eight-core machine that other jobs kept fully loaded, and the whole target took 542 seconds.
 
 .. list-table::
    :header-rows: 1
@@ -137,10 +165,13 @@ Every run below finishes without error, and every seeded fault of `Findings`_ is
      - seconds
    * - ``pcache_msgs``
      - 198,044
-     - 83
+     - 27
+   * - ``pcache_msgs_fatal``
+     - 850,576
+     - 131
    * - ``pcache_pipe``
      - 460,949
-     - 138
+     - 139
    * - ``pcache_pipe_flush``
      - 261,801
-     - 34
+     - 39

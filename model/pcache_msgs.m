@@ -10,6 +10,10 @@ const
   WAIT_WB_BEFORE_REFILL: true;
   -- set to false to allow two write-backs of one page on the bus at once
   ONE_WB_PER_PAGE: true;
+  -- set to true to add error responses, the discard and the drain that ends in a clear
+  FATAL: false;
+  -- set to false to end a drain while a write-back still owes its response
+  DRAIN_WAITS_FOR_WRITES: true;
 
 type
   page_t: scalarset(PAGES);
@@ -45,7 +49,8 @@ type
   end;
 
   wb_state_t: enum { WbFree, WbCopy, WbReady, WbIssued };
-  bus_state_t: enum { BusIdle, BusPending };
+  -- a burst is presented to the memory port, then taken by it, then answered
+  bus_state_t: enum { BusIdle, BusPresented, BusPending };
 
   wb_rec: record
     state: wb_state_t;
@@ -65,7 +70,7 @@ type
 
   -- one read burst on the bus, identified by client and local ID
   rd_rec: record
-    busy: boolean;
+    state: bus_state_t;
     page: page_t;
   end;
 
@@ -90,6 +95,10 @@ var
   dram_fresh: array [page_t] of boolean;
   -- a drop ends the phase, and no request follows it
   dropped: boolean;
+  -- discard from the sequencer, raised by any fatal cause and lowered by the clear
+  discard: boolean;
+  -- an error response was taken or discard rose, so the job's records are no longer checked
+  lost: boolean;
 
 function line_of(p: page_t): line_t;
 begin
@@ -136,6 +145,9 @@ end;
 -- every other copy of a page becomes stale when a ret writes it
 procedure make_stale(p: page_t; keep: line_t);
 begin
+  if lost then
+    return;
+  end;
   dram_fresh[p] := false;
   for l: line_t do
     if l != keep & !isundefined(line[l].data_page) then
@@ -202,9 +214,19 @@ begin
   end;
 end;
 
+-- Without discard a request that waits to be taken behaves as one that waits for its response, so
+-- the port takes it at once to save states.
+function presented(): bus_state_t;
+begin
+  if FATAL then
+    return BusPresented;
+  end;
+  return BusPending;
+end;
+
 procedure rd_free(var r: rd_rec);
 begin
-  r.busy := false;
+  r.state := BusIdle;
   undefine r.page;
 end;
 
@@ -219,7 +241,35 @@ begin
   end;
 end;
 
-startstate "reset"
+-- Once a job has failed or is discarded, its records are never used again, so every freshness
+-- flag is set to true to keep the states of a lost job from multiplying.
+procedure lose_data();
+begin
+  for l: line_t do
+    if !isundefined(line[l].data_fresh) then
+      line[l].data_fresh := true;
+    end;
+  end;
+  for m: mshr_t do
+    if !isundefined(mshr[m].fresh) then
+      mshr[m].fresh := true;
+    end;
+  end;
+  for w: wb_t do
+    if !isundefined(wb[w].fresh) then
+      wb[w].fresh := true;
+    end;
+    if !isundefined(wr_bus[w].fresh) then
+      wr_bus[w].fresh := true;
+    end;
+  end;
+  for p: page_t do
+    dram_fresh[p] := true;
+  end;
+end;
+
+-- the cache's state at the start of a job, which the clear also restores
+procedure reset_job();
 begin
   for l: line_t do
     line[l].state := LineInvalid;
@@ -232,15 +282,9 @@ begin
   end;
   for m: mshr_t do
     mshr_free(m);
-    for k: kind_t do
-      rd_free(fill_rd[m][k]);
-    end;
   end;
   for w: wb_t do
     wb_free(w);
-    wr_bus[w].state := BusIdle;
-    undefine wr_bus[w].page;
-    undefine wr_bus[w].fresh;
   end;
   for s: slot_t do
     slot_free(s);
@@ -254,13 +298,30 @@ begin
     dram_fresh[p] := true;
   end;
   dropped := false;
+  discard := false;
+  lost := false;
+end;
+
+startstate "reset"
+begin
+  reset_job();
+  for m: mshr_t do
+    for k: kind_t do
+      rd_free(fill_rd[m][k]);
+    end;
+  end;
+  for w: wb_t do
+    wr_bus[w].state := BusIdle;
+    undefine wr_bus[w].page;
+    undefine wr_bus[w].fresh;
+  end;
 end;
 
 -- requests
 
 ruleset s: slot_t; p: page_t do
   rule "request hits"
-    !dropped & slot[s].state = SlotFree & cached(p) & line[line_of(p)].state = LineValid
+    !dropped & !discard & slot[s].state = SlotFree & cached(p) & line[line_of(p)].state = LineValid
       & line[line_of(p)].pin < SLOTS
   ==>
   var l: line_t;
@@ -273,7 +334,7 @@ ruleset s: slot_t; p: page_t do
   end;
 
   rule "request joins a pending fill"
-    !dropped & slot[s].state = SlotFree & cached(p) & line[line_of(p)].state = LineFilling
+    !dropped & !discard & slot[s].state = SlotFree & cached(p) & line[line_of(p)].state = LineFilling
       & line[line_of(p)].pin < SLOTS
   ==>
   var l: line_t;
@@ -288,7 +349,7 @@ end;
 
 ruleset s: slot_t; p: page_t; v: line_t; m: mshr_t do
   rule "request misses"
-    !dropped & slot[s].state = SlotFree & !cached(p) & !mshr[m].busy & victim_ok(v)
+    !dropped & !discard & slot[s].state = SlotFree & !cached(p) & !mshr[m].busy & victim_ok(v)
       & !(line[v].state = LineValid & line[v].dirty & !free_wb())
   ==>
   begin
@@ -316,26 +377,39 @@ end;
 
 ruleset m: mshr_t; k: kind_t do
   rule "read issued"
-    mshr[m].busy & !mshr[m].issued[k] & !line[mshr[m].line].copying
+    !discard & mshr[m].busy & !mshr[m].issued[k] & !line[mshr[m].line].copying
       & (forall w: wb_t do !mshr[m].wait_wb[w] end)
   ==>
   begin
-    if fill_rd[m][k].busy then
+    if fill_rd[m][k].state != BusIdle then
       error "local read ID reused while its burst is outstanding";
     end;
     mshr[m].issued[k] := true;
-    fill_rd[m][k].busy := true;
+    fill_rd[m][k].state := presented();
     fill_rd[m][k].page := mshr[m].page;
   end;
 
-  -- the memory serves the read as it responds, in any order across IDs
+  -- a presented request stays until the port takes it, also under discard
+  rule "read taken"
+    fill_rd[m][k].state = BusPresented
+  ==>
+  begin
+    fill_rd[m][k].state := BusPending;
+  end;
+end;
+
+ruleset m: mshr_t; k: kind_t; err: boolean do
+  -- The memory serves a read as it responds, in any order across IDs. The beats of an error
+  -- response carry no record of the page.
   rule "fill response"
-    fill_rd[m][k].busy
+    fill_rd[m][k].state = BusPending & (FATAL | !err)
   ==>
   var l: line_t;
+  var p: page_t;
   var fresh: boolean;
   begin
-    fresh := dram_fresh[fill_rd[m][k].page];
+    p := fill_rd[m][k].page;
+    fresh := dram_fresh[p] & !err;
     if !mshr[m].busy | !mshr[m].issued[k] | mshr[m].done[k] then
       error "fill response for an MSHR that expects none";
     end;
@@ -347,21 +421,31 @@ ruleset m: mshr_t; k: kind_t do
       error "fill overwrites a record before its write-back copy";
     end;
     mshr[m].done[k] := true;
-    if k = Dist then
-      line[l].data_page := fill_rd[m][k].page;
-      line[l].data_fresh := fresh;
-      mshr[m].fresh := fresh;
-    end;
     rd_free(fill_rd[m][k]);
-    if mshr[m].done[Coord] & mshr[m].done[Dist] then
-      assert mshr[m].fresh "refill saw a stale distance record";
-      line[l].state := LineValid;
-      for s: slot_t do
-        if slot[s].state = SlotWaiting & slot[s].line = l then
-          slot[s].state := SlotReady;
-        end;
+    if err then
+      lost := true;
+    end;
+
+    -- under discard the beats are taken and dropped, and the line stays filling until the clear
+    if !discard then
+      if k = Dist then
+        line[l].data_page := p;
+        line[l].data_fresh := fresh;
+        mshr[m].fresh := fresh;
       end;
-      mshr_free(m);
+      if lost then
+        lose_data();
+      end;
+      if mshr[m].done[Coord] & mshr[m].done[Dist] then
+        assert lost | mshr[m].fresh "refill saw a stale distance record";
+        line[l].state := LineValid;
+        for s: slot_t do
+          if slot[s].state = SlotWaiting & slot[s].line = l then
+            slot[s].state := SlotReady;
+          end;
+        end;
+        mshr_free(m);
+      end;
     end;
   end;
 end;
@@ -370,7 +454,7 @@ end;
 
 ruleset s: slot_t do
   rule "delivery"
-    slot[s].state = SlotReady
+    !discard & slot[s].state = SlotReady
   ==>
   var l: line_t;
   begin
@@ -381,7 +465,7 @@ ruleset s: slot_t do
     if line[l].data_page != slot[s].page then
       error "delivery carries another page's record";
     end;
-    assert line[l].data_fresh "delivery carries a stale distance record";
+    assert lost | line[l].data_fresh "delivery carries a stale distance record";
     slot[s].state := SlotDelivered;
     dlv_order[dlv_count] := s;
     dlv_count := dlv_count + 1;
@@ -402,7 +486,7 @@ ruleset write: boolean do
       error "ret for a line that is not pinned by a delivery";
     end;
     line[l].pin := line[l].pin - 1;
-    if write then
+    if write & !discard then
       line[l].dirty := true;
       line[l].data_fresh := true;
       make_stale(slot[s].page, l);
@@ -422,7 +506,7 @@ end;
 
 ruleset w: wb_t do
   rule "write-back copy"
-    wb[w].state = WbCopy
+    !discard & wb[w].state = WbCopy
   ==>
   var l: line_t;
   begin
@@ -436,24 +520,35 @@ ruleset w: wb_t do
   end;
 
   rule "write-back issued"
-    wb[w].state = WbReady & (forall o: wb_t do !wb[w].wait_wb[o] end)
+    !discard & wb[w].state = WbReady & (forall o: wb_t do !wb[w].wait_wb[o] end)
   ==>
   begin
     if wr_bus[w].state != BusIdle then
       error "local write ID reused while its burst is outstanding";
     end;
     wb[w].state := WbIssued;
-    wr_bus[w].state := BusPending;
+    wr_bus[w].state := presented();
     wr_bus[w].page := wb[w].page;
     wr_bus[w].fresh := wb[w].fresh;
   end;
 
-  -- the memory commits a write as it responds, in any order across IDs
-  rule "write response"
-    wr_bus[w].state = BusPending
+  -- the port takes the address and then every data beat, also under discard
+  rule "write taken"
+    wr_bus[w].state = BusPresented
   ==>
   begin
-    dram_fresh[wr_bus[w].page] := wr_bus[w].fresh;
+    wr_bus[w].state := BusPending;
+  end;
+end;
+
+ruleset w: wb_t; err: boolean do
+  -- The memory commits a write as it responds, in any order across IDs. A write with an error
+  -- response leaves the record in memory unknown.
+  rule "write response"
+    wr_bus[w].state = BusPending & (FATAL | !err)
+  ==>
+  begin
+    dram_fresh[wr_bus[w].page] := wr_bus[w].fresh & !err;
     if wb[w].state != WbIssued then
       error "write response for an entry that expects none";
     end;
@@ -467,13 +562,19 @@ ruleset w: wb_t do
       mshr[m].wait_wb[w] := false;
     end;
     wb_free(w);
+    if err then
+      lost := true;
+    end;
+    if lost then
+      lose_data();
+    end;
   end;
 end;
 
 -- flush and drop
 
 rule "flush starts"
-  !flushing
+  !discard & !flushing
 ==>
 begin
   flushing := true;
@@ -481,7 +582,7 @@ end;
 
 ruleset l: line_t do
   rule "flush writes back a line"
-    flushing & line[l].state = LineValid & line[l].dirty & !line[l].copying & free_wb()
+    !discard & flushing & line[l].state = LineValid & line[l].dirty & !line[l].copying & free_wb()
   ==>
   begin
     wb_alloc(l, line[l].page);
@@ -498,7 +599,7 @@ end;
 
 -- drop comes between phases, with nothing pinned and no fill pending
 rule "drop"
-  (forall l: line_t do line[l].pin = 0 & line[l].state != LineFilling end)
+  !discard & (forall l: line_t do line[l].pin = 0 & line[l].state != LineFilling end)
   & (exists l: line_t do line[l].state = LineValid end)
 ==>
 begin
@@ -510,6 +611,30 @@ begin
       line[l].dirty := false;
     end;
   end;
+end;
+
+-- discard and drain
+
+-- any fatal cause (an error response, an overflow, an abort) raises discard at any time
+rule "discard rises"
+  FATAL & !discard
+==>
+begin
+  discard := true;
+  flushing := false;
+  lost := true;
+  lose_data();
+end;
+
+-- The drain ends once the cache has no read and no write-back on the bus, by its own count. A
+-- response that comes after the clear is an error, because no state expects it.
+rule "drain ends and clear"
+  discard
+  & (forall m: mshr_t do forall k: kind_t do !(mshr[m].issued[k] & !mshr[m].done[k]) end end)
+  & (!DRAIN_WAITS_FOR_WRITES | (forall w: wb_t do wb[w].state != WbIssued end))
+==>
+begin
+  reset_job();
 end;
 
 -- properties
@@ -539,12 +664,12 @@ invariant "a dirty line is valid"
 
 invariant "a valid line holds the latest record of its page"
   forall l: line_t do
-    line[l].state = LineValid -> (line[l].data_page = line[l].page & line[l].data_fresh)
+    line[l].state = LineValid -> (line[l].data_page = line[l].page & (lost | line[l].data_fresh))
   end;
 
 invariant "memory is up to date for a page with no dirty line and no write-back"
   forall p: page_t do
-    (!dropped
+    (!dropped & !lost
       & !(exists l: line_t do line[l].state = LineValid & line[l].page = p & line[l].dirty end)
       & !(exists w: wb_t do wb[w].state != WbFree & wb[w].page = p end))
     -> dram_fresh[p]
@@ -554,3 +679,6 @@ liveness "every request, fill and write-back completes"
   (forall s: slot_t do slot[s].state = SlotFree end)
   & (forall m: mshr_t do !mshr[m].busy end)
   & (forall w: wb_t do wb[w].state = WbFree end);
+
+liveness "every drain ends"
+  !discard;

@@ -3,7 +3,7 @@
 # seeded fault below must be found, which shows that the property guarding it can fail.
 set -u
 here=$(cd "$(dirname "$0")" && pwd)
-out=${MODEL_BUILD_DIR:-$here/../build/model}
+out=${1:-$here/../build/model}
 limit=${MODEL_TIMEOUT:-300}
 mkdir -p "$out"
 status=0
@@ -20,6 +20,9 @@ faults=(
   "two_wb_per_page|pcache_msgs.m|s/^  ONE_WB_PER_PAGE: true;/  ONE_WB_PER_PAGE: false;/|memory is up to date"
   "fill_before_copy|pcache_msgs.m|s/ \& !line\[mshr\[m\].line\].copying//|fill overwrites a record before its write-back copy"
   "victim_while_copying|pcache_msgs.m|s/\& line\[l\].pin = 0 \& !line\[l\].copying;/\& line[l].pin = 0;/|write-back copied another page's record"
+  "drain_skips_writes|pcache_msgs.m|s/^  FATAL: false;/  FATAL: true;/;s/^  DRAIN_WAITS_FOR_WRITES: true;/  DRAIN_WAITS_FOR_WRITES: false;/|write response for an entry that expects none"
+  "drain_skips_reads|pcache_msgs.m|s/^  FATAL: false;/  FATAL: true;/;/issued\[k\] \& !mshr\[m\]\.done\[k\]) end end)$/d|fill response for an MSHR that expects none"
+  "drain_waits_for_unissued|pcache_msgs.m|s/^  FATAL: false;/  FATAL: true;/;s/wb\[w\]\.state != WbIssued end/wb[w].state = WbFree end/|deadlock"
   "pipe_ret_hazard|pcache_pipe.m|s/^  RET_HAZARD_STALL: true;/  RET_HAZARD_STALL: false;/|delivery misses a ret that was already accepted"
   "pipe_fill_before_copy|pcache_pipe.m|s/^  FILL_WAITS_FOR_COPY: true;/  FILL_WAITS_FOR_COPY: false;/|fill overwrites a line before its write-back copy"
   "pipe_no_alloc_bypass|pcache_pipe.m|s/^  BYPASS_ALLOC_PAGE: true;/  BYPASS_ALLOC_PAGE: false;/|registered tag match misses a cached page"
@@ -30,6 +33,7 @@ faults=(
 # name, model, sed expression for another size (none for the size in the file)
 runs=(
   "pcache_msgs|pcache_msgs.m|"
+  "pcache_msgs_fatal|pcache_msgs.m|s/^  FATAL: false;/  FATAL: true;/"
   "pcache_pipe|pcache_pipe.m|"
   "pcache_pipe_flush|pcache_pipe.m|s/^  LINES: 2;/  LINES: 1;/;s/^  MSHRS: 2;/  MSHRS: 1;/;s/^  PAGES: 3;/  PAGES: 2;/;s/^  FLUSH_DROP: false;/  FLUSH_DROP: true;/"
 )
