@@ -52,6 +52,8 @@ make ci
 
 It runs `make lint` (Verilator `-Wall` and slang `-Werror` on the default and 16K configurations), `make test` (the C model's cross-check against SciPy, every unit test, the formal properties as concurrent assertions under random traffic, and the top-level tests in the simulator, `perf_16k` among them), `make elab` (synthesis elaboration that refuses latches, combinational loops and undriven or multiply driven nets), `make formal` (SymbiYosys proofs at reduced sizes, `doc/formal.rst`), `make mutants` (the mutant table, `doc/mutants.rst`) and `make coverage` (line and branch coverage with Verilator and the cover points of the test plan, `doc/coverage.rst`). Outside CI, `make perf` and `make long` run the large scenes, `make model` runs the Murphi models of the page cache protocol (`doc/protocol_models.rst`), and the implementation targets below run synthesis, layout, the equivalence check and the netlist simulation. The tools that run each step, and their versions, are listed in `tools/README.rst`.
 
+The C model's cross-check (`make test-model`, the first step of `make test`) needs NumPy and SciPy, which `.ci/run` installs with pip, and `make model` needs Rumur (Debian package `rumur`).
+
 ## Measured results
 
 Measured with the DRAM model at 100 cycles of read latency and full speed. Every run checks the sample list, the coordinates and, when grouping, the group table against the C model.
