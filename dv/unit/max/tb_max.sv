@@ -7,6 +7,8 @@ module tb_max;
   localparam int unsigned Words2 = (Pages / 4096 > 1) ? Pages / 4096 : 1;
   localparam int unsigned Watchdog = 20000;
   localparam int unsigned IndexPerPage = (1 << IdxBits) / Pages;
+  localparam int unsigned RefreshBudget = 30;
+  localparam int unsigned WalkBudget = 12;
 
   logic clk;
   logic rst_n;
@@ -106,6 +108,19 @@ module tb_max;
     end
     if (dbg_rsp_valid) begin
       dbg_responses++;
+    end
+  end
+
+  // handshake cycles for the budget checks
+  int update_taken;
+  int walk_taken;
+
+  always @(posedge clk) begin
+    if (rst_n && upd_valid && upd_ready) begin
+      update_taken = cycle;
+    end
+    if (rst_n && walk_valid && walk_ready) begin
+      walk_taken = cycle;
     end
   end
 
@@ -404,6 +419,185 @@ module tb_max;
     $finish;
   endtask
 
+  int budget_walks;
+  int walk_fastest;
+  int walk_slowest;
+  int refresh_slowest;
+  int total_slowest;
+
+  task automatic wait_idle();
+    int start;
+    start = cycle;
+    while (busy) begin
+      @(negedge clk);
+      if (cycle - start > Watchdog) begin
+        $error("hierarchy never went idle");
+        errors++;
+        finish_test();
+      end
+    end
+    repeat (4) @(negedge clk);
+  endtask
+
+  // cycles from the walk handshake until the sample is presented, with sample ready high
+  task automatic timed_walk(output int answered);
+    int best;
+    walk_valid = 1'b1;
+    #1;
+    while (!walk_ready) begin
+      @(negedge clk);
+      #1;
+    end
+    @(negedge clk);
+    walk_valid = 1'b0;
+    upd_valid = 1'b0;
+    best = ref_argmax();
+    while (!sample_valid) begin
+      @(negedge clk);
+      if (cycle - walk_taken > Watchdog) begin
+        $error("walk never answered");
+        errors++;
+        finish_test();
+      end
+    end
+    answered = cycle;
+    if (sample.key != ref_key[best] || sample.page != page_t'(best) || sample.pos != ref_pos[best])
+        begin
+      $error("budget walk %0d: key %h page %0d, expected key %h page %0d", walk_taken, sample.key,
+             sample.page, ref_key[best], best);
+      errors++;
+    end
+    @(negedge clk);
+    walks++;
+    budget_walks++;
+    last_progress = cycle;
+  endtask
+
+  task automatic walk_alone();
+    int answered;
+    wait_idle();
+    timed_walk(answered);
+    if (answered - walk_taken < walk_fastest) begin
+      walk_fastest = answered - walk_taken;
+    end
+    if (answered - walk_taken > walk_slowest) begin
+      walk_slowest = answered - walk_taken;
+    end
+    if (answered - walk_taken > WalkBudget) begin
+      $error("walk with nothing to refresh took %0d cycles, budget %0d", answered - walk_taken,
+             WalkBudget);
+      errors++;
+    end
+  endtask
+
+  // the refresh share is the whole time less the fastest walk with nothing to refresh
+  task automatic check_refresh(int answered, string what);
+    int total;
+    int refresh;
+    total   = answered - update_taken;
+    refresh = total - walk_fastest;
+    if (total > total_slowest) begin
+      total_slowest = total;
+    end
+    if (refresh > refresh_slowest) begin
+      refresh_slowest = refresh;
+    end
+    if (refresh > RefreshBudget) begin
+      $error("%s: last update to sample %0d cycles, refresh %0d, budget %0d", what, total, refresh,
+             RefreshBudget);
+      errors++;
+    end
+  endtask
+
+  function automatic key_t top_key_at(int page);
+    key_t k;
+    k = ref_key[ref_argmax()];
+    k.dval = (k.dval == '1) ? k.dval : k.dval + 1;
+    k.nindex = ~IdxBits'(page * IndexPerPage);
+    return k;
+  endfunction
+
+  // single changes and short update trains, each walk requested right after the last update
+  task automatic budget_test(int trials);
+    int answered;
+    walk_fastest = Watchdog;
+    walk_slowest = 0;
+    refresh_slowest = 0;
+    total_slowest = 0;
+    budget_walks = 0;
+    sample_percent = 100;
+
+    clear_job();
+    for (int p = 0; p < Pages; p++) begin
+      send_update(p, make_key(p, 0));
+    end
+    upd_valid = 1'b0;
+    walk_and_check(-1);
+
+    for (int n = 0; n < 8; n++) begin
+      walk_alone();
+    end
+
+    for (int n = 0; n < trials; n++) begin
+      int page;
+      key_t k;
+      page = $urandom_range(Pages - 1);
+      case (n % 4)
+        0: k = top_key_at(page);
+        1: begin
+          page = ref_argmax();
+          k = make_key(page, 3);
+        end
+        2: k = make_key(page, 1);
+        default: k = top_key_at(page);
+      endcase
+      wait_idle();
+      if (n % 4 == 3) begin
+        // update taken in the cycle of the walk request
+        upd_valid = 1'b1;
+        upd.page = page_t'(page);
+        upd.key = k;
+        upd.pos = make_pos();
+        timed_walk(answered);
+        if (update_taken != walk_taken) begin
+          $error("update and walk not taken together");
+          errors++;
+        end
+        check_refresh(answered, "update in the walk cycle");
+      end else begin
+        send_update(page, k);
+        upd_valid = 1'b0;
+        timed_walk(answered);
+        check_refresh(answered, "single update");
+      end
+      walk_alone();
+    end
+
+    // trains of updates over consecutive pages, one every 7 cycles as from a late iteration
+    for (int n = 0; n < trials / 4; n++) begin
+      int base;
+      int count;
+      base  = $urandom_range(Pages - 64);
+      count = $urandom_range(2, 40);
+      wait_idle();
+      for (int i = 0; i < count; i++) begin
+        send_update(base + i, (i == count / 2) ? top_key_at(base + i) : make_key(base + i, 1));
+        idle_cycles(6);
+      end
+      send_update(base + count, make_key(base + count, 1));
+      upd_valid = 1'b0;
+      timed_walk(answered);
+      check_refresh(answered, $sformatf("train of %0d updates", count + 1));
+    end
+
+    check_levels(1'b0);
+    worst_refresh_walk = total_slowest;
+    $display("budget: %0d walks, walk alone %0d to %0d cycles, last update to sample up to %0d",
+             budget_walks, walk_fastest, walk_slowest, total_slowest);
+    $display("budget: refresh up to %0d cycles (budget %0d), walk budget %0d", refresh_slowest,
+             RefreshBudget, WalkBudget);
+  endtask
+
   int rounds;
 
   initial begin
@@ -441,6 +635,13 @@ module tb_max;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     repeat (2) @(negedge clk);
+
+    if ($test$plusargs("budget")) begin
+      budget_test(40);
+      clear_job();
+      finish_test();
+    end
+
     clear_job();
 
     // first iteration writes every page
@@ -457,7 +658,7 @@ module tb_max;
       update_burst($urandom_range(1, 200), round % 5, $urandom_range(16, 600));
       walk_and_check(-1);
       check_levels(round == rounds - 1);
-      // a single update right answered_before the walk measures refresh plus walk
+      // a single update right before the walk measures refresh plus walk
       sample_percent = 100;
       begin
         int   page;
