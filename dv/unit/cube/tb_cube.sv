@@ -325,6 +325,7 @@ module tb_cube;
   int knn_rings_max = 0;
   int knn_rings_last = 0;
   int ready_percent = 100;
+  longint tag_request_cycles[Queries][$];
 
   // kNN keys of retired pages, smallest K kept
   longint knn_keys[Queries][$];
@@ -543,6 +544,7 @@ module tb_cube;
         end else begin
           got_mask[tag][req.page] = req.mask;
           tag_last_cycle[tag] = cycle;
+          tag_request_cycles[tag].push_back(cycle);
           if (!tag_first_seen[tag]) begin
             automatic longint latency = cycle - tag_accept_cycle[tag];
             tag_first_seen[tag] = 1'b1;
@@ -616,6 +618,7 @@ module tb_cube;
     tag_bound[tag] = bound;
     tag_first_seen[tag] = 1'b0;
     got_mask[tag].delete();
+    tag_request_cycles[tag].delete();
     knn_keys[tag].delete();
     thresh.valid[tag] <= 1'b0;
     for (int i = thresh_tag_q.size() - 1; i >= 0; i--) begin
@@ -686,7 +689,7 @@ module tb_cube;
   endfunction
 
   // clusters, a dense cube in scan order, uniform points, duplicates and the coordinate limits
-  function automatic void make_scene(int kind);
+  function automatic void make_scene(int kind, int dense_points);
     pt_x.delete();
     pt_y.delete();
     pt_z.delete();
@@ -695,7 +698,8 @@ module tb_cube;
       int xs  [$];
       for (int a = 0; a < 3; a++)
       base[a] = $urandom_range(0, (1 << split_axis[a]) - 1) << cube_shift(a);
-      for (int i = 0; i < 300; i++) xs.push_back($urandom_range(0, (1 << cube_shift(0)) - 1));
+      for (int i = 0; i < dense_points; i++)
+      xs.push_back($urandom_range(0, (1 << cube_shift(0)) - 1));
       xs.sort();
       foreach (xs[i]) begin
         add_point(base[0] + xs[i], base[1] + $urandom_range(0, (1 << cube_shift(1)) - 1),
@@ -813,13 +817,50 @@ module tb_cube;
     if (busy || req_valid) fail("cube unit busy after clear");
   endtask
 
+  // one hop per cycle: with ready held high, the pages of the cube leave on consecutive cycles
+  task automatic chain_test();
+    int centers[4] = '{0, pt_x.size() / 3, pt_x.size() / 2, pt_x.size() - 1};
+    if (cube_count != 1 || page_count < 64) begin
+      fail($sformatf("chain test needs one cube of 64 pages or more, scene has %0d cubes, %0d pages",
+                     cube_count, page_count));
+      return;
+    end
+    ready_percent = 100;
+    repeat (2) @(negedge clk);
+    foreach (centers[i]) begin
+      longint gap_max = 0;
+      int slow_hops = 0;
+      send_query(i % Queries, (i % 2 == 0) ? ModeFps : ModeBall, centers[i], 64'hFFFF_FFFF, 0);
+      wait_all();
+      if (tag_request_cycles[i%Queries].size() != page_count) begin
+        fail($sformatf("chain walk requested %0d of %0d pages", tag_request_cycles[i%Queries].size(),
+                       page_count));
+      end
+      for (int n = 1; n < tag_request_cycles[i%Queries].size(); n++) begin
+        longint gap = tag_request_cycles[i%Queries][n] - tag_request_cycles[i%Queries][n-1];
+        if (gap > gap_max) gap_max = gap;
+        if (gap > 1) slow_hops++;
+      end
+      $display("chain walk of %0d pages: first request %0d, span %0d cycles, largest gap %0d",
+               page_count, first_latency(i % Queries),
+               tag_last_cycle[i%Queries] - tag_request_cycles[i%Queries][0] + 1, gap_max);
+      if (slow_hops > 0) begin
+        fail($sformatf("chain walk of %0d pages took %0d cycles, %0d hops slower than one a cycle",
+                       page_count, tag_last_cycle[i%Queries] - tag_request_cycles[i%Queries][0] + 1,
+                       slow_hops));
+      end
+    end
+  endtask
+
   initial begin
     string split_arg;
     int scene;
     int queries;
+    int dense_points;
     if (!$value$plusargs("split=%s", split_arg)) split_arg = "773";
     if (!$value$plusargs("scene=%d", scene)) scene = 0;
     if (!$value$plusargs("queries=%d", queries)) queries = 60;
+    if (!$value$plusargs("points=%d", dense_points)) dense_points = 300;
     for (int a = 0; a < 3; a++) split_axis[a] = split_arg.getc(a) - "0";
     split = '{sx: 4'(split_axis[0]), sy: 4'(split_axis[1]), sz: 4'(split_axis[2])};
     clear = 1'b0;
@@ -828,7 +869,7 @@ module tb_cube;
     qry = '0;
     thresh = '0;
     retire_tag = '0;
-    make_scene(scene);
+    make_scene(scene, dense_points);
     build_tables();
     $display("split %s, scene %0d: %0d points, %0d cubes, %0d pages", split_arg, scene,
              pt_x.size(), cube_count, page_count);
@@ -843,6 +884,8 @@ module tb_cube;
     send_query(1, ModeBall, pt_x.size() - 1, 1, 4);
     send_query(2, ModeFps, pt_x.size() / 2, 0, 0);
     wait_all();
+
+    if ($test$plusargs("chain")) chain_test();
 
     // a cube at exactly r^2 is in with bound r^2 + 1 and out with bound r^2
     if (scene == 0) begin
