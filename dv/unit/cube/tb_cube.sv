@@ -821,33 +821,35 @@ module tb_cube;
   task automatic chain_test();
     int centers[4] = '{0, pt_x.size() / 3, pt_x.size() / 2, pt_x.size() - 1};
     if (cube_count != 1 || page_count < 64) begin
-      fail($sformatf("chain test needs one cube of 64 pages or more, scene has %0d cubes, %0d pages",
+      fail($sformatf("chain test needs one cube of 64 pages or more, not %0d cubes, %0d pages",
                      cube_count, page_count));
       return;
     end
     ready_percent = 100;
     repeat (2) @(negedge clk);
     foreach (centers[i]) begin
+      int tag = i % Queries;
+      longint span;
       longint gap_max = 0;
       int slow_hops = 0;
-      send_query(i % Queries, (i % 2 == 0) ? ModeFps : ModeBall, centers[i], 64'hFFFF_FFFF, 0);
+      send_query(tag, (i % 2 == 0) ? ModeFps : ModeBall, centers[i], 64'hFFFF_FFFF, 0);
       wait_all();
-      if (tag_request_cycles[i%Queries].size() != page_count) begin
-        fail($sformatf("chain walk requested %0d of %0d pages", tag_request_cycles[i%Queries].size(),
+      if (tag_request_cycles[tag].size() != page_count) begin
+        fail($sformatf("chain walk requested %0d of %0d pages", tag_request_cycles[tag].size(),
                        page_count));
+        continue;
       end
-      for (int n = 1; n < tag_request_cycles[i%Queries].size(); n++) begin
-        longint gap = tag_request_cycles[i%Queries][n] - tag_request_cycles[i%Queries][n-1];
+      for (int n = 1; n < page_count; n++) begin
+        longint gap = tag_request_cycles[tag][n] - tag_request_cycles[tag][n-1];
         if (gap > gap_max) gap_max = gap;
         if (gap > 1) slow_hops++;
       end
+      span = tag_request_cycles[tag][$] - tag_request_cycles[tag][0] + 1;
       $display("chain walk of %0d pages: first request %0d, span %0d cycles, largest gap %0d",
-               page_count, first_latency(i % Queries),
-               tag_last_cycle[i%Queries] - tag_request_cycles[i%Queries][0] + 1, gap_max);
+               page_count, first_latency(tag), span, gap_max);
       if (slow_hops > 0) begin
         fail($sformatf("chain walk of %0d pages took %0d cycles, %0d hops slower than one a cycle",
-                       page_count, tag_last_cycle[i%Queries] - tag_request_cycles[i%Queries][0] + 1,
-                       slow_hops));
+                       page_count, span, slow_hops));
       end
     end
   endtask
