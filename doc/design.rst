@@ -88,6 +88,8 @@ Each visited page is requested once with its filled-slot mask (all sixteen for a
 
 Tags in flight are distinct, and a tag is used again only after its ``qdone`` and, in grouping, after its row has left the selector. The split input stays stable for the whole job. Clear and discard reach the unit's queues one cycle after they arrive, and in that cycle the unit accepts no query and issues no page request or ``qdone``, so it looks cleared from outside while ``busy_o`` stays high for the extra cycle. The first page request of a query follows the query handshake by about 14 cycles, and pages of a neighbouring cube by about 30.
 
+The next-page table addresses its own next read, so the chain walk takes one hop per cycle. When every page of a cube passes the box test and ``req_ready`` stays high, the pages of the cube are requested on consecutive cycles, and a cube of 76 pages takes 76 cycles from its first request to its last.
+
 In kNN mode the cubes are visited in rings of growing Chebyshev distance around the center cube. After a ring's pages have retired, enumeration stops when the selector of the tag holds K entries and its K-th distance is strictly below the smallest squared distance from the center to any cube outside the visited rings, or when the rings cover the grid. The test of ring r is made once the tag has counted as many retires as it had page requests when the marker of ring r left the walk, then K + 5 cycles later so that the selector has settled, or at once if the ring requested no page. Pages retire out of order, so a counted retire may belong to the next ring. This only changes which K entries the selector holds at the test, and the K-th distance of any K candidates is no smaller than the final one, so a stop never drops a neighbor.
 
 Grouping rate
@@ -159,6 +161,8 @@ Level 0 holds the block maximum key of every page, 16 keys to a word. Each highe
 Refresh of a level waits until the level below has drained, so a continuous stream of level-0 updates delays the upper levels until a gap. Under discard updates and walks are accepted and dropped, and a sample already presented is held until it is taken.
 
 ``walk`` is requested once every update of an iteration has been taken. The unit then finishes the refresh of every level, walks from the top down to the page whose key equals the top key and answers on ``sample`` with the key, the coordinates from the leaf point table and the page.
+
+The refresh and the walk have a budget of their own in every iteration. The refresh must leave the new top key within 30 cycles of the handshake of the last update, and the walk must present the sample within 12 cycles of a final top key. With ``walk`` requested no later than the cycle after the last update and ``sample_ready`` high, ``sample_valid`` therefore rises at most 42 cycles after that handshake. The refresh cannot be seen at the ports, so the unit test takes the time of a walk with nothing left to refresh as the walk's share and the rest as the refresh. In ``max_refresh_budget`` (``make test``) the walk takes 11 cycles and the refresh up to 25, 36 cycles in all.
 
 Selectors (hfps_topk)
 ---------------------

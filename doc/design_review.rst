@@ -51,7 +51,7 @@ The architecture was reviewed before design work by reviewers who had only the r
      - The budget ignored the limit of 16 pages per round trip, the write-back beats of dirty victims, a two-cycle chain hop and the refresh time.
      - major
      - The budget counts 7 cycles per further missed page, 2 per dirty victim and 30 for refresh. The chain walk takes one hop per cycle with the next-page table addressing its own next read.
-     - ``perf_street_120k`` in ``make perf`` and ``perf_16k`` in ``make test`` (cycle, byte and evaluation targets), ``pcache_timing`` (7 cycles per further miss, 2 per dirty victim). The refresh time and the chain hop are bounded only through the cycle targets, because ``max_seed1`` prints the time from the last update to the sample without a limit.
+     - ``perf_street_120k`` in ``make perf`` and ``perf_16k`` in ``make test`` (cycle, byte and evaluation targets), ``pcache_timing`` (7 cycles per further miss, 2 per dirty victim), ``max_refresh_budget``, ``max_refresh_budget_16k`` (refresh within 30 cycles of the last update, walk within 12), ``cube_chain_773``, ``cube_chain_665`` (one cube of 76 and of 128 pages requested on consecutive cycles)
    * - 9
      - A top-k insertion of one candidate per cycle into 64 entries needs a broadcast, a 49-bit compare and a 3:1 merge in one cycle, 1.6 to 1.7 ns.
      - major

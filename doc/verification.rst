@@ -268,6 +268,8 @@ Each unit has its own testbench in ``dv/unit``, which drives the unit's ports an
      - the random queries on 300 points in one cube, in scan order
    * - ``cube_sparse_773``, ``cube_sparse_278``
      - 12 queries on 16 points with K at or above the point count, so kNN walks rings over the whole grid
+   * - ``cube_chain_773``, ``cube_chain_665``
+     - one cube of 76 pages (1,216 points at 7/7/3) and one of 128 pages (2,048 points at 6/6/5): four FPS and ball queries with an all-ones bound, each alone with ready held high, must request every page on consecutive cycles. The random queries follow on the same cube
    * - ``dist_seed1``, ``dist_seed2``, ``dist_seed3``
      - every update, candidate and retire of the lanes against the model: directed FPS pages (only the center changing, every slot already sampled, the farthest corner, equal distances), FPS over each coordinate style with backpressure, ball and kNN with fixed thresholds and with thresholds falling while pages flow, modes mixed across tags, thresholds equal to candidate keys, and a discard, a clear and a reset in mid-traffic (800 pages in seed 3, 400 otherwise)
    * - ``dist_random_state``, ``dist_gated``
@@ -282,6 +284,8 @@ Each unit has its own testbench in ``dv/unit``, which drives the unit's ports an
      - every page written, then bursts of updates and walks against the reference argmax (20 rounds in seed 2, 16K-point tables in seed 3), an update taken in the walk's cycle, a single live key, a small job after a large one across a clear, debug reads, a discard and a reset during updates
    * - ``max_random_state``, ``max_gated``
      - the same sequence with other seeds, from a random state and on a gated clock
+   * - ``max_refresh_budget``, ``max_refresh_budget_16k``
+     - the refresh and walk budget of the max hierarchy, with every page written and sample ready high: 8 walks with nothing to refresh, 40 single updates (a new top key, a lowered top, a change below the top, an update in the walk's cycle) each followed at once by a walk and then by a walk alone, and 10 trains of 3 to 41 updates on consecutive pages, one every 7 cycles. Every sample is compared with the reference argmax, and a walk alone over 12 cycles or a refresh over 30 fails the test (16K-point tables in the second)
    * - ``mport_basic``
      - one burst per port, the last beats of a page, several local IDs under backpressure, 32 reads and 64 writes outstanding, all three write ports with reads alongside, and write data long after its address
    * - ``mport_random_s1``, ``mport_random_s2``, ``mport_random_s3``
