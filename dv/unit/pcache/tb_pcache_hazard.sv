@@ -570,16 +570,17 @@ module tb_pcache_hazard;
 
   // every ready but the request FIFO's is throttled to ready_pct
   int ready_pct = 100;
+  bit write_address_hold = 0;
 
   always @(posedge clk) begin
     if (ready_pct < 100) begin
       rd_req_ready <= $urandom_range(99) < ready_pct;
-      wr_req_ready <= $urandom_range(99) < ready_pct;
+      wr_req_ready <= !write_address_hold && $urandom_range(99) < ready_pct;
       wr_dat_ready <= $urandom_range(99) < ready_pct;
       dlv_ready <= discard || $urandom_range(99) < ready_pct;
     end else begin
       rd_req_ready <= 1;
-      wr_req_ready <= 1;
+      wr_req_ready <= !write_address_hold;
       wr_dat_ready <= 1;
       dlv_ready <= 1;
     end
@@ -631,6 +632,91 @@ module tb_pcache_hazard;
             requests[i].page,
             requests[i].accepted
             ));
+    end
+  end
+
+  // drain rule at the memory port
+
+  // Under discard busy_o must be high while a request is presented or a read
+  // beat, data beat or write response is owed, and low from DrainBound cycles
+  // after the last of these. Owed responses are checked only in the case aimed
+  // at them, so each drain case fails on its own rule.
+  localparam int DrainBound = 4;
+  bit drain_watch = 0;
+  bit watch_responses = 0;
+  int quiet_cycles = 0;
+  bit busy_missing = 0;
+  bit busy_stuck = 0;
+  int discard_at = -1;
+  int busy_low_at = -1;
+  int last_owed = -1;
+  int response_cycles = 0;
+  int drain_writes = 0;
+  bit address_seen = 0;
+  bit read_waiting = 0;
+  bit write_waiting = 0;
+
+  function automatic string transfer_work();
+    if (rd_req_valid === 1'b1) return $sformatf("the read at %h is presented", rd_req.addr);
+    if (wr_req_valid === 1'b1) return $sformatf("the write-back at %h is presented", wr_req.addr);
+    foreach (writes[i])
+    if (writes[i].beats < 2) return $sformatf("a data beat of page %0d is owed", writes[i].page);
+    if (reads.size() > 0 || rd_rsp_valid) return "a read beat is owed";
+    return "";
+  endfunction
+
+  function automatic string response_work();
+    foreach (writes[i]) return $sformatf("the write response of page %0d is owed", writes[i].page);
+    if (wr_rsp_valid) return "a write response is on the bus";
+    return "";
+  endfunction
+
+  function automatic string owed_work();
+    string work = transfer_work();
+    return work != "" ? work : response_work();
+  endfunction
+
+  function automatic bit bus_idle();
+    return owed_work() == "";
+  endfunction
+
+  // sampled at the falling edge, once the bus record of the cycle is settled
+  always @(negedge clk) begin
+    if (wr_req_valid === 1'b1) address_seen = 1;
+    if (rst_n && drain_watch) begin
+      if (read_waiting && rd_req_valid !== 1'b1) check(0, "read request withdrawn before it was taken");
+      if (write_waiting && wr_req_valid !== 1'b1)
+        check(0, "write-back address withdrawn before it was taken");
+    end
+    read_waiting  = rd_req_valid === 1'b1 && !rd_req_ready;
+    write_waiting = wr_req_valid === 1'b1 && !wr_req_ready;
+    if (rst_n && drain_watch && discard) begin
+      string work = owed_work();
+      string checked = watch_responses ? work : transfer_work();
+      if (discard_at < 0) discard_at = cycle;
+      if (busy_low_at < 0 && busy === 1'b0) busy_low_at = cycle;
+      if (wr_req_valid && wr_req_ready) drain_writes++;
+      if (wr_rsp_valid || writes.size() > 0 && writes[0].beats == 2) response_cycles++;
+      if (work != "") begin
+        quiet_cycles = 0;
+        last_owed = cycle;
+        if (checked != "" && busy !== 1'b1 && !busy_missing)
+          check(0, $sformatf("busy_o low under discard while %s", checked));
+        busy_missing = checked != "" && busy !== 1'b1;
+        busy_stuck = 0;
+      end else begin
+        quiet_cycles++;
+        if (quiet_cycles >= DrainBound && busy !== 1'b0 && !busy_stuck)
+          check(0, $sformatf(
+                "busy_o still high %0d cycles after the last memory work of the drain", quiet_cycles
+                ));
+        busy_stuck = quiet_cycles >= DrainBound && busy !== 1'b0;
+        busy_missing = 0;
+      end
+    end else begin
+      quiet_cycles = 0;
+      busy_missing = 0;
+      busy_stuck = 0;
     end
   end
 
@@ -1108,6 +1194,145 @@ module tb_pcache_hazard;
     check(idle === 1'b1 && busy === 1'b0, "cache not idle after the clear");
   endtask
 
+  task automatic raise_discard();
+    discard_at = -1;
+    busy_low_at = -1;
+    last_owed = -1;
+    response_cycles = 0;
+    drain_writes = 0;
+    discard <= 1;
+  endtask
+
+  // Ends the drain as the sequencer does, once busy_o is low and the memory
+  // port is idle, then clears. A drain that never ends stops the test.
+  task automatic end_drain(string label, int limit);
+    int start = cycle;
+    wait_cycles(2);
+    @(negedge clk);
+    while (cycle - start < limit && !(busy === 1'b0 && bus_idle())) @(negedge clk);
+    if (!(busy === 1'b0 && bus_idle())) begin
+      check(0, $sformatf(
+            "%s: drain not ended %0d cycles after discard (busy_o %b, %s)",
+            label,
+            limit,
+            busy,
+            bus_idle() ? "memory port idle" : owed_work()
+            ));
+      $display("TEST FAILED");
+      $finish;
+    end
+    $display(
+        "%s: discard at %0d, busy_o first low at %0d, last memory work at %0d, %0d cycles with a write response owed, %0d write-backs taken under discard, drain ended at %0d",
+        label, discard_at, busy_low_at, last_owed, response_cycles, drain_writes, cycle);
+    clear <= 1;
+    @(posedge clk);
+    clear   <= 0;
+    discard <= 0;
+    lanes.delete();
+    requests.delete();
+    unclassified = 0;
+    pulse_count = accepted_count;
+    versions.delete();
+    version_cycle.delete();
+    wait_cycles(2);
+    check(idle === 1'b1 && busy === 1'b0 && clear_busy !== 1'b1, $sformatf(
+          "%s: cache not idle after the clear", label));
+  endtask
+
+  task automatic wait_lookups(string label, int count);
+    for (int guard = 0; guard < 2000 && unclassified < count; guard++) @(posedge clk);
+    check(unclassified >= count, $sformatf(
+          "%s: %0d of %0d requests looked up", label, unclassified, count));
+  endtask
+
+  // the job after a drain, with no second clear
+  task automatic clean_job(string label);
+    int count = 24;
+    string misses = "";
+    string hits = "";
+    for (int i = 0; i < count; i++) begin
+      misses = {misses, "m"};
+      hits   = {hits, "h"};
+    end
+    command(ModeFps);
+    for (int pass = 0; pass < 2; pass++) begin
+      for (int i = 0; i < count; i++) send(i < 16 ? 1000 + i : 9000 + i);
+      wait_lookups(label, count);
+      expect_classes(0, pass ? hits : misses, $sformatf("%s, pass %0d", label, pass));
+      settle($sformatf("%s, pass %0d", label, pass));
+    end
+    flush_and_compare(label);
+  endtask
+
+  // discard with one to four flush write-backs written and answered 200 cycles late
+  task automatic case_discard_wresp();
+    int saved_latency = write_latency;
+    drain_watch = 1;
+    watch_responses = 1;
+    for (int round = 0; round < 4; round++) begin
+      int complete = 0;
+      string label;
+      start_phase(ModeFps);
+      fill_dirty(16);
+      write_latency = 200;
+      write_jitter = 0;
+      pulse_flush();
+      for (int guard = 0; guard < 2000 && complete <= round; guard++) begin
+        @(negedge clk);
+        complete = 0;
+        foreach (writes[i]) if (writes[i].beats == 2) complete++;
+      end
+      label = $sformatf("round %0d, %0d write responses owed", round, complete);
+      check(complete > round, $sformatf("%s: expected %0d", label, round + 1));
+      raise_discard();
+      end_drain(label, 1000);
+      check(response_cycles >= 150, $sformatf(
+            "%s: a write response was owed under discard for only %0d cycles",
+            label,
+            response_cycles
+            ));
+      write_latency = saved_latency;
+      clean_job(label);
+    end
+  endtask
+
+  // discard 0 to 11 cycles after a flush, then with the address channel held
+  // until 20 cycles into the drain, so later records wait behind one address
+  task automatic case_discard_unissued();
+    int before_any = 0;
+    int held = 0;
+    drain_watch = 1;
+    for (int round = 0; round < 16; round++) begin
+      bit hold = round >= 12;
+      int offset = hold ? 10 * (round - 11) : round;
+      string label;
+      start_phase(ModeFps);
+      fill_dirty(16);
+      write_address_hold = hold;
+      wait_cycles(2);
+      address_seen = 0;
+      pulse_flush();
+      wait_cycles(offset);
+      // past the edge, so the address presented in this cycle is seen
+      #2;
+      label = $sformatf("round %0d, discard %0d cycles after the flush%s", round, offset,
+                        hold ? " with the address channel held" : "");
+      if (!address_seen && wr_req_valid !== 1'b1) before_any++;
+      if (hold && wr_req_valid === 1'b1) held++;
+      raise_discard();
+      if (hold) begin
+        wait_cycles(20);
+        write_address_hold = 0;
+      end
+      end_drain(label, 400);
+      clean_job(label);
+    end
+    $display("%0d rounds with no write-back address before discard, %0d with one held", before_any,
+             held);
+    check(before_any > 0, "no round raised discard before the first write-back address");
+    check(held > 0, "no round raised discard with a write-back address held");
+  endtask
+
   // one page pinned by many requests at once
   task automatic case_pin_count();
     start_phase(ModeFps);
@@ -1230,6 +1455,8 @@ module tb_pcache_hazard;
       "phases": case_phases();
       "discard_stalled": case_discard_stalled();
       "error_fill": case_error_fill();
+      "discard_wresp": case_discard_wresp();
+      "discard_unissued": case_discard_unissued();
       default: check(0, "unknown case");
     endcase
 
