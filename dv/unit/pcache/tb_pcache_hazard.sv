@@ -657,18 +657,21 @@ module tb_pcache_hazard;
   bit write_waiting = 0;
 
   function automatic string transfer_work();
-    if (rd_req_valid === 1'b1) return $sformatf("the read at %h is presented", rd_req.addr);
-    if (wr_req_valid === 1'b1) return $sformatf("the write-back at %h is presented", wr_req.addr);
-    foreach (writes[i])
-    if (writes[i].beats < 2) return $sformatf("a data beat of page %0d is owed", writes[i].page);
-    if (reads.size() > 0 || rd_rsp_valid) return "a read beat is owed";
-    return "";
+    string work = "";
+    if (reads.size() > 0 || rd_rsp_valid === 1'b1) work = "a read beat is owed";
+    for (int i = writes.size() - 1; i >= 0; i--)
+    if (writes[i].beats < 2) work = $sformatf("a data beat of page %0d is owed", writes[i].page);
+    if (wr_req_valid === 1'b1) work = $sformatf("the write-back at %h is presented", wr_req.addr);
+    if (rd_req_valid === 1'b1) work = $sformatf("the read at %h is presented", rd_req.addr);
+    return work;
   endfunction
 
   function automatic string response_work();
-    foreach (writes[i]) return $sformatf("the write response of page %0d is owed", writes[i].page);
-    if (wr_rsp_valid) return "a write response is on the bus";
-    return "";
+    string work = "";
+    if (wr_rsp_valid === 1'b1) work = "a write response is on the bus";
+    if (writes.size() > 0)
+      work = $sformatf("the write response of page %0d is owed", writes[0].page);
+    return work;
   endfunction
 
   function automatic string owed_work();
@@ -691,8 +694,10 @@ module tb_pcache_hazard;
     read_waiting  = rd_req_valid === 1'b1 && !rd_req_ready;
     write_waiting = wr_req_valid === 1'b1 && !wr_req_ready;
     if (rst_n && drain_watch && discard) begin
-      string work = owed_work();
-      string checked = watch_responses ? work : transfer_work();
+      string work;
+      string checked;
+      work = owed_work();
+      checked = watch_responses ? work : transfer_work();
       if (discard_at < 0) discard_at = cycle;
       if (busy_low_at < 0 && busy === 1'b0) busy_low_at = cycle;
       if (wr_req_valid && wr_req_ready) drain_writes++;
@@ -1315,8 +1320,8 @@ module tb_pcache_hazard;
       wait_cycles(offset);
       // past the edge, so the address presented in this cycle is seen
       #2;
-      label = $sformatf("round %0d, discard %0d cycles after the flush%s", round, offset,
-                        hold ? " with the address channel held" : "");
+      label = $sformatf("round %0d, discard %0d cycles after the flush", round, offset);
+      if (hold) label = {label, " with the address channel held"};
       if (!address_seen && wr_req_valid !== 1'b1) before_any++;
       if (hold && wr_req_valid === 1'b1) held++;
       raise_discard();
