@@ -316,6 +316,10 @@ Each unit has its own testbench in ``dv/unit``, which drives the unit's ports an
      - a page requested twice back to back is filled once, a page requested right behind the miss that evicts it misses, and a full round of new pages replaces every line
    * - ``pcache_hazard_*``
      - the cases of the page cache pipeline review (``design_review.rst``), one to a test, against the testbench's own model of the cache on a gated clock: back-to-back pages, joins around the last fill beat, the only victim, a ret in the action cycle of a hit, flushes, drops and discards at every offset, a discard while a miss is stalled, an error on a fill with joins waiting, one page pinned by many requests, random streams over 80 and 130 pages and jobs of all phases
+   * - ``pcache_discard_wresp``
+     - the drain rule of ``busy_o`` with write responses owed, on the testbench of the ``pcache_hazard_*`` tests: a flush's write-backs are answered 200 cycles after their last data beat, and discard rises once one to four of them are fully written. In every cycle of the drain ``busy_o`` must be high while a request is presented or a read beat, data beat or write response is owed, and low from the fourth cycle after the last of these, and a presented address is never withdrawn. Each drain ends with one clear, and a job of 24 pages follows (first pass all misses, second all hits, records as memory holds them, then a flush). The test fails on the current RTL and is listed in ``doc/known_issues.txt``
+   * - ``pcache_discard_unissued``
+     - a flush followed by discard 0 to 11 cycles later, and four rounds with the write address channel held, so that one address waits presented with later records behind it until 20 cycles into the drain. The drain must end within 400 cycles, ``busy_o`` must follow the rule above except for owed write responses, and the same job of 24 pages follows the clear
    * - ``pwr_qchannel``, ``pwr_qchannel_b``
      - the Q-Channel handshake against a reference: every busy term alone, requests at random points, a job that is denied, a reset while stopped, no fetch from the cycle the synchronized request is low, and a register access while stopped raising ``QACTIVE``
    * - ``pwr_qactive``, ``pwr_units``
