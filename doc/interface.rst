@@ -72,7 +72,7 @@ A response of SLVERR or DECERR to any read or write of a job ends that job with 
 Registers
 ---------
 
-Every register is 32 bits wide at a 4-byte aligned offset. A write with ``wstrb`` other than ``1111`` updates only the strobed bytes. A read of an unlisted offset returns zero, and a write to it is ignored. Both respond OKAY. Fields marked RO ignore writes, W1C fields clear the bits written as one, and WO fields read as zero.
+Every register is 32 bits wide at a 4-byte aligned offset. A write with ``wstrb`` other than ``1111`` updates only the strobed bytes, so the command bits of ``ABORT`` and ``RESUME`` and the W1C bits of ``IRQ_STATUS`` act only when the byte that holds them is strobed. ``DBG_CTRL`` is the exception, described with the debug window. A read of an unlisted offset returns zero, and a write to it is ignored. Both respond OKAY. Fields marked RO ignore writes, W1C fields clear the bits written as one, and WO fields read as zero.
 
 .. list-table::
    :header-rows: 1
@@ -156,7 +156,7 @@ Every register is 32 bits wide at a 4-byte aligned offset. A write with ``wstrb`
      - ``STATUS``
      - RO
      - 0
-     - bit 0 job active, bit 1 paused, bit 2 queue halted by a completion write error, bit 3 quiescent (Q-Channel stopped), bits 6:4 job phase, bit 8 debug read busy
+     - bit 0 job active, bit 1 paused, bit 2 queue halted by a completion write error, bit 3 quiescent (Q-Channel stopped), bits 6:4 job phase (see below), bit 8 debug read busy
    * - 0x060
      - ``ABORT``
      - WO
@@ -243,12 +243,34 @@ Every register is 32 bits wide at a 4-byte aligned offset. A write with ``wstrb`
      - 0
      - performance counters, cleared when a job starts, frozen when it ends
 
-The interrupt ``irq_o`` is the OR over the bits of ``IRQ_STATUS`` and ``IRQ_ENABLE``, registered, so it follows a change of either one cycle later.
+The interrupt ``irq_o`` is high when any bit of ``IRQ_STATUS`` is set together with its enable in ``IRQ_ENABLE``. It is registered, so it follows a change of either register one cycle later.
+
+``STATUS`` bits 6:4 give the phase of the running job. A paused job is still running, so ``STATUS`` bits 0 and 1 are then both set, and every rule below that applies while a job runs applies while it is paused.
+
+.. list-table:: Job phases
+   :header-rows: 1
+
+   * - code
+     - phase
+   * - 0
+     - idle
+   * - 1
+     - clear
+   * - 2
+     - build
+   * - 3
+     - sampling
+   * - 4
+     - grouping
+   * - 5
+     - finish
+   * - 6
+     - drain
 
 Descriptor ring
 ---------------
 
-The host writes descriptors into ring slots (slot i at ``DRING_BASE + 64 i``) and then writes ``DRING_PROD``. Indices count modulo ``DRING_SIZE``. The block fetches the descriptor at ``DRING_CONS`` whenever ``DRING_PROD`` differs from ``DRING_CONS``, no job is running, the queue is not halted, no quiescence request is pending and the completion ring has a free slot (``(CRING_PROD + 1) mod CRING_SIZE`` differs from ``CRING_CONS``). A descriptor is fetched with one two-beat read, and ``DRING_CONS`` advances when the fetch completes, whatever its outcome. Descriptors therefore run one at a time and in ring order. Rewriting ``DRING_BASE_*`` or ``DRING_SIZE`` while descriptors are pending has an undefined outcome.
+The host writes descriptors into ring slots (slot i at ``DRING_BASE + 64 i``) and then writes ``DRING_PROD``. Indices count modulo ``DRING_SIZE``. The block fetches the descriptor at ``DRING_CONS`` whenever ``DRING_PROD`` differs from ``DRING_CONS``, no job is running, the queue is not halted, no quiescence request is pending and the completion ring has a free slot (``(CRING_PROD + 1) mod CRING_SIZE`` differs from ``CRING_CONS``). A descriptor is fetched with one two-beat read, and ``DRING_CONS`` advances when the fetch completes, whatever its outcome. Descriptors therefore run one at a time and in ring order. Equal indices mean an empty ring, so at most ``DRING_SIZE`` - 1 descriptors can be pending. The block reads a slot only in its fetch, so the host may rewrite a slot as soon as ``DRING_CONS`` has passed it, even while its job runs. Rewriting ``DRING_BASE_*`` or ``DRING_SIZE`` while descriptors are pending has an undefined outcome. With none pending they may be rewritten, also while a job runs, and the next fetch reads slot ``DRING_CONS`` of the new ring.
 
 .. list-table:: Descriptor, 16 words of 32 bits, word 0 at the lowest address
    :header-rows: 1
@@ -339,7 +361,7 @@ Bits not listed are ignored. A descriptor with a field out of its valid range is
 Completion ring
 ---------------
 
-Each job produces exactly one 32-byte completion record, written as one beat to ``CRING_BASE + 32 CRING_PROD``. ``CRING_PROD`` advances by one, modulo ``CRING_SIZE``, when the record's write response is OKAY. Every output write of the job has its response before the record is written, so the host sees the outputs when it sees the record.
+Each job produces exactly one 32-byte completion record, written as one beat to ``CRING_BASE + 32 CRING_PROD``. ``CRING_PROD`` advances by one, modulo ``CRING_SIZE``, when the record's write response is OKAY. Every output write of the job has its response before the record is written, so the host sees the outputs when it sees the record. A descriptor is fetched only while the completion ring has a free slot, so at most ``CRING_SIZE`` - 1 records are unread, and the host frees slots by advancing ``CRING_CONS``.
 
 .. list-table:: Completion record, 8 words of 32 bits
    :header-rows: 1
@@ -411,9 +433,9 @@ When a completion record's write gets SLVERR or DECERR, ``CRING_PROD`` does not 
 Abort, checkpoints and debug reads
 ----------------------------------
 
-Writing 1 to ``ABORT`` while a job runs ends it with the aborted status. The block stops issuing requests, lets every outstanding burst finish, and then writes the completion record. The cut-off is one cycle before the block commits a job's status and hands its completion record to the output stage, which is before the record's write address is presented. An abort that reaches the sequencer at or after the cut-off, or while no job runs, has no effect, so a job never produces two records.
+Writing 1 to ``ABORT`` while a job runs ends it with the aborted status. The block stops issuing requests, lets every outstanding burst finish, and then writes the completion record. The cut-off is one cycle before the block commits a job's status and hands its completion record to the output stage, which is before the record's write address is presented. An abort that reaches the sequencer at or after the cut-off, or while no job runs, has no effect, so a job never produces two records. An abort is not held for a later job, even when a descriptor is pending. Only bit 0 of ``ABORT`` acts, and writing it as zero does nothing.
 
-When ``CHECKPOINT`` is enabled with iteration number c, the job pauses after its c-th FPS iteration (the iteration that selects sample c, 1 to M - 1). Before it reports the pause, every modified distance record held on chip is written back to the page distance region. While paused, ``STATUS`` bit 1 and ``IRQ_STATUS`` bit 2 are set and the debug window may be used. Writing ``RESUME`` continues the job. A checkpoint at the last iteration pauses before the job's distance records are discarded, so it shows the final state.
+When ``CHECKPOINT`` is enabled with iteration number c, the job pauses after its c-th FPS iteration (the iteration that selects sample c, 1 to M - 1). Before it reports the pause, every modified distance record held on chip is written back to the page distance region. While paused, ``STATUS`` bit 1 and ``IRQ_STATUS`` bit 2 are set and the debug window may be used. ``ITERATION`` then reads c. Writing ``RESUME`` continues the job. ``CHECKPOINT`` is not changed by a job, so it applies to every following job until it is rewritten, and a value of c outside 1 to M - 1 never pauses a job. A checkpoint at the last iteration pauses before the job's distance records are discarded, so it shows the final state.
 
 A debug read is started by any write to ``DBG_CTRL`` (whatever its strobes), after setting ``DBG_ADDR``. It is served while no job runs or while the job is paused. Otherwise it completes at once with the refused bit set. A write to ``DBG_CTRL`` while a read is busy updates the select but starts nothing. Selects 12 to 15 complete at once with the done bit set and zero data. A bus error on a page distance read sets only bit 3 of ``DBG_STATUS`` and leaves the data registers unchanged. Data are right-aligned in ``DBG_DATA0`` to ``DBG_DATA2``. The page distance read uses the page distance region of the running or last job, and no region (address zero) after a descriptor fetch error.
 
@@ -482,7 +504,7 @@ The block gates the clock of each internal unit while it has no work. During res
 
 ``QACTIVE`` is high while a descriptor is pending (``DRING_PROD`` differs from ``DRING_CONS``), a job runs, a debug read or any memory transaction is outstanding, or any of ``s_axil_awvalid``, ``s_axil_wvalid`` and ``s_axil_arvalid`` is high. The last term is combinational from the inputs, so a register write arriving while the clock is stopped raises ``QACTIVE`` without a clock edge.
 
-``QREQn`` is synchronized inside the block by two flops, and every decision below uses the synchronized value. From the cycle the synchronized request is low, no new descriptor fetch starts. The block then answers once: it accepts (``QACCEPTn`` low) when no job runs, no descriptor is pending or being fetched, no memory transaction is outstanding, no debug read is open, no register access is in progress and no AXI4-Lite valid is high, and otherwise denies (``QDENY`` high). In the stopped state (accepted) the AXI4-Lite ready outputs are held low, so an access waits without being lost, and the host's controller is expected to restart the clock when it sees ``QACTIVE``. The handshake then follows the Q-Channel protocol: after ``QREQn`` rises, ``QACCEPTn`` rises (or ``QDENY`` falls) and the block runs again. A doorbell written in the same cycle in which the synchronized request falls is registered but fetched only after the request is withdrawn, and it keeps ``QACTIVE`` high.
+``QREQn`` is synchronized inside the block by two flops, and every decision below uses the synchronized value. From the cycle the synchronized request is low, no new descriptor fetch starts. The block then answers once: it accepts (``QACCEPTn`` low) when no job runs, no descriptor is pending or being fetched, no memory transaction is outstanding, no debug read is open, no register access is in progress and no AXI4-Lite valid is high, and otherwise denies (``QDENY`` high). In the stopped state (accepted) the AXI4-Lite ready outputs are held low, so an access waits without being lost, and the host's controller is expected to restart the clock when it sees ``QACTIVE``. The handshake then follows the Q-Channel protocol: after ``QREQn`` rises, ``QACCEPTn`` rises (or ``QDENY`` falls) and the block runs again. A doorbell written in the same cycle in which the synchronized request falls is registered but fetched only after the request is withdrawn, and it keeps ``QACTIVE`` high. A controller may keep ``QREQn`` low after a deny. The running job then continues to its completion record, but no descriptor is fetched until ``QREQn`` rises.
 
 Input records and quantization
 ------------------------------
@@ -626,13 +648,29 @@ Requests that meet
    * - abort at or after the cut-off of the completion record
      - no effect, one record with the committed status
    * - abort while no job runs
-     - no effect
+     - no effect, also on a descriptor that is pending or fetched later
+   * - abort while paused
+     - one record, status aborted
+   * - doorbell for a further job while a job runs, with or without an abort of the running job
+     - the doorbell is registered, the further job is fetched after the running job's record and is not aborted
    * - full completion ring
-     - no descriptor is fetched until the host advances ``CRING_CONS``
+     - no descriptor is fetched until the host advances ``CRING_CONS``, and one free slot lets exactly one job run
+   * - quiescence request while a descriptor is pending but held back (full completion ring or halted queue)
+     - denied
+   * - quiescence request while the queue is halted with no descriptor pending
+     - accepted
+   * - quiescence request kept low after its deny
+     - the running job completes, no descriptor is fetched until ``QREQn`` rises
    * - debug read while a job runs and is not paused
      - refused at once, no effect on the job
+   * - ``DBG_CTRL`` written while a debug read is busy
+     - the select is updated, no second read starts, the busy read completes with its own data
+   * - write to a read-only register or an unlisted offset while a job runs
+     - ignored, OKAY response, no effect on the job
+   * - ``DRING_PROD`` or ``CRING_CONS`` written while a job runs
+     - no effect on the job, the new index is used at the next fetch
    * - SLVERR or DECERR on a descriptor fetch
-     - record with bus error, client 0, tag zero, consumer index advances
+     - record with bus error, client 0, tag zero, consumer index advances, the queue does not halt, the response is not captured in ``BUSERR_INFO``
    * - SLVERR or DECERR on a completion record write
      - producer index holds, queue halts until ``IRQ_STATUS`` bit 1 is cleared, the next job's record takes the same slot
    * - a second bus error in the same job
