@@ -700,6 +700,7 @@ module tb_top;
   endtask
 
   `include "tb_tests.svh"
+  `include "tb_tests_driver.svh"
   `include "tb_cover.svh"
 
   initial begin
@@ -714,7 +715,11 @@ module tb_top;
     #1 rst_n = 0;
     apply_reset(10);
     wait_cycles(4);
-    run_test(test_name);
+    begin
+      bit found;
+      run_driver_test(test_name, found);
+      if (!found) run_test(test_name);
+    end
     finish();
   end
 
