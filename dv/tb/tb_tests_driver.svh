@@ -947,6 +947,56 @@
     check(!value[IRQ_DESC_ERR], $sformatf("IRQ_STATUS %h after the fetch error was cleared", value));
   endtask
 
+  // a failed record write captures the record's tag, status and client, and the next record takes its slot
+  task automatic test_cpl_error_fields();
+    job_t job, next;
+    cpl_t cpl;
+    int serial, serial_next;
+    logic [31:0] value;
+    longint unsigned slot_addr;
+    u_host.max_delay = 0;
+    u_dram.full_speed();
+    program_rings(8, 8);
+    for (int round = 0; round < 2; round++) begin
+      int client = round ? CL_DESC : CL_INGEST;
+      make_group_job(job, 2 * round, SCENE_STREET, 1200, 40, 773, MODE_FPS, 16);
+      make_group_job(next, 2 * round + 1, SCENE_STREET, 800, 30, 881, MODE_KNN, 8);
+      slot_addr = cring_base + 32 * longint'(cring_cons);
+      dram_fill(slot_addr, 32, POISON);
+      u_dram.add_error(slot_addr, slot_addr + 31, 0, 0, 1, CL_OUT, RESP_DECERR, 1);
+      if (client == CL_INGEST)
+        u_dram.add_error(job.input_addr + 16 * 128, job.input_addr + 16 * longint'(job.n), 0, 1, 0,
+                         CL_INGEST, RESP_SLVERR, 1);
+      else
+        u_dram.add_error(dring_base + 64 * longint'(dring_prod),
+                         dring_base + 64 * longint'(dring_prod) + 63, 0, 1, 0, CL_DESC, RESP_SLVERR,
+                         1);
+      serial = job_serial;
+      post_desc(job);
+      serial_next = job_serial;
+      post_desc(next);
+      ring_doorbell();
+      do begin
+        wait_cycles(64);
+        reg_read(REG_IRQ_STATUS, value);
+      end while (!value[IRQ_CPL_ERR] && cycle - doorbell_cycle < 1_000_000);
+      check(value[IRQ_CPL_ERR], "completion write error not flagged");
+      reg_expect(REG_CPL_ERR_TAG, (client == CL_DESC) ? 0 : job.tag, "CPL_ERR_TAG");
+      reg_expect(REG_CPL_ERR_STATUS, STS_BUS | (client << 8), "CPL_ERR_STATUS");
+      reg_read(REG_STATUS, value);
+      check(value[ST_HALTED], $sformatf("STATUS %h, the queue is not halted", value));
+      reg_read(REG_CRING_PROD, value);
+      check(value == cring_cons, $sformatf("CRING_PROD %0d after the failed record, expected %0d",
+                                           value, cring_cons));
+      u_dram.clear_errors();
+      reg_write(REG_IRQ_STATUS, 32'h2);
+      wait_record(cpl);
+      check(cpl.tag == next.tag, $sformatf("record tag %h, expected %h", cpl.tag, next.tag));
+      check_job(next, serial_next, cpl);
+      expect_settled($sformatf("failed record of a %s", (client == CL_DESC) ? "fetch error" : "bus error"));
+    end
+  endtask
+
   task automatic run_driver_test(string name, output bit found);
     found = 1;
     case (name)
@@ -957,6 +1007,7 @@
       "job_reg_writes": test_job_reg_writes();
       "cring_wrap": test_cring_wrap();
       "debug_window": test_debug_window();
+      "cpl_error_fields": test_cpl_error_fields();
       default: found = 0;
     endcase
   endtask
