@@ -211,6 +211,22 @@ Tests are selected by ``+test=NAME`` and listed one to a line in ``dv/tb/tests.l
      - abort while STATUS shows the grouping phase, in ball and kNN jobs: aborted status, no second record, then an exact grouping job in the other mode
    * - ``group_fill_error``
      - SLVERR and then DECERR on the first cache fill after STATUS shows the grouping phase: bus error status with client 3, ``BUSERR_INFO`` and ``BUSERR_ADDR`` against the failing burst, then an exact grouping job and ``BUSERR_INFO`` cleared
+   * - ``abort_points``
+     - abort at the descriptor fetch, the first input read, the first build write, in sampling, in grouping, at the first output write, after the completion record's address, in the drain after an SLVERR on an input read, while paused, and twice in sampling. Aborted status where the specification fixes it, the committed status after the record's address, either status with exact outputs at the fetch, the output writes and in the drain (where ``BUSERR_INFO`` must still hold the first error). Then no second record, no memory request, ``STATUS`` idle, ``IRQ_STATUS`` bit 2 clear, and an exact job of a random mode
+   * - ``reset_points``
+     - reset at each of those points but the second abort, then a write (even points) or a read (odd points) in the first cycle after reset, every register at its reset value, the interrupt low, the Q-Channel in run, no memory request in 500 cycles, and an exact job
+   * - ``qchan_points``
+     - a quiescence request at each of those points, denied, and accepted once the job has ended. Then a request with a descriptor held back by a full completion ring, with a page distance read open and with the queue halted and a descriptor pending (each denied), with the queue halted and none pending (accepted), a request kept low after its deny while the job finishes (no fetch until it rises), and a doorbell written in the stopped state with the clock running (ready low and ``QACTIVE`` high for 400 cycles, then taken)
+   * - ``doorbell_abort``
+     - doorbell and abort back to back in both orders while a job samples (the running job aborted, the next exact), abort 0 to 240 cycles after the doorbell of an idle block (not aborted if answered before the fetch), and abort swept in steps of 10 cycles over the end of a job with the next one queued (no abort after the record's address, none of the next job before its fetch, records in ring order)
+   * - ``job_reg_writes``
+     - writes of all ones to every read-only register and counter, ``ABORT`` with bit 0 clear and with its byte unstrobed, ``RESUME`` before the checkpoint and the RO bits of ``IRQ_STATUS`` during a job, which must leave it unchanged, and the fetched descriptor's slot overwritten. The job must pause at the checkpoint with ``ITERATION`` equal to it, and again at the next iteration after ``CHECKPOINT`` is moved while paused. Then the descriptor ring is moved and grown during a job with nothing pending, and the next descriptor must be read from the new ring
+   * - ``cring_wrap``
+     - six jobs of all three modes through a completion ring of four slots: three records and no further fetch, ``QACTIVE`` and the interrupt high, a quiescence request denied, an abort with no job running ignored, one freed slot running exactly one job whose record wraps the producer index, then the rest
+   * - ``debug_window``
+     - a page distance read of the last job's region against memory, a ``DBG_CTRL`` write while that read is busy (select updated, one bus read, the first read's data, ``STATUS`` bit 8), a descriptor fetch error (record, ``IRQ_STATUS`` bit 3, no halt, ``BUSERR_INFO`` clear, page distance reads from address zero), a failed debug read not captured in ``BUSERR_INFO``, and an exact job with the fetch error bit still set
+   * - ``cpl_error_fields``
+     - a completion record whose write gets DECERR, once after an SLVERR on an input read and once after a descriptor fetch error: ``CPL_ERR_TAG`` and ``CPL_ERR_STATUS`` with the record's tag, status and client, the producer index held, the halted queue, and the next job's record in the same slot after the flag is cleared
    * - ``perf_16k``, ``perf_street_120k``, ``perf_group_*``
      - the performance targets below
 
@@ -655,6 +671,46 @@ The drain tests were added later and run on the RTL of the revision that added t
      - passed
      - 35
      - 865,384
+
+Driver tests
+------------
+
+The driver tests were written from the interface specification alone, with the expected values from the specification and the model. Where the specification leaves an outcome open (an abort during the descriptor fetch, during the output writes or in the drain after a bus error), the test accepts either status but still requires exactly one record, exact outputs for a completed job and an exact next job. They were run on the RTL of the revision that added them, with the seeds of ``dv/tb/tests.list``, by ``SIM_SCRIPT=tools/sim.sh JOBS=2 dv/run_tests.sh`` on a list of these lines.
+
+.. list-table:: Driver tests
+   :header-rows: 1
+
+   * - test
+     - result
+     - cycles
+   * - ``abort_points``
+     - passed
+     - 665,324
+   * - ``reset_points``
+     - passed
+     - 646,392
+   * - ``qchan_points``
+     - passed
+     - 786,501
+   * - ``doorbell_abort``
+     - failed
+     - 1,436,918
+   * - ``job_reg_writes``
+     - passed
+     - 236,996
+   * - ``cring_wrap``
+     - passed
+     - 151,225
+   * - ``debug_window``
+     - passed
+     - 62,346
+   * - ``cpl_error_fields``
+     - passed
+     - 93,397
+
+Every port-level check of ``doorbell_abort`` passed, but the design's assertion ``a_drain_exact`` in the sequencer fired twice, so the simulator failed the run. In the test it fires about 18 cycles after the aborts that arrive 70 and 50 cycles before the running job's completion record would have been presented. A copy of the test swept in steps of two cycles hit it at 72 to 62, 56 and 50 cycles, while the job's last reads were returning or had just returned and before its first output write. The record is still aborted and the next job exact. The test stays in the list and is entered in the known issues.
+
+The runs showed three outcomes that the specification leaves open. An abort written while the descriptor fetch is in flight has no effect, and the job completes normally. This was seen in ``abort_points`` and for every abort in ``doorbell_abort`` answered within about 100 cycles of the fetch's address, which is the memory model's read latency. An abort in the drain after a bus error leaves the bus error status. An abort at the first output write aborted the job.
 
 Grouping tests and runs
 -----------------------
