@@ -360,6 +360,7 @@
     qchan_idle_cases();
     qchan_hold();
     qchan_wait_access();
+    qchan_open_access();
     next_exact(40, "after the Q-Channel cases");
   endtask
 
@@ -537,6 +538,61 @@
     u_qch.wake_on_active = 1;
     wait_record(cpl);
     check_job(job, serial, cpl);
+  endtask
+
+  // a register access whose response the host has not taken is still in progress
+  task automatic qchan_open_access();
+    bit accepted;
+    logic [31:0] value;
+    u_host.lock();
+    u_host.writes_open++;
+    @(posedge clk);
+    u_host.awvalid <= 1'b1;
+    u_host.awaddr <= REG_IRQ_ENABLE;
+    u_host.wvalid <= 1'b1;
+    u_host.wdata <= 32'h0000_0005;
+    u_host.wstrb <= 4'hf;
+    fork
+      begin
+        do @(posedge clk); while (!s_axil_awready);
+        u_host.awvalid <= 1'b0;
+      end
+      begin
+        do @(posedge clk); while (!s_axil_wready);
+        u_host.wvalid <= 1'b0;
+      end
+    join
+    do @(posedge clk); while (!s_axil_bvalid);
+    u_qch.request(accepted);
+    check(!accepted, "quiescence accepted with a write response not taken");
+    if (accepted) u_qch.leave();
+    u_host.bready <= 1'b1;
+    @(posedge clk);
+    u_host.bready <= 1'b0;
+    u_host.writes_open--;
+
+    u_host.reads_open++;
+    @(posedge clk);
+    u_host.arvalid <= 1'b1;
+    u_host.araddr <= REG_IRQ_ENABLE;
+    do @(posedge clk); while (!s_axil_arready);
+    u_host.arvalid <= 1'b0;
+    do @(posedge clk); while (!s_axil_rvalid);
+    u_qch.request(accepted);
+    check(!accepted, "quiescence accepted with read data not taken");
+    if (accepted) u_qch.leave();
+    u_host.rready <= 1'b1;
+    @(posedge clk);
+    value = s_axil_rdata;
+    u_host.rready <= 1'b0;
+    u_host.reads_open--;
+    u_host.unlock();
+    check(value == 32'h5, $sformatf("IRQ_ENABLE reads %h after the held accesses", value));
+    reg_write(REG_IRQ_ENABLE, 32'hf);
+    wait_cycles(20);
+    u_qch.request(accepted);
+    check(accepted, "quiescence denied after the held accesses were answered");
+    if (accepted) u_qch.leave();
   endtask
 
   // doorbell and abort back to back, around the fetch and around the end of the previous job
