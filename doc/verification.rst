@@ -216,7 +216,7 @@ Tests are selected by ``+test=NAME`` and listed one to a line in ``dv/tb/tests.l
    * - ``reset_points``
      - reset at each of those points but the second abort, then a write (even points) or a read (odd points) in the first cycle after reset, every register at its reset value, the interrupt low, the Q-Channel in run, no memory request in 500 cycles, and an exact job
    * - ``qchan_points``
-     - a quiescence request at each of those points, denied, and accepted once the job has ended. Then a request with a descriptor held back by a full completion ring, with a page distance read open and with the queue halted and a descriptor pending (each denied), with the queue halted and none pending (accepted), a request kept low after its deny while the job finishes (no fetch until it rises), and a doorbell written in the stopped state with the clock running (ready low and ``QACTIVE`` high for 400 cycles, then taken)
+     - a quiescence request at each of those points, denied, and accepted once the job has ended. Then a request with a descriptor held back by a full completion ring, with a page distance read open and with the queue halted and a descriptor pending (each denied), with the queue halted and none pending (accepted), a request kept low after its deny while the job finishes (no fetch until it rises), a doorbell written in the stopped state with the clock running (ready low and ``QACTIVE`` high for 400 cycles, then taken), and a write response and read data that the host has not taken (each denied)
    * - ``doorbell_abort``
      - doorbell and abort back to back in both orders while a job samples (the running job aborted, the next exact), abort 0 to 240 cycles after the doorbell of an idle block (not aborted if answered before the fetch), and abort swept in steps of 10 cycles over the end of a job with the next one queued (no abort after the record's address, none of the next job before its fetch, records in ring order)
    * - ``job_reg_writes``
@@ -691,7 +691,7 @@ The driver tests were written from the interface specification alone, with the e
      - 646,392
    * - ``qchan_points``
      - passed
-     - 786,501
+     - 795,433
    * - ``doorbell_abort``
      - failed
      - 1,436,918
