@@ -174,7 +174,7 @@ The build command (split in particular) stays stable for the whole job. The cach
 
 A checkpoint flushes the cache and waits for ``idle_o`` and the cache's write port to drain before it reports the pause. After the last iteration the cache's dirty records are dropped, again after any flush.
 
-A fatal cause (bus error, overflow, abort) raises ``discard``. From the second cycle of the drain the sequencer samples the four memory clients' ``busy_o`` and the port's ``idle_o``. The drain ends in the first sample in which every client is empty and the port is idle. Nothing can start a request after that, because the clients obey the discard and no response is due. The sequencer then pulses ``clear``, lowers ``discard`` and hands the completion record to ``hfps_out``. A fatal cause is registered before it acts, so ``discard`` rises two cycles after the cause reaches the sequencer, and a cause that arrives in the cycle before the commit of the completion record or later has no effect. A bus error from the descriptor client is not a job fault, because the register block fetches no descriptor during a job and a debug read while paused uses that client. Descriptor error and fetch error jobs go straight to completion, with no clear and no other memory access.
+A fatal cause (bus error, overflow, abort) raises ``discard``. From the second cycle of the drain the sequencer samples the four memory clients' ``busy_o`` and the port's ``idle_o``. The drain ends in the first sample in which every client is empty and the port is idle. Nothing can start a request after that, because the clients obey the discard and no response is due. The sequencer then pulses ``clear``, lowers ``discard`` and hands the completion record to ``hfps_out``. The memory port must stay idle from the end of the drain until the record is committed, and an assertion checks this. A client's ``busy_o`` may rise again in that time for work that needs no memory traffic, as the cache's does for a page returned by ``hfps_dist``, so it is not sampled after the drain. A fatal cause is registered before it acts, so ``discard`` rises two cycles after the cause reaches the sequencer, and a cause that arrives in the cycle before the commit of the completion record or later has no effect. A bus error from the descriptor client is not a job fault, because the register block fetches no descriptor during a job and a debug read while paused uses that client. Descriptor error and fetch error jobs go straight to completion, with no clear and no other memory access.
 
 ``hfps_seq`` holds the job registers, the commands, the query register and the sample stream, and places the rest of the sequencer in the modules below. The state type and the phase decode are shared through ``hfps_seq_pkg``, which must be read before the sequencer's modules.
 

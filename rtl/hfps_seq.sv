@@ -651,9 +651,12 @@ module hfps_seq #(
 `ifndef SYNTHESIS
   logic [1:0] records_q;
   logic       mem_quiet;
+  logic       drain_over;
   logic       abort_taken;
 
   assign mem_quiet   = !rd_pending_i && (wr_pending_i == '0);
+  assign drain_over  = ((state_q == StDrain) && drained) || (state_q == StDrainClear)
+                    || (state_q == StDrainWait) || ((state_q == StFinish) && fatal_seen);
   assign abort_taken = fatal && (u_fatal.cause_status_q == StatusAborted);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -714,10 +717,10 @@ module hfps_seq #(
     sample_valid_i && !discard_o |-> state_q == StWalk && !walk_valid_q);
   a_discard_clear :
   assert property (@(posedge clk_i) disable iff (!rst_ni) state_q == StDrainClear |-> mem_quiet);
+  // a client may be busy again after the drain without memory traffic (a page return to the
+  // cache), so only the port is checked from the sample that ended the drain to the commit
   a_drain_exact :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    state_q == StDrainClear |-> mem_idle_i && !ing_busy_i && !bld_busy_i && !cache_busy_i
-                             && !out_busy_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) drain_over |-> mem_idle_i && mem_quiet);
   a_query_load :
   assert property (@(posedge clk_i) disable iff (!rst_ni) qry_load |-> !qry_valid_q && query_state);
   a_start_index :
