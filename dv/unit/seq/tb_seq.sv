@@ -278,6 +278,8 @@ module tb_seq;
   bit         client_late         [      4];
   int         late_pct;
   int         late_issues;
+  int         rebusy_pct;
+  int         rebusy_clears;
   longint     idle_until;
   bit         build_open;
   bit         ctr_active;
@@ -412,6 +414,7 @@ module tb_seq;
           if (rd_pending || wr_pending != '0) fail("clear while memory traffic is outstanding");
           if (!discard) fail("drain clear without discard");
           if (!clear_quiet) fail("drain clear right after traffic");
+          if (client_busy != '0) rebusy_clears++;
           for (int c = 0; c < 4; c++) begin
             if (client_until[c] > now) fail($sformatf("drain clear while client %0d is busy", c));
           end
@@ -809,7 +812,13 @@ module tb_seq;
             if (wr_until[port] < now + 2) wr_until[port] = now + 1 + $urandom_range(20, 1);
           end
         end
-        client_busy[c] <= discard_seen ? (now < client_until[c]) : chance(50);
+        // a client may be busy again under discard for work that needs no memory traffic,
+        // as the cache is for a page return
+        if (discard_seen) begin
+          client_busy[c] <= (now < client_until[c]) || (discard && chance(rebusy_pct));
+        end else begin
+          client_busy[c] <= chance(50);
+        end
       end
       rd_pending <= (now < rd_until);
       for (int p = 0; p < WrPorts; p++) wr_pending[p] <= (now < wr_until[p]);
@@ -1103,7 +1112,9 @@ module tb_seq;
     if (!$value$plusargs("COMMIT_ABORT=%d", commit_abort_pct)) commit_abort_pct = 0;
     if (!$value$plusargs("PAUSE_FAULT=%d", pause_fault_pct)) pause_fault_pct = 0;
     if (!$value$plusargs("LATE=%d", late_pct)) late_pct = 0;
+    if (!$value$plusargs("REBUSY=%d", rebusy_pct)) rebusy_pct = 0;
     late_issues = 0;
+    rebusy_clears = 0;
     watchdog = 3000000;
     errors = 0;
     cycle = 0;
@@ -1166,6 +1177,10 @@ module tb_seq;
     if (late_pct > 0) begin
       $display("requests issued by a client in its last busy cycle of a drain: %0d", late_issues);
       if (late_issues < 5) fail("too few late requests in the drains");
+    end
+    if (rebusy_pct > 0) begin
+      $display("drain clears with a client busy again without traffic: %0d", rebusy_clears);
+      if (rebusy_clears < 5) fail("too few clients busy again at the drain clear");
     end
     if (errors == 0) begin
       $display("TEST PASSED");
