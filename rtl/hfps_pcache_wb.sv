@@ -294,11 +294,27 @@ module hfps_pcache_wb
     alloc_wait_q <= same_page;
   end
 
+  // entries whose address was taken, until their response
+  logic [WBS-1:0] issued_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issued_q <= '0;
+    end else if (clear_i) begin
+      issued_q <= '0;
+    end else begin
+      issued_q <= issued_q & ~done_o;
+      if (aw_take) begin
+        issued_q[aw_q.id[WbIdBits-1:0]] <= 1'b1;
+      end
+    end
+  end
+
   assign busy_o = (valid_q != '0) || copy_out_valid || copy_pending_q || (buf_count_q != '0)
                 || aw_valid_q;
   // records whose address was never presented stay behind under discard, so only a presented
-  // address or data owed to a taken address counts as bus work
-  assign bus_busy_o = copy_pending_q || aw_valid_q || (aw_accepted_q != '0);
+  // address, or data or a response owed to a taken address, counts as bus work
+  assign bus_busy_o = copy_pending_q || aw_valid_q || (aw_accepted_q != '0) || (issued_q != '0);
 
 `ifndef SYNTHESIS
   a_alloc_free :
@@ -330,6 +346,10 @@ module hfps_pcache_wb
   a_one_per_page :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
     aw_load |-> wait_q[aw_id] == '0);
+  // a response is owed only to a taken address, and bus_busy_o covers it until it arrives
+  a_rsp_owed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+    wr_rsp_valid_i |-> issued_q[wr_rsp_i.id[WbIdBits-1:0]] && bus_busy_o);
 `endif
 
 endmodule
