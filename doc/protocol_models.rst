@@ -95,7 +95,7 @@ The following rules were fixed while writing the models, and the RTL follows the
 16. The flush line is chosen a cycle ahead from the registered line state, without the line offered in the choosing cycle, and it is checked again when it is used.
 17. A hit held back by a ret of its line does not hand its turn to a waiter.
 
-The message model adds the following for errors and the drain. The RTL follows them as well, except where the last paragraph of `Findings`_ says otherwise.
+The message model adds the following for errors and the drain. The RTL follows them as well.
 
 18. An error response ends its burst for the cache as an OKAY response does. A fill keeps the beats it is given and its line becomes valid, and a write-back entry is freed and releases the refills and write-backs that wait for it. The memory port captures the error and the sequencer raises discard later, so the cache serves requests from the bad record until then.
 19. A write with an error response leaves the record in memory unknown, whether it was written or not.
@@ -143,12 +143,12 @@ Rules 2 to 5, 7, 12, 13 and 21 each guard a failure that the checker reports whe
      - ``drain_fill``
    * - 21, write responses left out of the drain
      - a flush's write-back is taken by the port, discard rises, the drain ends before the write response, and the response reaches the cleared cache
-     - ``drain_writeback``
+     - ``drain_writeback``, ``pcache_discard_wresp``
    * - 21, unpresented write-backs kept in the drain
      - a flush allocates a write-back, discard rises before its record is copied, and the drain never ends
-     - none aimed at it, ``pcache_discard`` waits for ``busy_o`` to fall after random traffic
+     - ``pcache_discard_unissued``
 
-With errors and discard added, the model with every rule in place reports no error. The RTL differs from rule 21 in one point. Under discard ``busy_o`` of ``hfps_pcache`` counts a write-back until its last data beat is taken, not until its write response arrives, so it can fall while a response is owed. The drain still waits for that response, because the sequencer also requires the memory port's ``idle_o``. No unit test checks ``busy_o`` against the owed responses, because the cache testbenches end the drain on their own bus queues.
+With errors and discard added, the model with every rule in place reports no error. Under discard the write-back unit of ``hfps_pcache`` holds ``busy_o`` high from the cycle the port takes a write-back's address until its write response arrives, as rule 21 and the drain rule of the design manual's conventions require. Its assertion ``a_rsp_owed`` fails if a write response arrives for an address that was not taken or while the unit's ``bus_busy_o`` is low. Both unit tests watch ``busy_o`` against the cache's own bus traffic in every cycle of the drain. ``pcache_discard_wresp`` flushes dirty lines with write responses delayed by 200 cycles and raises discard while responses are owed, so ``busy_o`` must stay high until the last response. ``pcache_discard_unissued`` raises discard before the first write-back address is presented and while an address is held, so ``busy_o`` must fall once no presented address, data beat or response is left, although records that were never presented remain.
 
 Limits
 ------
