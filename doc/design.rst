@@ -140,6 +140,32 @@ The victim is chosen a cycle ahead from the registered line state (``hfps_pcache
 
 A dirty victim's record is copied to the write-back buffer before its line is refilled, a line with a copy pending is neither chosen as a victim nor flushed again, and two write-backs of one page are never on the bus together. A delivery waits for an accepted ``ret`` of its line to be written. ``drop_i`` is legal only when no request, pin or miss is outstanding, which an assertion checks. Lines filled in a grouping phase hold no distance record, so the cache is dropped before any later FPS use. The clear takes one cycle, so ``clear_busy_o`` stays low. ``busy_o`` does not cover pinned lines, because every ``ret`` wakes the unit's clock. The protocol rules above were found by the Murphi models described in ``protocol_models.rst``.
 
+``hfps_pcache`` keeps the command registers, the ret stage and the choice of the write-back source, and connects these modules:
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - contents
+   * - ``hfps_pcache_lookup``
+     - request FIFO, tag match and action stage
+   * - ``hfps_pcache_lines``
+     - line table (valid, filling, dirty and copying bits, pin counts and pages)
+   * - ``hfps_pcache_victim``
+     - victim search
+   * - ``hfps_pcache_flush``
+     - flush state and flush line search
+   * - ``hfps_pcache_mshr``
+     - MSHRs, read issue and fill beats
+   * - ``hfps_pcache_wb``
+     - write-back buffer, record copies and write bursts
+   * - ``hfps_pcache_deliver``
+     - hit FIFO, delivery choice and delivery FIFO, with the waiter table (``hfps_pcache_waiters``) of requests that wait for a fill
+   * - ``hfps_pcache_banks``
+     - coordinate and distance banks
+
+``hfps_pcache_first`` finds the lowest set bit for the victim and flush searches, and ``hfps_pcache_add`` is the address adder of the fill and write-back bursts.
+
 Distance lanes (hfps_dist)
 --------------------------
 

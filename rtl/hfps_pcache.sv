@@ -61,13 +61,6 @@ module hfps_pcache
   localparam int unsigned LineIdBits = $clog2(CFG.cache_lines);
   localparam int unsigned Wbs = 16;
   localparam int unsigned Waiters = 32;
-  localparam int unsigned WaiterIdBits = $clog2(Waiters);
-  localparam int unsigned PinBits = 6;
-  localparam logic [PinBits-1:0] PinMax = '1;
-  localparam int unsigned HitDepth = 4;
-  localparam int unsigned HitCountBits = $clog2(HitDepth + 1);
-  localparam int unsigned OutDepth = 2;
-  localparam int unsigned OutCountBits = $clog2(OutDepth + 1);
   localparam int unsigned RecordBits = 8 * PageDistBytes;
 
   typedef struct packed {
@@ -76,13 +69,6 @@ module hfps_pcache
     page_t                 page;
     mask_t                 mask;
   } pending_t;
-
-  typedef struct packed {
-    tag_t                  tag;
-    logic [LineIdBits-1:0] line;
-    page_t                 page;
-    mask_t                 mask;
-  } meta_t;
 
   // command
   mode_e                mode_q;
@@ -102,183 +88,83 @@ module hfps_pcache
   end
 
   // line table
-  logic  [Lines-1:0]              line_valid_q;
-  logic  [Lines-1:0]              line_filling_q;
-  logic  [Lines-1:0]              line_dirty_q;
-  logic  [Lines-1:0]              line_copying_q;
-  logic  [Lines-1:0][PinBits-1:0] line_pin_q;
-  page_t [Lines-1:0]              line_page_q;
-  logic  [Lines-1:0]              pinned;
-  logic  [Lines-1:0]              pin_full;
+  logic      [     Lines-1:0] line_valid_q;
+  logic      [     Lines-1:0] line_filling_q;
+  logic      [     Lines-1:0] line_dirty_q;
+  logic      [     Lines-1:0] line_copying_q;
+  page_t     [     Lines-1:0] line_page_q;
+  logic      [     Lines-1:0] pinned;
+  logic      [     Lines-1:0] pin_full;
 
-  always_comb begin
-    for (int l = 0; l < Lines; l++) begin
-      pinned[l]   = (line_pin_q[l] != '0);
-      pin_full[l] = (line_pin_q[l] == PinMax);
-    end
-  end
-
-  // requests
-  logic      req_fifo_ready;
-  logic      head_valid;
-  page_req_t head;
-  logic      head_pop;
-
-  assign req_ready_o = req_fifo_ready || discard_i;
-
-  hfps_fifo #(
-      .T    (page_req_t),
-      .DEPTH(2)
-  ) u_req_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (clear_i || discard_i),
-      .in_valid_i (req_valid_i && !discard_i),
-      .in_ready_o (req_fifo_ready),
-      .in_data_i  (req_i),
-      .out_valid_o(head_valid),
-      .out_ready_i(head_pop),
-      .out_data_o (head),
-      /* verilator lint_off PINCONNECTEMPTY */
-      // the fill level is not needed here
-      .count_o    ()
-      /* verilator lint_on PINCONNECTEMPTY */
-  );
-
-  // tag match
-  logic [     Lines-1:0] match;
-  logic                  head_found;
-  logic [LineIdBits-1:0] head_line;
-  logic                  load_found;
-  logic [LineIdBits-1:0] load_line;
-
-  always_comb begin
-    head_found = 1'b0;
-    head_line  = '0;
-    for (int l = 0; l < Lines; l++) begin
-      match[l]   = line_valid_q[l] && line_page_q[l] == head.page;
-      head_found = head_found || match[l];
-      head_line  = head_line | (match[l] ? LineIdBits'(l) : '0);
-    end
-  end
-
-  // the match was taken before this cycle's allocation lands in the table. A request for the page
-  // being allocated joins that fill, and one that matched the victim's old page becomes a miss.
-  logic                       miss_alloc;
-  logic                       victim_valid;
-  logic      [LineIdBits-1:0] victim;
+  // lookup
+  logic                       head_valid;
   logic                       act_valid_q;
   page_req_t                  act_q;
   logic                       act_found_q;
-  logic      [LineIdBits-1:0] act_line_q;
+  logic      [LineIdBits-1:0] look_line;
   logic      [     Lines-1:0] act_onehot_q;
   logic      [     Lines-1:0] act_claim_q;
-  logic                       act_load;
   logic                       look_done;
-  logic                       flush_q;
-
-  logic      [     Lines-1:0] load_onehot;
+  logic                       look_hit;
+  logic                       look_join;
+  logic                       look_miss;
+  logic                       miss_alloc;
+  logic                       victim_valid;
+  logic      [LineIdBits-1:0] victim;
   logic      [     Lines-1:0] victim_onehot;
+  logic                       victim_dirty;
   logic      [     Lines-1:0] alloc_onehot;
-  logic                       head_same_page;
-
-  assign head_same_page = head.page == act_q.page;
-
-  always_comb begin
-    load_found = head_found;
-    load_line  = head_line;
-    if (miss_alloc) begin
-      if (head_same_page) begin
-        load_found = 1'b1;
-        load_line  = victim;
-      end else if (head_line == victim) begin
-        load_found = 1'b0;
-      end
-    end
-  end
-
-  // per line, since match holds at most one line
-  always_comb begin
-    for (int l = 0; l < Lines; l++) begin
-      if (miss_alloc && head_same_page) begin
-        load_onehot[l] = victim_onehot[l];
-      end else begin
-        load_onehot[l] = match[l] && !alloc_onehot[l];
-      end
-    end
-  end
-
-  assign act_load = head_valid && !discard_i && (!act_valid_q || look_done);
-  assign head_pop = act_load;
-
-  // act_claim_q is the one-hot line of a hit or join in the action stage, zero otherwise
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      act_valid_q <= 1'b0;
-      act_claim_q <= '0;
-    end else if (clear_i || discard_i) begin
-      act_valid_q <= 1'b0;
-      act_claim_q <= '0;
-    end else if (act_load) begin
-      act_valid_q <= 1'b1;
-      act_claim_q <= load_onehot;
-    end else if (look_done) begin
-      act_valid_q <= 1'b0;
-      act_claim_q <= '0;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (act_load) begin
-      act_q        <= head;
-      act_found_q  <= load_found;
-      act_line_q   <= load_line;
-      act_onehot_q <= load_onehot;
-    end
-  end
-
-  // action on the registered match
-  logic [LineIdBits-1:0] look_line;
-  logic                  look_filling;
-  logic                  look_pin_full;
-  logic                  look_hit;
-  logic                  look_join;
-  logic                  look_miss;
-  logic                  victim_dirty;
-
-  assign look_line     = act_line_q;
-  assign look_filling  = (line_filling_q & act_onehot_q) != '0;
-  assign look_pin_full = (pin_full & act_onehot_q) != '0;
-  assign victim_dirty  = (victim_onehot & line_valid_q & line_dirty_q) != '0;
 
   // the units that take a miss
-  logic           mshr_free;
-  logic           waiter_free;
-  logic           wb_ready;
-  logic           hit_fifo_ready;
-  logic           miss_wb;
-  logic [Wbs-1:0] wb_match;
-  logic [Wbs-1:0] wb_done;
+  logic                       mshr_free;
+  logic                       waiter_free;
+  logic                       wb_ready;
+  logic                       wb_free;
+  logic                       hit_fifo_ready;
+  logic                       miss_wb;
+  logic      [       Wbs-1:0] wb_match;
+  logic      [       Wbs-1:0] wb_done;
 
-  assign look_hit  = act_found_q && !look_filling;
-  assign look_join = act_found_q && look_filling;
-  assign look_miss = !act_found_q;
+  hfps_pcache_lookup #(
+      .CFG       (CFG),
+      .page_req_t(page_req_t)
+  ) u_lookup (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .clear_i        (clear_i),
+      .discard_i      (discard_i),
+      .req_valid_i    (req_valid_i),
+      .req_ready_o    (req_ready_o),
+      .req_i          (req_i),
+      .head_valid_o   (head_valid),
+      .line_valid_i   (line_valid_q),
+      .line_filling_i (line_filling_q),
+      .line_page_i    (line_page_q),
+      .pin_full_i     (pin_full),
+      .alloc_onehot_i (alloc_onehot),
+      .victim_valid_i (victim_valid),
+      .victim_i       (victim),
+      .victim_onehot_i(victim_onehot),
+      .victim_dirty_i (victim_dirty),
+      .mshr_free_i    (mshr_free),
+      .waiter_free_i  (waiter_free),
+      .hit_ready_i    (hit_fifo_ready),
+      .wb_free_i      (wb_free),
+      .act_valid_o    (act_valid_q),
+      .act_o          (act_q),
+      .act_found_o    (act_found_q),
+      .act_line_o     (look_line),
+      .act_onehot_o   (act_onehot_q),
+      .act_claim_o    (act_claim_q),
+      .done_o         (look_done),
+      .hit_o          (look_hit),
+      .join_o         (look_join),
+      .miss_o         (look_miss),
+      .alloc_o        (miss_alloc)
+  );
 
-  always_comb begin
-    look_done = 1'b0;
-    if (act_valid_q && !discard_i) begin
-      if (look_hit) begin
-        look_done = hit_fifo_ready && !look_pin_full;
-      end else if (look_join) begin
-        look_done = waiter_free && !look_pin_full;
-      end else begin
-        look_done = mshr_free && waiter_free && victim_valid && (!victim_dirty || (wb_ready && !flush_q));
-      end
-    end
-  end
-
-  assign miss_alloc = look_done && look_miss;
-  assign miss_wb    = miss_alloc && victim_dirty;
+  assign victim_dirty = (victim_onehot & line_valid_q & line_dirty_q) != '0;
+  assign miss_wb      = miss_alloc && victim_dirty;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -290,63 +176,34 @@ module hfps_pcache
     end
   end
 
-  // flush scan
+  // flush
+  logic                  flush_q;
   logic [     Lines-1:0] flush_pool;
-  logic                  flush_found;
-  logic                  flush_found_q;
-  logic                  flush_next_found;
-  logic [LineIdBits-1:0] flush_next_line;
-  logic [     Lines-1:0] flush_search;
-  logic                  flush_left;
   logic [LineIdBits-1:0] flush_line_q;
-  logic                  flush_take;
   logic                  flush_alloc;
 
-  always_comb begin
-    for (int l = 0; l < Lines; l++) begin
-      flush_pool[l] = line_valid_q[l] && line_dirty_q[l] && !line_filling_q[l] && !line_copying_q[l];
-    end
-    // a dirty line whose copy is still pending is written back again once the copy is read
-    flush_left = (line_valid_q & line_dirty_q) != '0;
-  end
-
-  // the flush line is chosen a cycle ahead, without the line offered in this cycle whether or not
-  // the flush takes it, and checked again when it is used.
-  always_comb begin
-    flush_search = flush_pool;
-    if (flush_found_q) begin
-      flush_search[flush_line_q] = 1'b0;
-    end
-  end
-
-  hfps_pcache_first #(
-      .WIDTH(Lines)
-  ) u_flush_first (
-      .bits_i (flush_search),
-      .found_o(flush_next_found),
-      .index_o(flush_next_line)
+  hfps_pcache_flush #(
+      .CFG(CFG)
+  ) u_flush (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .clear_i   (clear_i),
+      .discard_i (discard_i),
+      .start_i   (flush_i),
+      .valid_i   (line_valid_q),
+      .dirty_i   (line_dirty_q),
+      .filling_i (line_filling_q),
+      .copying_i (line_copying_q),
+      .wb_ready_i(wb_ready),
+      .active_o  (flush_q),
+      .pool_o    (flush_pool),
+      .line_o    (flush_line_q),
+      .alloc_o   (flush_alloc)
   );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      flush_found_q <= 1'b0;
-      flush_line_q  <= '0;
-    end else begin
-      flush_found_q <= flush_next_found;
-      flush_line_q  <= flush_next_line;
-    end
-  end
-
-  assign flush_found = flush_found_q && flush_pool[flush_line_q];
-
-  // a miss takes no dirty victim during a flush, so the write-back page select follows flush_q
-  assign flush_take  = flush_q && flush_found && wb_ready;
-  assign flush_alloc = flush_take && !discard_i;
 
   // the line table takes the allocation from its own line's dirty bit rather than from
   // victim_dirty, to keep the wide reduction off the paths into the 64 lines
   logic miss_ready;
-  logic wb_free;
 
   assign miss_ready = act_valid_q && !discard_i && look_miss && mshr_free && waiter_free;
   assign wb_free    = wb_ready && !flush_q;
@@ -366,7 +223,7 @@ module hfps_pcache
   logic             victim_lost;
   logic             victim_keep;
 
-  assign victim_lost = (act_valid_q && act_found_q && act_line_q == victim)
+  assign victim_lost = (act_valid_q && act_found_q && look_line == victim)
       || (flush_q && (flush_pool & victim_onehot) != '0);
   assign victim_keep = victim_valid && !miss_alloc && !victim_lost;
 
@@ -391,18 +248,6 @@ module hfps_pcache
       .line_o(victim),
       .onehot_o(victim_onehot)
   );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      flush_q <= 1'b0;
-    end else if (clear_i || discard_i) begin
-      flush_q <= 1'b0;
-    end else if (flush_i) begin
-      flush_q <= 1'b1;
-    end else if (!flush_left) begin
-      flush_q <= 1'b0;
-    end
-  end
 
   // fills
   logic                  fill_we;
@@ -465,6 +310,7 @@ module hfps_pcache
   logic                   wb_bus_busy;
 
   assign wb_alloc = miss_wb || flush_alloc;
+  // a miss takes no dirty victim during a flush, so the write-back page select follows flush_q
   assign wb_page  = flush_q ? line_page_q[flush_line_q] : line_page_q[victim];
   assign wb_line  = flush_q ? flush_line_q : victim;
 
@@ -528,54 +374,18 @@ module hfps_pcache
     end
   end
 
-  // hits, in arrival order
-  logic                        hit_push;
-  logic                        hit_valid;
-  pending_t                    hit_head;
-  pending_t                    hit_entry;
-  logic     [HitCountBits-1:0] hit_count;
-  logic                        hit_pop;
+  // hits and requests waiting for a fill
+  logic     hit_push;
+  pending_t hit_entry;
+  logic     waiter_push;
+  pending_t waiter_entry;
+  logic     waiter_ready;
 
-  assign hit_push       = look_done && look_hit;
-  assign hit_entry.tag  = act_q.tag;
-  assign hit_entry.line = look_line;
-  assign hit_entry.page = act_q.page;
-  assign hit_entry.mask = act_q.mask;
-
-  hfps_fifo #(
-      .T    (pending_t),
-      .DEPTH(HitDepth)
-  ) u_hit_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (clear_i),
-      .in_valid_i (hit_push),
-      .in_ready_o (hit_fifo_ready),
-      .in_data_i  (hit_entry),
-      .out_valid_o(hit_valid),
-      .out_ready_i(hit_pop),
-      .out_data_o (hit_head),
-      .count_o    (hit_count)
-  );
-
-  // requests waiting for a fill
-  logic     [     Waiters-1:0] waiter_valid_q;
-  logic     [     Waiters-1:0] waiter_ready_q;
-  pending_t [     Waiters-1:0] waiter_q;
-  logic     [WaiterIdBits-1:0] waiter_free_id;
-  logic                        waiter_push;
-  pending_t                    waiter_entry;
-
-  always_comb begin
-    waiter_free    = 1'b0;
-    waiter_free_id = '0;
-    for (int w = Waiters - 1; w >= 0; w--) begin
-      if (!waiter_valid_q[w]) begin
-        waiter_free    = 1'b1;
-        waiter_free_id = WaiterIdBits'(w);
-      end
-    end
-  end
+  assign hit_push          = look_done && look_hit;
+  assign hit_entry.tag     = act_q.tag;
+  assign hit_entry.line    = look_line;
+  assign hit_entry.page    = act_q.page;
+  assign hit_entry.mask    = act_q.mask;
 
   assign waiter_push       = look_done && !look_hit;
   assign waiter_entry.tag  = act_q.tag;
@@ -583,127 +393,60 @@ module hfps_pcache
   assign waiter_entry.page = act_q.page;
   assign waiter_entry.mask = act_q.mask;
 
-  // delivery choice. A line whose accepted ret has not been written yet is not read.
-  logic                        hit_ok;
-  logic     [     Waiters-1:0] waiter_ok;
-  logic                        waiter_sel_valid;
-  logic     [WaiterIdBits-1:0] waiter_sel;
-  logic                        prefer_waiter_q;
-  logic                        pick_waiter;
-  logic                        take_waiter;
-  logic                        take_hit;
-  logic                        read_slot;
-  logic                        d_valid_q;
-  meta_t                       d_meta_q;
-  logic     [OutCountBits-1:0] out_count;
-  logic                        out_ready;
-  logic                        out_pop;
-  pending_t                    sel;
-  logic                        ret_pending;
+  // a join whose fill ends in this cycle is ready at once
+  assign waiter_ready      = look_join && done_valid && done_line == look_line;
+
+  // deliveries
+  logic                    read;
+  logic   [LineIdBits-1:0] read_line;
+  page_t                   read_page;
+  point_t [     Lanes-1:0] read_slot_data;
+  dist_t  [     Lanes-1:0] read_dval;
+  logic                    ret_pending;
+  logic                    ret_load;
+  logic                    deliver_busy;
+  logic                    deliver_bus_busy;
 
   assign ret_pending = ret_valid_q && ret_q.write;
-  assign hit_ok = hit_valid && !(ret_pending && ret_q.line == hit_head.line);
+  assign ret_load    = ret_ready_o && ret_valid_i;
 
-  // each waiter's line is compared with the ret register's next line a cycle ahead, to keep the
-  // compare off the delivery choice. A free slot is compared with the entry that may be pushed.
-  logic [Waiters-1:0] ret_match_q;
-  logic               ret_load;
-
-  assign ret_load = ret_ready_o && ret_valid_i;
-
-  always_ff @(posedge clk_i) begin
-    for (int w = 0; w < Waiters; w++) begin
-      logic [LineIdBits-1:0] line;
-      line = waiter_valid_q[w] ? waiter_q[w].line : waiter_entry.line;
-      ret_match_q[w] <= ret_load ? (ret_i.line == line) : (ret_q.line == line);
-    end
-  end
-
-  always_comb begin
-    for (int w = 0; w < Waiters; w++) begin
-      waiter_ok[w] = waiter_valid_q[w] && waiter_ready_q[w] && !(ret_pending && ret_match_q[w]);
-    end
-    waiter_sel_valid = 1'b0;
-    waiter_sel       = '0;
-    for (int w = Waiters - 1; w >= 0; w--) begin
-      if (waiter_ok[w]) begin
-        waiter_sel_valid = 1'b1;
-        waiter_sel       = WaiterIdBits'(w);
-      end
-    end
-  end
-
-  assign out_pop = dlv_valid_o && dlv_ready_i;
-  assign read_slot = !copy_valid && !discard_i
-      && (32'(out_count) + 32'(d_valid_q) < OutDepth || out_pop);
-  // a hit held back by a ret of its line does not hand its turn to a waiter, to keep the ret
-  // compare off the read address select
-  assign pick_waiter = waiter_sel_valid && (prefer_waiter_q || !hit_valid);
-  assign take_waiter = read_slot && pick_waiter;
-  assign take_hit = read_slot && hit_ok && !pick_waiter;
-  assign hit_pop = take_hit;
-  assign sel = pick_waiter ? waiter_q[waiter_sel] : hit_head;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      prefer_waiter_q <= 1'b0;
-      d_valid_q       <= 1'b0;
-    end else if (clear_i) begin
-      prefer_waiter_q <= 1'b0;
-      d_valid_q       <= 1'b0;
-    end else begin
-      if (take_waiter || take_hit) begin
-        prefer_waiter_q <= take_hit;
-      end
-      d_valid_q <= take_waiter || take_hit;
-    end
-  end
-
-  // loaded every cycle, because d_valid_q marks the one cycle in which it is used
-  always_ff @(posedge clk_i) begin
-    d_meta_q.tag  <= sel.tag;
-    d_meta_q.line <= sel.line;
-    d_meta_q.page <= sel.page;
-    d_meta_q.mask <= sel.mask;
-  end
-
-  // waiter table
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      waiter_valid_q <= '0;
-      waiter_ready_q <= '0;
-    end else if (clear_i) begin
-      waiter_valid_q <= '0;
-      waiter_ready_q <= '0;
-    end else begin
-      if (done_valid) begin
-        for (int w = 0; w < Waiters; w++) begin
-          if (waiter_q[w].line == done_line) begin
-            waiter_ready_q[w] <= 1'b1;
-          end
-        end
-      end
-      if (take_waiter) begin
-        waiter_valid_q[waiter_sel] <= 1'b0;
-        waiter_ready_q[waiter_sel] <= 1'b0;
-      end
-      if (waiter_push) begin
-        waiter_valid_q[waiter_free_id] <= 1'b1;
-        waiter_ready_q[waiter_free_id] <= look_join && done_valid && done_line == look_line;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (waiter_push) begin
-      waiter_q[waiter_free_id] <= waiter_entry;
-    end
-  end
+  hfps_pcache_deliver #(
+      .CFG       (CFG),
+      .page_dlv_t(page_dlv_t),
+      .pending_t (pending_t),
+      .WAITERS   (Waiters)
+  ) u_deliver (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .clear_i        (clear_i),
+      .discard_i      (discard_i),
+      .hit_push_i     (hit_push),
+      .hit_entry_i    (hit_entry),
+      .hit_ready_o    (hit_fifo_ready),
+      .waiter_push_i  (waiter_push),
+      .waiter_entry_i (waiter_entry),
+      .waiter_ready_i (waiter_ready),
+      .waiter_free_o  (waiter_free),
+      .done_valid_i   (done_valid),
+      .done_line_i    (done_line),
+      .ret_load_i     (ret_load),
+      .ret_next_line_i(ret_i.line),
+      .ret_pending_i  (ret_pending),
+      .ret_line_i     (ret_q.line),
+      .copy_i         (copy_valid),
+      .read_o         (read),
+      .read_line_o    (read_line),
+      .read_page_o    (read_page),
+      .slot_i         (read_slot_data),
+      .dval_i         (read_dval),
+      .dlv_valid_o    (dlv_valid_o),
+      .dlv_ready_i    (dlv_ready_i),
+      .dlv_o          (dlv_o),
+      .busy_o         (deliver_busy),
+      .bus_busy_o     (deliver_bus_busy)
+  );
 
   // line banks
-  point_t [Lanes-1:0] read_slot_data;
-  dist_t  [Lanes-1:0] read_dval;
-
   hfps_pcache_banks #(
       .CFG(CFG)
   ) u_banks (
@@ -716,8 +459,8 @@ module hfps_pcache
       .ret_we_i   (ret_write),
       .ret_line_i (ret_q.line),
       .ret_dval_i (ret_q.dval),
-      .read_i     (take_waiter || take_hit),
-      .read_line_i(sel.line),
+      .read_i     (read),
+      .read_line_i(read_line),
       .copy_i     (copy_valid),
       .copy_line_i(copy_line),
       .slot_o     (read_slot_data),
@@ -725,218 +468,73 @@ module hfps_pcache
       .record_o   (dist_rdata_all)
   );
 
-  // deliveries
-  page_dlv_t out_entry;
-
-  always_comb begin
-    out_entry.tag  = d_meta_q.tag;
-    out_entry.line = d_meta_q.line;
-    out_entry.page = d_meta_q.page;
-    out_entry.mask = d_meta_q.mask;
-    out_entry.slot = read_slot_data;
-    out_entry.dval = read_dval;
-  end
-
-  hfps_fifo #(
-      .T    (page_dlv_t),
-      .DEPTH(OutDepth)
-  ) u_out_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (clear_i),
-      .in_valid_i (d_valid_q),
-      .in_ready_o (out_ready),
-      .in_data_i  (out_entry),
-      .out_valid_o(dlv_valid_o),
-      .out_ready_i(dlv_ready_i),
-      .out_data_o (dlv_o),
-      .count_o    (out_count)
-  );
-
   // line table updates
-  logic hit_ready;
-
-  assign hit_ready = act_valid_q && !discard_i && act_found_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      line_valid_q   <= '0;
-      line_filling_q <= '0;
-      line_dirty_q   <= '0;
-      line_copying_q <= '0;
-      line_pin_q     <= '0;
-    end else if (clear_i) begin
-      line_valid_q   <= '0;
-      line_filling_q <= '0;
-      line_dirty_q   <= '0;
-      line_copying_q <= '0;
-      line_pin_q     <= '0;
-    end else begin
-      for (int l = 0; l < Lines; l++) begin
-        logic inc;
-        logic dec;
-        // look_done of a hit or join, taken from this line's own pin and fill state
-        inc = hit_ready && act_onehot_q[l] && !pin_full[l]
-            && (line_filling_q[l] ? waiter_free : hit_fifo_ready);
-        dec = ret_apply && ret_q.line == LineIdBits'(l);
-        if (alloc_onehot[l]) begin
-          line_pin_q[l] <= PinBits'(1);
-        end else if (inc && !dec) begin
-          line_pin_q[l] <= line_pin_q[l] + 1'b1;
-        end else if (dec && !inc) begin
-          line_pin_q[l] <= line_pin_q[l] - 1'b1;
-        end
-      end
-
-      if (drop_i) begin
-        line_valid_q <= line_valid_q & line_filling_q;
-        line_dirty_q <= line_dirty_q & line_filling_q;
-      end
-
-      if (copy_valid) begin
-        line_copying_q[copy_line] <= 1'b0;
-      end
-
-      if (flush_alloc) begin
-        line_dirty_q[flush_line_q]   <= 1'b0;
-        line_copying_q[flush_line_q] <= 1'b1;
-      end
-
-      for (int l = 0; l < Lines; l++) begin
-        if (alloc_onehot[l]) begin
-          line_valid_q[l]   <= 1'b1;
-          line_filling_q[l] <= 1'b1;
-          line_dirty_q[l]   <= 1'b0;
-          line_copying_q[l] <= line_valid_q[l] && line_dirty_q[l];
-        end
-      end
-
-      if (done_valid) begin
-        line_filling_q[done_line] <= 1'b0;
-      end
-
-      // a ret lands after any flush copy of this cycle, so the line must stay dirty
-      if (ret_write) begin
-        line_dirty_q[ret_q.line] <= 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    for (int l = 0; l < Lines; l++) begin
-      if (alloc_onehot[l]) begin
-        line_page_q[l] <= act_q.page;
-      end
-    end
-  end
+  hfps_pcache_lines #(
+      .CFG(CFG)
+  ) u_lines (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .clear_i       (clear_i),
+      .drop_i        (drop_i),
+      .alloc_i       (alloc_onehot),
+      .alloc_page_i  (act_q.page),
+      .claim_i       (act_valid_q && !discard_i && act_found_q),
+      .claim_onehot_i(act_onehot_q),
+      .hit_room_i    (hit_fifo_ready),
+      .join_room_i   (waiter_free),
+      .ret_apply_i   (ret_apply),
+      .ret_write_i   (ret_write),
+      .ret_line_i    (ret_q.line),
+      .copy_valid_i  (copy_valid),
+      .copy_line_i   (copy_line),
+      .flush_alloc_i (flush_alloc),
+      .flush_line_i  (flush_line_q),
+      .done_valid_i  (done_valid),
+      .done_line_i   (done_line),
+      .valid_o       (line_valid_q),
+      .filling_o     (line_filling_q),
+      .dirty_o       (line_dirty_q),
+      .copying_o     (line_copying_q),
+      .page_o        (line_page_q),
+      .pinned_o      (pinned),
+      .pin_full_o    (pin_full)
+  );
 
   // status
   logic work;
   logic bus_work;
 
-  assign work = head_valid || act_valid_q || hit_valid || (waiter_valid_q != '0) || d_valid_q || dlv_valid_o
-      || ret_valid_q || flush_q || mshr_busy || wb_busy || hit_o || miss_o;
+  assign work = head_valid || act_valid_q || deliver_busy || ret_valid_q || flush_q || mshr_busy
+      || wb_busy || hit_o || miss_o;
   // a registered hit or miss pulse keeps the clock for the edge that ends it, also under discard
-  assign bus_work = mshr_bus_busy || wb_bus_busy || d_valid_q || dlv_valid_o || ret_valid_q || hit_o
-      || miss_o;
+  assign bus_work = mshr_bus_busy || wb_bus_busy || deliver_bus_busy || ret_valid_q || hit_o || miss_o;
 
   assign idle_o = !work && (pinned == '0);
   assign busy_o = discard_i ? bus_work : work;
   assign clear_busy_o = 1'b0;
 
 `ifndef SYNTHESIS
-  logic [  Lines-1:0] act_match;
-  logic [Waiters-1:0] ret_same_line;
-
-  always_comb begin
-    for (int w = 0; w < Waiters; w++) begin
-      ret_same_line[w] = (ret_q.line == waiter_q[w].line);
-    end
-  end
-
-  always_comb begin
-    for (int l = 0; l < Lines; l++) begin
-      act_match[l] = line_valid_q[l] && line_page_q[l] == act_q.page;
-    end
-  end
-
-  // every looked-up request is delivered exactly once
-  int unsigned undelivered_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      undelivered_q <= 0;
-    end else if (clear_i) begin
-      undelivered_q <= 0;
-    end else begin
-      undelivered_q <= undelivered_q + 32'(look_done) - 32'(out_pop);
-    end
-  end
-
-  a_delivered_once :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
-    undelivered_q == 32'(hit_count) + 32'($countones(
-      waiter_valid_q
-  )) + 32'(d_valid_q) + 32'(out_count));
-
-  a_dlv_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
-    dlv_valid_o && !dlv_ready_i |=> dlv_valid_o && $stable(
-      dlv_o
-  ));
-  a_out_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i) d_valid_q |-> out_ready);
-  a_page_once :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i) head_valid |-> $onehot0(
-      match
-  ));
-  a_act_match :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
-    act_valid_q |-> (act_found_q ? act_match[act_line_q] : act_match == '0));
   a_victim_unpinned :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
     victim_valid |-> !pinned[victim] && !line_filling_q[victim] && !line_copying_q[victim]);
-  a_act_onehot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
-    act_valid_q |-> act_onehot_q == (act_found_q ? Lines'(1) << act_line_q : '0));
   a_alloc_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     alloc_onehot == (miss_alloc ? victim_onehot : '0));
-  a_ret_pinned :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
-    ret_apply |-> pinned[ret_q.line] && line_valid_q[ret_q.line] && !line_filling_q[ret_q.line]);
   a_fill_target :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
     fill_we |-> line_filling_q[fill_line] && !line_copying_q[fill_line]);
-  a_done_target :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
-    done_valid |-> line_filling_q[done_line]);
-  a_filling_valid :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
-    (line_filling_q & ~line_valid_q) == '0);
-  a_dirty_valid :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
-    (line_dirty_q & ~line_valid_q) == '0 && (line_dirty_q & line_filling_q) == '0);
   a_read_known_line :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
-    (take_hit || take_waiter) |-> pinned[sel.line] && !line_filling_q[sel.line]);
-  a_waiter_pinned :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i) waiter_push |-> waiter_free);
+    read |-> pinned[read_line] && !line_filling_q[read_line]);
   a_drop_quiet :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
     drop_i |-> !head_valid && !act_valid_q && !mshr_busy && pinned == '0);
   a_wb_source :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
     (miss_wb |-> wb_line == victim) and (flush_alloc |-> wb_line == flush_line_q));
-  a_ret_match :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
-    ret_pending |-> (waiter_valid_q & (ret_match_q ^ ret_same_line)) == '0);
   a_read_page :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
-    (take_hit || take_waiter) |-> line_page_q[sel.line] == sel.page);
-  a_copy_port :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
-    copy_valid |-> !(take_hit || take_waiter));
+    read |-> line_page_q[read_line] == read_page);
   a_req_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
       {req_valid_i, ret_valid_i, dlv_ready_i, flush_i, drop_i, clear_i, discard_i}

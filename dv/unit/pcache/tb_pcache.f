@@ -18,5 +18,10 @@ rtl/hfps_pcache_add.sv
 rtl/hfps_pcache_first.sv
 rtl/hfps_pcache_victim.sv
 rtl/hfps_pcache_banks.sv
+rtl/hfps_pcache_lookup.sv
+rtl/hfps_pcache_flush.sv
+rtl/hfps_pcache_lines.sv
+rtl/hfps_pcache_waiters.sv
+rtl/hfps_pcache_deliver.sv
 rtl/hfps_pcache.sv
 dv/unit/pcache/tb_pcache.sv

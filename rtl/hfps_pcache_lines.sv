@@ -1,0 +1,163 @@
+module hfps_pcache_lines
+  import hfps_pkg::*;
+#(
+    /* verilator lint_off VARHIDDEN */
+    // same name as the package default, as every unit of the top level
+    parameter  cfg_t        CFG        = hfps_pkg::CFG,
+    /* verilator lint_on VARHIDDEN */
+    localparam int unsigned Lines      = CFG.cache_lines,
+    localparam int unsigned LineIdBits = $clog2(CFG.cache_lines)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic clear_i,
+    input logic drop_i,
+
+    // allocation of a miss
+    input logic  [Lines-1:0] alloc_i,
+    input page_t             alloc_page_i,
+
+    // hit or join in the action stage
+    input logic             claim_i,
+    input logic [Lines-1:0] claim_onehot_i,
+    input logic             hit_room_i,
+    input logic             join_room_i,
+
+    input logic                  ret_apply_i,
+    input logic                  ret_write_i,
+    input logic [LineIdBits-1:0] ret_line_i,
+    input logic                  copy_valid_i,
+    input logic [LineIdBits-1:0] copy_line_i,
+    input logic                  flush_alloc_i,
+    input logic [LineIdBits-1:0] flush_line_i,
+    input logic                  done_valid_i,
+    input logic [LineIdBits-1:0] done_line_i,
+
+    output logic  [Lines-1:0] valid_o,
+    output logic  [Lines-1:0] filling_o,
+    output logic  [Lines-1:0] dirty_o,
+    output logic  [Lines-1:0] copying_o,
+    output page_t [Lines-1:0] page_o,
+    output logic  [Lines-1:0] pinned_o,
+    output logic  [Lines-1:0] pin_full_o
+);
+
+  localparam int unsigned PinBits = 6;
+  localparam logic [PinBits-1:0] PinMax = '1;
+
+  logic  [Lines-1:0]              line_valid_q;
+  logic  [Lines-1:0]              line_filling_q;
+  logic  [Lines-1:0]              line_dirty_q;
+  logic  [Lines-1:0]              line_copying_q;
+  logic  [Lines-1:0][PinBits-1:0] line_pin_q;
+  page_t [Lines-1:0]              line_page_q;
+  logic  [Lines-1:0]              pinned;
+  logic  [Lines-1:0]              pin_full;
+
+  always_comb begin
+    for (int l = 0; l < Lines; l++) begin
+      pinned[l]   = (line_pin_q[l] != '0);
+      pin_full[l] = (line_pin_q[l] == PinMax);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      line_valid_q   <= '0;
+      line_filling_q <= '0;
+      line_dirty_q   <= '0;
+      line_copying_q <= '0;
+      line_pin_q     <= '0;
+    end else if (clear_i) begin
+      line_valid_q   <= '0;
+      line_filling_q <= '0;
+      line_dirty_q   <= '0;
+      line_copying_q <= '0;
+      line_pin_q     <= '0;
+    end else begin
+      for (int l = 0; l < Lines; l++) begin
+        logic inc;
+        logic dec;
+        // look_done of a hit or join, taken from this line's own pin and fill state
+        inc = claim_i && claim_onehot_i[l] && !pin_full[l]
+            && (line_filling_q[l] ? join_room_i : hit_room_i);
+        dec = ret_apply_i && ret_line_i == LineIdBits'(l);
+        if (alloc_i[l]) begin
+          line_pin_q[l] <= PinBits'(1);
+        end else if (inc && !dec) begin
+          line_pin_q[l] <= line_pin_q[l] + 1'b1;
+        end else if (dec && !inc) begin
+          line_pin_q[l] <= line_pin_q[l] - 1'b1;
+        end
+      end
+
+      if (drop_i) begin
+        line_valid_q <= line_valid_q & line_filling_q;
+        line_dirty_q <= line_dirty_q & line_filling_q;
+      end
+
+      if (copy_valid_i) begin
+        line_copying_q[copy_line_i] <= 1'b0;
+      end
+
+      if (flush_alloc_i) begin
+        line_dirty_q[flush_line_i]   <= 1'b0;
+        line_copying_q[flush_line_i] <= 1'b1;
+      end
+
+      for (int l = 0; l < Lines; l++) begin
+        if (alloc_i[l]) begin
+          line_valid_q[l]   <= 1'b1;
+          line_filling_q[l] <= 1'b1;
+          line_dirty_q[l]   <= 1'b0;
+          line_copying_q[l] <= line_valid_q[l] && line_dirty_q[l];
+        end
+      end
+
+      if (done_valid_i) begin
+        line_filling_q[done_line_i] <= 1'b0;
+      end
+
+      // a ret lands after any flush copy of this cycle, so the line must stay dirty
+      if (ret_write_i) begin
+        line_dirty_q[ret_line_i] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int l = 0; l < Lines; l++) begin
+      if (alloc_i[l]) begin
+        line_page_q[l] <= alloc_page_i;
+      end
+    end
+  end
+
+  assign valid_o    = line_valid_q;
+  assign filling_o  = line_filling_q;
+  assign dirty_o    = line_dirty_q;
+  assign copying_o  = line_copying_q;
+  assign page_o     = line_page_q;
+  assign pinned_o   = pinned;
+  assign pin_full_o = pin_full;
+
+`ifndef SYNTHESIS
+  a_alloc_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i) $onehot0(
+      alloc_i
+  ) && (alloc_i & (line_filling_q | pinned | line_copying_q)) == '0);
+  a_ret_pinned :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+    ret_apply_i |-> pinned[ret_line_i] && line_valid_q[ret_line_i] && !line_filling_q[ret_line_i]);
+  a_done_target :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+    done_valid_i |-> line_filling_q[done_line_i]);
+  a_filling_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+    (line_filling_q & ~line_valid_q) == '0);
+  a_dirty_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+    (line_dirty_q & ~line_valid_q) == '0 && (line_dirty_q & line_filling_q) == '0);
+`endif
+
+endmodule
