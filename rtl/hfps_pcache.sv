@@ -514,26 +514,30 @@ module hfps_pcache
   assign clear_busy_o = 1'b0;
 
 `ifndef SYNTHESIS
-  a_victim_unpinned :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+  // The checks take the clear as sampled before the edge, as the flops do. Simulators differ on
+  // whether a disable reads a register loaded at this edge before or after its update.
+  let sampled_clear = $sampled(
+      clear_i
+  ); a_victim_unpinned :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || sampled_clear)
     victim_valid |-> !pinned[victim] && !line_filling_q[victim] && !line_copying_q[victim]);
   a_alloc_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     alloc_onehot == (miss_alloc ? victim_onehot : '0));
   a_fill_target :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || sampled_clear)
     fill_we |-> line_filling_q[fill_line] && !line_copying_q[fill_line]);
   a_read_known_line :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || sampled_clear)
     read |-> pinned[read_line] && !line_filling_q[read_line]);
   a_drop_quiet :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || sampled_clear)
     drop_i |-> !head_valid && !act_valid_q && !mshr_busy && pinned == '0);
   a_wb_source :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || sampled_clear)
     (miss_wb |-> wb_line == victim) and (flush_alloc |-> wb_line == flush_line_q));
   a_read_page :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || sampled_clear)
     read |-> line_page_q[read_line] == read_page);
   a_req_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(

@@ -197,6 +197,12 @@ module hfps_pcache_deliver
   assign bus_busy_o = d_valid_q || dlv_valid_o;
 
 `ifndef SYNTHESIS
+  // The checks take the clear as sampled before the edge, as the flops do. Simulators differ on
+  // whether a disable reads a register loaded at this edge before or after its update.
+  let sampled_clear = $sampled(
+      clear_i
+  );
+
   // every looked-up request is delivered exactly once
   int unsigned undelivered_q;
 
@@ -211,22 +217,22 @@ module hfps_pcache_deliver
   end
 
   a_delivered_once :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || sampled_clear)
     undelivered_q == 32'(hit_count) + 32'($countones(
       waiter_valid
   )) + 32'(d_valid_q) + 32'(out_count));
 
   a_dlv_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || sampled_clear)
     dlv_valid_o && !dlv_ready_i |=> dlv_valid_o && $stable(
       dlv_o
   ));
   a_out_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i) d_valid_q |-> out_ready);
+  assert property (@(posedge clk_i) disable iff (!rst_ni || sampled_clear) d_valid_q |-> out_ready);
   a_push_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(hit_push_i && waiter_push_i));
   a_copy_port :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i) copy_i |-> !read_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni || sampled_clear) copy_i |-> !read_o);
 `endif
 
 endmodule

@@ -142,21 +142,25 @@ module hfps_pcache_lines
   assign pin_full_o = pin_full;
 
 `ifndef SYNTHESIS
-  a_alloc_free :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i) $onehot0(
+  // The checks take the clear as sampled before the edge, as the flops do. Simulators differ on
+  // whether a disable reads a register loaded at this edge before or after its update.
+  let sampled_clear = $sampled(
+      clear_i
+  ); a_alloc_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || sampled_clear) $onehot0(
       alloc_i
   ) && (alloc_i & (line_filling_q | pinned | line_copying_q)) == '0);
   a_ret_pinned :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || sampled_clear)
     ret_apply_i |-> pinned[ret_line_i] && line_valid_q[ret_line_i] && !line_filling_q[ret_line_i]);
   a_done_target :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || sampled_clear)
     done_valid_i |-> line_filling_q[done_line_i]);
   a_filling_valid :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || sampled_clear)
     (line_filling_q & ~line_valid_q) == '0);
   a_dirty_valid :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || sampled_clear)
     (line_dirty_q & ~line_valid_q) == '0 && (line_dirty_q & line_filling_q) == '0);
 `endif
 

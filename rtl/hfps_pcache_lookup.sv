@@ -208,6 +208,12 @@ module hfps_pcache_lookup
   assign alloc_o      = miss_alloc;
 
 `ifndef SYNTHESIS
+  // The checks take the clear as sampled before the edge, as the flops do. Simulators differ on
+  // whether a disable reads a register loaded at this edge before or after its update.
+  let sampled_clear = $sampled(
+      clear_i
+  );
+
   logic [Lines-1:0] act_match;
 
   always_comb begin
@@ -217,14 +223,14 @@ module hfps_pcache_lookup
   end
 
   a_page_once :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i) head_valid |-> $onehot0(
+  assert property (@(posedge clk_i) disable iff (!rst_ni || sampled_clear) head_valid |-> $onehot0(
       match
   ));
   a_act_match :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || sampled_clear)
     act_valid_q |-> (act_found_q ? act_match[act_line_q] : act_match == '0));
   a_act_onehot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || sampled_clear)
     act_valid_q |-> act_onehot_q == (act_found_q ? Lines'(1) << act_line_q : '0));
 `endif
 

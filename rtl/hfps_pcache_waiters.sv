@@ -122,6 +122,12 @@ module hfps_pcache_waiters
   assign valid_o     = waiter_valid_q;
 
 `ifndef SYNTHESIS
+  // The checks take the clear as sampled before the edge, as the flops do. Simulators differ on
+  // whether a disable reads a register loaded at this edge before or after its update.
+  let sampled_clear = $sampled(
+      clear_i
+  );
+
   logic [WAITERS-1:0] ret_same_line;
 
   always_comb begin
@@ -131,12 +137,12 @@ module hfps_pcache_waiters
   end
 
   a_waiter_pinned :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i) push_i |-> waiter_free);
+  assert property (@(posedge clk_i) disable iff (!rst_ni || sampled_clear) push_i |-> waiter_free);
   a_ret_match :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || sampled_clear)
     ret_pending_i |-> (waiter_valid_q & (ret_match_q ^ ret_same_line)) == '0);
   a_take_ready :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || sampled_clear)
     take_i |-> sel_valid_o && waiter_ok[waiter_sel]);
 `endif
 
