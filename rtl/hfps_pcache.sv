@@ -507,7 +507,8 @@ module hfps_pcache
   assign work = head_valid || act_valid_q || deliver_busy || ret_valid_q || flush_q || mshr_busy
       || wb_busy || hit_o || miss_o;
   // a registered hit or miss pulse keeps the clock for the edge that ends it, also under discard
-  assign bus_work = mshr_bus_busy || wb_bus_busy || deliver_bus_busy || ret_valid_q || hit_o || miss_o;
+  assign bus_work = mshr_bus_busy || wb_bus_busy || deliver_bus_busy || ret_valid_q || hit_o
+      || miss_o;
 
   assign idle_o = !work && (pinned == '0);
   assign busy_o = discard_i ? bus_work : work;

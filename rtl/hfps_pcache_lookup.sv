@@ -188,7 +188,8 @@ module hfps_pcache_lookup
       end else if (look_join) begin
         look_done = waiter_free_i && !look_pin_full;
       end else begin
-        look_done = mshr_free_i && waiter_free_i && victim_valid_i && (!victim_dirty_i || wb_free_i);
+        look_done = mshr_free_i && waiter_free_i && victim_valid_i
+            && (!victim_dirty_i || wb_free_i);
       end
     end
   end
