@@ -140,7 +140,7 @@ The victim is chosen a cycle ahead from the registered line state (``hfps_pcache
 
 A dirty victim's record is copied to the write-back buffer before its line is refilled, a line with a copy pending is neither chosen as a victim nor flushed again, and two write-backs of one page are never on the bus together. A delivery waits for an accepted ``ret`` of its line to be written. ``drop_i`` is legal only when no request, pin or miss is outstanding, which an assertion checks. Lines filled in a grouping phase hold no distance record, so the cache is dropped before any later FPS use. The clear takes one cycle, so ``clear_busy_o`` stays low. ``busy_o`` does not cover pinned lines, because every ``ret`` wakes the unit's clock. The protocol rules above were found by the Murphi models described in ``protocol_models.rst``.
 
-``hfps_pcache`` keeps the command registers, the ret stage and the choice of the write-back source, and connects these modules:
+``hfps_pcache`` keeps the command registers, the ret stage, the allocation of a line to a miss, the lines offered to the victim search and the choice of the write-back source, and connects these modules:
 
 .. list-table::
    :header-rows: 1
