@@ -25,7 +25,9 @@ module hfps_fifo #(
 
   assign in_ready_o = (count_q != CountBits'(DEPTH));
   assign out_valid_o = (count_q != '0);
-  assign out_data_o = mem_q[rd_ptr_q];
+  // the pointers stay below DEPTH, so the guard only decides the spare codes of a depth
+  // that is not a power of two
+  assign out_data_o = (int'(rd_ptr_q) < DEPTH) ? mem_q[rd_ptr_q] : mem_q[0];
   assign count_o = count_q;
   assign push = in_valid_i && in_ready_o;
   assign pop = out_valid_o && out_ready_i;
@@ -75,6 +77,9 @@ module hfps_fifo #(
     out_valid_o && !out_ready_i && !flush_i |=> out_valid_o && $stable(
       out_data_o
   ));
+  a_ptr_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    int'(rd_ptr_q) < DEPTH && int'(wr_ptr_q) < DEPTH);
   a_in_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
       {in_valid_i, out_ready_i, flush_i}
