@@ -31,10 +31,11 @@ module hfps_ram_1r1w #(
       end
     end
 
-    // a read of the address being written returns the old word
+    // a read of the address being written returns the old word, and an address past
+    // DEPTH reads word 0, so that a single word is read without its address
     always_ff @(posedge clk_i) begin
       if (re_i) begin
-        rdata_o <= mem_q[raddr_i];
+        rdata_o <= (int'(raddr_i) < DEPTH) ? mem_q[raddr_i] : mem_q[0];
       end
     end
   end else begin : g_macro
@@ -59,7 +60,9 @@ module hfps_ram_1r1w #(
       end
     end
 
-    assign rdata_o = tile_rdata[rrow_q][WIDTH-1:0];
+    // a single row is read without its row register
+    assign rdata_o = (int'(rrow_q) < Rows) ? tile_rdata[rrow_q][WIDTH-1:0]
+                                           : tile_rdata[0][WIDTH-1:0];
 
     for (genvar r = 0; r < Rows; r++) begin : g_rows
       for (genvar c = 0; c < Cols; c++) begin : g_cols
@@ -101,6 +104,10 @@ module hfps_ram_1r1w #(
   assert property (@(posedge clk_i) re_i |-> !$isunknown(raddr_i));
   a_waddr_known :
   assert property (@(posedge clk_i) we_i |-> !$isunknown(waddr_i));
+  a_raddr_range :
+  assert property (@(posedge clk_i) re_i |-> int'(raddr_i) < DEPTH);
+  a_waddr_range :
+  assert property (@(posedge clk_i) we_i |-> int'(waddr_i) < DEPTH);
 `endif
 
 endmodule
