@@ -95,7 +95,8 @@ module hfps_max_level
     end else if (pop && head_word == ahead_word_i) begin
       ahead_queued = 1'b0;
     end else begin
-      ahead_queued = queued_q[ahead_word_i];
+      // the look-ahead word has no valid and may point past the end, where the result is unused
+      ahead_queued = (int'(ahead_word_i) < WORDS) ? queued_q[ahead_word_i] : queued_q[0];
     end
   end
 
