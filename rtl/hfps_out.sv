@@ -493,8 +493,11 @@ module hfps_out #(
   assign data_pop = read_issue && (beat_index_q == data_head.len);
   assign ram_re = read_issue;
   assign ram_raddr = {data_head.stream, data_head.addr[RingSlotBits-1:0] + beat_index_q};
+  // a stream code past the last stream only shows while the data queue is empty
   assign read_strb = (data_head.final_burst && (beat_index_q == data_head.len))
-                   ? tail_strb_q[data_head.stream] : '1;
+                   ? ((data_head.stream < StreamBits'(Streams)) ? tail_strb_q[data_head.stream]
+                                                                 : '1)
+                   : '1;
 
   for (genvar s = 0; s < Streams; s++) begin : g_ring_read
     assign ring_read[s] = read_issue && (data_head.stream == StreamBits'(s));
@@ -697,6 +700,9 @@ module hfps_out #(
   end
   a_grant_no_cmd :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(cmd_take && (grant != '0)));
+  a_stream_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    data_valid |-> data_head.stream < StreamBits'(Streams));
   a_ring_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     ring_count_q[StreamIndex] <= RingCountBits'(RingDepth)
