@@ -1,9 +1,6 @@
-  // tests of the rules a driver relies on: requests at each point of a job, and requests that meet
+  // driver rules at each point of a job
 
-  localparam int PHASE_CLEAR = 1;
-  localparam int PHASE_BUILD = 2;
-
-  // points of a job at which a request is aimed
+  // aimed points of a job
   localparam int AT_FETCH = 0;
   localparam int AT_INGEST = 1;
   localparam int AT_BUILD = 2;
@@ -37,7 +34,7 @@
     endcase
   endfunction
 
-  // handshakes at the memory port
+  // memory port handshakes
   longint unsigned fetch_count = 0;
   longint unsigned fetch_cycles[$];
   longint unsigned record_aw_count = 0;
@@ -70,7 +67,7 @@
     end
   end
 
-  // counts taken before a job's doorbell, so that its points can be found
+  // counts before a doorbell
   typedef struct {
     longint unsigned fetches;
     longint unsigned ingest_reads;
@@ -103,27 +100,27 @@
     endcase
   endfunction
 
-  // a job of the given mode on a street scene
+  // street job for a point
   task automatic point_job(output job_t job, input int slot, input int point);
     int mode = (point == AT_GROUPING) ? (($urandom_range(1) == 0) ? MODE_BALL : MODE_KNN) : MODE_FPS;
     make_group_job(job, slot, SCENE_STREET, 1500, 100, 773, mode, 16);
   endtask
 
-  // arms what a point needs before the doorbell
+  // arming before the doorbell
   task automatic prepare_point(job_t job, int point);
     u_dram.full_speed();
     reg_write(REG_CHECKPOINT, (point == AT_PAUSED) ? 32'h8000_0000 | PAUSE_AT : 0);
     if (point == AT_DRAIN)
       u_dram.add_error(job.input_addr + 16 * 256, job.input_addr + 16 * longint'(job.n), 0, 1, 0,
                        CL_INGEST, RESP_SLVERR, 1);
-    // a slow write response keeps the record's write open while the request arrives
+    // hold write responses back, so that the request meets the record's open write
     if (point == AT_RECORD) begin
       u_dram.b_delay_min = 150;
       u_dram.b_delay_max = 150;
     end
   endtask
 
-  // returns in the first cycle that shows the point at the ports or in STATUS
+  // wait for the point
   task automatic reach_point(job_t job, int point, marks_t marks, output bit reached);
     int guard = 0;
     reached = 0;
@@ -153,7 +150,7 @@
     check(reached, $sformatf("the job never reached the point %s", point_name(point)));
   endtask
 
-  // no record, no memory request and no pause after a job has ended
+  // quiet after a record
   task automatic expect_settled(string label);
     logic [31:0] value;
     longint unsigned requests = request_count;
@@ -168,7 +165,7 @@
     check(value[IRQ_PAUSED] == 0, $sformatf("%s: IRQ_STATUS %h after the record", label, value));
   endtask
 
-  // an exact job of a random mode after each case
+  // exact job of a random mode
   task automatic next_exact(int slot, string label);
     job_t job;
     int modes[3] = '{MODE_FPS, MODE_BALL, MODE_KNN};
@@ -182,7 +179,7 @@
     run_job(job);
   endtask
 
-  // abort at each point of a job, then an exact job
+  // abort at each point
   task automatic test_abort_points();
     u_host.max_delay = 0;
     program_rings(8, 8);
@@ -216,7 +213,7 @@
                label, abort_start, abort_done, cpl.status, status_name(cpl.status),
                record_aw_cycle);
       case (at)
-        // the outcome of these two is not fixed by the specification, so either is checked
+        // the status is left open at these two points, so either is accepted
         AT_FETCH, AT_OUTPUT: begin
           if (cpl.status == STS_ABORTED) check_job(job, serial, cpl, STS_ABORTED);
           else check_job(job, serial, cpl);
@@ -242,7 +239,7 @@
     end
   endtask
 
-  // every register at its reset value
+  // registers at reset
   task automatic expect_reset_state(string label);
     reg_expect(REG_ID, ID_VALUE, {label, ": ID"});
     reg_expect(REG_VERSION, VERSION_VALUE, {label, ": VERSION"});
@@ -277,7 +274,7 @@
       reg_expect(REG_PERF + 12'(4 * i), 0, $sformatf("%s: PERF[%0d]", label, i));
   endtask
 
-  // reset at each point of a job, an access in the first cycle after it, then an exact job
+  // reset at each point
   task automatic test_reset_points();
     logic [31:0] value;
     u_host.max_delay = 0;
@@ -321,7 +318,7 @@
     end
   endtask
 
-  // Q-Channel request at each point of a job, denied, then accepted when idle
+  // quiescence request at each point
   task automatic test_qchan_points();
     bit accepted;
     u_host.max_delay = 0;
@@ -364,7 +361,7 @@
     next_exact(40, "after the Q-Channel cases");
   endtask
 
-  // a pending descriptor, an open debug read and a halted queue with and without a descriptor
+  // quiescence without a running job
   task automatic qchan_idle_cases();
     job_t first, second;
     cpl_t cpl;
@@ -372,7 +369,7 @@
     bit accepted;
     logic [31:0] value;
 
-    // a descriptor held back by a full completion ring is pending
+    // descriptor held back by a full ring
     apply_reset(4);
     program_rings(8, 2);
     make_group_job(first, 20, SCENE_STREET, 800, 30, 773, MODE_FPS, 16);
@@ -397,7 +394,7 @@
     wait_record(cpl);
     check_job(second, serial_second, cpl);
 
-    // an open debug read through the memory master
+    // open debug read
     program_rings(8, 8);
     wait_cycles(20);
     reg_write(REG_DBG_ADDR, 16 * 7 + 3);
@@ -409,7 +406,7 @@
     if (accepted) u_qch.leave();
     do reg_read(REG_DBG_STATUS, value); while (value[0]);
 
-    // a halted queue with a descriptor pending, then with none
+    // halted queue, pending then empty
     make_group_job(first, 22, SCENE_STREET, 800, 30, 665, MODE_FPS, 16);
     make_group_job(second, 23, SCENE_STREET, 800, 30, 773, MODE_FPS, 16);
     dram_fill(cring_base + 32 * longint'(cring_cons), 32, POISON);
@@ -453,7 +450,7 @@
     reg_write(REG_IRQ_STATUS, 32'h2);
   endtask
 
-  // a request held low after its deny lets the running job finish but starts no fetch
+  // request held low after a deny
   task automatic qchan_hold();
     job_t first, second;
     cpl_t cpl;
@@ -499,7 +496,7 @@
     check_job(second, serial_second, cpl);
   endtask
 
-  // in the stopped state with the clock running, a register write waits and is not lost
+  // write waiting while stopped
   task automatic qchan_wait_access();
     job_t job;
     cpl_t cpl;
@@ -540,7 +537,7 @@
     check_job(job, serial, cpl);
   endtask
 
-  // a register access whose response the host has not taken is still in progress
+  // register response not taken
   task automatic qchan_open_access();
     bit accepted;
     logic [31:0] value;
@@ -595,7 +592,7 @@
     if (accepted) u_qch.leave();
   endtask
 
-  // doorbell and abort back to back, around the fetch and around the end of the previous job
+  // doorbell racing abort
   task automatic test_doorbell_abort();
     job_t first, second;
     cpl_t cpl;
@@ -606,7 +603,7 @@
     u_dram.full_speed();
     program_rings(8, 8);
 
-    // both orders while the first job samples: the running job is aborted, the next one is exact
+    // both orders during sampling
     for (int order = 0; order < 2; order++) begin
       make_group_job(first, 4 * order, SCENE_STREET, 1500, 100, 773, MODE_FPS, 16);
       make_group_job(second, 4 * order + 1, SCENE_STREET, 900, 40, 881, MODE_BALL, 16);
@@ -637,7 +634,7 @@
       expect_settled($sformatf("doorbell and abort in order %0d", order));
     end
 
-    // abort a few cycles after the doorbell of an idle block
+    // abort after an idle doorbell
     for (int delay = 0; delay <= 240; delay += 20) begin
       longint unsigned abort_start, abort_done, fetch_at;
       longint unsigned fetches;
@@ -665,7 +662,7 @@
       expect_settled($sformatf("abort %0d cycles after the doorbell", delay));
     end
 
-    // abort swept over the end of one job with the next one queued
+    // abort swept over a job's end
     begin
       longint unsigned reference;
       make_group_job(first, 30, SCENE_STREET, 700, 25, 773, MODE_FPS, 16);
@@ -730,7 +727,7 @@
     next_exact(60, "after the doorbell and abort cases");
   endtask
 
-  // register writes while a job runs
+  // register writes during a job
   task automatic test_job_reg_writes();
     job_t job, second, stray;
     cpl_t cpl;
@@ -745,7 +742,7 @@
     u_dram.full_speed();
     program_rings(8, 8);
 
-    // writes that must leave the running job alone
+    // writes without effect
     make_group_job(job, 0, SCENE_STREET, 2000, 150, 773, MODE_FPS, 16);
     reg_write(REG_CHECKPOINT, 32'h8000_0000 | 60);
     reg_read(REG_CRING_PROD, prod_before);
@@ -768,18 +765,18 @@
     check(value[ST_ACTIVE] && !value[ST_PAUSED] && !value[ST_HALTED],
           $sformatf("STATUS %h after the writes", value));
 
-    // the fetched descriptor's slot is free once the consumer index has passed it
+    // fetched slot reused
     reg_read(REG_DRING_CONS, value);
     check(value == dring_prod, $sformatf("DRING_CONS %0d while the job runs, expected %0d", value,
                                          dring_prod));
     dram_fill(dring_base + 64 * longint'((dring_prod + dring_size - 1) % dring_size), 64,
               32'hFFFF_FFFF);
 
-    // RESUME while running armed nothing, and CHECKPOINT written while paused acts next iteration
+    // checkpoints and resume
     wait_paused(60, timeout_cycles);
     reg_expect(REG_ITERATION, 60, "ITERATION at the pause");
 
-    // RESUME with its byte unstrobed does not resume
+    // unstrobed resume
     u_host.write32(REG_RESUME, 32'hFFFF_FFFF, 4'b1110);
     wait_cycles(300);
     reg_read(REG_STATUS, value);
@@ -800,7 +797,7 @@
                     (prod_before + 1) % cring_size));
     expect_settled("writes during a job");
 
-    // the descriptor ring moved and grown with nothing pending
+    // ring moved with nothing pending
     make_group_job(job, 2, SCENE_STREET, 1500, 100, 881, MODE_FPS, 16);
     make_group_job(second, 3, SCENE_STREET, 900, 40, 665, MODE_KNN, 16);
     serial = job_serial;
@@ -831,7 +828,7 @@
     next_exact(4, "after the ring move");
   endtask
 
-  // a completion ring of four slots filled, held and wrapped
+  // completion ring of four slots
   task automatic test_cring_wrap();
     job_t jobs[6];
     int serials[6];
@@ -852,7 +849,7 @@
     fetches = fetch_count;
     ring_doorbell();
 
-    // three records fill the ring and the fourth descriptor waits
+    // full after three records
     do begin
       wait_cycles(64);
       reg_read(REG_CRING_PROD, value);
@@ -874,11 +871,11 @@
     check(!accepted, "quiescence accepted with descriptors pending");
     if (accepted) u_qch.leave();
 
-    // an abort with no job running is not kept for the next one
+    // abort with no job running
     reg_write(REG_ABORT, 1);
     wait_cycles(200);
 
-    // one slot freed lets exactly one job run, whose record wraps the producer index
+    // one freed slot, one job
     reg_write(REG_CRING_CONS, 1);
     do begin
       wait_cycles(64);
@@ -893,7 +890,7 @@
     check(cpl.tag == jobs[3].tag, $sformatf("slot 3 has tag %h, expected %h", cpl.tag, jobs[3].tag));
     check_job(jobs[3], serials[3], cpl);
 
-    // the rest in slots 0 and 1
+    // remaining jobs
     reg_write(REG_CRING_CONS, 0);
     cring_cons = 0;
     for (int j = 4; j < 6; j++) begin
@@ -907,7 +904,7 @@
     expect_settled("completion ring wrap");
   endtask
 
-  // the debug window around jobs and a descriptor fetch error
+  // debug window
   task automatic test_debug_window();
     job_t job, failed;
     cpl_t cpl;
@@ -923,7 +920,7 @@
     make_group_job(job, 0, SCENE_STREET, 1000, 40, 773, MODE_FPS, 16);
     run_job(job);
 
-    // the page distance read after a job reads the last job's region
+    // page distance of the last job
     page = $urandom_range(300);
     slot = $urandom_range(15);
     pattern = $urandom;
@@ -932,7 +929,7 @@
     check(data[31:0] == pattern, $sformatf("page distance entry %0d reads %h, memory holds %h",
                                            16 * page + slot, data[31:0], pattern));
 
-    // a DBG_CTRL write while busy updates the select and starts nothing
+    // select written while busy
     page = $urandom_range(300);
     slot = $urandom_range(15);
     pattern = $urandom;
@@ -956,7 +953,7 @@
     reg_read(REG_STATUS, value);
     check(!value[8], $sformatf("STATUS %h shows a debug read busy after it ended", value));
 
-    // a fetch error: record with tag zero, no capture, no halt, and the debug region at zero
+    // descriptor fetch error
     reg_expect(REG_BUSERR_INFO, 0, "BUSERR_INFO after a clean job");
     make_group_job(failed, 1, SCENE_STREET, 800, 30, 881, MODE_FPS, 16);
     u_dram.add_error(dring_base + 64 * longint'(dring_prod),
@@ -984,7 +981,7 @@
           $sformatf("page distance entry %0d after a fetch error reads %h, address %h holds %h",
                     16 * page + slot, data[31:0], 64 * page + 4 * slot, pattern));
 
-    // a failed debug read is not a job fault
+    // failed debug read
     u_dram.add_error(0, 64 * 16384, 0, 1, 0, CL_DESC, RESP_SLVERR, 1);
     dbg_read(DBG_DIST, 16 * page + slot, data, ok);
     reg_read(REG_DBG_STATUS, value);
@@ -992,7 +989,7 @@
     u_dram.clear_errors();
     reg_expect(REG_BUSERR_INFO, 0, "BUSERR_INFO after a failed debug read");
 
-    // the queue runs on with the fetch error flag still set
+    // queue runs with the flag set
     make_group_job(job, 2, SCENE_STREET, 900, 40, 665, MODE_BALL, 16);
     run_job(job);
     reg_read(REG_IRQ_STATUS, value);
@@ -1003,7 +1000,7 @@
     check(!value[IRQ_DESC_ERR], $sformatf("IRQ_STATUS %h after the fetch error was cleared", value));
   endtask
 
-  // a failed record write captures the record's tag, status and client, and the next record takes its slot
+  // failed record write
   task automatic test_cpl_error_fields();
     job_t job, next;
     cpl_t cpl;
