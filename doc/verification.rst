@@ -708,7 +708,7 @@ The driver tests were written from the interface specification alone, with the e
      - passed
      - 93,397
 
-Every port-level check of ``doorbell_abort`` passed, but the design's assertion ``a_drain_exact`` in the sequencer fired twice, so the simulator failed the run. In the test it fires about 18 cycles after the aborts that arrive 70 and 50 cycles before the running job's completion record would have been presented. A copy of the test swept in steps of two cycles hit it at 72 to 62, 56 and 50 cycles, while the job's last reads were returning or had just returned and before its first output write. The record is still aborted and the next job exact. The test stays in the list and is entered in the known issues.
+Every port-level check of ``doorbell_abort`` passed, but the design's assertion ``a_drain_exact`` in the sequencer fired twice, so the simulator failed the run. In the test it fires about 18 cycles after the aborts that arrive 70 and 50 cycles before the running job's completion record would have been presented. A copy of the test swept in steps of two cycles hit it at 72 to 62, 56 and 50 cycles, while the job's last reads were returning or had just returned and before its first output write. The record is still aborted and the next job exact. The same assertion stopped the test under Verilator with coverage (``dv/coverage/run.py`` on a list of the driver tests), at the sweep's offset of -50 cycles, where the other seven tests passed. The test stays in the list and is entered in the known issues.
 
 The runs showed three outcomes that the specification leaves open. An abort written while the descriptor fetch is in flight has no effect, and the job completes normally. This was seen in ``abort_points`` and for every abort in ``doorbell_abort`` answered within about 100 cycles of the fetch's address, which is the memory model's read latency. An abort in the drain after a bus error leaves the bus error status. An abort at the first output write aborted the job.
 
