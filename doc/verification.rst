@@ -842,7 +842,7 @@ The driver tests were written from the interface specification alone, with the e
      - passed
      - 795,433
    * - ``doorbell_abort``
-     - failed
+     - passed
      - 1,436,918
    * - ``job_reg_writes``
      - passed
@@ -857,7 +857,7 @@ The driver tests were written from the interface specification alone, with the e
      - passed
      - 93,397
 
-Every port-level check of ``doorbell_abort`` passed, but the design's assertion ``a_drain_exact`` in the sequencer fired twice, so the simulator failed the run. In the test it fires about 18 cycles after the aborts that arrive 70 and 50 cycles before the running job's completion record would have been presented. A copy of the test swept in steps of two cycles hit it at 72 to 62, 56 and 50 cycles, while the job's last reads were returning or had just returned and before its first output write. The record is still aborted and the next job exact. The test stays in the list and is entered in the known issues.
+In its first runs every port-level check of ``doorbell_abort`` passed, but the sequencer's assertion ``a_drain_exact`` fired about 18 cycles after the aborts that arrive 70 and 50 cycles before the running job's completion record would have been presented, in the simulator and under Verilator. The assertion required the four memory clients' ``busy_o`` to stay low for two cycles after the sample that ended the drain, which the specification does not require. The cache's ``busy_o`` rose again in the clear cycle for a page delivery from the lanes, which needs no memory traffic. The assertion now states the rule of the specification, that the memory port stays idle with nothing pending from the end of the drain to the commit of the completion record, and ``seq_drain_rebusy`` covers a client that is busy again under discard. The test then passed with the same cycle count.
 
 The runs showed three outcomes that the specification leaves open. An abort written while the descriptor fetch is in flight has no effect, and the job completes normally. This was seen in ``abort_points`` and for every abort in ``doorbell_abort`` answered within about 100 cycles of the fetch's address, which is the memory model's read latency. An abort in the drain after a bus error leaves the bus error status. An abort at the first output write aborted the job.
 
