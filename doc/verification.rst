@@ -370,6 +370,8 @@ Each unit has its own testbench in ``dv/unit``, which drives the unit's ports an
      - FPS and grouping jobs against a model of the sequencer's environment: phase order, commands, query centers and bounds, samples, rows and the completion record, with checkpoints (up to 3,000 samples in ``seq_large``)
    * - ``seq_fatal``, ``seq_drain``
      - bus errors, build faults, aborts and descriptor errors in every phase: one record with the right status and client after the drain (and clients that issue one more request in their last busy cycle in ``seq_drain``)
+   * - ``seq_drain_rebusy``
+     - a client whose ``busy_o`` rises again under discard after the drain has ended, with no memory traffic, in at least five drains: the drain still ends once and the memory port stays idle up to the record's commit
    * - ``seq_commit_abort``
      - an abort 0 to 5 cycles after the last write response of the finish phase, so that it lands on either side of the commit, and the record that each side must give
    * - ``seq_checkpoint``
