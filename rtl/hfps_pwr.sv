@@ -111,81 +111,83 @@ module hfps_pwr
   // power-up still takes its reset value at a clock edge
   assign unit_en_o = unit_busy_i | unit_wake_i | {Units{!rst_ni}};
 
-  // events and the phase decode are registered, so the counters run a cycle behind
-  logic                job_start_q;
-  logic                counting_q;
-  logic                phase_build_q;
-  logic                phase_sample_q;
-  logic                phase_group_q;
-  logic                phase_finish_q;
-  logic                rd_beat_q;
-  logic [         5:0] wr_bytes_q;
-  logic [EvalBits-1:0] dist_evals_q;
-  logic                cache_hit_q;
-  logic                cache_miss_q;
-  logic                iteration_q;
-  logic                counting;
+  // each counter's step is registered, so the counters run a cycle behind
+  localparam int unsigned StepBits = 8;
 
-  assign counting = (phase_i != PhaseIdle);
+  logic                                  job_start_q;
+  logic                                  counting_q;
+  logic [PerfCounters-1:0][StepBits-1:0] step_q;
+  logic [PerfCounters-1:0]               step_on_q;
+  logic [PerfCounters-1:0][StepBits-1:0] step;
+  logic                                  counting;
+  logic                                  phase_build;
+  logic                                  phase_sample;
+  logic                                  phase_group;
+  logic                                  phase_finish;
+  logic [        StepBits-1:0]           read_bytes;
+  logic [        StepBits-1:0]           write_bytes;
 
   // clear counts as build, drain as finish
+  assign counting = (phase_i != PhaseIdle);
+  assign phase_build = (phase_i == PhaseClear) || (phase_i == PhaseBuild);
+  assign phase_sample = (phase_i == PhaseSample);
+  assign phase_group = (phase_i == PhaseGroup);
+  assign phase_finish = (phase_i == PhaseFinish) || (phase_i == PhaseDrain);
+  assign read_bytes = rd_beat_i ? StepBits'(BeatBytes) : '0;
+  assign write_bytes = StepBits'(wr_bytes_i);
+
+  always_comb begin
+    step = '0;
+    step[PerfCyclesBuild] = StepBits'(phase_build);
+    step[PerfCyclesSample] = StepBits'(phase_sample);
+    step[PerfCyclesGroup] = StepBits'(phase_group);
+    step[PerfCyclesFinish] = StepBits'(phase_finish);
+    step[PerfReadBuild] = phase_build ? read_bytes : '0;
+    step[PerfReadSample] = phase_sample ? read_bytes : '0;
+    step[PerfReadGroup] = phase_group ? read_bytes : '0;
+    step[PerfWriteBuild] = phase_build ? write_bytes : '0;
+    step[PerfWriteSample] = phase_sample ? write_bytes : '0;
+    step[PerfWriteGroup] = phase_group ? write_bytes : '0;
+    step[PerfWriteFinish] = phase_finish ? write_bytes : '0;
+    step[PerfDistEvals] = counting ? StepBits'(dist_evals_i) : '0;
+    step[PerfCacheHits] = StepBits'(cache_hit_i && counting);
+    step[PerfCacheMisses] = StepBits'(cache_miss_i && counting);
+    step[PerfIterations] = StepBits'(iteration_i && counting);
+    step[PerfCyclesJob] = StepBits'(counting);
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       job_start_q <= 1'b0;
       counting_q <= 1'b0;
-      phase_build_q <= 1'b0;
-      phase_sample_q <= 1'b0;
-      phase_group_q <= 1'b0;
-      phase_finish_q <= 1'b0;
-      rd_beat_q <= 1'b0;
-      wr_bytes_q <= '0;
-      dist_evals_q <= '0;
-      cache_hit_q <= 1'b0;
-      cache_miss_q <= 1'b0;
-      iteration_q <= 1'b0;
+      step_q <= '0;
+      step_on_q <= '0;
     end else begin
       job_start_q <= job_start_i;
       counting_q <= counting;
-      phase_build_q <= (phase_i == PhaseClear) || (phase_i == PhaseBuild);
-      phase_sample_q <= (phase_i == PhaseSample);
-      phase_group_q <= (phase_i == PhaseGroup);
-      phase_finish_q <= (phase_i == PhaseFinish) || (phase_i == PhaseDrain);
-      rd_beat_q <= rd_beat_i && counting;
-      wr_bytes_q <= counting ? wr_bytes_i : '0;
-      dist_evals_q <= counting ? dist_evals_i : '0;
-      cache_hit_q <= cache_hit_i && counting;
-      cache_miss_q <= cache_miss_i && counting;
-      iteration_q <= iteration_i && counting;
+      step_q <= step;
+      for (int i = 0; i < PerfCounters; i++) begin
+        step_on_q[i] <= (step[i] != '0);
+      end
     end
   end
 
   // performance counters
+  // The upper bits are incremented apart from the narrow step add, whose carry only picks
+  // between the two. This keeps the full carry chain out of the cycle.
   logic [PerfCounters-1:0][CounterBits-1:0] perf_q;
-  logic [PerfCounters-1:0][CounterBits-1:0] step;
-  logic [ CounterBits-1:0]                  read_bytes;
-  logic [ CounterBits-1:0]                  write_bytes;
-
-  assign read_bytes  = rd_beat_q ? BeatBytes : '0;
-  assign write_bytes = CounterBits'(wr_bytes_q);
+  logic [PerfCounters-1:0][CounterBits-1:0] perf_next;
+  logic [PerfCounters-1:0][StepBits:0] low_sum;
+  logic [PerfCounters-1:0][CounterBits-StepBits-1:0] high;
+  logic [PerfCounters-1:0][CounterBits-StepBits-1:0] high_up;
 
   always_comb begin
-    step = '0;
-    step[PerfCyclesBuild] = CounterBits'(phase_build_q);
-    step[PerfCyclesSample] = CounterBits'(phase_sample_q);
-    step[PerfCyclesGroup] = CounterBits'(phase_group_q);
-    step[PerfCyclesFinish] = CounterBits'(phase_finish_q);
-    step[PerfReadBuild] = phase_build_q ? read_bytes : '0;
-    step[PerfReadSample] = phase_sample_q ? read_bytes : '0;
-    step[PerfReadGroup] = phase_group_q ? read_bytes : '0;
-    step[PerfWriteBuild] = phase_build_q ? write_bytes : '0;
-    step[PerfWriteSample] = phase_sample_q ? write_bytes : '0;
-    step[PerfWriteGroup] = phase_group_q ? write_bytes : '0;
-    step[PerfWriteFinish] = phase_finish_q ? write_bytes : '0;
-    step[PerfDistEvals] = CounterBits'(dist_evals_q);
-    step[PerfCacheHits] = CounterBits'(cache_hit_q);
-    step[PerfCacheMisses] = CounterBits'(cache_miss_q);
-    step[PerfIterations] = CounterBits'(iteration_q);
-    step[PerfCyclesJob] = CounterBits'(counting_q);
+    for (int i = 0; i < PerfCounters; i++) begin
+      low_sum[i] = {1'b0, perf_q[i][StepBits-1:0]} + {1'b0, step_q[i]};
+      high[i] = perf_q[i][CounterBits-1:StepBits];
+      high_up[i] = high[i] + 1'b1;
+      perf_next[i] = {low_sum[i][StepBits] ? high_up[i] : high[i], low_sum[i][StepBits-1:0]};
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -194,12 +196,16 @@ module hfps_pwr
     end else begin
       for (int i = 0; i < PerfCounters; i++) begin
         if (job_start_q) begin
-          perf_q[i] <= step[i];
-        end else if (step[i] != '0) begin
-          perf_q[i] <= perf_q[i] + step[i];
+          perf_q[i] <= CounterBits'(step_q[i]);
+        end else if (step_on_q[i]) begin
+          perf_q[i] <= perf_next[i];
         end
       end
     end
+  end
+
+  if (BeatBytes >= 2 ** StepBits || EvalBits > StepBits) begin : g_step_check
+    $error("counter step wider than StepBits");
   end
 
   assign perf_o = perf_q;
