@@ -137,6 +137,7 @@ module hfps_pcache_mshr
   logic                     req_take;
   logic                     req_load;
   logic                     sel_free;
+  logic                     sel_open;
   logic                     pick_load;
   logic                     alloc_issue;
   logic                     sel_load;
@@ -148,12 +149,14 @@ module hfps_pcache_mshr
   assign req_take = req_valid_q && rd_req_ready_i;
   assign req_load = sel_valid_q && !discard_i && (!req_valid_q || req_take);
   assign sel_free = !discard_i && (!sel_valid_q || req_load);
+  assign sel_open = !sel_valid_q || req_load;
   assign pick_load = pick_valid && sel_free;
   assign alloc_issue = alloc_valid_i && !pick_valid && sel_free && !alloc_wait_copy_i
       && (alloc_wait_wb_i == '0);
   assign sel_load = pick_load || alloc_issue;
-  // the loaded fields follow pick_valid rather than pick_load, to keep the read port's ready off
-  // the address adder
+  // The select fields load whenever the stage is open, whether or not anything enters it, and
+  // follow pick_valid rather than pick_load. This keeps the write-back match, the lookup and the
+  // read port's ready off the address registers.
   assign load_dist = pick_valid && pick_dist;
   assign load_page = pick_valid ? page_q[pick_id] : alloc_page_i;
 
@@ -192,7 +195,7 @@ module hfps_pcache_mshr
   end
 
   always_ff @(posedge clk_i) begin
-    if (sel_load) begin
+    if (sel_open) begin
       sel_id_q <= pick_valid ? pick_id : free_id;
       sel_dist_q <= load_dist;
       sel_base_q <= load_base;
