@@ -363,28 +363,30 @@ module hfps_pcache_mshr
 
 `ifndef SYNTHESIS
   a_req_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
-    rd_req_valid_o && !rd_req_ready_i |=> rd_req_valid_o && $stable(
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !clear_i && rd_req_valid_o && !rd_req_ready_i |=> rd_req_valid_o && $stable(
       rd_req_o
   ));
   a_alloc_free :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i) alloc_valid_i |-> free_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !clear_i && alloc_valid_i |-> free_o);
   a_beat_owner :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
-    beat_write |-> busy_q[beat_q.mshr]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !clear_i && beat_write |-> busy_q[beat_q.mshr]);
   a_beat_expected :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
-    beat_write |-> (beat_q.distance ? !dist_done_q[beat_q.mshr] : !coord_done_q[beat_q.mshr]));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !clear_i && beat_write
+        |-> (beat_q.distance ? !dist_done_q[beat_q.mshr] : !coord_done_q[beat_q.mshr]));
   a_last_in_place :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
-    beat_write |-> beat_q.last == (beat_q.distance ? dist_beat_q[beat_q.mshr] == BeatBits'(DistBeats - 1)
-                                                : coord_beat_q[beat_q.mshr] == BeatBits'(CoordBeats - 1)));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !clear_i && beat_write
+        |-> beat_q.last == (beat_q.distance ? dist_beat_q[beat_q.mshr] == BeatBits'(DistBeats - 1)
+                                          : coord_beat_q[beat_q.mshr] == BeatBits'(CoordBeats - 1)));
   a_no_underflow :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
-    rsp_last |-> outstanding_q != '0 || req_take);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !clear_i && rsp_last |-> outstanding_q != '0 || req_take);
   a_issue_after_copy :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
-    pick_load |-> !wait_copy_q[pick_id] && wait_wb_q[pick_id] == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !clear_i && pick_load |-> !wait_copy_q[pick_id] && wait_wb_q[pick_id] == '0);
 `endif
 
 endmodule

@@ -302,34 +302,35 @@ module hfps_pcache_wb
 
 `ifndef SYNTHESIS
   a_alloc_free :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
-    alloc_valid_i |-> free_valid && copy_in_ready);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !clear_i && alloc_valid_i |-> free_valid && copy_in_ready);
   a_rsp_expected :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
-    wr_rsp_valid_i |-> valid_q[wr_rsp_i.id[WbIdBits-1:0]]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !clear_i && wr_rsp_valid_i |-> valid_q[wr_rsp_i.id[WbIdBits-1:0]]);
   a_aw_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
-    wr_req_valid_o && !wr_req_ready_i |=> wr_req_valid_o && $stable(
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !clear_i && wr_req_valid_o && !wr_req_ready_i |=> wr_req_valid_o && $stable(
       wr_req_o
   ));
   a_w_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
-    wr_dat_valid_o && !wr_dat_ready_i |=> wr_dat_valid_o && $stable(
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !clear_i && wr_dat_valid_o && !wr_dat_ready_i |=> wr_dat_valid_o && $stable(
       wr_dat_o
   ));
   a_buf_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
-    buf_count_q <= BufCountBits'(BufDepth) && aw_accepted_q <= aw_loaded_q && aw_loaded_q <= buf_count_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !clear_i |-> buf_count_q <= BufCountBits'(BufDepth) && aw_accepted_q <= aw_loaded_q
+        && aw_loaded_q <= buf_count_q);
   a_wait_written :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
-    aw_load |-> !(alloc_valid_q && alloc_id_q == aw_id));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !clear_i && aw_load |-> !(alloc_valid_q && alloc_id_q == aw_id));
   a_aw_slot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
-    aw_slot_q == buf_head_q + BufPtrBits'(aw_loaded_q));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !clear_i |-> aw_slot_q == buf_head_q + BufPtrBits'(aw_loaded_q));
   // two write-backs of one page never share the bus, because the memory may commit them in either order
   a_one_per_page :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
-    aw_load |-> wait_q[aw_id] == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !clear_i && aw_load |-> wait_q[aw_id] == '0);
 `endif
 
 endmodule
