@@ -69,7 +69,6 @@ module hfps_pcache_wb
   logic  [     WBS-1:0][WBS-1:0] wait_q;
   logic                          free_valid;
   logic  [WbIdBits-1:0]          free_id;
-  logic  [     WBS-1:0]          same_page;
 
   always_comb begin
     free_valid = 1'b0;
@@ -93,8 +92,7 @@ module hfps_pcache_wb
   // leaves that to the MSHR, to keep the response off the read issue path.
   always_comb begin
     for (int w = 0; w < WBS; w++) begin
-      match_o[w]   = valid_q[w] && page_q[w] == match_page_i;
-      same_page[w] = valid_q[w] && !done_o[w] && page_q[w] == alloc_page_i;
+      match_o[w] = valid_q[w] && page_q[w] == match_page_i;
     end
   end
 
@@ -258,30 +256,45 @@ module hfps_pcache_wb
   // tracking updates
   logic                alloc_valid_q;
   logic [WbIdBits-1:0] alloc_id_q;
-  logic [     WBS-1:0] alloc_wait_q;
+  page_t               alloc_page_q;
+  logic [     WBS-1:0] alloc_wait;
 
-  // A new entry's wait mask is written a cycle late, to keep the lookup off the table's write
-  // enables. Nothing reads it that early, because the entry's record is still being copied.
+  // A new entry's wait mask is found and written a cycle late, from the entries that were valid
+  // before it, to keep the lookup and the line table's page select off the table. Nothing reads
+  // the mask that early, because the entry's record is still being copied.
+  always_comb begin
+    for (int w = 0; w < WBS; w++) begin
+      alloc_wait[w] = valid_q[w] && (WbIdBits'(w) != alloc_id_q) && page_q[w] == alloc_page_q;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q       <= '0;
-      wait_q        <= '0;
       alloc_valid_q <= 1'b0;
     end else if (clear_i) begin
       valid_q       <= '0;
-      wait_q        <= '0;
       alloc_valid_q <= 1'b0;
+    end else begin
+      valid_q <= valid_q & ~done_o;
+      alloc_valid_q <= alloc_valid_i;
+      if (alloc_valid_i) begin
+        valid_q[free_id] <= 1'b1;
+      end
+    end
+  end
+
+  // Every new entry's mask is written before it is read, so the clear leaves the masks alone,
+  // which keeps it off their inputs.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_q <= '0;
     end else begin
       for (int w = 0; w < WBS; w++) begin
         wait_q[w] <= wait_q[w] & ~done_o;
       end
-      valid_q <= valid_q & ~done_o;
-      alloc_valid_q <= alloc_valid_i;
       if (alloc_valid_q) begin
-        wait_q[alloc_id_q] <= alloc_wait_q & ~done_o;
-      end
-      if (alloc_valid_i) begin
-        valid_q[free_id] <= 1'b1;
+        wait_q[alloc_id_q] <= alloc_wait & ~done_o;
       end
     end
   end
@@ -291,7 +304,7 @@ module hfps_pcache_wb
       page_q[free_id] <= alloc_page_i;
     end
     alloc_id_q   <= free_id;
-    alloc_wait_q <= same_page;
+    alloc_page_q <= alloc_page_i;
   end
 
   assign busy_o = (valid_q != '0) || copy_out_valid || copy_pending_q || (buf_count_q != '0)
