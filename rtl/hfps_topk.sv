@@ -78,7 +78,9 @@ module hfps_topk #(
   logic [KWidth-1:0] pos_q;
   logic [IdxBits-1:0] first_index_q;
   logic row_valid_q;
+  logic row_spare_valid_q;
   row_entry_t row_q;
+  row_entry_t row_spare_q;
   logic drained;
   logic emit;
   logic pop;
@@ -207,7 +209,7 @@ module hfps_topk #(
   assign emit = pop && !discard_i && !clear_i;
 
   // the chain shifts without looking at clear or discard, which empty it in any case
-  assign pop = (fin_state_q == FinEmit) && (!row_valid_q || row_ready_i);
+  assign pop = (fin_state_q == FinEmit) && !row_spare_valid_q;
   assign last_entry = (pos_q == k_q[fin_tag_q] - KWidth'(1));
 
   // a short row repeats its first entry
@@ -261,20 +263,42 @@ module hfps_topk #(
     end
   end
 
+  // A row held by the output stalls the chain only once a second row waits behind it, so the
+  // output's ready never reaches the chain's shift.
+  row_entry_t row_new;
+
+  assign row_new.tag   = fin_tag_q;
+  assign row_new.pos   = pos_q;
+  assign row_new.index = emit_index;
+  assign row_new.last  = last_entry;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      row_valid_q <= 1'b0;
-      row_q       <= '0;
+      row_valid_q       <= 1'b0;
+      row_spare_valid_q <= 1'b0;
+      row_q             <= '0;
     end else if (clear_i || discard_i) begin
-      row_valid_q <= 1'b0;
+      row_valid_q       <= 1'b0;
+      row_spare_valid_q <= 1'b0;
+    end else if (!row_valid_q || row_ready_i) begin
+      if (row_spare_valid_q) begin
+        row_valid_q       <= 1'b1;
+        row_spare_valid_q <= 1'b0;
+        row_q             <= row_spare_q;
+      end else if (emit) begin
+        row_valid_q <= 1'b1;
+        row_q       <= row_new;
+      end else begin
+        row_valid_q <= 1'b0;
+      end
     end else if (emit) begin
-      row_valid_q <= 1'b1;
-      row_q.tag   <= fin_tag_q;
-      row_q.pos   <= pos_q;
-      row_q.index <= emit_index;
-      row_q.last  <= last_entry;
-    end else if (row_ready_i) begin
-      row_valid_q <= 1'b0;
+      row_spare_valid_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (emit && row_valid_q && !row_ready_i) begin
+      row_spare_q <= row_new;
     end
   end
 
@@ -291,7 +315,7 @@ module hfps_topk #(
   end
 
   assign busy_o = cand_valid_q || (|moving) || moving_q || (fin_state_q != FinIdle) || row_valid_q
-      || (|alloc_q) || clear_q;
+      || row_spare_valid_q || (|alloc_q) || clear_q;
 
 `ifndef SYNTHESIS
   a_row_stable :
