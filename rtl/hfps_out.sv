@@ -112,6 +112,7 @@ module hfps_out #(
   logic        [        Streams-1:0]                    last_q;
   logic        [        Streams-1:0][ BeatAddrBits-1:0] addr_q;
   logic        [        Streams-1:0]                    low_full_q;
+  logic        [        Streams-1:0]                    slot_end_q;
   logic        [        Streams-1:0][ BeatAddrBits-1:0] burst_addr_q;
   logic        [        Streams-1:0][      LenBits-1:0] burst_len_q;
   logic        [        Streams-1:0][RingCountBits-1:0] ring_count_q;
@@ -274,7 +275,7 @@ module hfps_out #(
   // ram write arbitration, one beat per cycle
   // a burst closes at a 512-byte boundary, so it never crosses 4 KiB
   for (genvar s = 0; s < Streams; s++) begin : g_request
-    assign closes[s] = last_q[s] || (addr_q[s][RingSlotBits-1:0] == '1);
+    assign closes[s] = last_q[s] || slot_end_q[s];
     assign request[s] = full_q[s] && !discard_q && (ring_count_q[s] != RingCountBits'(RingDepth))
                      && (!closes[s] || burst_room);
     assign can_take[s] = !full_q[s] || grant[s];
@@ -333,6 +334,7 @@ module hfps_out #(
         last_q[s] <= 1'b0;
         addr_q[s] <= '0;
         low_full_q[s] <= 1'b0;
+        slot_end_q[s] <= 1'b0;
         burst_len_q[s] <= '0;
         ring_count_q[s] <= '0;
       end else if (cmd_take) begin
@@ -341,6 +343,7 @@ module hfps_out #(
         last_q[s] <= 1'b0;
         addr_q[s] <= addr_init[s];
         low_full_q[s] <= (addr_init[s][AddrLowBits-1:0] == '1);
+        slot_end_q[s] <= (addr_init[s][RingSlotBits-1:0] == '1);
         burst_len_q[s] <= '0;
         ring_count_q[s] <= '0;
       end else if (discard_i) begin
@@ -358,6 +361,8 @@ module hfps_out #(
             addr_q[s][BeatAddrBits-1:AddrLowBits] <= addr_q[s][BeatAddrBits-1:AddrLowBits] + 1'b1;
           end
           low_full_q[s] <= (addr_q[s][AddrLowBits-1:0] == AddrLowBits'({AddrLowBits{1'b1}} - 1));
+          // the last slot of the ring is also found a cycle ahead, to keep the compare off the grant
+          slot_end_q[s] <= (addr_q[s][RingSlotBits-1:0] == RingSlotBits'({RingSlotBits{1'b1}} - 1));
           if (closes[s]) begin
             burst_len_q[s] <= '0;
           end else begin
@@ -694,6 +699,9 @@ module hfps_out #(
     a_low_full :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       low_full_q[s] == (addr_q[s][AddrLowBits-1:0] == '1));
+    a_slot_end :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      slot_end_q[s] == (addr_q[s][RingSlotBits-1:0] == '1));
   end
   a_grant_no_cmd :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(cmd_take && (grant != '0)));
