@@ -98,6 +98,18 @@ module hfps_pcache_wb
 
   assign alloc_ready_o = free_valid;
 
+  // The copy obeys the discard from its second cycle, to keep the input off the distance banks'
+  // read select. A record copied in the first cycle is not presented to the bus.
+  logic discard_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      discard_q <= 1'b0;
+    end else begin
+      discard_q <= discard_i;
+    end
+  end
+
   // copy queue
   logic  copy_in_ready;
   logic  copy_out_valid;
@@ -144,7 +156,7 @@ module hfps_pcache_wb
   logic                                     buf_push;
   logic                                     buf_pop;
 
-  assign copy_read = copy_out_valid && !discard_i
+  assign copy_read = copy_out_valid && !discard_q
       && (BufCountBits'(buf_count_q) + BufCountBits'(copy_pending_q) < BufCountBits'(BufDepth));
   assign copy_valid_o = copy_read;
   assign copy_line_o = copy_head.line;
