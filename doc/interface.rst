@@ -550,7 +550,7 @@ The max hierarchy key of a page is ``{D, ~index}`` (49 bits) of its slot with th
 Performance counters
 --------------------
 
-The counters are cleared when a job starts, count only while it runs (phase not idle), hold their values after it ends and wrap at 2^32. They register every event before counting it, so they lag the job by one cycle.
+The counters are cleared when a job starts, count only while it runs (phase not idle), hold their values after it ends and wrap at 2^32. They register every event before counting it, so they lag the job by one cycle. The last count of a job lands at the clock edge that raises its completion interrupt, so a read that follows the interrupt sees the final values.
 
 .. list-table::
    :header-rows: 1
