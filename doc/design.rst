@@ -163,7 +163,7 @@ Refresh of a level waits until the level below has drained, so a continuous stre
 Selectors (hfps_topk)
 ---------------------
 
-Each tag has a selector of up to 64 entries, allocated when a query of that tag is accepted, which keeps the K smallest candidate keys. The allocation reaches the chain one cycle after the query handshake, and a clear one cycle after its pulse, with ``clear_busy_o`` high in that cycle, because both come from the sequencer's state decode and fan out to every cell. Once it holds K entries it publishes its K-th key on ``thresh_o``, and it withdraws that key from the cycle after a new query of its tag is accepted, so the kNN pruning in ``hfps_cube`` never uses a stale key. A row with no candidates at all is K copies of index 0. ``fin`` names a tag whose pages have all retired. The selector then drains and sends K ``row`` entries in ascending key order, padding a short row with its first entry, with ``last`` on the final one.
+Each tag has a selector of up to 64 entries, allocated when a query of that tag is accepted, which keeps the K smallest candidate keys. The allocation reaches the chain one cycle after the query handshake, and a clear one cycle after its pulse, with ``clear_busy_o`` high in that cycle, because both come from the sequencer's state decode and fan out to every cell. Once it holds K entries it publishes its K-th key on ``thresh_o``, and it withdraws that key from the cycle after a new query of its tag is accepted, so the kNN pruning in ``hfps_cube`` never uses a stale key. A row with no candidates at all is K copies of index 0. ``fin`` names a tag whose pages have all retired. The selector then drains and sends K ``row`` entries in ascending key order, padding a short row with its first entry, with ``last`` on the final one. The row output holds up to two entries, so the output unit's ready reaches only the output registers and never the chain.
 
 Sequencer (hfps_seq)
 --------------------
