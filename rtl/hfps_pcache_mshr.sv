@@ -149,14 +149,15 @@ module hfps_pcache_mshr
   assign req_take = req_valid_q && rd_req_ready_i;
   assign req_load = sel_valid_q && !discard_i && (!req_valid_q || req_take);
   assign sel_free = !discard_i && (!sel_valid_q || req_load);
-  assign sel_open = !sel_valid_q || req_load;
+  assign sel_open = !sel_valid_q || !req_valid_q || rd_req_ready_i;
   assign pick_load = pick_valid && sel_free;
   assign alloc_issue = alloc_valid_i && !pick_valid && sel_free && !alloc_wait_copy_i
       && (alloc_wait_wb_i == '0);
   assign sel_load = pick_load || alloc_issue;
-  // The select fields load whenever the stage is open, whether or not anything enters it, and
+  // The select fields load whenever the stage can take an entry, whether or not one enters, and
   // follow pick_valid rather than pick_load. This keeps the write-back match, the lookup and the
-  // read port's ready off the address registers.
+  // discard off their enables and the read port's ready off their data. The discard empties the
+  // stage, so fields loaded under it are never used.
   assign load_dist = pick_valid && pick_dist;
   assign load_page = pick_valid ? page_q[pick_id] : alloc_page_i;
 
