@@ -29,13 +29,9 @@ module hfps_pcache_victim
   logic [     Tiers-1:0][LineIdBits-1:0] ahead_line;
   logic [     Tiers-1:0]                 pool_found;
   logic [     Tiers-1:0][LineIdBits-1:0] pool_line;
-  logic [     Lines-1:0]                 ahead;
-  logic [LineIdBits-1:0]                 start_q;
+  logic [     Lines-1:0]                 ahead_q;
   logic                                  found;
   logic [LineIdBits-1:0]                 line;
-
-  // round robin from the line after the last one taken
-  assign ahead   = {Lines{1'b1}} << start_q;
 
   // invalid, then clean, then dirty lines, each searched from the start and from line zero
   assign pool[0] = free_i & ~valid_i;
@@ -46,7 +42,7 @@ module hfps_pcache_victim
     hfps_pcache_first #(
         .WIDTH(Lines)
     ) u_ahead_first (
-        .bits_i (pool[t] & ahead),
+        .bits_i (pool[t] & ahead_q),
         .found_o(ahead_found[t]),
         .index_o(ahead_line[t])
     );
@@ -76,15 +72,17 @@ module hfps_pcache_victim
       valid_o  <= 1'b0;
       line_o   <= '0;
       onehot_o <= '0;
-      start_q  <= '0;
+      ahead_q  <= '1;
     end else begin
       if (!keep_i) begin
         valid_o  <= found;
         line_o   <= line;
         onehot_o <= found ? Lines'(1) << line : '0;
       end
+      // round robin from the line after the last one taken, kept as a mask to keep the decode
+      // off the search
       if (taken_i) begin
-        start_q <= line_o + 1'b1;
+        ahead_q <= {Lines{1'b1}} << (line_o + 1'b1);
       end
     end
   end
@@ -112,8 +110,8 @@ module hfps_pcache_victim
   assert property (@(posedge clk_i) disable iff (!rst_ni) found |-> free_i[line]);
   a_victim_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    found |-> chosen_tier[line] && (line >= start_q ? (chosen_tier & ahead & below) == '0
-                                                  : (chosen_tier & (ahead | below)) == '0));
+    found |-> chosen_tier[line] && (ahead_q[line] ? (chosen_tier & ahead_q & below) == '0
+                                                  : (chosen_tier & (ahead_q | below)) == '0));
   a_victim_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     onehot_o == (valid_o ? Lines'(1) << line_o : '0));
