@@ -83,68 +83,71 @@ Measured by ``make synth``. Area is in square micrometers and includes the SRAM 
 .. csv-table:: Synthesis, default configuration
    :header: block, cells, registers, area, estimated slack, worst path slack, late endpoints, seconds
 
-   ``hfps_top``, "618,103", "155,633", "526,476", 36, -42, 29, 736
-   ``hfps_regs``, "5,724", "1,413", 900, 18, 37, 0, 7
-   ``hfps_pwr``, "2,553", 522, 352, 114, 62, 0, 2
-   ``hfps_mport``, "27,948", "7,242", "4,111", 12, 86, 0, 18
+   ``hfps_top``, "619,501", "155,736", "526,628", 58, -98, 107, 410
+   ``hfps_regs``, "5,724", "1,413", 900, 18, 37, 0, 6
+   ``hfps_pwr``, "2,624", 547, 365, 95, 62, 0, 4
+   ``hfps_mport``, "27,948", "7,242", "4,111", 12, 86, 0, 23
    ``hfps_ingest``, "6,694", "1,767", "2,133", 51, 136, 0, 5
-   ``hfps_build``, "34,929", "7,717", "339,908", 31, 50, 0, 25
-   ``hfps_cube``, "43,689", "9,876", "6,434", 6, 60, 0, 24
-   ``hfps_pcache``, "47,292", "11,042", "12,270", 10, 5, 0, 24
-   ``hfps_dist``, "87,582", "24,304", "13,788", 8, 73, 0, 38
-   ``hfps_max``, "234,533", "62,195", "125,979", 14, 103, 0, 72
-   ``hfps_topk``, "111,510", "26,009", "17,129", 176, 197, 0, 20
-   ``hfps_seq``, "6,254", "1,742", "1,050", 100, 12, 0, 2
-   ``hfps_out``, "9,496", "2,547", "2,347", 5, 44, 0, 2
+   ``hfps_build``, "34,929", "7,717", "339,908", 31, 50, 0, 48
+   ``hfps_cube``, "43,689", "9,876", "6,434", 6, 60, 0, 53
+   ``hfps_pcache``, "47,568", "11,082", "12,314", 11, 4, 0, 41
+   ``hfps_dist``, "87,582", "24,304", "13,788", 8, 73, 0, 49
+   ``hfps_max``, "234,533", "62,195", "125,979", 14, 103, 0, 145
+   ``hfps_topk``, "111,613", "26,037", "17,163", 49, 231, 0, 13
+   ``hfps_seq``, "6,254", "1,742", "1,050", 100, 12, 0, 0
+   ``hfps_out``, "9,527", "2,550", "2,352", 3, 89, 0, 2
 
 .. csv-table:: Synthesis, default configuration, units inside the top
    :header: unit, cells, area
 
-   ``hfps_build``, "35,445", "339,972"
-   ``hfps_cube``, "46,980", "6,778"
-   ``hfps_dist``, "86,506", "13,817"
-   ``hfps_ingest``, "6,683", "2,132"
-   ``hfps_max``, "234,456", "126,009"
-   ``hfps_mport``, "26,749", "3,923"
-   ``hfps_out``, "9,203", "2,294"
-   ``hfps_pcache``, "46,853", "12,251"
-   ``hfps_pwr``, "2,631", 370
-   ``hfps_regs``, "5,688", 886
-   ``hfps_seq``, "5,905", 984
-   ``hfps_topk``, "110,912", "17,051"
+   ``hfps_build``, "35,513", "339,983"
+   ``hfps_cube``, "47,344", "6,792"
+   ``hfps_dist``, "86,191", "13,788"
+   ``hfps_ingest``, "6,689", "2,132"
+   ``hfps_max``, "234,270", "125,979"
+   ``hfps_mport``, "26,821", "3,975"
+   ``hfps_out``, "9,321", "2,310"
+   ``hfps_pcache``, "47,142", "12,285"
+   ``hfps_pwr``, "2,726", 387
+   ``hfps_regs``, "5,697", 890
+   ``hfps_seq``, "5,902", 984
+   ``hfps_topk``, "111,793", "17,113"
 
-Every unit synthesized alone meets the clock, in the estimate and path by path, with no late endpoint at its ports either. The whole design meets the clock in the estimate (+36 ps), so synthesis keeps the given clock and the path-by-path list is meaningful. It leaves 29 late endpoints, all inside one unit each:
+Every unit synthesized alone meets the clock, in the estimate and path by path, with no late endpoint at its ports either. The whole design meets the clock in the estimate (+58 ps), so synthesis keeps the given clock and the path-by-path list is meaningful. It leaves 107 late endpoints, each path inside one unit:
 
 .. csv-table:: Late paths of the whole design, default configuration
    :header: unit, from, to, slack, endpoints
 
-   ``hfps_pwr``, ``phase_build_q``, ``perf_q`` (the top bit of a 32-bit counter), -42, 1
-   ``hfps_pcache``, ``u_wb.valid_q``, "``u_mshr.sel_base_q``, ``u_mshr.sel_offset_q``", -37, 28
+   ``hfps_cube``, ``block_bits_q``, "``u_block.bt_bound_q``, ``u_block.bt_center_q``", -98, 73
+   ``hfps_topk``, ``u_chain.pass_key_q``, "``u_chain.held_key_q``, ``u_chain.pass_key_q``", -27, 33
+   ``hfps_pcache``, ``u_mshr.beat_q``, ``waiter_ready_q``, -19, 1
 
-Both paths meet in the unit synthesized alone, and the whole design's path-by-path figures take wire loads from the area of the whole die, which is pessimistic for paths that stay inside one unit. They are still listed as misses (``clock-full`` in ``doc/known_issues.txt``), because they were not closed in the two rounds of RTL changes made for this clock.
+Each of these paths meets in the unit synthesized alone. The whole design's path-by-path figures take wire loads from the area of the whole die, which is pessimistic for paths that stay inside one unit, and most for nets of high fanout. They are still listed as misses (``clock-full`` in ``doc/known_issues.txt``).
 
-The first round registered the sequencer's commands and phase towards the other units, split the cache lookup into a registered tag match and an action stage, decoded the builder's split once per job, pipelined the address adds of the builder, the ingest unit and the cache, split the distance sums and the max tree's compares into chunks, and moved the cube unit's ring decode, reach and distance sums a stage earlier. It took the whole design from -323 ps in the estimate (clock given up, 29,526 late endpoints) to +18 ps with 420 late endpoints. The second round registered the cache victim one-hot, searched the memory port's free write entry from registers, cut the lane multiplies into 5-bit products within their two stages, and moved the cube unit's ring window and stop test off the ring register, which left the 29 endpoints above. Note that unrelated edits move individual paths of this synthesis by up to about 100 ps, so a unit that meets by a few picoseconds (``hfps_pcache`` by 5 ps) can miss in another run.
+The first round registered the sequencer's commands and phase towards the other units, split the cache lookup into a registered tag match and an action stage, decoded the builder's split once per job, pipelined the address adds of the builder, the ingest unit and the cache, split the distance sums and the max tree's compares into chunks, and moved the cube unit's ring decode, reach and distance sums a stage earlier. It took the whole design from -323 ps in the estimate (clock given up, 29,526 late endpoints) to +18 ps with 420 late endpoints. The second round registered the cache victim one-hot, searched the memory port's free write entry from registers, cut the lane multiplies into 5-bit products within their two stages, and moved the cube unit's ring window and stop test off the ring register. That left 29 late endpoints: the performance counter adds of ``hfps_pwr`` (-42 ps) and the cache's fill address select from the write-back buffer's valid bits (-37 ps).
+
+The third round registered each counter's step and split its add into a narrow add whose carry selects a prepared increment of the upper bits. The cache's miss select fields now load whenever the select stage can take an entry, a new write-back's wait mask is found a cycle after allocation from the table's own registers, the write-back copy takes the discard a cycle late, and the victim search keeps its round-robin start as a mask. Neither of the two earlier paths has been late in the five runs of the whole design made during this round, but each run showed other late paths, up to -165 ps: from the output unit's ring address into the top-k chain shift, then inside the output unit, then in ``hfps_cube`` and the cache lookup. The selectors' row output was given a second entry, so that the output unit's ready no longer reaches the chain, and the output unit keeps its ring slot end in a register. The list above is that of the last run. Note that unrelated edits move individual paths of this synthesis by up to about 100 ps, so a unit that meets by a few picoseconds (``hfps_pcache`` by 4 ps) can miss in another run.
 
 Results, 16K-point configuration
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Each unit was synthesized with the 16K-point tables as the first step of its ``make pnr`` run. The whole design was not synthesized again at this size after the changes above.
+Each unit was synthesized with the 16K-point tables as the first step of its ``make pnr`` run. ``hfps_pcache``, ``hfps_topk`` and ``hfps_out`` were changed in the third round but not laid out again, so their rows come from the synthesis script of ``make synth-16k`` run on these three units alone. The whole design was not synthesized again at this size after the changes above.
 
 .. csv-table:: Synthesis, 16K-point configuration
    :header: block, cells, registers, area, estimated slack, worst path slack, late endpoints
 
    ``hfps_regs``, "5,727", "1,413", 900, 53, 72, 0
-   ``hfps_pwr``, "2,553", 522, 352, 114, 62, 0
+   ``hfps_pwr``, "2,624", 547, 365, 95, 62, 0
    ``hfps_mport``, "27,948", "7,242", "4,111", 12, 86, 0
    ``hfps_ingest``, "6,694", "1,767", "2,133", 51, 136, 0
    ``hfps_build``, "29,528", "7,380", "46,228", 55, 118, 0
    ``hfps_cube``, "42,670", "9,516", "6,213", 29, 68, 0
-   ``hfps_pcache``, "45,324", "10,622", "12,005", 15, 33, 0
+   ``hfps_pcache``, "45,611", "10,659", "12,027", 6, 28, 0
    ``hfps_dist``, "87,313", "24,268", "13,773", 1, 94, 0
    ``hfps_max``, "50,850", "12,673", "18,560", 3, 43, 0
-   ``hfps_topk``, "111,510", "26,009", "17,129", 176, 197, 0
+   ``hfps_topk``, "111,613", "26,037", "17,163", 49, 231, 0
    ``hfps_seq``, "6,074", "1,706", "1,025", 146, 103, 0
-   ``hfps_out``, "9,496", "2,547", "2,347", 5, 44, 0
+   ``hfps_out``, "9,527", "2,550", "2,352", 3, 89, 0
 
 Layout
 ------
@@ -207,7 +210,7 @@ A unit passes when every net is routed, the router reports no DRC violation, set
    :header: block, cells, setup WC, hold WC, setup BC, hold BC, router violations, unrouted nets, equivalence, minutes
 
    ``hfps_regs``, "8,620", 342.9, 21.3, 556.8, 15.4, 0, 0, proved, 9
-   ``hfps_pwr``, "3,291", 252.5, 26.6, 524.0, 20.4, 0, 0, proved, 12
+   ``hfps_pwr``, "3,373", 262.3, 31.9, 538.1, 21.1, 0, 0, proved, 3
    ``hfps_mport``, "34,993", 147.4, 61.2, 392.9, 23.8, 0, 0, proved, 4
    ``hfps_ingest``, "9,763", 443.6, 29.4, 560.0, 15.3, 0, 0, proved, 8
    ``hfps_build``, "48,123", 48.9, 37.5, 364.2, 14.6, 0, 0, proved, 17
@@ -219,7 +222,7 @@ A unit passes when every net is routed, the router reports no DRC violation, set
    ``hfps_seq``, "9,691", 318.7, 24.1, 815.7, 14.0, 0, 0, proved, 2
    ``hfps_out``, "12,907", 287.5, 24.8, 481.3, 10.9, 0, 0, proved, 11
 
-The table was measured by ``tools/pnr.sh``, the script behind ``make pnr``, run on groups of units side by side on the final RTL of each unit, and the equivalence column by the same script's last step. Cells count the instances after layout, macros, buffers and hold cells included, and the slack is that of the extracted layout. The minutes are those of a shared, heavily loaded machine. ``HOLD_SLACK_MARGIN`` was added for ``hfps_build`` after the other units had been laid out, so only the ``hfps_build`` row was taken with it. The setting only raises the target of the hold repair, so the other rows, all of which meet hold at both corners, would not get worse hold from it, but they were not run again with it. Every unit meets every criterion.
+The table was measured by ``tools/pnr.sh``, the script behind ``make pnr``, run on groups of units side by side, and the equivalence column by the same script's last step. Cells count the instances after layout, macros, buffers and hold cells included, and the slack is that of the extracted layout. The minutes are those of a shared, heavily loaded machine. ``HOLD_SLACK_MARGIN`` was added for ``hfps_build`` after the other units had been laid out, so only the ``hfps_build`` and ``hfps_pwr`` rows were taken with it. The setting only raises the target of the hold repair, so the other rows, all of which meet hold at both corners, would not get worse hold from it, but they were not run again with it. The ``hfps_pwr`` row is of the RTL after the third round. The ``hfps_pcache``, ``hfps_topk`` and ``hfps_out`` rows are of their RTL before it and were not run again. Every row meets every criterion.
 
 The builder's earlier routing violations at the page-table macros are gone with ``MACRO_ROWS_HALO_X`` at 6 um. The larger clock tree that the wider halo brings no longer costs setup, because the split is decoded once per job into registered selects and the debug request is registered as it reaches the tables. A placement blockage on the pin side of the macros alone was tried and failed the detailed placement check, because it covered the fixed end caps of the rows.
 

@@ -84,10 +84,10 @@ The whole block at 16K points has about 400,000 cells, far more than one layout 
 
 | result | figure | measured by |
 | --- | --- | --- |
-| full-size design, synthesis estimate at the slow corner | +36 ps slack, 618,103 cells | `make synth` |
-| full-size design, path-by-path worst slack | -42 ps, 29 late endpoints (listed in `doc/known_issues.txt`) | `make synth` |
+| full-size design, synthesis estimate at the slow corner | +58 ps slack, 619,501 cells | `make synth` |
+| full-size design, path-by-path worst slack | -98 ps, 107 late endpoints (listed in `doc/known_issues.txt`) | `make synth` |
 | each unit synthesized alone, full size | no late endpoint | `make synth` |
-| 16K layout, every unit | routed with no router violation and no unrouted net, setup and hold slack not negative at the slow and fast corners | `make pnr` |
+| 16K layout, every unit (`hfps_pcache`, `hfps_topk` and `hfps_out` before their last timing changes) | routed with no router violation and no unrouted net, setup and hold slack not negative at the slow and fast corners | `make pnr` |
 | routed netlists against RTL | every unit proved equal | the last step of `make pnr`, which runs the check of `make eqcheck` |
 | netlist simulation from unknown values, reset and first access, FPS and ball-query jobs | all four tests pass, every control output known after reset | `make gate` |
 
