@@ -754,21 +754,21 @@ The testbenches refer to no signal inside the design, so the gate build needs no
    * - ``gate_reset``
      - passed
      - 63
-     - 8 s
+     - 7 s
    * - ``gate_reset_first_cycle``
      - passed
      - 63
-     - 9 s
+     - 5 s
    * - ``gate_fps``
      - passed
      - 10,686
-     - 268 s
+     - 199 s
    * - ``gate_ball``
      - passed
      - 12,599
-     - 383 s
+     - 220 s
 
-The netlist holds 618,103 cells. The target took about 11 minutes on the eight-core machine while layout runs shared it. ``gate_ball`` was run a second time alone, because its first run stopped when the disk filled up while its C model was compiled. In the first netlist run, before the final RTL, ``gate_reset_first_cycle`` failed, and the RTL did the same: the AXI4-Lite readies stayed low for three edges after ``rst_ni`` rose, one more than the interface specifies. The register slave now opens on a copy of the reset synchronizer's release, so an access presented in the first cycle after the two-cycle window is taken at once.
+The netlist holds 619,501 cells. The target took about 7 minutes on the eight-core machine while other runs shared it. In the first netlist run, before the final RTL, ``gate_reset_first_cycle`` failed, and the RTL did the same: the AXI4-Lite readies stayed low for three edges after ``rst_ni`` rose, one more than the interface specifies. The register slave now opens on a copy of the reset synchronizer's release, so an access presented in the first cycle after the two-cycle window is taken at once.
 
 Continuous integration time
 ---------------------------
