@@ -137,6 +137,7 @@ module hfps_pcache_mshr
   logic                     req_take;
   logic                     req_load;
   logic                     sel_free;
+  logic                     sel_open;
   logic                     pick_load;
   logic                     alloc_issue;
   logic                     sel_load;
@@ -148,12 +149,15 @@ module hfps_pcache_mshr
   assign req_take = req_valid_q && rd_req_ready_i;
   assign req_load = sel_valid_q && !discard_i && (!req_valid_q || req_take);
   assign sel_free = !discard_i && (!sel_valid_q || req_load);
+  assign sel_open = !sel_valid_q || !req_valid_q || rd_req_ready_i;
   assign pick_load = pick_valid && sel_free;
   assign alloc_issue = alloc_valid_i && !pick_valid && sel_free && !alloc_wait_copy_i
       && (alloc_wait_wb_i == '0);
   assign sel_load = pick_load || alloc_issue;
-  // the loaded fields follow pick_valid rather than pick_load, to keep the read port's ready off
-  // the address adder
+  // The select fields load whenever the stage can take an entry, whether or not one enters, and
+  // follow pick_valid rather than pick_load. This keeps the write-back match, the lookup and the
+  // discard off their enables and the read port's ready off their data. The discard empties the
+  // stage, so fields loaded under it are never used.
   assign load_dist = pick_valid && pick_dist;
   assign load_page = pick_valid ? page_q[pick_id] : alloc_page_i;
 
@@ -192,7 +196,7 @@ module hfps_pcache_mshr
   end
 
   always_ff @(posedge clk_i) begin
-    if (sel_load) begin
+    if (sel_open) begin
       sel_id_q <= pick_valid ? pick_id : free_id;
       sel_dist_q <= load_dist;
       sel_base_q <= load_base;
@@ -360,28 +364,30 @@ module hfps_pcache_mshr
 
 `ifndef SYNTHESIS
   a_req_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
-    rd_req_valid_o && !rd_req_ready_i |=> rd_req_valid_o && $stable(
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !clear_i && rd_req_valid_o && !rd_req_ready_i |=> rd_req_valid_o && $stable(
       rd_req_o
   ));
   a_alloc_free :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i) alloc_valid_i |-> free_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !clear_i && alloc_valid_i |-> free_o);
   a_beat_owner :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
-    beat_write |-> busy_q[beat_q.mshr]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !clear_i && beat_write |-> busy_q[beat_q.mshr]);
   a_beat_expected :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
-    beat_write |-> (beat_q.distance ? !dist_done_q[beat_q.mshr] : !coord_done_q[beat_q.mshr]));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !clear_i && beat_write
+        |-> (beat_q.distance ? !dist_done_q[beat_q.mshr] : !coord_done_q[beat_q.mshr]));
   a_last_in_place :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
-    beat_write |-> beat_q.last == (beat_q.distance ? dist_beat_q[beat_q.mshr] == BeatBits'(DistBeats - 1)
-                                                : coord_beat_q[beat_q.mshr] == BeatBits'(CoordBeats - 1)));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !clear_i && beat_write
+        |-> beat_q.last == (beat_q.distance ? dist_beat_q[beat_q.mshr] == BeatBits'(DistBeats - 1)
+                                          : coord_beat_q[beat_q.mshr] == BeatBits'(CoordBeats - 1)));
   a_no_underflow :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
-    rsp_last |-> outstanding_q != '0 || req_take);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !clear_i && rsp_last |-> outstanding_q != '0 || req_take);
   a_issue_after_copy :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
-    pick_load |-> !wait_copy_q[pick_id] && wait_wb_q[pick_id] == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !clear_i && pick_load |-> !wait_copy_q[pick_id] && wait_wb_q[pick_id] == '0);
 `endif
 
 endmodule

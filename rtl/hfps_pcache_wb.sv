@@ -69,7 +69,6 @@ module hfps_pcache_wb
   logic  [     WBS-1:0][WBS-1:0] wait_q;
   logic                          free_valid;
   logic  [WbIdBits-1:0]          free_id;
-  logic  [     WBS-1:0]          same_page;
 
   always_comb begin
     free_valid = 1'b0;
@@ -93,12 +92,23 @@ module hfps_pcache_wb
   // leaves that to the MSHR, to keep the response off the read issue path.
   always_comb begin
     for (int w = 0; w < WBS; w++) begin
-      match_o[w]   = valid_q[w] && page_q[w] == match_page_i;
-      same_page[w] = valid_q[w] && !done_o[w] && page_q[w] == alloc_page_i;
+      match_o[w] = valid_q[w] && page_q[w] == match_page_i;
     end
   end
 
   assign alloc_ready_o = free_valid;
+
+  // The copy obeys the discard from its second cycle, to keep the input off the distance banks'
+  // read select. A record copied in the first cycle is not presented to the bus.
+  logic discard_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      discard_q <= 1'b0;
+    end else begin
+      discard_q <= discard_i;
+    end
+  end
 
   // copy queue
   logic  copy_in_ready;
@@ -146,7 +156,7 @@ module hfps_pcache_wb
   logic                                     buf_push;
   logic                                     buf_pop;
 
-  assign copy_read = copy_out_valid && !discard_i
+  assign copy_read = copy_out_valid && !discard_q
       && (BufCountBits'(buf_count_q) + BufCountBits'(copy_pending_q) < BufCountBits'(BufDepth));
   assign copy_valid_o = copy_read;
   assign copy_line_o = copy_head.line;
@@ -258,30 +268,45 @@ module hfps_pcache_wb
   // tracking updates
   logic                alloc_valid_q;
   logic [WbIdBits-1:0] alloc_id_q;
-  logic [     WBS-1:0] alloc_wait_q;
+  page_t               alloc_page_q;
+  logic [     WBS-1:0] alloc_wait;
 
-  // A new entry's wait mask is written a cycle late, to keep the lookup off the table's write
-  // enables. Nothing reads it that early, because the entry's record is still being copied.
+  // A new entry's wait mask is found and written a cycle late, from the entries that were valid
+  // before it, to keep the lookup and the line table's page select off the table. Nothing reads
+  // the mask that early, because the entry's record is still being copied.
+  always_comb begin
+    for (int w = 0; w < WBS; w++) begin
+      alloc_wait[w] = valid_q[w] && (WbIdBits'(w) != alloc_id_q) && page_q[w] == alloc_page_q;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q       <= '0;
-      wait_q        <= '0;
       alloc_valid_q <= 1'b0;
     end else if (clear_i) begin
       valid_q       <= '0;
-      wait_q        <= '0;
       alloc_valid_q <= 1'b0;
+    end else begin
+      valid_q <= valid_q & ~done_o;
+      alloc_valid_q <= alloc_valid_i;
+      if (alloc_valid_i) begin
+        valid_q[free_id] <= 1'b1;
+      end
+    end
+  end
+
+  // Every new entry's mask is written before it is read, so the clear leaves the masks alone,
+  // which keeps it off their inputs.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_q <= '0;
     end else begin
       for (int w = 0; w < WBS; w++) begin
         wait_q[w] <= wait_q[w] & ~done_o;
       end
-      valid_q <= valid_q & ~done_o;
-      alloc_valid_q <= alloc_valid_i;
       if (alloc_valid_q) begin
-        wait_q[alloc_id_q] <= alloc_wait_q & ~done_o;
-      end
-      if (alloc_valid_i) begin
-        valid_q[free_id] <= 1'b1;
+        wait_q[alloc_id_q] <= alloc_wait & ~done_o;
       end
     end
   end
@@ -291,7 +316,7 @@ module hfps_pcache_wb
       page_q[free_id] <= alloc_page_i;
     end
     alloc_id_q   <= free_id;
-    alloc_wait_q <= same_page;
+    alloc_page_q <= alloc_page_i;
   end
 
   // entries whose address was taken, until their response
@@ -318,38 +343,39 @@ module hfps_pcache_wb
 
 `ifndef SYNTHESIS
   a_alloc_free :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
-    alloc_valid_i |-> free_valid && copy_in_ready);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !clear_i && alloc_valid_i |-> free_valid && copy_in_ready);
   a_rsp_expected :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
-    wr_rsp_valid_i |-> valid_q[wr_rsp_i.id[WbIdBits-1:0]]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !clear_i && wr_rsp_valid_i |-> valid_q[wr_rsp_i.id[WbIdBits-1:0]]);
   a_aw_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
-    wr_req_valid_o && !wr_req_ready_i |=> wr_req_valid_o && $stable(
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !clear_i && wr_req_valid_o && !wr_req_ready_i |=> wr_req_valid_o && $stable(
       wr_req_o
   ));
   a_w_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
-    wr_dat_valid_o && !wr_dat_ready_i |=> wr_dat_valid_o && $stable(
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !clear_i && wr_dat_valid_o && !wr_dat_ready_i |=> wr_dat_valid_o && $stable(
       wr_dat_o
   ));
   a_buf_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
-    buf_count_q <= BufCountBits'(BufDepth) && aw_accepted_q <= aw_loaded_q && aw_loaded_q <= buf_count_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !clear_i |-> buf_count_q <= BufCountBits'(BufDepth) && aw_accepted_q <= aw_loaded_q
+        && aw_loaded_q <= buf_count_q);
   a_wait_written :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
-    aw_load |-> !(alloc_valid_q && alloc_id_q == aw_id));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !clear_i && aw_load |-> !(alloc_valid_q && alloc_id_q == aw_id));
   a_aw_slot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
-    aw_slot_q == buf_head_q + BufPtrBits'(aw_loaded_q));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !clear_i |-> aw_slot_q == buf_head_q + BufPtrBits'(aw_loaded_q));
   // two write-backs of one page never share the bus, because the memory may commit them in either order
   a_one_per_page :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
-    aw_load |-> wait_q[aw_id] == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !clear_i && aw_load |-> wait_q[aw_id] == '0);
   // a response is owed only to a taken address, and bus_busy_o covers it until it arrives
   a_rsp_owed :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
-    wr_rsp_valid_i |-> issued_q[wr_rsp_i.id[WbIdBits-1:0]] && bus_busy_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !clear_i && wr_rsp_valid_i |-> issued_q[wr_rsp_i.id[WbIdBits-1:0]] && bus_busy_o);
 `endif
 
 endmodule
