@@ -67,12 +67,14 @@ The master issues INCR bursts of 32-byte beats (``arsize`` = ``awsize`` = 5) of 
    * - 5
      - output writes and completion records
 
-A response of SLVERR or DECERR to any read or write of a job ends that job with the bus error status. The first such response on the bus after the job starts is captured in the bus error registers with its client and the start address of its burst. Responses to descriptor fetches and debug reads (client 0) are not job faults and are not captured there, because they are reported in the completion record and in ``DBG_STATUS``. The block keeps accepting every read beat and write response, so an error never stalls the bus.
+A response of SLVERR or DECERR to any read or write of a job ends that job with the bus error status. The first such response of a job is captured in the bus error registers with its client and the start address of its burst, also when it comes during the drain after an abort or another fault, or on the job's completion record write. The registers are cleared one cycle after the start of a job that passes its fetch and its descriptor check. A job that fails either makes no other memory access and leaves them unchanged. Responses to descriptor fetches and debug reads (client 0) are not job faults and are not captured there, because they are reported in the completion record and in ``DBG_STATUS``. The block keeps accepting every read beat and write response, so an error never stalls the bus.
 
 Registers
 ---------
 
-Every register is 32 bits wide at a 4-byte aligned offset. A write with ``wstrb`` other than ``1111`` updates only the strobed bytes, so the command bits of ``ABORT`` and ``RESUME`` and the W1C bits of ``IRQ_STATUS`` act only when the byte that holds them is strobed. ``DBG_CTRL`` is the exception, described with the debug window. A read of an unlisted offset returns zero, and a write to it is ignored. Both respond OKAY. Fields marked RO ignore writes, W1C fields clear the bits written as one, and WO fields read as zero.
+Every register is 32 bits wide at a 4-byte aligned offset. A write with ``wstrb`` other than ``1111`` updates only the strobed bytes, so the command bits of ``ABORT`` and ``RESUME`` and the W1C bits of ``IRQ_STATUS`` act only when the byte that holds them is strobed. ``DBG_CTRL`` is the exception, described with the debug window. Bits 1:0 of an address are ignored, so an unaligned access acts on the register that holds the address, with the strobes applied as given. A read of an unlisted offset returns zero, and a write to it is ignored. Bits not listed read as zero and ignore writes. Fields marked RO ignore writes, W1C fields clear the bits written as one, and WO fields read as zero. Every response is OKAY.
+
+The slave holds one write and one read at a time. The address and data of a write can arrive in either order, and once it has taken both, the slave takes no further write until the response has been taken. Reads are handled the same way. A write has taken effect by the cycle in which its response is presented, so a read issued after the response returns the new value, and a command written to ``ABORT`` or ``RESUME`` has then reached the sequencer. A read outstanding together with a write may return the value from before or after the write.
 
 .. list-table::
    :header-rows: 1
@@ -156,7 +158,7 @@ Every register is 32 bits wide at a 4-byte aligned offset. A write with ``wstrb`
      - ``STATUS``
      - RO
      - 0
-     - bit 0 job active, bit 1 paused, bit 2 queue halted by a completion write error, bit 3 quiescent (Q-Channel stopped), bits 6:4 job phase (see below), bit 8 debug read busy
+     - bit 0 job active, bit 1 paused, bit 2 queue halted by a completion write error, bits 6:4 job phase (see below), bit 8 debug read busy
    * - 0x060
      - ``ABORT``
      - WO
@@ -186,7 +188,7 @@ Every register is 32 bits wide at a 4-byte aligned offset. A write with ``wstrb`
      - ``BUSERR_INFO``
      - RO
      - 0
-     - bit 0 valid, bits 3:1 client code, bits 5:4 response (2 SLVERR, 3 DECERR). Cleared when a job starts
+     - bit 0 valid, bits 3:1 client code, bits 5:4 response (2 SLVERR, 3 DECERR)
    * - 0x084
      - ``BUSERR_ADDR_LO``
      - RO
@@ -270,7 +272,9 @@ The interrupt ``irq_o`` is high when any bit of ``IRQ_STATUS`` is set together w
 Descriptor ring
 ---------------
 
-The host writes descriptors into ring slots (slot i at ``DRING_BASE + 64 i``) and then writes ``DRING_PROD``. Indices count modulo ``DRING_SIZE``. The block fetches the descriptor at ``DRING_CONS`` whenever ``DRING_PROD`` differs from ``DRING_CONS``, no job is running, the queue is not halted, no quiescence request is pending and the completion ring has a free slot (``(CRING_PROD + 1) mod CRING_SIZE`` differs from ``CRING_CONS``). A descriptor is fetched with one two-beat read, and ``DRING_CONS`` advances when the fetch completes, whatever its outcome. Descriptors therefore run one at a time and in ring order. Equal indices mean an empty ring, so at most ``DRING_SIZE`` - 1 descriptors can be pending. The block reads a slot only in its fetch, so the host may rewrite a slot as soon as ``DRING_CONS`` has passed it, even while its job runs. Rewriting ``DRING_BASE_*`` or ``DRING_SIZE`` while descriptors are pending has an undefined outcome. With none pending they may be rewritten, also while a job runs, and the next fetch reads slot ``DRING_CONS`` of the new ring.
+The host writes descriptors into ring slots (slot i at ``DRING_BASE + 64 i``) and then writes ``DRING_PROD``. Indices count modulo ``DRING_SIZE``. The block fetches the descriptor at ``DRING_CONS`` whenever ``DRING_PROD`` differs from ``DRING_CONS``, no job is running, the queue is not halted, no quiescence request is pending, no debug read is busy and the completion ring has a free slot (``(CRING_PROD + 1) mod CRING_SIZE`` differs from ``CRING_CONS``). A descriptor is fetched with one two-beat read, and ``DRING_CONS`` advances when the fetch completes, whatever its outcome. Descriptors therefore run one at a time and in ring order. Equal indices mean an empty ring, so at most ``DRING_SIZE`` - 1 descriptors can be pending. The block reads a slot only in its fetch, so the host may rewrite a slot as soon as ``DRING_CONS`` has passed it, even while its job runs. Rewriting ``DRING_BASE_*`` or ``DRING_SIZE`` while descriptors are pending has an undefined outcome. With none pending they may be rewritten, also while a job runs, and the next fetch reads slot ``DRING_CONS`` of the new ring.
+
+Both ring sizes must be set to 2 to 65,536 before the first doorbell, and a ring can later be resized only to a size above both of its indices, because the block's own index (``DRING_CONS``, ``CRING_PROD``) returns to zero only at reset. The host moves its index only forward and keeps it below the size, ``DRING_PROD`` over slots that hold descriptors and ``CRING_CONS`` over records that have been read, so never past ``CRING_PROD``. Any other size or index, including the reset size of zero, has an undefined outcome.
 
 .. list-table:: Descriptor, 16 words of 32 bits, word 0 at the lowest address
    :header-rows: 1
@@ -358,10 +362,12 @@ The host writes descriptors into ring slots (slot i at ``DRING_BASE + 64 i``) an
 
 Bits not listed are ignored. A descriptor with a field out of its valid range is completed with the descriptor error status and causes no other memory access. A descriptor whose fetch returns SLVERR or DECERR on either beat is completed with the bus error status, client 0 and tag zero, sets bit 3 of ``IRQ_STATUS``, and the consumer index still advances.
 
+A job starts when the sequencer takes its fetched descriptor, two cycles after ``DRING_CONS`` advances, and ``STATUS`` bit 0 rises in that cycle. It ends when the write response of its completion record arrives, and bit 0 falls in the cycle in which ``CRING_PROD`` advances or the queue halts. The fetch is not part of the job, so an abort that reaches the sequencer before the start has no effect. From the start, ``JOB_TAG`` holds the job's tag (zero after a fetch error), ``ITERATION`` counts from zero, the performance counters restart and the cycle count of the record begins. This holds also for a job that fails its fetch or its descriptor check. ``JOB_TAG`` and ``ITERATION`` keep their values until the next job starts, so ``ITERATION`` then reads the iterations the job completed before it ended, M - 1 for a completed job and zero for one that ended before sampling.
+
 Completion ring
 ---------------
 
-Each job produces exactly one 32-byte completion record, written as one beat to ``CRING_BASE + 32 CRING_PROD``. ``CRING_PROD`` advances by one, modulo ``CRING_SIZE``, when the record's write response is OKAY. Every output write of the job has its response before the record is written, so the host sees the outputs when it sees the record. A descriptor is fetched only while the completion ring has a free slot, so at most ``CRING_SIZE`` - 1 records are unread, and the host frees slots by advancing ``CRING_CONS``.
+Each job produces exactly one 32-byte completion record, written as one beat to ``CRING_BASE + 32 CRING_PROD``. ``CRING_PROD`` advances by one, modulo ``CRING_SIZE``, when the record's write response is OKAY. Every output write of the job has its response before the record is written, so the host sees the outputs when it sees the record. A descriptor is fetched only while the completion ring has a free slot, so at most ``CRING_SIZE`` - 1 records are unread, and the host frees slots by advancing ``CRING_CONS``. ``CRING_BASE_*`` and ``CRING_SIZE`` may be rewritten only while no job runs, no descriptor is pending and every record has been read (``CRING_CONS`` equals ``CRING_PROD``), and the next record then goes to slot ``CRING_PROD`` of the new ring. A rewrite at any other time has an undefined outcome.
 
 .. list-table:: Completion record, 8 words of 32 bits
    :header-rows: 1
@@ -392,10 +398,12 @@ Each job produces exactly one 32-byte completion record, written as one beat to 
      - samples written (M for a completed job, zero otherwise)
    * - 6
      - 31:0
-     - clock cycles from the job's start to the completion record
+     - clock cycles from the job's start to the commit of its status, modulo 2^32
    * - 7
      - 31:0
      - reserved, zero
+
+Words 2 to 4 are filled when the whole input has been read, so they sum to N. A job that ends before that, such as one with a fetch or descriptor error, reports zero in all three. The cycle count of word 6 includes the cycles spent paused and the drain after a fault or an abort. For a job that fails its fetch or its descriptor check it covers only the finish phase and can be zero. For any status other than 0 and 1 the output arrays are undefined.
 
 .. list-table:: Status codes
    :header-rows: 1
@@ -433,11 +441,15 @@ When a completion record's write gets SLVERR or DECERR, ``CRING_PROD`` does not 
 Abort, checkpoints and debug reads
 ----------------------------------
 
-Writing 1 to ``ABORT`` while a job runs ends it with the aborted status. The block stops issuing requests, lets every outstanding burst finish, and then writes the completion record. The cut-off is one cycle before the block commits a job's status and hands its completion record to the output stage, which is before the record's write address is presented. An abort that reaches the sequencer at or after the cut-off, or while no job runs, has no effect, so a job never produces two records. An abort is not held for a later job, even when a descriptor is pending. Only bit 0 of ``ABORT`` acts, and writing it as zero does nothing.
+Writing 1 to ``ABORT`` while a job runs ends it with the aborted status. The block stops issuing requests, lets every outstanding burst finish, and then writes the completion record. The cut-off is one cycle before the block commits a job's status and hands its completion record to the output stage. That is after every output write of the job has its response and before the record's write address is presented, so the output arrays of an aborted job can be complete. An abort that reaches the sequencer at or after the cut-off, or while no job runs, has no effect, so a job never produces two records. A job that fails its fetch or its descriptor check keeps its status. An abort is not held for a later job, even when a descriptor is pending or being fetched. Only bit 0 of ``ABORT`` acts, and writing it as zero does nothing.
 
-When ``CHECKPOINT`` is enabled with iteration number c, the job pauses after its c-th FPS iteration (the iteration that selects sample c, 1 to M - 1). Before it reports the pause, every modified distance record held on chip is written back to the page distance region. While paused, ``STATUS`` bit 1 and ``IRQ_STATUS`` bit 2 are set and the debug window may be used. ``ITERATION`` then reads c. Writing ``RESUME`` continues the job. ``CHECKPOINT`` is not changed by a job, so it applies to every following job until it is rewritten, and a value of c outside 1 to M - 1 never pauses a job. A checkpoint at the last iteration pauses before the job's distance records are discarded, so it shows the final state.
+When an abort and a fault (bus error, cube or page overflow) meet in one job, the record carries the status of the one that reached the sequencer first, and the later one is ignored. A bus error reaches the sequencer some cycles after its response appears on the bus, so the order of an abort and a bus error that come close together is free. Because a bus error in the drain is still captured, ``BUSERR_INFO`` shows whether an aborted job also saw one.
 
-A debug read is started by any write to ``DBG_CTRL`` (whatever its strobes), after setting ``DBG_ADDR``. It is served while no job runs or while the job is paused. Otherwise it completes at once with the refused bit set. A write to ``DBG_CTRL`` while a read is busy updates the select but starts nothing. Selects 12 to 15 complete at once with the done bit set and zero data. A bus error on a page distance read sets only bit 3 of ``DBG_STATUS`` and leaves the data registers unchanged. Data are right-aligned in ``DBG_DATA0`` to ``DBG_DATA2``. The page distance read uses the page distance region of the running or last job, and no region (address zero) after a descriptor fetch error.
+When ``CHECKPOINT`` is enabled with iteration number c, the job pauses after its c-th FPS iteration (the iteration that selects sample c, 1 to M - 1). Before it reports the pause, every modified distance record held on chip is written back to the page distance region. While paused, ``STATUS`` bit 1 and ``IRQ_STATUS`` bit 2 are set and the debug window may be used. ``ITERATION`` then reads c. Writing ``RESUME`` continues the job. ``CHECKPOINT`` is not changed by a job, so it applies to every following job until it is rewritten, and a value of c outside 1 to M - 1 never pauses a job. A checkpoint at the last iteration pauses before the job's distance records are discarded, so it shows the final state. Written while a job runs and is not paused, a value c pauses the job after iteration c if ``ITERATION`` was below c - 1 when the write took effect, and does not if it was c or more. With iteration c in progress (``ITERATION`` at c - 1) the outcome is undefined. A driver that reads ``ITERATION`` after the write's response and finds it below c - 1 can rely on the pause.
+
+A debug read is started by any write to ``DBG_CTRL`` (whatever its strobes), after setting ``DBG_ADDR``. It is served while no job runs or while the job is paused. Otherwise it completes at once with the refused bit set. Starting a read clears the done, refused and bus error bits of ``DBG_STATUS``, and at most one of bits 0 to 3 is set at a time. A write to ``DBG_CTRL`` while a read is busy updates the select but starts nothing. Selects 12 to 15 complete at once with the done bit set and zero data. A bus error on a page distance read sets only bit 3 of ``DBG_STATUS``. The data registers keep their values until a read completes with the done bit, and data are right-aligned in ``DBG_DATA0`` to ``DBG_DATA2``. The page distance read uses the page distance region of the running or last job, and no region (address zero) after a descriptor fetch error.
+
+``DBG_ADDR`` must be below the number of entries of the selected table. Beyond it the data are undefined, and a page distance read goes to memory past the page distance region. A read started while a descriptor is being fetched is not refused, but its data are undefined because the fetched job can start under it. ``RESUME`` and ``ABORT`` act at once also while a read is busy, and the read then completes with undefined data. A driver therefore starts a debug read only while the job is paused or once every descriptor it has posted has its completion record, and waits for ``DBG_STATUS`` bit 0 to clear before it writes ``RESUME`` or ``ABORT``.
 
 .. list-table:: Debug tables
    :header-rows: 1
@@ -445,54 +457,67 @@ A debug read is started by any write to ``DBG_CTRL`` (whatever its strobes), aft
    * - select
      - table
      - address
+     - entries
      - data
    * - 0
      - occupancy bitmap
      - word (cube code >> 6)
+     - 2,048
      - 64 bits, bit ``c & 63`` set when cube c holds a point
    * - 1
      - occupancy pointer
      - cube code
+     - 131,072
      - 13-bit page-table index of the cube, defined only where its bitmap bit is set
    * - 2
      - page table
      - page-table index
+     - 8,192
      - bits 47:0 tail box, bits 52:48 tail fill (1 to 16), bits 66:53 tail page, bits 80:67 head page
    * - 3
      - next page
      - page
+     - 16,384
      - 14-bit next page of the chain, defined only for a page that is not a tail
    * - 4
      - page box
      - page
+     - 16,384
      - 48-bit box: x min 7:0, x max 15:8, y min 23:16, y max 31:24, z min 39:32, z max 47:40
    * - 5
      - hierarchy level 0
      - page
+     - 16,384
      - 49-bit key of the page's block maximum
    * - 6
      - hierarchy level 1
      - level-0 word (page >> 4)
+     - 1,024
      - 49-bit key
    * - 7
      - hierarchy level 2
      - level-1 word (page >> 8)
+     - 64
      - 49-bit key
    * - 8
      - hierarchy level 3
      - level-2 word (page >> 12)
+     - 4
      - 49-bit key
    * - 9
      - top
      - ignored
+     - 1
      - 49-bit top key
    * - 10
      - leaf point
      - page
+     - 16,384
      - 41-bit coordinates of the page's block-maximum point: x 14:0, y 29:15, z 40:30
    * - 11
      - page distance record
      - page × 16 + slot
+     - 262,144
      - 32-bit biased distance D of the slot, read from the page distance region through the memory master
 
 Pages, cubes and page-table indices are allocated in the order in which points arrive, so the testbench must derive its expectations from the invariants rather than from fixed numbers: every admitted point is in exactly one slot of exactly one page of its own cube's chain, every hierarchy entry equals the maximum of the 16 entries below it, and every live D equals one plus the minimum squared distance to the samples used as centers so far.
@@ -502,14 +527,25 @@ Quiescence and power
 
 The block gates the clock of each internal unit while it has no work. During reset every unit clock runs, so that every register takes its reset value at a clock edge whatever its state at power-up. While no job runs and no register access is in progress, no register outside the register block and the Q-Channel logic changes state and every SRAM is disabled.
 
-``QACTIVE`` is high while a descriptor is pending (``DRING_PROD`` differs from ``DRING_CONS``), a job runs, a debug read or any memory transaction is outstanding, or any of ``s_axil_awvalid``, ``s_axil_wvalid`` and ``s_axil_arvalid`` is high. The last term is combinational from the inputs, so a register write arriving while the clock is stopped raises ``QACTIVE`` without a clock edge.
+``QACTIVE`` is high while any of the following holds, and low otherwise:
 
-``QREQn`` is synchronized inside the block by two flops, and every decision below uses the synchronized value. From the cycle the synchronized request is low, no new descriptor fetch starts. The block then answers once: it accepts (``QACCEPTn`` low) when no job runs, no descriptor is pending or being fetched, no memory transaction is outstanding, no debug read is open, no register access is in progress and no AXI4-Lite valid is high, and otherwise denies (``QDENY`` high). In the stopped state (accepted) the AXI4-Lite ready outputs are held low, so an access waits without being lost, and the host's controller is expected to restart the clock when it sees ``QACTIVE``. The handshake then follows the Q-Channel protocol: after ``QREQn`` rises, ``QACCEPTn`` rises (or ``QDENY`` falls) and the block runs again. A doorbell written in the same cycle in which the synchronized request falls is registered but fetched only after the request is withdrawn, and it keeps ``QACTIVE`` high. A controller may keep ``QREQn`` low after a deny. The running job then continues to its completion record, but no descriptor is fetched until ``QREQn`` rises.
+* a descriptor is pending (``DRING_PROD`` differs from ``DRING_CONS``) or being fetched,
+* a job runs,
+* a debug read is busy,
+* a memory transaction is outstanding,
+* a register access is in progress, from the cycle its address or data is taken until its response has been taken,
+* any of ``s_axil_awvalid``, ``s_axil_wvalid`` and ``s_axil_arvalid`` is high.
+
+The last term is combinational from the inputs, so a register access arriving while the clock is stopped raises ``QACTIVE`` without a clock edge.
+
+``QREQn`` is synchronized inside the block by two flops, and every decision below uses the synchronized value. From the cycle the synchronized request is low, no new descriptor fetch starts. The block then answers once: it accepts (``QACCEPTn`` low) when ``QACTIVE`` is low in that cycle, and otherwise denies (``QDENY`` high). In the stopped state (accepted) the AXI4-Lite ready outputs are held low, so an access waits without being lost, and the host's controller is expected to restart the clock when it sees ``QACTIVE``. The handshake then follows the Q-Channel protocol: after ``QREQn`` rises, ``QACCEPTn`` rises (or ``QDENY`` falls) and the block runs again. A doorbell written in the same cycle in which the synchronized request falls is registered but fetched only after the request is withdrawn, and it keeps ``QACTIVE`` high. A controller may keep ``QREQn`` low after a deny. The running job then continues to its completion record, but no descriptor is fetched until ``QREQn`` rises. Register accesses and debug reads are served as usual while the request is denied.
+
+The Q-Channel leaves reset in run. The controller must reset its side of the channel together with the block and hold ``QREQn`` high until ``rst_ni`` has risen. A reset while the clock is stopped needs the clock restarted in any case, because the reset must see a rising edge of ``clk_i``. The state of the channel after a reset with ``QREQn`` low is undefined.
 
 Input records and quantization
 ------------------------------
 
-Record i of the input array is at ``input + 16 i`` (fp32) or ``input + 8 i`` (int16). Every field is little-endian.
+Record i of the input array is at ``input + 16 i`` (fp32) or ``input + 8 i`` (int16). Every field is little-endian. The block reads the input array only in the build phase, so the host must keep it unchanged from the doorbell until ``STATUS`` bits 6:4 show a phase code of 3 or more or the job has ended.
 
 .. list-table::
    :header-rows: 1
@@ -544,7 +580,7 @@ In ball-query mode, row j of the group table lists the indices of the admitted p
 
 In kNN mode, row j lists the K admitted points nearest to sample j, ordered by distance and then by index, so the sample itself comes first. When fewer than K points are admitted, the row is padded with its first index.
 
-The group table holds M rows of K 32-bit indices at the group table address, row j at ``group + 4 K j``.
+The group table holds M rows of K 32-bit indices at the group table address, row j at ``group + 4 K j``. The grouping phase reads its centers back from the sample coordinates in memory.
 
 Page regions
 ------------
@@ -645,10 +681,16 @@ Requests that meet
      - ``QACTIVE`` rises combinationally, the access waits with its ready low until the clock runs and the Q-Channel returns to run
    * - abort before the cut-off of the completion record
      - one record, status aborted
+   * - abort after the last output write's response but before the cut-off
+     - one record, status aborted, the output arrays may be complete
    * - abort at or after the cut-off of the completion record
      - no effect, one record with the committed status
    * - abort while no job runs
-     - no effect, also on a descriptor that is pending or fetched later
+     - no effect, also on a descriptor that is pending, being fetched or fetched later
+   * - abort of a job that fails its fetch or its descriptor check
+     - no effect, one record with the bus error or descriptor error status
+   * - abort and a bus error, cube overflow or page overflow in the same job
+     - the status of the one that reached the sequencer first, free when they come close together, and a bus error in the drain is still captured in ``BUSERR_INFO``
    * - abort while paused
      - one record, status aborted
    * - doorbell for a further job while a job runs, with or without an abort of the running job
@@ -661,10 +703,22 @@ Requests that meet
      - accepted
    * - quiescence request kept low after its deny
      - the running job completes, no descriptor is fetched until ``QREQn`` rises
+   * - quiescence request while a debug read is busy or a register response has not been taken
+     - denied
+   * - register access or debug read while a quiescence request is denied and held
+     - served as usual
+   * - reset with ``QREQn`` low
+     - undefined Q-Channel state
    * - debug read while a job runs and is not paused
      - refused at once, no effect on the job
+   * - debug read started while a descriptor is being fetched
+     - not refused, undefined data
+   * - ``RESUME`` or ``ABORT`` while a debug read is busy in a pause
+     - acts at once, the read completes with undefined data
    * - ``DBG_CTRL`` written while a debug read is busy
      - the select is updated, no second read starts, the busy read completes with its own data
+   * - register read and register write outstanding together
+     - the read returns the value from before or after the write
    * - write to a read-only register or an unlisted offset while a job runs
      - ignored, OKAY response, no effect on the job
    * - ``DRING_PROD`` or ``CRING_CONS`` written while a job runs
@@ -677,5 +731,7 @@ Requests that meet
      - ignored, the first is captured
    * - ``CHECKPOINT`` written while paused
      - takes effect from the next iteration
+   * - ``CHECKPOINT`` set to c while a job runs and is not paused
+     - pause after iteration c if ``ITERATION`` was below c - 1 at the write, none if it was c or more, undefined at c - 1
    * - ``RESUME`` while not paused
      - no effect
