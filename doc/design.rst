@@ -88,6 +88,8 @@ Each visited page is requested once with its filled-slot mask (all sixteen for a
 
 Tags in flight are distinct, and a tag is used again only after its ``qdone`` and, in grouping, after its row has left the selector. The split input stays stable for the whole job. Clear and discard reach the unit's queues one cycle after they arrive, and in that cycle the unit accepts no query and issues no page request or ``qdone``, so it looks cleared from outside while ``busy_o`` stays high for the extra cycle. The first page request of a query follows the query handshake by about 14 cycles, and pages of a neighbouring cube by about 30.
 
+A page request is held with its contents until the cache takes it, with two exceptions. No request is presented while ``discard_i`` is high, so a held request is withdrawn in the cycle in which discard arrives. The cache is ready in that cycle and drops what arrives, so the request counts as taken and leaves the walk. A clear withdraws a held request in the cycle after ``clear_i``, by which time the cache has emptied its request queue.
+
 In kNN mode the cubes are visited in rings of growing Chebyshev distance around the center cube. After a ring's pages have retired, enumeration stops when the selector of the tag holds K entries and its K-th distance is strictly below the smallest squared distance from the center to any cube outside the visited rings, or when the rings cover the grid. The test of ring r is made once the tag has counted as many retires as it had page requests when the marker of ring r left the walk, then K + 5 cycles later so that the selector has settled, or at once if the ring requested no page. Pages retire out of order, so a counted retire may belong to the next ring. This only changes which K entries the selector holds at the test, and the K-th distance of any K candidates is no smaller than the final one, so a stop never drops a neighbor.
 
 Grouping rate

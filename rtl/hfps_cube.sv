@@ -711,28 +711,29 @@ module hfps_cube #(
       || block_busy || bits_busy || walk_busy || qdone_valid_q || ring_busy;
 
 `ifndef SYNTHESIS
+  // discard ends a held page request in its own cycle and clear one cycle later, and the cache drops both
   a_req_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || flush)
-    req_valid_o && !req_ready_i |=> req_valid_o && $stable(
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    req_valid_o && !req_ready_i |=> discard_i || clear_q || req_valid_o && $stable(
       req_o
   ));
   a_qry_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || flush)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     qry_valid_i && !qry_ready_o |=> qry_valid_i && $stable(
       qry_i
   ));
   a_tag_free :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || flush)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     accept |-> !inflight_q[qry_i.tag]);
   a_job_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || flush) job_push |-> job_room);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) job_push |-> job_room);
   a_center_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || flush) center_fifo_push |-> center_room);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) center_fifo_push |-> center_room);
   a_request_inflight :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || flush)
-    page_valid |-> inflight_q[page_item.tag]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    page_valid && !flush |-> inflight_q[page_item.tag]);
   a_mask_low :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || flush)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     req_valid_o |-> req_o.mask[0] && ((req_o.mask & (req_o.mask + 1'b1)) == '0));
   a_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(

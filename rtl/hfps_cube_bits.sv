@@ -289,23 +289,23 @@ module hfps_cube_bits #(
   end
 
   a_cube_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i) cube_fifo_push |-> cube_room);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cube_fifo_push |-> cube_room);
   a_block_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
-    block_valid_i && !block_ready_o |=> block_valid_i && $stable(
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    block_valid_i && !block_ready_o && !flush_i |=> flush_i || block_valid_i && $stable(
       block_i
   ));
   a_cube_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
-    cube_valid_o && !cube_ready_i |=> cube_valid_o && $stable(
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cube_valid_o && !cube_ready_i && !flush_i |=> flush_i || cube_valid_o && $stable(
       cube_o
   ));
   a_scan_word :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
-    scan_valid_q && !scan_q.marker |-> scan_q.word != '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    scan_valid_q && !scan_q.marker && !flush_i |-> scan_q.word != '0);
   a_ring_shell :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
-    co_valid && co_item.cube.ring_scan && !co_item.cube.marker |->
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    co_valid && co_item.cube.ring_scan && !co_item.cube.marker && !flush_i |->
       ring_distance == co_item.cube.ring);
 
   cp_cube_at_bound :

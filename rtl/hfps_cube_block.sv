@@ -602,32 +602,32 @@ module hfps_cube_block #(
 
 `ifndef SYNTHESIS
   a_occ_one :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i) !(bypass_emit && bo_valid));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !flush_i |-> !(bypass_emit && bo_valid));
   a_block_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
-    block_fifo_push |-> block_room);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    block_fifo_push && !flush_i |-> block_room);
   a_mark_only :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
-    st_state_q == StBlocks |-> !st_job_q.mark_only);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    st_state_q == StBlocks && !flush_i |-> !st_job_q.mark_only);
   a_block_aligned :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
-    block_emit |-> block_code[5:0] == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    block_emit && !flush_i |-> block_code[5:0] == '0);
   a_job_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
-    job_valid_i && !job_ready_o |=> job_valid_i && $stable(
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    job_valid_i && !job_ready_o |=> flush_i || job_valid_i && $stable(
       job_i
   ));
   a_block_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
-    block_valid_o && !block_ready_i |=> block_valid_o && $stable(
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    block_valid_o && !block_ready_i && !flush_i |=> flush_i || block_valid_o && $stable(
       block_o
   ));
   a_word_occupied :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
-    block_valid_o && !block_o.marker |-> block_o.word != '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    block_valid_o && !block_o.marker && !flush_i |-> block_o.word != '0);
   a_step_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
-    st_state_q == StBlocks |-> st_cur_q[1] <= st_hi_q[1] && st_cur_q[2] <= st_hi_q[2]
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    st_state_q == StBlocks && !flush_i |-> st_cur_q[1] <= st_hi_q[1] && st_cur_q[2] <= st_hi_q[2]
       && st_cur_q[0] <= st_hi_q[0]);
 `endif
 

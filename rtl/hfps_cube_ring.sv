@@ -448,26 +448,26 @@ module hfps_cube_ring #(
   end
 
   a_start_idle :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
-    start_valid_i |-> knn_state_q[start_tag_i] == KnnIdle);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    start_valid_i && !flush_i |-> knn_state_q[start_tag_i] == KnnIdle);
   a_ring_expected :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
-    ring_done_valid_i |-> knn_state_q[ring_done_tag_i] inside {KnnRun, KnnStop, KnnFinish}
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ring_done_valid_i && !flush_i |-> knn_state_q[ring_done_tag_i] inside {KnnRun, KnnStop, KnnFinish}
       && marks_q[ring_done_tag_i] < push_ring_q[ring_done_tag_i]);
   a_ring_window :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
-    push_grant && !want_final[push_pick] |->
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    push_grant && !want_final[push_pick] && !flush_i |->
       push_ring_q[push_pick] - dec_ring_q[push_pick] <= ring_t'(LOOKAHEAD));
   a_window_flags :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     window_q == window_check && more_q == more_check);
   a_push_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
-    push_valid_o && !push_ready_i |=> push_valid_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    push_valid_o && !push_ready_i && !flush_i |=> flush_i || push_valid_o);
   for (genvar t = 0; t < Queries; t++) begin : g_retire
     a_retire_bound :
-    assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
-      retire_count_i[t] <= req_count_i[t]);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !flush_i |-> retire_count_i[t] <= req_count_i[t]);
   end
 
   cp_knn_stop_threshold :

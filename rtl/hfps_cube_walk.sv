@@ -389,34 +389,34 @@ module hfps_cube_walk #(
 
 `ifndef SYNTHESIS
   a_chain_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i) chain_push |-> chain_room);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) chain_push |-> chain_room);
   a_page_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i) page_fifo_push |-> page_room);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) page_fifo_push |-> page_room);
   a_first_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
-    first_valid_i && !first_ready_o |=> first_valid_i && $stable(
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    first_valid_i && !first_ready_o |=> flush_i || first_valid_i && $stable(
       first_i
   ));
   a_cube_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
-    cube_valid_i && !cube_ready_o |=> cube_valid_i && $stable(
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cube_valid_i && !cube_ready_o |=> flush_i || cube_valid_i && $stable(
       cube_i
   ));
   a_tail_fill :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
-    chain_pop && !chain_out.marker |-> chain_out.fill >= FillBits'(1)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    chain_pop && !chain_out.marker && !flush_i |-> chain_out.fill >= FillBits'(1)
       && chain_out.fill <= FillBits'(Lanes));
   a_read_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
-    read_valid_q && !cur_q.marker |-> !$isunknown(
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    read_valid_q && !cur_q.marker && !flush_i |-> !$isunknown(
       box_rdata_i
   ));
   a_head_first :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
-    chain_pop |=> read_page_q == cur_q.head);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    chain_pop && !flush_i |=> read_page_q == cur_q.head);
   a_pend_quiet :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
-    pend_valid_q |-> !read_valid_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    pend_valid_q && !flush_i |-> !read_valid_q);
 `endif
 
 endmodule
