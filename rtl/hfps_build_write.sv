@@ -374,8 +374,8 @@ module hfps_build_write
       wr_req_o
   ));
   a_w_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
-    wr_dat_valid_o && !wr_dat_ready_i |=> wr_dat_valid_o && $stable(
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    wr_dat_valid_o && !wr_dat_ready_i && !flush_i |=> wr_dat_valid_o && $stable(
       wr_dat_o
   ));
   a_rsp_expected :

@@ -569,13 +569,13 @@ module hfps_ingest
   a_count_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni) retired_q <= issued_q);
   a_pt_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || discard_i)
-    pt_valid_o && !pt_ready_i |=> pt_valid_o && $stable(
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    pt_valid_o && !pt_ready_i && !discard_i |=> pt_valid_o && $stable(
       pt_o
   ));
   a_ctr_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || discard_i)
-    ctr_valid_o && !ctr_ready_i |=> ctr_valid_o && $stable(
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ctr_valid_o && !ctr_ready_i && !discard_i |=> ctr_valid_o && $stable(
       ctr_o
   ));
   a_pt_known :

@@ -295,19 +295,19 @@ module hfps_topk #(
 
 `ifndef SYNTHESIS
   a_row_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || discard_i || clear_i)
-    row_valid_o && !row_ready_i |=> row_valid_o && $stable(
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    row_valid_o && !row_ready_i && !discard_i && !clear_i |=> row_valid_o && $stable(
       row_o
   ));
   a_cand_open :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || discard_i || clear_i)
-    cand_valid_i |-> open_q[cand_i.tag] && !alloc[cand_i.tag] && !alloc_q[cand_i.tag]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cand_valid_i && !discard_i && !clear_i |-> open_q[cand_i.tag] && !alloc[cand_i.tag] && !alloc_q[cand_i.tag]);
   a_fin_open :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || discard_i || clear_i)
-    fin_valid_i && fin_ready_o |-> open_q[fin_tag_i]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    fin_take |-> open_q[fin_tag_i]);
   a_alloc_idle :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || discard_i || clear_i)
-    qry_valid_i && fin_state_q != FinIdle |-> qry_i.tag != fin_tag_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    qry_valid_i && fin_state_q != FinIdle && !discard_i && !clear_i |-> qry_i.tag != fin_tag_q);
   a_row_last :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     row_valid_o |-> row_o.last == (row_o.pos == k_q[row_o.tag] - KWidth'(1)));

@@ -297,8 +297,8 @@ module tb_top;
     end
   end
 
-  a_outputs_known: assert property (@(posedge clk_dut) disable iff (!rst_n || edges_after_reset < 2)
-      !$isunknown({irq, qacceptn, qdeny, qactive, s_axil_bvalid, s_axil_rvalid,
+  a_outputs_known: assert property (@(posedge clk_dut) disable iff (!rst_n)
+      edges_after_reset >= 2 |-> !$isunknown({irq, qacceptn, qdeny, qactive, s_axil_bvalid, s_axil_rvalid,
                    s_axil_awready, s_axil_wready, s_axil_arready,
                    m_axi_arvalid, m_axi_awvalid, m_axi_wvalid, m_axi_rready, m_axi_bready}))
     else fail("a control output of the block is unknown");
