@@ -78,8 +78,6 @@ Missed cover points
      - reason
    * - ``cg_record.status.page_overflow``
      - Page overflow cannot occur at the default configuration, because cube overflow always comes first (``verification.rst``, section Known issues and limits). Only the builder's unit test, which feeds more points than a job may hold, reaches the overflow, and it sees no completion record.
-   * - ``cg_bus_error.client_resp.writeback_x_decerr``
-     - Only ``bus_error_writeback`` gives a write-back a DECERR, and under Verilator that test stops on the cube unit's assertion ``a_req_stable`` (``test bus_error_writeback`` in ``known_issues.txt``), so its coverage is not merged. The simulator passes it.
 
 Exclusions
 ----------
