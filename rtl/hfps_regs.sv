@@ -533,7 +533,6 @@ module hfps_regs
       rd_data[0]   = job_active_i;
       rd_data[1]   = paused_i;
       rd_data[2]   = halted;
-      rd_data[3]   = qstopped_i;
       rd_data[6:4] = phase_i;
       rd_data[8]   = dbg_busy;
     end else if (hit(rd_addr, RegCheckpoint)) begin

@@ -61,7 +61,6 @@
 #define HFPS_STATUS_ACTIVE     (1u << 0)
 #define HFPS_STATUS_PAUSED     (1u << 1)
 #define HFPS_STATUS_HALTED     (1u << 2)
-#define HFPS_STATUS_QUIESCENT  (1u << 3)
 #define HFPS_STATUS_PHASE_SHIFT 4
 #define HFPS_STATUS_PHASE_MASK (0x7u << 4)
 #define HFPS_STATUS_DBG_BUSY   (1u << 8)

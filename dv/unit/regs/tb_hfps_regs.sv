@@ -287,7 +287,7 @@ module tb_hfps_regs;
       RegIrqStatus: return model_irq_status();
       RegIrqEnable: return m_irq_enable;
       RegStatus:
-      return {23'b0, m_dbg_status[0], 1'b0, 3'(phase), qstopped, m_cpl_error, paused, job_active};
+      return {23'b0, m_dbg_status[0], 1'b0, 3'(phase), 1'b0, m_cpl_error, paused, job_active};
       RegCheckpoint: return m_checkpoint;
       RegCplErrTag: return m_cpl_err_tag;
       RegCplErrStatus: return m_cpl_err_status;
