@@ -223,7 +223,7 @@ The slave holds one write and one read at a time. The address and data of a writ
      - ``DBG_STATUS``
      - RO
      - 0
-     - bit 0 busy, bit 1 done (data valid), bit 2 refused (job running and not paused), bit 3 bus error
+     - bit 0 busy, bit 1 done (data valid), bit 2 refused (descriptor being fetched, or job running and not paused), bit 3 bus error
    * - 0x0B0
      - ``DBG_DATA0``
      - RO
@@ -447,9 +447,9 @@ When an abort and a fault (bus error, cube or page overflow) meet in one job, th
 
 When ``CHECKPOINT`` is enabled with iteration number c, the job pauses after its c-th FPS iteration (the iteration that selects sample c, 1 to M - 1). Before it reports the pause, every modified distance record held on chip is written back to the page distance region. While paused, ``STATUS`` bit 1 and ``IRQ_STATUS`` bit 2 are set and the debug window may be used. ``ITERATION`` then reads c. Writing ``RESUME`` continues the job. ``CHECKPOINT`` is not changed by a job, so it applies to every following job until it is rewritten, and a value of c outside 1 to M - 1 never pauses a job. A checkpoint at the last iteration pauses before the job's distance records are discarded, so it shows the final state. Written while a job runs and is not paused, a value c pauses the job after iteration c if ``ITERATION`` was below c - 1 when the write took effect, and does not if it was c or more. With iteration c in progress (``ITERATION`` at c - 1) the outcome is undefined. A driver that reads ``ITERATION`` after the write's response and finds it below c - 1 can rely on the pause.
 
-A debug read is started by any write to ``DBG_CTRL`` (whatever its strobes), after setting ``DBG_ADDR``. It is served while no job runs or while the job is paused. Otherwise it completes at once with the refused bit set. Starting a read clears the done, refused and bus error bits of ``DBG_STATUS``, and at most one of bits 0 to 3 is set at a time. A write to ``DBG_CTRL`` while a read is busy updates the select but starts nothing. Selects 12 to 15 complete at once with the done bit set and zero data. A bus error on a page distance read sets only bit 3 of ``DBG_STATUS``. The data registers keep their values until a read completes with the done bit, and data are right-aligned in ``DBG_DATA0`` to ``DBG_DATA2``. The page distance read uses the page distance region of the running or last job, and no region (address zero) after a descriptor fetch error.
+A debug read is started by any write to ``DBG_CTRL`` (whatever its strobes), after setting ``DBG_ADDR``. It is served while no job runs and no descriptor is being fetched, or while the job is paused. Otherwise it completes at once with the refused bit set. A descriptor is being fetched from the start of its read until its job starts, so a fetched job that the sequencer has not yet taken also refuses a read. A read that starts in the cycle in which a fetch would start is served, and the fetch waits until the read completes. Starting a read clears the done, refused and bus error bits of ``DBG_STATUS``, and at most one of bits 0 to 3 is set at a time. A write to ``DBG_CTRL`` while a read is busy updates the select but starts nothing. Selects 12 to 15 complete at once with the done bit set and zero data. A bus error on a page distance read sets only bit 3 of ``DBG_STATUS``. The data registers keep their values until a read completes with the done bit, and data are right-aligned in ``DBG_DATA0`` to ``DBG_DATA2``. The page distance read uses the page distance region of the running or last job, and no region (address zero) after a descriptor fetch error.
 
-``DBG_ADDR`` must be below the number of entries of the selected table. Beyond it the data are undefined, and a page distance read goes to memory past the page distance region. A read started while a descriptor is being fetched is not refused, but its data are undefined because the fetched job can start under it. ``RESUME`` and ``ABORT`` act at once also while a read is busy, and the read then completes with undefined data. A driver therefore starts a debug read only while the job is paused or once every descriptor it has posted has its completion record, and waits for ``DBG_STATUS`` bit 0 to clear before it writes ``RESUME`` or ``ABORT``.
+``DBG_ADDR`` must be below the number of entries of the selected table. Beyond it the data are undefined, and a page distance read goes to memory past the page distance region. ``RESUME`` and ``ABORT`` act at once also while a read is busy, and the read then completes with undefined data. A driver therefore starts a debug read only while the job is paused or once every descriptor it has posted has its completion record, and waits for ``DBG_STATUS`` bit 0 to clear before it writes ``RESUME`` or ``ABORT``.
 
 .. list-table:: Debug tables
    :header-rows: 1
@@ -711,8 +711,10 @@ Requests that meet
      - undefined Q-Channel state
    * - debug read while a job runs and is not paused
      - refused at once, no effect on the job
-   * - debug read started while a descriptor is being fetched
-     - not refused, undefined data
+   * - debug read started while a descriptor is being fetched or before its job starts
+     - refused at once, no effect on the fetch or the job
+   * - debug read started in the cycle in which a descriptor fetch would start
+     - served, the fetch starts after the read completes
    * - ``RESUME`` or ``ABORT`` while a debug read is busy in a pause
      - acts at once, the read completes with undefined data
    * - ``DBG_CTRL`` written while a debug read is busy

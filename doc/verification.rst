@@ -364,6 +364,8 @@ Each unit has its own testbench in ``dv/unit``, which drives the unit's ports an
      - the interrupt line for every status and enable, and the abort and resume pulses and the checkpoint level
    * - ``regs_debug``
      - the debug window with no job, with a late answer, for a missing table, refused while a job runs, served while paused (page distance records through the memory master) and after the job
+   * - ``regs_debug_fetch``
+     - debug reads refused while a descriptor fetch waits for its data, while the fetched job waits for the sequencer and between the handshake and a late ``job_active``, then a read one cycle after a fetch starts (refused) and in the cycle a fetch would start (served, the fetch after it), for a unit table and a page distance record. A monitor fails any served read that overlaps a fetch or an unpaused job
    * - ``regs_random``, ``regs_random_b``
      - random descriptors, fetch and record errors and blocked fetches
    * - ``seq_fps``, ``seq_group``, ``seq_long``, ``seq_large``

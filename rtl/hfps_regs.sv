@@ -271,8 +271,10 @@ module hfps_regs
                     + BusAddrBits'({dring_cons_q, DescShift'(0)});
   assign halted = cpl_error_q;
   assign cring_free = cring_fresh_q && (cring_next_q != cring_cons_q);
+  // A debug read that starts in the same cycle goes first, so the fetch never overlaps a
+  // served read and the read never sees the fetched job replace the one it addresses.
   assign fetch_start = !fetch_busy && !job_open_q && !job_active_i && !halted && !fetch_block_i
-                    && (dring_prod_q != dring_cons_q) && cring_free && !dbg_busy;
+                    && (dring_prod_q != dring_cons_q) && cring_free && !dbg_busy && !dbg_start;
   assign job_take = job_valid_o && job_ready_i;
 
   hfps_regs_fetch #(
@@ -301,6 +303,7 @@ module hfps_regs
   );
 
   // debug window
+  logic      dbg_refuse;
   logic      dbg_rd_valid;
   rd_req_t   dbg_rd_req;
   logic      dbg_done;
@@ -309,6 +312,9 @@ module hfps_regs
   dbg_data_t dbg_data;
 
   assign dbg_start = wr_valid && hit(wr_addr, RegDbgCtrl) && !dbg_busy;
+
+  // refused during a fetch, before its job starts and while a job runs unpaused
+  assign dbg_refuse = fetch_busy || ((job_open_q || job_active_i) && !paused_i);
 
   hfps_regs_dbg #(
       .CFG      (CFG),
@@ -322,7 +328,7 @@ module hfps_regs
       .start_i          (dbg_start),
       .select_i         (wr_new[3:0]),
       .addr_i           (dbg_addr_q),
-      .refuse_i         (job_active_i && !paused_i),
+      .refuse_i         (dbg_refuse),
       .dist_base_i      (job_o.page_dist_addr),
       .dbg_req_valid_o  (dbg_req_valid_o),
       .dbg_req_o        (dbg_req_o),
@@ -575,6 +581,8 @@ module hfps_regs
 `ifndef SYNTHESIS
   a_port_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(fetch_rd_valid && dbg_rd_valid));
+  a_fetch_dbg_apart :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(fetch_busy && dbg_busy));
   a_rsp_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     rd_rsp_valid_i |-> fetch_port_busy || dbg_busy);

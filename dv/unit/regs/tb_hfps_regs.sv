@@ -166,6 +166,9 @@ module tb_hfps_regs;
   int hold_min = 2;     // cycles a job stays active
   int hold_max = 20;
   bit seq_hold = 1'b0;  // keeps the running job active
+  bit job_hold = 1'b0;  // keeps job_ready low
+  int start_delay = 0;  // cycles from the handshake to job_active
+  bit mem_hold = 1'b0;  // holds every read response
   bit write_open = 1'b0;
   int dbg_delay_min = 0;
   int dbg_delay_max = 6;
@@ -481,7 +484,7 @@ module tb_hfps_regs;
       rd_rsp_valid <= 1'b0;
     end else if (rd_rsp_valid && !rd_rsp_ready) begin
       // hold the beat
-    end else if (rd_queue.size() > 0 && cycle >= rd_queue[0].due && chance(80)) begin
+    end else if (rd_queue.size() > 0 && cycle >= rd_queue[0].due && chance(80) && !mem_hold) begin
       logic [39:0] addr;
       addr = rd_queue[0].addr + 40'(32 * rd_beat);
       rd_rsp_valid <= 1'b1;
@@ -641,6 +644,8 @@ module tb_hfps_regs;
   bit fetch_bus_error = 1'b0;
   int dbg_reads = 0;
   logic [39:0] dbg_read_addr;
+  bit dbg_read_open = 1'b0;
+  bit dbg_answer_pending = 1'b0;
 
   function automatic bit fetch_allowed();
     return !m_job_open && !job_active && !m_cpl_error && !fetch_block
@@ -658,10 +663,27 @@ module tb_hfps_regs;
       w_open = 1'b0;
       ar_open = 1'b0;
       fetch_beats = 0;
+      dbg_read_open = 1'b0;
       expected_jobs.delete();
     end else begin
       bit now_ok;
+      bit fetch_seen;
       now_ok = fetch_allowed();
+      fetch_seen = fetch_open || (rd_req_valid && rd_req.len == LenBits'(FetchLen));
+
+      // a served debug read and a fetch never overlap
+      if (dbg_req_valid || (rd_req_valid && rd_req_ready && rd_req.len == 0)) begin
+        if (fetch_seen) begin
+          fail("debug read served while a descriptor fetch is open");
+        end
+        if ((m_job_open || job_active) && !paused) begin
+          fail("debug read served while a job runs unpaused");
+        end
+      end
+      if (rd_req_valid && !req_seen_prev && rd_req.len == LenBits'(FetchLen)
+          && (dbg_answer_pending || dbg_read_open)) begin
+        fail("descriptor fetch started while a debug read is busy");
+      end
 
       // activity reported to the power manager
       if (!write_open) begin
@@ -705,6 +727,7 @@ module tb_hfps_regs;
         end else if (rd_req.len == 0) begin
           dbg_reads++;
           dbg_read_addr = rd_req.addr;
+          dbg_read_open = 1'b1;
           if (rd_req.id == 0) begin
             fail("debug read uses the descriptor id");
           end
@@ -713,6 +736,10 @@ module tb_hfps_regs;
         end
       end
       req_seen_prev = rd_req_valid && !rd_req_ready;
+
+      if (rd_rsp_valid && rd_rsp_ready && rd_rsp.id != 0) begin
+        dbg_read_open = 1'b0;
+      end
 
       // the consumer index advances when the last beat arrives
       if (rd_rsp_valid && rd_rsp_ready && fetch_inflight && rd_rsp.id == 0) begin
@@ -764,6 +791,8 @@ module tb_hfps_regs;
   job_t seq_job;
   bit   seq_taken = 1'b0;
   int   seq_count = 0;
+  bit   seq_starting = 1'b0;
+  int   seq_wait = 0;
   logic seq_done_next = 1'b0;
 
   always @(posedge clk_i) begin
@@ -782,13 +811,22 @@ module tb_hfps_regs;
       cpl_done <= 1'b0;
       cpl_err <= 1'b0;
       seq_count = 0;
+      seq_starting = 1'b0;
     end else begin
       cpl_done <= 1'b0;
       cpl_err <= 1'b0;
       if (seq_taken) begin
-        job_active <= 1'b1;
         job_ready <= 1'b0;
         seq_count = $urandom_range(hold_min, hold_max);
+        seq_wait = start_delay;
+        seq_starting = (start_delay > 0);
+        if (start_delay == 0) job_active <= 1'b1;
+      end else if (seq_starting) begin
+        seq_wait--;
+        if (seq_wait == 0) begin
+          seq_starting = 1'b0;
+          job_active <= 1'b1;
+        end
       end else if (job_active && cpl_done) begin
         job_active <= 1'b0;
       end else if (job_active && !seq_hold) begin
@@ -803,8 +841,8 @@ module tb_hfps_regs;
           cpl.cycles <= $urandom;
         end
       end
-      if (!job_active && !seq_taken) begin
-        job_ready <= chance(ready_pct);
+      if (!job_active && !seq_taken && !seq_starting) begin
+        job_ready <= chance(ready_pct) && !job_hold;
       end
     end
   end
@@ -813,7 +851,6 @@ module tb_hfps_regs;
   // debug responders for the build and max units
   int dbg_unit_requests = 0;
   dbg_req_t dbg_last_req;
-  bit dbg_answer_pending = 1'b0;
   int dbg_answer_delay = 0;
   dbg_data_t dbg_expected_data;
 

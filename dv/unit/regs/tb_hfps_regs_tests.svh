@@ -631,6 +631,156 @@ task automatic test_debug();
   check_all_registers();
 endtask
 
+// a few selects of each kind, every one refused and nothing requested
+task automatic dbg_refused_all(input string label);
+  logic [31:0] status;
+  int requests;
+  int reads;
+  int selects[4] = '{DbgOccBitmap, DbgLevel2, DbgPageDist, 15};
+  requests = dbg_unit_requests;
+  reads = dbg_reads;
+  foreach (selects[i]) begin
+    axil_write(RegDbgCtrl, selects[i]);
+    axil_read(RegDbgStatus, status);
+    expect_eq($sformatf("%s, select %0d", label, selects[i]), status, 32'h4);
+  end
+  expect_eq({label, ", unit requests"}, dbg_unit_requests, requests);
+  expect_eq({label, ", distance reads"}, dbg_reads, reads);
+  m_dbg_status = 32'h4;
+  read_check(RegDbgStatus);
+  read_check(RegStatus);
+endtask
+
+// The write to DBG_CTRL is driven by hand so that it takes effect at a known edge. The fetch
+// is released either one edge before it or at the same edge.
+task automatic dbg_against_fetch(input int sel, input bit same_cycle);
+  logic [31:0] status;
+  logic [39:0] entry;
+  logic [31:0] value;
+  int requests;
+  int reads;
+  int fetches;
+  int target;
+
+  entry = seq_job.page_dist_addr + 40'(64 * 5 + 4 * 9);
+  value = $urandom;
+  mem_write_word(entry, value);
+  axil_write(RegDbgAddr, 5 * 16 + 9);
+  @(negedge clk_i);
+  fetch_block = 1'b1;
+  post_desc(base_desc());
+  idle(3);
+  requests = dbg_unit_requests;
+  reads = dbg_reads;
+  fetches = m_fetches;
+  target = m_cpls + 1;
+  dbg_delay_min = 30;
+  dbg_delay_max = 30;
+
+  model_write(RegDbgCtrl, sel, 4'hF);
+  write_open = 1'b1;
+  s_awvalid = 1'b1;
+  s_awaddr = RegDbgCtrl;
+  s_wvalid = 1'b1;
+  s_wdata = sel;
+  s_wstrb = 4'hF;
+  s_bready = 1'b1;
+  if (!same_cycle) fetch_block = 1'b0;
+  @(posedge clk_i);
+  expect_eq("address taken", s_awready, 1);
+  expect_eq("data taken", s_wready, 1);
+  @(negedge clk_i);
+  s_awvalid = 1'b0;
+  s_wvalid = 1'b0;
+  expect_eq("write applied at the next edge", dut.wr_valid, 1);
+  if (same_cycle) fetch_block = 1'b0;
+  do @(posedge clk_i); while (!s_bvalid);
+  write_open = 1'b0;
+  @(negedge clk_i);
+  s_bready = 1'b0;
+
+  wait_dbg_done(status);
+  if (same_cycle) begin
+    expect_eq("read started with the fetch", status, 32'h2);
+    m_dbg_status = 32'h2;
+    if (sel == DbgPageDist) begin
+      expect_eq("distance reads", dbg_reads, reads + 1);
+      expect_eq("distance read address", dbg_read_addr, {entry[39:5], 5'b0});
+      m_dbg_data = {64'b0, value};
+    end else begin
+      expect_eq("unit requests", dbg_unit_requests, requests + 1);
+      m_dbg_data = dbg_expected_data;
+    end
+  end else begin
+    expect_eq("read started after the fetch", status, 32'h4);
+    expect_eq("refused unit requests", dbg_unit_requests, requests);
+    expect_eq("refused distance reads", dbg_reads, reads);
+    m_dbg_status = 32'h4;
+  end
+  read_check(RegDbgStatus);
+  read_check(RegDbgData0);
+
+  wait_for("completion", m_cpls, target);
+  expect_eq("fetches", m_fetches, fetches + 1);
+  dbg_delay_min = 0;
+  dbg_delay_max = 6;
+  wait_quiet();
+  consume_all();
+endtask
+
+// debug reads during a descriptor fetch and before its job starts
+task automatic test_debug_fetch();
+  int target;
+
+  standard_rings(4, 4);
+  run_one(base_desc());
+  wait_quiet();
+  consume_all();
+
+  // fetch in flight, responses held
+  mem_hold = 1'b1;
+  job_hold = 1'b1;
+  target = m_cpls + 1;
+  post_desc(base_desc());
+  wait (fetch_inflight);
+  dbg_refused_all("during the fetch");
+  expect_eq("fetch still in flight", fetch_inflight, 1);
+  expect_eq("fetch beats while held", fetch_beats, 0);
+
+  // fetched, offered and not taken
+  mem_hold = 1'b0;
+  wait (job_valid);
+  @(negedge clk_i);
+  dbg_refused_all("fetched job not taken");
+  expect_eq("job still offered", job_valid, 1);
+
+  // taken, the sequencer late to report it active
+  start_delay = 400;
+  job_hold = 1'b0;
+  wait (m_job_open);
+  @(negedge clk_i);
+  dbg_refused_all("job taken, not yet active");
+  expect_eq("job not yet active", job_active, 0);
+  wait_for("completion", m_cpls, target, 3000);
+  start_delay = 0;
+  wait_quiet();
+  consume_all();
+
+  // nothing pending: served again
+  dbg_unit_read(DbgTop);
+  dbg_dist_read(7, 3, 1'b0);
+
+  // a fetch one edge ahead refuses the read, a fetch due at the same edge waits for it
+  dbg_against_fetch(DbgLevel2, 1'b0);
+  dbg_against_fetch(DbgLevel2, 1'b1);
+  dbg_against_fetch(DbgPageDist, 1'b0);
+  dbg_against_fetch(DbgPageDist, 1'b1);
+  dbg_against_fetch(DbgOccPointer, 1'b1);
+
+  expect_eq("jobs", m_jobs, m_fetches);
+  check_all_registers();
+endtask
+
 // everything at once, with fetch blocking, both error kinds and register noise
 task automatic test_random();
   int total;
@@ -687,6 +837,7 @@ task automatic run_test(input string name);
     "irq": test_irq();
     "controls": test_controls();
     "debug": test_debug();
+    "debug_fetch": test_debug_fetch();
     "random": test_random();
     default: fail($sformatf("unknown test %s", name));
   endcase
