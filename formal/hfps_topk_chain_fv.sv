@@ -22,6 +22,13 @@ module hfps_topk_chain_fv #(
   key_t kth_key;
   logic moving;
 
+  // the chain takes each key a cycle ahead of its valid, so any key chosen a cycle earlier enters
+  key_t in_key_q;
+
+  always_ff @(posedge clk_i) begin
+    in_key_q <= in_key_i;
+  end
+
   hfps_topk_chain #(
       .CELLS     (CELLS),
       .KEY_BITS  (KEY_BITS),
@@ -31,7 +38,8 @@ module hfps_topk_chain_fv #(
       .rst_ni      (rst_ni),
       .flush_i     (flush_i),
       .in_valid_i  (in_valid_i),
-      .in_key_i    (in_key_i),
+      .in_key_i    (in_key_q),
+      .next_key_i  (in_key_i),
       .shift_i     (shift_i),
       .kth_select_i(kth_select_i),
       .head_valid_o(head_valid),
@@ -82,7 +90,7 @@ module hfps_topk_chain_fv #(
   logic [CountBits-1:0] balance_q;
   logic [CountBits-1:0] held_copies;
 
-  assign entered = in_valid_i && in_key_i == value;
+  assign entered = in_valid_i && in_key_q == value;
   assign dropped = dut.pass_valid_q[CELLS-1] && pass_key[CELLS-1] == value;
   assign shifted = shift_i && dut.held_valid_q[0] && held_key[0] == value;
 
@@ -168,7 +176,7 @@ module hfps_topk_chain_fv #(
   c_duplicates :
   cover property (@(posedge clk_i) rst_ni && balance_q == CountBits'(CELLS) && !moving);
   c_dropped_full :
-  cover property (@(posedge clk_i) rst_ni && dropped_q && in_valid_i && in_key_i < head_key);
+  cover property (@(posedge clk_i) rst_ni && dropped_q && in_valid_i && in_key_q < head_key);
   c_shift :
   cover property (@(posedge clk_i) rst_ni && shifted && dut.held_valid_q[CELLS-1]);
   c_falls :

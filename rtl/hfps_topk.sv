@@ -75,6 +75,7 @@ module hfps_topk #(
   // drain and row output
   fin_state_e fin_state_q;
   sel_tag_t fin_tag_q;
+  logic [Queries-1:0] emit_tag_q;
   logic [KWidth-1:0] pos_q;
   logic [IdxBits-1:0] first_index_q;
   logic row_valid_q;
@@ -157,7 +158,7 @@ module hfps_topk #(
   for (genvar t = 0; t < Queries; t++) begin : g_sel
     assign chain_flush[t] = clear_q || alloc_q[t];
     assign chain_in_valid[t] = cand_valid_q && (cand_tag_q == sel_tag_t'(t));
-    assign chain_shift[t] = pop && (fin_tag_q == sel_tag_t'(t));
+    assign chain_shift[t] = emit_tag_q[t] && !row_spare_valid_q;
 
     hfps_topk_chain #(
         .CELLS   (Cells),
@@ -168,6 +169,7 @@ module hfps_topk #(
         .flush_i     (chain_flush[t]),
         .in_valid_i  (chain_in_valid[t]),
         .in_key_i    (cand_key_q),
+        .next_key_i  (cand_i.key),
         .shift_i     (chain_shift[t]),
         .kth_select_i(kth_select_q[t]),
         .head_valid_o(head_valid[t]),
@@ -208,7 +210,9 @@ module hfps_topk #(
   assign drained = !moving[fin_tag_q] && !(cand_valid_q && cand_tag_q == fin_tag_q);
   assign emit = pop && !discard_i && !clear_i;
 
-  // the chain shifts without looking at clear or discard, which empty it in any case
+  // The chain shifts without looking at clear or discard, which empty it in any case. The shift
+  // takes the emitting tag from a one-hot register, to keep the tag decode off its fan-out to
+  // every held key.
   assign pop = (fin_state_q == FinEmit) && !row_spare_valid_q;
   assign last_entry = (pos_q == k_q[fin_tag_q] - KWidth'(1));
 
@@ -227,9 +231,11 @@ module hfps_topk #(
     if (!rst_ni) begin
       fin_state_q <= FinIdle;
       fin_tag_q   <= '0;
+      emit_tag_q  <= '0;
       pos_q       <= '0;
     end else if (clear_i || discard_i) begin
       fin_state_q <= FinIdle;
+      emit_tag_q  <= '0;
     end else begin
       case (fin_state_q)
         FinIdle: begin
@@ -240,8 +246,11 @@ module hfps_topk #(
         end
         FinDrain: begin
           pos_q <= '0;
-          if (drained) begin
-            fin_state_q <= (k_q[fin_tag_q] == '0) ? FinIdle : FinEmit;
+          if (drained && k_q[fin_tag_q] == '0) begin
+            fin_state_q <= FinIdle;
+          end else if (drained) begin
+            fin_state_q <= FinEmit;
+            emit_tag_q  <= Queries'(1) << fin_tag_q;
           end
         end
         FinEmit: begin
@@ -249,10 +258,14 @@ module hfps_topk #(
             pos_q <= pos_q + KWidth'(1);
             if (last_entry) begin
               fin_state_q <= FinIdle;
+              emit_tag_q  <= '0;
             end
           end
         end
-        default: fin_state_q <= FinIdle;
+        default: begin
+          fin_state_q <= FinIdle;
+          emit_tag_q  <= '0;
+        end
       endcase
     end
   end

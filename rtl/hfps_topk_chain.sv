@@ -10,6 +10,7 @@ module hfps_topk_chain #(
     input  logic                flush_i,
     input  logic                in_valid_i,
     input  logic [KEY_BITS-1:0] in_key_i,
+    input  logic [KEY_BITS-1:0] next_key_i,
     input  logic                shift_i,
     input  logic [   CELLS-1:0] kth_select_i,
     output logic                head_valid_o,
@@ -29,9 +30,11 @@ module hfps_topk_chain #(
   logic [CELLS-1:0] arrive_valid;
   logic [KEY_BITS-1:0] arrive_key[CELLS];
   logic [CELLS-1:0] take;
+  logic [CELLS-1:0] fits_q;
+  logic [CELLS-1:0] fits_next;
 
   // a < b from short compares of each chunk, merged as a tree, because the ripple compare
-  // that synthesis builds from a plain < does not fit the cycle with the swap behind it
+  // that synthesis builds from a plain < is too slow
   function automatic logic key_less(logic [KEY_BITS-1:0] a, logic [KEY_BITS-1:0] b);
     logic [Chunks*CHUNK_BITS-1:0] wide_a;
     logic [Chunks*CHUNK_BITS-1:0] wide_b;
@@ -62,7 +65,39 @@ module hfps_topk_chain #(
         arrive_valid[i] = pass_valid_q[i-1];
         arrive_key[i]   = pass_key_q[i-1];
       end
-      take[i] = arrive_valid[i] && (!held_valid_q[i] || key_less(arrive_key[i], held_key_q[i]));
+      take[i] = arrive_valid[i] && (!held_valid_q[i] || fits_q[i]);
+    end
+  end
+
+  // Each cell compares the key it will see next with the key it will hold next, a cycle ahead,
+  // so that only a register reaches the swap. An arrival equal to the held key swaps with it,
+  // which leaves the same keys in place. A key pushed out of the cell ahead is never above this
+  // cell's held key nor above the key arriving now, so it takes the cell without a compare.
+  always_comb begin
+    for (int i = 0; i < CELLS; i++) begin
+      if (i == 0) begin
+        if (shift_i) begin
+          fits_next[i] = !key_less(held_key_q[1], next_key_i);
+        end else if (take[i]) begin
+          fits_next[i] = !key_less(arrive_key[i], next_key_i);
+        end else begin
+          fits_next[i] = !key_less(held_key_q[i], next_key_i);
+        end
+      end else if (take[i-1]) begin
+        fits_next[i] = 1'b1;
+      end else if (take[i]) begin
+        fits_next[i] = !key_less(arrive_key[i], arrive_key[i-1]);
+      end else begin
+        fits_next[i] = !key_less(held_key_q[i], arrive_key[i-1]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fits_q <= '0;
+    end else begin
+      fits_q <= fits_next;
     end
   end
 

@@ -62,7 +62,7 @@ module tb_topk_sva;
       .flush_i    (flush_i),
       .shift_i    (shift_i),
       .in_valid_i (in_valid_i),
-      .in_key_i   (in_key_i),
+      .in_key_i   (in_key_q),
       .moving     (moving),
       .value      (value),
       .held_valid (dut.held_valid_q),
