@@ -253,8 +253,30 @@ module hfps_pcache_mshr
   assign fill_dist_o = beat_q.distance;
   assign fill_beat_o = beat_q.distance ? dist_beat_q[beat_q.mshr] : coord_beat_q[beat_q.mshr];
   assign fill_data_o = beat_q.data;
-  assign done_valid_o = beat_done;
-  assign done_line_o = line_q[beat_q.mshr];
+
+  // The end of a fill is announced a cycle after its last beat is written, so that the waiter
+  // table and the line table compare a registered line. The entry is free at once.
+  logic                  done_valid_q;
+  logic [LineIdBits-1:0] done_line_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_valid_q <= 1'b0;
+    end else if (clear_i) begin
+      done_valid_q <= 1'b0;
+    end else begin
+      done_valid_q <= beat_done;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (beat_done) begin
+      done_line_q <= line_q[beat_q.mshr];
+    end
+  end
+
+  assign done_valid_o = done_valid_q;
+  assign done_line_o  = done_line_q;
 
   // table updates
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -351,7 +373,7 @@ module hfps_pcache_mshr
     end
   end
 
-  assign busy_o = (busy_q != '0) || sel_valid_q || bus_busy_o;
+  assign busy_o = (busy_q != '0) || sel_valid_q || done_valid_q || bus_busy_o;
   assign bus_busy_o = req_valid_q || beat_valid_q || (outstanding_q != '0);
 
   if (CoordShift < DistShift) begin : g_shift_check
