@@ -138,7 +138,7 @@ A dirty victim is written back before its line is refilled, and a miss to a page
 
 The lookup takes two stages. The match stage compares the page at the head of the request FIFO with all 64 tags and registers the result with the request. The action stage then hits, joins a pending fill or allocates on that registered result, and it is the only stage that changes the line table, so a request waiting there keeps a valid match. A request matched in the cycle in which the action stage allocates is corrected as it is registered: if it asks for the page being allocated it joins that fill, and if it matched the victim's line it becomes a miss. A request that joins a pending fill counts as a miss. ``hit_o`` and ``miss_o`` are registered and pulse one cycle after the action.
 
-The victim is chosen a cycle ahead from the registered line state (``hfps_pcache_victim``) among lines that are not filling, pinned or copying. The victim is kept until a miss takes it or a hit, join or flush claims its line. The next one is searched meanwhile among the other lines, leaving out the line of a hit or join in the action stage and every line that a running flush may write back, so a victim is never taken twice. While a flush runs, a miss takes no dirty victim. The flush line is also chosen a cycle ahead and checked again when it is used. Invalid lines are taken first, then clean lines, then dirty lines, and within that order the choice goes round from the line after the last one allocated. A miss whose victim is clean and whose page has no write-back in flight is sent straight to the read issue stage when no older MSHR is waiting to issue, so a miss reaches the memory port four cycles after the request is accepted.
+The victim is chosen a cycle ahead from the registered line state (``hfps_pcache_victim``) among lines that are not filling, pinned or copying. The victim is kept until a miss takes it or a hit, join or flush claims its line. The next one is searched meanwhile among the other lines, leaving out the line of a hit or join in the action stage and every line that a running flush may write back, so a victim is never taken twice. While a flush runs, a miss takes no dirty victim. The flush line is also chosen a cycle ahead and checked again when it is used. Invalid lines are taken first, then clean lines, then dirty lines, and within that order the choice goes round from the line after the last one allocated. A miss whose victim is clean and whose page has no write-back in flight is sent straight to the read issue stage when no older MSHR is waiting to issue, so a miss reaches the memory port four cycles after the request is accepted. A fill beat is written in the cycle after it arrives, and the fill is marked done one cycle after its last beat is written, so the requests that wait for it can be chosen for delivery from the third cycle after that beat arrives.
 
 A dirty victim's record is copied to the write-back buffer before its line is refilled, a line with a copy pending is neither chosen as a victim nor flushed again, and two write-backs of one page are never on the bus together. A delivery waits for an accepted ``ret`` of its line to be written. ``drop_i`` is legal only when no request, pin or miss is outstanding, which an assertion checks. Lines filled in a grouping phase hold no distance record, so the cache is dropped before any later FPS use. The clear takes one cycle, so ``clear_busy_o`` stays low. ``busy_o`` does not cover pinned lines, because every ``ret`` wakes the unit's clock. The protocol rules above were found by the Murphi models described in ``protocol_models.rst``.
 
