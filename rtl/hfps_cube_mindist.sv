@@ -24,6 +24,8 @@ module hfps_cube_mindist #(
   localparam int unsigned GapBits = XBits;
   localparam int unsigned LowBits = 8;
   localparam int unsigned HighBits = GapBits - LowBits;
+  localparam int unsigned MidBits = 4;
+  localparam int unsigned TopBits = HighBits - MidBits;
   localparam int unsigned SquareBits = 2 * GapBits;
   localparam int unsigned SplitBits = 16;
 
@@ -39,7 +41,8 @@ module hfps_cube_mindist #(
   gap_t gap_q[3];
   dist_t bound_q[4];
   logic [2*LowBits-1:0] low_low_q[3];
-  logic [LowBits+HighBits-1:0] low_high_q[3];
+  logic [LowBits+MidBits-1:0] low_mid_q[3];
+  logic [LowBits+TopBits-1:0] low_top_q[3];
   logic [2*HighBits-1:0] high_high_q[3];
   logic [SquareBits-1:0] square_q[3];
   logic [SplitBits:0] sum_low_q;
@@ -103,17 +106,20 @@ module hfps_cube_mindist #(
       end
     end
 
-    // square over two stages, as three byte products and their sum
+    // square over two stages, as byte products and their sum; the cross product is split at
+    // bit four of the high byte, which keeps the product stage short
     if (valid_q[0]) begin
       for (int a = 0; a < 3; a++) begin
         low_low_q[a]   <= gap_q[a][LowBits-1:0] * gap_q[a][LowBits-1:0];
-        low_high_q[a]  <= gap_q[a][LowBits-1:0] * gap_q[a][GapBits-1:LowBits];
+        low_mid_q[a]   <= gap_q[a][LowBits-1:0] * gap_q[a][LowBits+:MidBits];
+        low_top_q[a]   <= gap_q[a][LowBits-1:0] * gap_q[a][GapBits-1:LowBits+MidBits];
         high_high_q[a] <= gap_q[a][GapBits-1:LowBits] * gap_q[a][GapBits-1:LowBits];
       end
     end
     if (valid_q[1]) begin
       for (int a = 0; a < 3; a++) begin
-        square_q[a] <= SquareBits'(low_low_q[a]) + (SquareBits'(low_high_q[a]) << (LowBits + 1))
+        square_q[a] <= SquareBits'(low_low_q[a]) + (SquareBits'(low_mid_q[a]) << (LowBits + 1))
+            + (SquareBits'(low_top_q[a]) << (LowBits + MidBits + 1))
             + (SquareBits'(high_high_q[a]) << (2 * LowBits));
       end
     end
