@@ -41,6 +41,7 @@ module hfps_cube_ring #(
   localparam int unsigned SettleExtra = 5;
   localparam int unsigned GapBits = 16;
   localparam int unsigned HalfBits = 8;
+  localparam int unsigned MidBits = 4;
   localparam int unsigned RingSlotBits = (LOOKAHEAD > 0) ? $clog2(LOOKAHEAD + 1) : 1;
   localparam int unsigned RingSlots = 1 << RingSlotBits;
 
@@ -131,8 +132,8 @@ module hfps_cube_ring #(
   // stop test pipeline
   dec_state_e dec_state_q;
   qtag_t dec_tag_q;
-  logic signed [AxisBits+1:0] dec_lo_q[3];
-  logic [AxisBits+1:0] dec_hi_q[3];
+  logic [GapBits-1:0] dec_lo_edge_q[3];
+  logic [GapBits-1:0] dec_hi_edge_q[3];
   logic [2:0] dec_has_lo_q;
   logic [2:0] dec_has_hi_q;
   logic [15:0] dec_center_q[3];
@@ -142,12 +143,15 @@ module hfps_cube_ring #(
   logic [GapBits-1:0] dec_min_q[3];
   logic dec_covered_q;
   logic [2*HalfBits-1:0] dec_low_low_q;
-  logic [2*HalfBits-1:0] dec_low_high_q;
+  logic [HalfBits+MidBits-1:0] dec_low_mid_q;
+  logic [HalfBits+MidBits-1:0] dec_low_top_q;
   logic [2*HalfBits-1:0] dec_high_high_q;
   logic [2*GapBits-1:0] dec_partial_q;
   logic [2*GapBits-1:0] dec_square_q;
+  logic [Queries-1:0] dec_below_tag;
   logic dec_below;
-  logic [RingBits-1:0] dec_ring;
+  logic [RingBits-1:0] dec_edge_ring_q;
+  logic [AxisBits-1:0] dec_edge_cube_q[3];
 
   // requests of every ring up to the one under test have been matched by retires
   always_comb begin
@@ -186,10 +190,16 @@ module hfps_cube_ring #(
     push_job_o.last = want_final[push_pick];
   end
 
-  assign dec_ring = RingBits'(dec_ring_q[dec_tag_q]);
 
-  assign dec_below = thresh_i.valid[dec_tag_q]
-      && ({1'b0, thresh_i.key[dec_tag_q].dval} < {1'b0, dec_square_q});
+  // every tag is compared and the result picked, which keeps the tag mux off the compare
+  always_comb begin
+    for (int t = 0; t < Queries; t++) begin
+      dec_below_tag[t] = thresh_i.valid[t]
+          && ({1'b0, thresh_i.key[t].dval} < {1'b0, dec_square_q});
+    end
+  end
+
+  assign dec_below = dec_below_tag[dec_tag_q];
   assign dec_stop = dec_covered_q || dec_below;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -348,6 +358,17 @@ module hfps_cube_ring #(
     end
   end
 
+  // the ring and center cube under test are picked with the tag, which keeps the tag mux off
+  // the edge stage
+  always_ff @(posedge clk_i) begin
+    if (dec_start) begin
+      dec_edge_ring_q <= RingBits'(dec_ring_q[dec_pick]);
+      for (int a = 0; a < 3; a++) begin
+        dec_edge_cube_q[a] <= center_cube_i[dec_pick][a];
+      end
+    end
+  end
+
   // stop test: squared distance from the center to the nearest cube outside the rings
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -379,28 +400,29 @@ module hfps_cube_ring #(
 
   always_ff @(posedge clk_i) begin
     case (dec_state_q)
+      // ring edges, shifted to points here to keep the shift off the gap stage
       DecEdge: begin
         for (int a = 0; a < 3; a++) begin
-          dec_lo_q[a] <= $signed({2'b00, center_cube_i[dec_tag_q][a]}) - $signed({2'b00, dec_ring});
-          dec_hi_q[a] <= (AxisBits + 2)'(center_cube_i[dec_tag_q][a])
-              + (AxisBits + 2)'(dec_ring) + (AxisBits + 2)'(1);
+          logic signed [AxisBits+1:0] lo;
+          logic [AxisBits+1:0] hi;
+          lo = $signed({2'b00, dec_edge_cube_q[a]}) - $signed({2'b00, dec_edge_ring_q});
+          hi = (AxisBits + 2)'(dec_edge_cube_q[a]) + (AxisBits + 2)'(dec_edge_ring_q)
+              + (AxisBits + 2)'(1);
+          dec_lo_edge_q[a] <= GapBits'(lo) << shift_i[a];
+          dec_hi_edge_q[a] <= GapBits'(hi) << shift_i[a];
           dec_center_q[a] <= axis_of(center_i[dec_tag_q], a);
           dec_center_up_q[a] <= GapBits'(axis_of(center_i[dec_tag_q], a)) + 1'b1;
-          dec_has_lo_q[a] <= (center_cube_i[dec_tag_q][a] > dec_ring);
-          dec_has_hi_q[a] <= ((AxisBits + 1)'(center_cube_i[dec_tag_q][a])
-              + (AxisBits + 1)'(dec_ring)) < (AxisBits + 1)'(grid_max_i[a]);
+          dec_has_lo_q[a] <= (dec_edge_cube_q[a] > dec_edge_ring_q);
+          dec_has_hi_q[a] <= ((AxisBits + 1)'(dec_edge_cube_q[a])
+              + (AxisBits + 1)'(dec_edge_ring_q)) < (AxisBits + 1)'(grid_max_i[a]);
         end
       end
       DecGap: begin
         for (int a = 0; a < 3; a++) begin
-          logic [GapBits-1:0] lo_edge;
-          logic [GapBits-1:0] hi_edge;
           logic [GapBits-1:0] center;
-          lo_edge = GapBits'(dec_lo_q[a]) << shift_i[a];
-          hi_edge = GapBits'(dec_hi_q[a]) << shift_i[a];
-          center  = GapBits'(dec_center_q[a]);
-          dec_gap_lo_q[a] <= dec_has_lo_q[a] ? split_sub(dec_center_up_q[a], lo_edge) : '1;
-          dec_gap_hi_q[a] <= dec_has_hi_q[a] ? split_sub(hi_edge, center) : '1;
+          center = GapBits'(dec_center_q[a]);
+          dec_gap_lo_q[a] <= dec_has_lo_q[a] ? split_sub(dec_center_up_q[a], dec_lo_edge_q[a]) : '1;
+          dec_gap_hi_q[a] <= dec_has_hi_q[a] ? split_sub(dec_hi_edge_q[a], center) : '1;
         end
       end
       DecMinAxis: begin
@@ -416,15 +438,17 @@ module hfps_cube_ring #(
         dec_min_q[0] <= (dec_min_q[0] < dec_min_q[2]) ? dec_min_q[0] : dec_min_q[2];
       end
 
-      // square from three byte products
+      // square from byte products, the cross product in two halves of the high byte
       DecProducts: begin
         dec_low_low_q   <= dec_min_q[0][HalfBits-1:0] * dec_min_q[0][HalfBits-1:0];
-        dec_low_high_q  <= dec_min_q[0][HalfBits-1:0] * dec_min_q[0][GapBits-1:HalfBits];
+        dec_low_mid_q   <= dec_min_q[0][HalfBits-1:0] * dec_min_q[0][HalfBits+:MidBits];
+        dec_low_top_q   <= dec_min_q[0][HalfBits-1:0] * dec_min_q[0][GapBits-1:HalfBits+MidBits];
         dec_high_high_q <= dec_min_q[0][GapBits-1:HalfBits] * dec_min_q[0][GapBits-1:HalfBits];
       end
       DecPartial: begin
         dec_partial_q <= (2 * GapBits)'(dec_low_low_q)
-            + ((2 * GapBits)'(dec_low_high_q) << (HalfBits + 1));
+            + ((2 * GapBits)'(dec_low_mid_q) << (HalfBits + 1))
+            + ((2 * GapBits)'(dec_low_top_q) << (HalfBits + MidBits + 1));
       end
       DecSquare: begin
         dec_square_q <= dec_partial_q + ((2 * GapBits)'(dec_high_high_q) << (2 * HalfBits));
