@@ -55,6 +55,7 @@ module hfps_cube_bits #(
   logic scan_valid_q;
   block_word_t scan_q;
   logic [5:0] low_index;
+  logic [2:0][2:0] low_offset;
   logic [63:0] word_rest;
   logic word_single;
   logic scan_done;
@@ -88,46 +89,69 @@ module hfps_cube_bits #(
   logic [CubeCountBits-1:0] cube_count;
   logic cube_room;
 
-  // lowest occupied cube of the word, in two levels of eight
+  // set where any lower bit is set, as a prefix tree, because the borrow chain of x - 1 was the
+  // slowest path of the scan
+  function automatic logic [7:0] below_any(logic [7:0] value);
+    logic [7:0] prefix;
+    prefix = value;
+    prefix = prefix | (prefix << 1);
+    prefix = prefix | (prefix << 2);
+    prefix = prefix | (prefix << 4);
+    return prefix << 1;
+  endfunction
+
+  // lowest occupied cube of the word, in two levels of eight; each byte is decoded on its own and
+  // the lowest occupied byte picks its result, which keeps the byte select off the decode
   always_comb begin
     logic [7:0] group_any;
-    logic [7:0] group_bits;
     logic [7:0] group_first;
+    logic [7:0] group_single;
     logic [2:0] group;
     logic [2:0] bit_in_group;
-    for (int g = 0; g < 8; g++) begin
-      group_any[g] = |scan_q.word[8*g+:8];
-    end
-    group = '0;
-    for (int g = 7; g >= 0; g--) begin
-      if (group_any[g]) begin
-        group = 3'(g);
-      end
-    end
-    group_bits   = scan_q.word[8*group+:8];
-    bit_in_group = '0;
-    for (int i = 7; i >= 0; i--) begin
-      if (group_bits[i]) begin
-        bit_in_group = 3'(i);
-      end
-    end
-    low_index   = {group, bit_in_group};
-    word_single = (group_any != '0) && ((group_any & (group_any - 8'd1)) == '0)
-                  && (group_bits != '0) && ((group_bits & (group_bits - 8'd1)) == '0);
-
-    // the lowest bit is cleared within its byte, which avoids decoding the full index
-    group_first = group_any & ~(group_any - 8'd1);
+    logic [63:0] first_bit;
+    logic [63:0] rest_bits;
     for (int g = 0; g < 8; g++) begin
       logic [7:0] byte_bits;
       byte_bits = scan_q.word[8*g+:8];
-      word_rest[8*g+:8] = group_first[g] ? (byte_bits & (byte_bits - 8'd1)) : byte_bits;
+      group_any[g] = |byte_bits;
+      group_single[g] = (byte_bits & below_any(byte_bits)) == '0;
+      first_bit[8*g+:8] = byte_bits & ~below_any(byte_bits);
+      rest_bits[8*g+:8] = byte_bits & below_any(byte_bits);
+    end
+    group_first = group_any & ~below_any(group_any);
+    group = '0;
+    bit_in_group = '0;
+    for (int g = 0; g < 8; g++) begin
+      if (group_first[g]) begin
+        group = group | 3'(g);
+      end
+      for (int i = 0; i < 8; i++) begin
+        if (group_first[g] && first_bit[8*g+i]) begin
+          bit_in_group = bit_in_group | 3'(i);
+        end
+      end
+    end
+    low_index   = {group, bit_in_group};
+    word_single = ((group_any & below_any(group_any)) == '0) && ((group_any & group_single) != '0);
+
+    // the lowest bit is cleared within its byte, which avoids decoding the full index
+    for (int g = 0; g < 8; g++) begin
+      word_rest[8*g+:8] = group_first[g] ? rest_bits[8*g+:8] : scan_q.word[8*g+:8];
+    end
+
+    // in-block offsets of the lowest bit, selected by its one-hot flag
+    low_offset = '0;
+    for (int c = 0; c < 64; c++) begin
+      if (group_first[c/8] && first_bit[c]) begin
+        low_offset = low_offset | bit_offset_i[c];
+      end
     end
   end
 
   // cube coordinates of the bit
   always_comb begin
     for (int a = 0; a < 3; a++) begin
-      scan_cube[a] = (scan_q.block[a] << block_bits_i[a]) | AxisBits'(bit_offset_i[low_index][a]);
+      scan_cube[a] = (scan_q.block[a] << block_bits_i[a]) | AxisBits'(low_offset[a]);
     end
   end
 
@@ -197,14 +221,13 @@ module hfps_cube_bits #(
     end
   end
 
+  // loaded in every cycle, as ct_valid_q qualifies them, which keeps e_valid_q's load small
   always_ff @(posedge clk_i) begin
-    if (e_valid_q) begin
-      ct_item_q   <= cube_test;
-      ct_lo_q     <= cube_lo;
-      ct_hi_q     <= cube_hi;
-      ct_center_q <= center_i[e_q.tag];
-      ct_bound_q  <= bound_i[e_q.tag];
-    end
+    ct_item_q   <= cube_test;
+    ct_lo_q     <= cube_lo;
+    ct_hi_q     <= cube_hi;
+    ct_center_q <= center_i[e_q.tag];
+    ct_bound_q  <= bound_i[e_q.tag];
   end
 
   hfps_cube_mindist #(
