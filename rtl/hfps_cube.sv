@@ -62,6 +62,7 @@ module hfps_cube #(
   localparam int unsigned LengthBits = 6;
   localparam int unsigned ReachBits = 17;
   localparam int unsigned RingLookahead = 0;
+  localparam int unsigned PointBits = 16;
 
   typedef logic [TagBits-1:0] qtag_t;
   typedef logic [2:0][AxisBits-1:0] cube_coord_t;
@@ -112,6 +113,28 @@ module hfps_cube #(
     return length;
   endfunction
 
+  // value + 1 with its carry as a prefix tree, as the ripple chain was too slow
+  function automatic dist_t increment(dist_t value);
+    dist_t prefix;
+    prefix = value;
+    for (int step = 1; step < DistBits; step = step * 2) begin
+      prefix = prefix & ((prefix << step) | dist_t'((64'd1 << step) - 64'd1));
+    end
+    return value ^ ((prefix << 1) | dist_t'(1));
+  endfunction
+
+  // bit length of value + 1 without its carry chain: a value that is all ones below its top bit
+  // gains a bit, and all ones wraps to zero
+  function automatic logic [LengthBits-1:0] bit_length_next(dist_t value);
+    if (value == '1) begin
+      return '0;
+    end
+    if (((value >> 1) & ~value) == '0) begin
+      return bit_length(value) + LengthBits'(1);
+    end
+    return bit_length(value);
+  endfunction
+
   typedef struct packed {
     logic                  wide;
     logic [LengthBits-1:0] half;
@@ -156,10 +179,12 @@ module hfps_cube #(
   logic discard_q;
   logic clear_q;
   logic flush;
+  logic query_room;
   logic accept;
   thresh_t thresh_q;
 
   // geometry of the split
+  hfps_pkg::split_t split_q;
   logic [2:0][3:0] split_axis;
   logic [2:0][AxisBits-1:0][PosBits-1:0] pos;
   logic [2:0][3:0] shift;
@@ -174,11 +199,16 @@ module hfps_cube #(
   logic [2:0][AxisBits-1:0] grid_max_q;
   logic [63:0][2:0][2:0] bit_offset;
   logic [63:0][2:0][2:0] bit_offset_q;
+  logic [2:0][AxisBits-1:0][PosBits-1:0] block_pos;
+  logic [2:0][AxisBits-1:0][PosBits-1:0] block_pos_q;
+  logic [2:0][PointBits-1:0][PosBits-1:0] point_pos;
+  logic [2:0][PointBits-1:0][PosBits-1:0] point_pos_q;
 
   // queries by tag
   coord_t [Queries-1:0] center_q;
   dist_t [Queries-1:0] bound_q;
   dist_t [Queries-1:0] test_bound_q;
+  logic [Queries-1:0][LengthBits-1:0] test_length_q;
   logic [Queries-1:0][ReachBits-1:0] reach_q;
   reach_prep_t [Queries-1:0] knn_prep_q;
   dist_t [Queries-1:0] knn_top_q;
@@ -197,6 +227,8 @@ module hfps_cube #(
   // second query stage, center cube
   logic q1_valid_q;
   qtag_t q1_tag_q;
+  logic q1_knn_q;
+  logic q1_visit_q;
   dist_t q1_bound_q;
   logic [LengthBits-1:0] q1_length_q;
   logic q2_valid_q;
@@ -206,8 +238,10 @@ module hfps_cube #(
   logic [LengthBits-1:0] q2_half_q;
   dist_t q2_top_q;
   logic q2_rest_zero_q;
-  cube_coord_t q1_cube;
+  cube_coord_t q1_cube_q;
+  logic [2:0][PointBits-1:0] q1_point;
   logic [CubeBits-1:0] q1_code;
+  logic [CubeBits-1:0] q1_code_q;
   logic center_push;
   logic center_fifo_push;
   logic center_queued;
@@ -268,11 +302,17 @@ module hfps_cube #(
 
   assign flush = clear_q || discard_q;
 
+  // The split is registered before it is decoded, which takes the decode off the input. The split
+  // is stable for the job, which starts with the build, so no query sees the register change.
+  always_ff @(posedge clk_i) begin
+    split_q <= split_i;
+  end
+
   // the Morton code takes one bit a round from each axis still within its split
   always_comb begin
-    split_axis[0] = split_i.sx;
-    split_axis[1] = split_i.sy;
-    split_axis[2] = split_i.sz;
+    split_axis[0] = split_q.sx;
+    split_axis[1] = split_q.sy;
+    split_axis[2] = split_q.sz;
     for (int i = 0; i < AxisBits; i++) begin
       logic [PosBits-1:0] base;
       base = '0;
@@ -317,32 +357,64 @@ module hfps_cube #(
     end
   end
 
+  // Morton positions of the point's own bits, so that the center's code skips the shift to cubes
+  always_comb begin
+    for (int a = 0; a < 3; a++) begin
+      for (int j = 0; j < PointBits; j++) begin
+        point_pos[a][j] = '1;
+        for (int i = 0; i < AxisBits; i++) begin
+          if (j == i + int'(shift_q[a])) begin
+            point_pos[a][j] = pos_q[a][i];
+          end
+        end
+      end
+    end
+  end
+
+  // Morton positions of a block number's bits, which spares the stepper the shift to cubes
+  always_comb begin
+    for (int a = 0; a < 3; a++) begin
+      for (int i = 0; i < AxisBits; i++) begin
+        block_pos[a][i] = '1;
+        for (int b = 0; b < 4; b++) begin
+          if (block_bits_q[a] == 2'(b) && i + b < AxisBits) begin
+            block_pos[a][i] = pos_q[a][i+b];
+          end
+        end
+      end
+    end
+  end
+
   // the split is stable for the job, so the offsets can settle a cycle after the first query
   always_ff @(posedge clk_i) begin
     bit_offset_q <= bit_offset;
+    block_pos_q  <= block_pos;
+    point_pos_q  <= point_pos;
   end
 
   // query intake
-  assign qry_ready_o = discard_i || (!clear_i && !clear_q
-      && ((JobCountBits + 1)'(job_count) + (JobCountBits + 1)'(q1_valid_q)
+  assign qry_ready_o = discard_i || (!clear_i && !clear_q && query_room);
+  assign query_room = ((JobCountBits + 1)'(job_count) + (JobCountBits + 1)'(q1_valid_q)
           < (JobCountBits + 1)'(JobDepth))
       && ((CenterCountBits + 1)'(center_count) + (CenterCountBits + 1)'(q1_valid_q)
-          < (CenterCountBits + 1)'(CenterDepth)));
-  assign accept = qry_valid_i && qry_ready_o && !flush && !discard_i && !clear_i;
+          < (CenterCountBits + 1)'(CenterDepth));
+  assign accept = qry_valid_i && query_room && !flush && !discard_i && !clear_i;
+
+  // the split's decode follows the split register, as the split is stable for the job
+  always_ff @(posedge clk_i) begin
+    pos_q <= pos;
+    shift_q <= shift;
+    block_bits_q <= block_bits;
+    box_shift_q <= box_shift;
+    grid_max_q <= grid_max;
+  end
 
   always_ff @(posedge clk_i) begin
     if (accept) begin
-      pos_q <= pos;
-      shift_q <= shift;
-      block_bits_q <= block_bits;
-      box_shift_q <= box_shift;
-      grid_max_q <= grid_max;
       center_q[qry_i.tag] <= qry_i.center.pos;
       bound_q[qry_i.tag] <= (qry_i.mode == ModeKnn) ? '1 : qry_i.bound;
       knn_q[qry_i.tag] <= (qry_i.mode == ModeKnn);
       k_q[qry_i.tag] <= qry_i.k;
-      q1_bound_q <= (qry_i.mode == ModeKnn) ? '1 : qry_i.bound;
-      q1_length_q <= bit_length(qry_i.bound);
     end
     if (q1_valid_q) begin
       for (int a = 0; a < 3; a++) begin
@@ -352,13 +424,32 @@ module hfps_cube #(
       q2_half_q <= q1_prep.half;
       q2_top_q <= q1_bound_q >> q1_prep.scale;
       q2_rest_zero_q <= (q1_bound_q & q1_prep.rest_mask) == '0;
-      center_cube_q[q1_tag_q] <= q1_cube;
-      center_code_q[q1_tag_q] <= q1_code;
+      center_cube_q[q1_tag_q] <= q1_cube_q;
+      center_code_q[q1_tag_q] <= q1_code_q;
     end
 
     // the reach is ready a cycle after the job is queued, before the block unit reads it
     if (q2_valid_q) begin
       reach_q[q2_tag_q] <= reach_from(q2_wide_q, q2_half_q, q2_top_q, q2_rest_zero_q);
+    end
+  end
+
+  // The first stage loads in every cycle, as q1_valid_q qualifies it, which keeps it off the
+  // accept. The center cube and its code are formed here to keep them off the lookup address.
+  always_ff @(posedge clk_i) begin
+    q1_knn_q <= (qry_i.mode == ModeKnn);
+    q1_visit_q <= (qry_i.mode == ModeKnn) || (qry_i.bound != '0);
+    q1_bound_q <= (qry_i.mode == ModeKnn) ? '1 : qry_i.bound;
+    q1_length_q <= bit_length(qry_i.bound);
+    q1_code_q <= q1_code;
+    for (int a = 0; a < 3; a++) begin
+      q1_cube_q[a] <= AxisBits'(axis_of(qry_i.center.pos, a) >> shift[a]);
+    end
+  end
+
+  always_comb begin
+    for (int a = 0; a < 3; a++) begin
+      q1_point[a] = axis_of(qry_i.center.pos, a);
     end
   end
 
@@ -382,18 +473,12 @@ module hfps_cube #(
     end
   end
 
-  always_comb begin
-    for (int a = 0; a < 3; a++) begin
-      q1_cube[a] = AxisBits'(axis_of(center_q[q1_tag_q], a) >> shift_q[a]);
-    end
-  end
-
   hfps_cube_morton #(
       .CODE_BITS(CubeBits),
-      .AXIS_BITS(AxisBits)
+      .AXIS_BITS(PointBits)
   ) u_center_morton (
-      .cube_i(q1_cube),
-      .pos_i (pos_q),
+      .cube_i(q1_point),
+      .pos_i (point_pos_q),
       .code_o(q1_code)
   );
 
@@ -412,12 +497,15 @@ module hfps_cube #(
     end
   end
 
+  // the bit length is registered beside the bound, so that the reach's shift starts from registers
   always_ff @(posedge clk_i) begin
     for (int t = 0; t < Queries; t++) begin
       if (knn_q[t] && thresh_q.valid[t]) begin
-        test_bound_q[t] <= thresh_q.key[t].dval + 1'b1;
+        test_bound_q[t]  <= increment(thresh_q.key[t].dval);
+        test_length_q[t] <= bit_length_next(thresh_q.key[t].dval);
       end else begin
-        test_bound_q[t] <= bound_q[t];
+        test_bound_q[t]  <= bound_q[t];
+        test_length_q[t] <= bit_length(bound_q[t]);
       end
     end
   end
@@ -427,7 +515,7 @@ module hfps_cube #(
   always_ff @(posedge clk_i) begin
     for (int t = 0; t < Queries; t++) begin
       reach_prep_t prep;
-      prep = reach_prep(bit_length(test_bound_q[t]));
+      prep = reach_prep(test_length_q[t]);
       knn_prep_q[t] <= prep;
 
       // the wide shift goes with the prep, as the shift amount fans out too far to share a
@@ -464,18 +552,19 @@ module hfps_cube #(
   end
 
   // the center cube skips the scan and the cube test, and a zero bound visits nothing
-  assign center_push = q1_valid_q && !flush && (knn_q[q1_tag_q] || bound_q[q1_tag_q] != '0);
+  assign center_push = q1_valid_q && !flush && q1_visit_q;
   assign center_item = '{
           tag: q1_tag_q,
           marker: 1'b0,
           last: 1'b0,
-          code: q1_code,
-          cube: q1_cube
+          code: q1_code_q,
+          cube: q1_cube_q
       };
 
   // an empty queue hands the center cube straight to the lookup
   assign center_fifo_push = center_push && !(!center_queued && center_ready);
-  assign center_valid = center_queued || center_push;
+  // the walk takes nothing during a flush, so the valid it sees leaves the flush out
+  assign center_valid = center_queued || (q1_valid_q && q1_visit_q);
   assign center_out = center_queued ? center_queued_item : center_item;
 
   hfps_fifo #(
@@ -497,10 +586,10 @@ module hfps_cube #(
   // ring 0 of a kNN query is the center cube alone
   always_comb begin
     q1_job.tag = q1_tag_q;
-    q1_job.mark_only = knn_q[q1_tag_q];
+    q1_job.mark_only = q1_knn_q;
     q1_job.ring_scan = 1'b0;
     q1_job.ring = '0;
-    q1_job.last = !knn_q[q1_tag_q];
+    q1_job.last = !q1_knn_q;
   end
 
   assign job_push = (q1_valid_q || (ring_push_valid && ring_push_ready)) && !flush;
@@ -534,7 +623,7 @@ module hfps_cube #(
       .block_bits_i (block_bits_q),
       .block_shift_i(block_shift_q),
       .grid_max_i   (grid_max_q),
-      .pos_i        (pos_q),
+      .block_pos_i  (block_pos_q),
       .bit_offset_i (bit_offset_q),
       .center_i     (center_q),
       .bound_i      (test_bound_q),
@@ -610,7 +699,7 @@ module hfps_cube #(
       .box_addr_o   (box_addr_o),
       .box_rdata_i  (box_rdata_i),
       .page_valid_o (page_valid),
-      .page_ready_i (page_ready),
+      .request_ready_i(page_ready),
       .page_o       (page_item),
       .busy_o       (walk_busy)
   );
@@ -618,7 +707,8 @@ module hfps_cube #(
   // page requests, with a marker closing each ring or query
   assign req_valid_o = page_valid && !page_item.marker && !discard_i && !clear_q;
   assign marker_pop = page_valid && page_item.marker && !flush && !discard_i && !clear_i;
-  assign page_ready = page_item.marker || req_ready_i || flush;
+  // markers leave the walk without this ready
+  assign page_ready = req_ready_i || flush;
   assign req_take = req_valid_o && req_ready_i && !clear_i;
 
   always_comb begin
@@ -692,7 +782,7 @@ module hfps_cube #(
       .center_i          (center_q),
       .center_cube_i     (center_cube_q),
       .k_i               (k_q),
-      .start_valid_i     (q1_valid_q && knn_q[q1_tag_q]),
+      .start_valid_i     (q1_valid_q && q1_knn_q),
       .start_tag_i       (q1_tag_q),
       .ring_done_valid_i (marker_pop && !page_item.last),
       .ring_done_tag_i   (page_item.tag),

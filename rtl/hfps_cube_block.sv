@@ -19,7 +19,7 @@ module hfps_cube_block #(
     input  logic             [            2:0][          1:0]               block_bits_i,
     input  logic             [            2:0][          4:0]               block_shift_i,
     input  logic             [            2:0][ AxisBits-1:0]               grid_max_i,
-    input  logic             [            2:0][ AxisBits-1:0][ PosBits-1:0] pos_i,
+    input  logic             [            2:0][ AxisBits-1:0][ PosBits-1:0] block_pos_i,
     input  logic             [           63:0][          2:0][         2:0] bit_offset_i,
     input  hfps_pkg::coord_t [    Queries-1:0]                              center_i,
     input  hfps_pkg::dist_t  [    Queries-1:0]                              bound_i,
@@ -113,6 +113,8 @@ module hfps_cube_block #(
   axis_t cl_cube_hi_q[3];
   cube_span_t cl_inner_lo_q[3];
   cube_span_t cl_inner_hi_q[3];
+  cube_span_t cl_inner_first_q[3];
+  cube_span_t cl_inner_last_q[3];
   logic [CubeSpanBits-1:0] cl_jump_q;
   logic [CubeSpanBits-1:0] cl_jump_y_q;
   logic cl_ready;
@@ -123,12 +125,22 @@ module hfps_cube_block #(
   axis_t st_lo_q[3];
   axis_t st_hi_q[3];
   axis_t st_cur_q[3];
+  // first cube of the block, stepped beside its number so that the row masks take no shift
+  axis_t st_cube_q[3];
+  axis_t st_lo_cube_q[2];
+  axis_t st_jump_cube_q;
+  axis_t st_jump_y_cube_q;
+  axis_t step_cubes[3];
   axis_t st_cube_lo_q[3];
   axis_t st_cube_hi_q[3];
   cube_span_t st_inner_lo_q[3];
   cube_span_t st_inner_hi_q[3];
-  logic [CubeSpanBits-1:0] st_jump_q;
-  logic [CubeSpanBits-1:0] st_jump_y_q;
+  cube_span_t st_inner_first_q[3];
+  cube_span_t st_inner_last_q[3];
+  axis_t st_jump_q;
+  axis_t st_jump_y_q;
+  logic st_jump_end_q;
+  logic st_jump_y_end_q;
   logic st_row_interior_q;
   logic st_load;
   axis_t load_cube_lo[3];
@@ -136,11 +148,13 @@ module hfps_cube_block #(
   logic [CubeSpanBits-1:0] load_jump;
   logic [CubeSpanBits-1:0] load_jump_y;
   logic load_row_interior;
+  logic load_jump_end;
+  logic load_jump_y_end;
   logic [2:0] load_narrow;
   logic [2:0] interior_axis;
   logic interior;
-  logic [CubeSpanBits-1:0] next_x;
-  logic [CubeSpanBits-1:0] next_y;
+  axis_t next_x;
+  axis_t next_y;
   logic skip_rows;
   logic row_end;
   logic plane_end;
@@ -151,9 +165,11 @@ module hfps_cube_block #(
   logic bypass_emit;
   logic st_bypass_q;
   logic block_credit;
+  logic bt_load;
 
   // block test and occupancy read
   block_item_t block_item;
+  logic [2:0][AxisBits-1:0] block_number;
   logic [2:0][AxisBits-1:0] block_cube;
   logic [CubeBits-1:0] block_code;
   coord_t block_lo;
@@ -309,6 +325,10 @@ module hfps_cube_block #(
         cl_cube_hi_q[a]  <= load_cube_hi[a];
         cl_inner_lo_q[a] <= bx_inner_lo_q[a];
         cl_inner_hi_q[a] <= bx_inner_hi_q[a];
+        cl_inner_first_q[a] <= (bx_inner_lo_q[a] + cube_span_t'((1 << block_bits_i[a]) - 1))
+            >>> block_bits_i[a];
+        cl_inner_last_q[a] <= ((bx_inner_hi_q[a] + cube_span_t'(1)) >>> block_bits_i[a])
+            - cube_span_t'(1);
       end
     end
   end
@@ -320,17 +340,18 @@ module hfps_cube_block #(
     end
   end
 
-  // every block of a row lies inside the previous rings
+  // every block of a row lies inside the previous rings, and the jumps leave the row or plane
   always_comb begin
     axis_t first_block;
     axis_t last_block;
-    cube_span_t first;
-    cube_span_t last;
+    axis_t last_block_y;
     first_block = cl_cube_lo_q[0] >> block_bits_i[0];
     last_block = cl_cube_hi_q[0] >> block_bits_i[0];
-    first = cube_span_t'(first_block) <<< block_bits_i[0];
-    last = (cube_span_t'(last_block) <<< block_bits_i[0]) + cube_span_t'((1 << block_bits_i[0]) - 1);
-    load_row_interior = (first >= cl_inner_lo_q[0]) && (last <= cl_inner_hi_q[0]);
+    last_block_y = cl_cube_hi_q[1] >> block_bits_i[1];
+    load_row_interior = (cube_span_t'(first_block) >= cl_inner_first_q[0])
+        && (cube_span_t'(last_block) <= cl_inner_last_q[0]);
+    load_jump_end = cl_jump_q > CubeSpanBits'(last_block);
+    load_jump_y_end = cl_jump_y_q > CubeSpanBits'(last_block_y);
   end
 
   // stepper, one block a cycle
@@ -338,13 +359,12 @@ module hfps_cube_block #(
   assign block_credit = (BlockCountBits + 1)'(block_count) + (BlockCountBits + 1)'(block_inflight_q)
       < (BlockCountBits + 1)'(BlockDepth);
 
+  // the inner range is held in blocks, so the test takes no shift
   always_comb begin
     for (int a = 0; a < 3; a++) begin
-      cube_span_t first;
-      cube_span_t last;
-      first = cube_span_t'(st_cur_q[a]) <<< block_bits_i[a];
-      last = first + cube_span_t'((1 << block_bits_i[a]) - 1);
-      interior_axis[a] = (first >= st_inner_lo_q[a]) && (last <= st_inner_hi_q[a]);
+      step_cubes[a] = AxisBits'(1) << block_bits_i[a];
+      interior_axis[a] = (cube_span_t'(st_cur_q[a]) >= st_inner_first_q[a])
+          && (cube_span_t'(st_cur_q[a]) <= st_inner_last_q[a]);
     end
   end
 
@@ -352,10 +372,10 @@ module hfps_cube_block #(
   // inside them jumps to the far side of its plane, as every row up to there is inside too
   assign interior = st_job_q.ring_scan && (&interior_axis);
   assign skip_rows = interior && st_row_interior_q;
-  assign next_x = interior ? st_jump_q : CubeSpanBits'(st_cur_q[0]) + CubeSpanBits'(1);
-  assign row_end = skip_rows || (next_x > CubeSpanBits'(st_hi_q[0]));
-  assign next_y = skip_rows ? st_jump_y_q : CubeSpanBits'(st_cur_q[1]) + CubeSpanBits'(1);
-  assign plane_end = next_y > CubeSpanBits'(st_hi_q[1]);
+  assign next_x = interior ? st_jump_q : st_cur_q[0] + AxisBits'(1);
+  assign row_end = skip_rows || (interior ? st_jump_end_q : (st_cur_q[0] >= st_hi_q[0]));
+  assign next_y = skip_rows ? st_jump_y_q : st_cur_q[1] + AxisBits'(1);
+  assign plane_end = skip_rows ? st_jump_y_end_q : (st_cur_q[1] >= st_hi_q[1]);
   // a ring, or a ball whose box spans at most two blocks an axis, skips the block test and
   // takes the bitmap read whenever the test pipeline leaves it free
   assign step_slot = block_credit && !(st_bypass_q && bo_valid);
@@ -395,28 +415,43 @@ module hfps_cube_block #(
     if (st_load) begin
       st_job_q <= cl_job_q;
       st_bypass_q <= cl_job_q.ring_scan || (&load_narrow);
-      st_jump_q <= cl_jump_q;
-      st_jump_y_q <= cl_jump_y_q;
+      st_jump_q <= AxisBits'(cl_jump_q);
+      st_jump_y_q <= AxisBits'(cl_jump_y_q);
+      st_jump_cube_q <= AxisBits'(cl_jump_q) << block_bits_i[0];
+      st_jump_y_cube_q <= AxisBits'(cl_jump_y_q) << block_bits_i[1];
+      for (int a = 0; a < 2; a++) begin
+        st_lo_cube_q[a] <= (cl_cube_lo_q[a] >> block_bits_i[a]) << block_bits_i[a];
+      end
+      st_jump_end_q <= load_jump_end;
+      st_jump_y_end_q <= load_jump_y_end;
       st_row_interior_q <= cl_job_q.ring_scan && load_row_interior;
       for (int a = 0; a < 3; a++) begin
         st_lo_q[a]       <= cl_cube_lo_q[a] >> block_bits_i[a];
         st_hi_q[a]       <= cl_cube_hi_q[a] >> block_bits_i[a];
         st_cur_q[a]      <= cl_cube_lo_q[a] >> block_bits_i[a];
+        st_cube_q[a]     <= (cl_cube_lo_q[a] >> block_bits_i[a]) << block_bits_i[a];
         st_cube_lo_q[a]  <= cl_cube_lo_q[a];
         st_cube_hi_q[a]  <= cl_cube_hi_q[a];
         st_inner_lo_q[a] <= cl_inner_lo_q[a];
         st_inner_hi_q[a] <= cl_inner_hi_q[a];
+        st_inner_first_q[a] <= cl_inner_first_q[a];
+        st_inner_last_q[a] <= cl_inner_last_q[a];
       end
     end else if (step_advance) begin
       if (!row_end) begin
-        st_cur_q[0] <= AxisBits'(next_x);
+        st_cur_q[0] <= next_x;
+        st_cube_q[0] <= interior ? st_jump_cube_q : st_cube_q[0] + step_cubes[0];
       end else begin
         st_cur_q[0] <= st_lo_q[0];
+        st_cube_q[0] <= st_lo_cube_q[0];
         if (!plane_end) begin
-          st_cur_q[1] <= AxisBits'(next_y);
+          st_cur_q[1] <= next_y;
+          st_cube_q[1] <= skip_rows ? st_jump_y_cube_q : st_cube_q[1] + step_cubes[1];
         end else begin
           st_cur_q[1] <= st_lo_q[1];
+          st_cube_q[1] <= st_lo_cube_q[1];
           st_cur_q[2] <= st_cur_q[2] + AxisBits'(1);
+          st_cube_q[2] <= st_cube_q[2] + step_cubes[2];
         end
       end
     end
@@ -425,7 +460,8 @@ module hfps_cube_block #(
   // block range in points, its bitmap word, and which of its rows lie in the box or ring
   always_comb begin
     for (int a = 0; a < 3; a++) begin
-      block_cube[a] = st_cur_q[a] << block_bits_i[a];
+      block_number[a] = st_cur_q[a];
+      block_cube[a] = st_cube_q[a];
     end
   end
 
@@ -433,8 +469,8 @@ module hfps_cube_block #(
       .CODE_BITS(CubeBits),
       .AXIS_BITS(AxisBits)
   ) u_block_morton (
-      .cube_i(block_cube),
-      .pos_i (pos_i),
+      .cube_i(block_number),
+      .pos_i (block_pos_i),
       .code_o(block_code)
   );
 
@@ -475,8 +511,12 @@ module hfps_cube_block #(
     end
   end
 
+  // the test's inputs load while a tested job steps, as bt_valid_q qualifies them, which keeps
+  // the step decode off their enable
+  assign bt_load = (st_state_q != StIdle) && !st_bypass_q;
+
   always_ff @(posedge clk_i) begin
-    if ((block_emit || mark_emit) && !st_bypass_q) begin
+    if (bt_load) begin
       bt_item_q   <= block_item;
       bt_lo_q     <= block_lo;
       bt_hi_q     <= block_hi;
@@ -506,7 +546,9 @@ module hfps_cube_block #(
   assign bo_survive = bo_item.marker || bo_item.ring_scan || bo_pass;
   assign oc_take = (bo_valid && bo_survive) || bypass_emit;
   assign oc_next = bo_valid ? bo_item : block_item;
-  assign occ_re_o = oc_take && !oc_next.marker && !flush_i;
+  // a bypassed block is taken only while no tested block leaves, and a marker reads nothing
+  assign occ_re_o = ((bo_valid && bo_survive && !bo_item.marker) || (st_bypass_q && block_emit))
+      && !flush_i;
   assign occ_addr_o = oc_next.word_addr;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

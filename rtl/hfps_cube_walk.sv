@@ -39,7 +39,7 @@ module hfps_cube_walk #(
     output logic             [   PageBits-1:0]      box_addr_o,
     input  hfps_pkg::box_t                          box_rdata_i,
     output logic                                    page_valid_o,
-    input  logic                                    page_ready_i,
+    input  logic                                    request_ready_i,
     output page_item_t                              page_o,
     output logic                                    busy_o
 );
@@ -333,14 +333,13 @@ module hfps_cube_walk #(
     end
   end
 
+  // loaded in every cycle, as range_valid_q qualifies them, which keeps box_valid_q's load small
   always_ff @(posedge clk_i) begin
-    if (box_valid_q) begin
-      range_item_q   <= box_item_q;
-      range_lo_q     <= box_lo;
-      range_hi_q     <= box_hi;
-      range_center_q <= center_i[box_item_q.tag];
-      range_bound_q  <= bound_i[box_item_q.tag];
-    end
+    range_item_q   <= box_item_q;
+    range_lo_q     <= box_lo;
+    range_hi_q     <= box_hi;
+    range_center_q <= center_i[box_item_q.tag];
+    range_bound_q  <= bound_i[box_item_q.tag];
   end
 
   hfps_cube_mindist #(
@@ -364,7 +363,9 @@ module hfps_cube_walk #(
   assign page_push = to_valid && (to_item.marker || to_pass) && !flush_i;
 
   // an empty queue passes the request straight out
-  assign page_fifo_push = page_push && !(!page_queued && page_ready_i);
+  // a marker leaves without the request port's ready, which is decided here from the item
+  // itself rather than from the output mux
+  assign page_fifo_push = page_push && !(!page_queued && (to_item.marker || request_ready_i));
   assign page_valid_o = page_queued || page_push;
   assign page_o = page_queued ? page_queued_item : to_item;
 
@@ -379,7 +380,7 @@ module hfps_cube_walk #(
       .in_ready_o (page_room),
       .in_data_i  (to_item),
       .out_valid_o(page_queued),
-      .out_ready_i(page_ready_i && page_queued),
+      .out_ready_i(page_queued && (page_queued_item.marker || request_ready_i)),
       .out_data_o (page_queued_item),
       .count_o    (page_count)
   );
