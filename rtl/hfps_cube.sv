@@ -62,7 +62,6 @@ module hfps_cube #(
   localparam int unsigned LengthBits = 6;
   localparam int unsigned ReachBits = 17;
   localparam int unsigned RingLookahead = 0;
-  localparam int unsigned PointBits = 16;
 
   typedef logic [TagBits-1:0] qtag_t;
   typedef logic [2:0][AxisBits-1:0] cube_coord_t;
@@ -184,7 +183,6 @@ module hfps_cube #(
   thresh_t thresh_q;
 
   // geometry of the split
-  hfps_pkg::split_t split_q;
   logic [2:0][3:0] split_axis;
   logic [2:0][AxisBits-1:0][PosBits-1:0] pos;
   logic [2:0][3:0] shift;
@@ -201,8 +199,6 @@ module hfps_cube #(
   logic [63:0][2:0][2:0] bit_offset_q;
   logic [2:0][AxisBits-1:0][PosBits-1:0] block_pos;
   logic [2:0][AxisBits-1:0][PosBits-1:0] block_pos_q;
-  logic [2:0][PointBits-1:0][PosBits-1:0] point_pos;
-  logic [2:0][PointBits-1:0][PosBits-1:0] point_pos_q;
 
   // queries by tag
   coord_t [Queries-1:0] center_q;
@@ -239,9 +235,7 @@ module hfps_cube #(
   dist_t q2_top_q;
   logic q2_rest_zero_q;
   cube_coord_t q1_cube_q;
-  logic [2:0][PointBits-1:0] q1_point;
   logic [CubeBits-1:0] q1_code;
-  logic [CubeBits-1:0] q1_code_q;
   logic center_push;
   logic center_fifo_push;
   logic center_queued;
@@ -302,17 +296,11 @@ module hfps_cube #(
 
   assign flush = clear_q || discard_q;
 
-  // The split is registered before it is decoded, which takes the decode off the input. The split
-  // is stable for the job, which starts with the build, so no query sees the register change.
-  always_ff @(posedge clk_i) begin
-    split_q <= split_i;
-  end
-
   // the Morton code takes one bit a round from each axis still within its split
   always_comb begin
-    split_axis[0] = split_q.sx;
-    split_axis[1] = split_q.sy;
-    split_axis[2] = split_q.sz;
+    split_axis[0] = split_i.sx;
+    split_axis[1] = split_i.sy;
+    split_axis[2] = split_i.sz;
     for (int i = 0; i < AxisBits; i++) begin
       logic [PosBits-1:0] base;
       base = '0;
@@ -357,20 +345,6 @@ module hfps_cube #(
     end
   end
 
-  // Morton positions of the point's own bits, so that the center's code skips the shift to cubes
-  always_comb begin
-    for (int a = 0; a < 3; a++) begin
-      for (int j = 0; j < PointBits; j++) begin
-        point_pos[a][j] = '1;
-        for (int i = 0; i < AxisBits; i++) begin
-          if (j == i + int'(shift_q[a])) begin
-            point_pos[a][j] = pos_q[a][i];
-          end
-        end
-      end
-    end
-  end
-
   // Morton positions of a block number's bits, which spares the stepper the shift to cubes
   always_comb begin
     for (int a = 0; a < 3; a++) begin
@@ -389,7 +363,6 @@ module hfps_cube #(
   always_ff @(posedge clk_i) begin
     bit_offset_q <= bit_offset;
     block_pos_q  <= block_pos;
-    point_pos_q  <= point_pos;
   end
 
   // query intake
@@ -400,13 +373,16 @@ module hfps_cube #(
           < (CenterCountBits + 1)'(CenterDepth));
   assign accept = qry_valid_i && query_room && !flush && !discard_i && !clear_i;
 
-  // the split's decode follows the split register, as the split is stable for the job
+  // The split's decode loads whenever a query is offered, which keeps it off the accept. The
+  // split is stable for the job, so the decode only changes before the job's first query.
   always_ff @(posedge clk_i) begin
-    pos_q <= pos;
-    shift_q <= shift;
-    block_bits_q <= block_bits;
-    box_shift_q <= box_shift;
-    grid_max_q <= grid_max;
+    if (qry_valid_i) begin
+      pos_q <= pos;
+      shift_q <= shift;
+      block_bits_q <= block_bits;
+      box_shift_q <= box_shift;
+      grid_max_q <= grid_max;
+    end
   end
 
   always_ff @(posedge clk_i) begin
@@ -425,7 +401,7 @@ module hfps_cube #(
       q2_top_q <= q1_bound_q >> q1_prep.scale;
       q2_rest_zero_q <= (q1_bound_q & q1_prep.rest_mask) == '0;
       center_cube_q[q1_tag_q] <= q1_cube_q;
-      center_code_q[q1_tag_q] <= q1_code_q;
+      center_code_q[q1_tag_q] <= q1_code;
     end
 
     // the reach is ready a cycle after the job is queued, before the block unit reads it
@@ -435,23 +411,17 @@ module hfps_cube #(
   end
 
   // The first stage loads in every cycle, as q1_valid_q qualifies it, which keeps it off the
-  // accept. The center cube and its code are formed here to keep them off the lookup address.
+  // accept. The center cube is shifted here to keep the tag mux off the lookup address.
   always_ff @(posedge clk_i) begin
     q1_knn_q <= (qry_i.mode == ModeKnn);
     q1_visit_q <= (qry_i.mode == ModeKnn) || (qry_i.bound != '0);
     q1_bound_q <= (qry_i.mode == ModeKnn) ? '1 : qry_i.bound;
     q1_length_q <= bit_length(qry_i.bound);
-    q1_code_q <= q1_code;
     for (int a = 0; a < 3; a++) begin
       q1_cube_q[a] <= AxisBits'(axis_of(qry_i.center.pos, a) >> shift[a]);
     end
   end
 
-  always_comb begin
-    for (int a = 0; a < 3; a++) begin
-      q1_point[a] = axis_of(qry_i.center.pos, a);
-    end
-  end
 
   assign q1_prep = reach_prep(q1_length_q);
 
@@ -475,10 +445,10 @@ module hfps_cube #(
 
   hfps_cube_morton #(
       .CODE_BITS(CubeBits),
-      .AXIS_BITS(PointBits)
+      .AXIS_BITS(AxisBits)
   ) u_center_morton (
-      .cube_i(q1_point),
-      .pos_i (point_pos_q),
+      .cube_i(q1_cube_q),
+      .pos_i (pos_q),
       .code_o(q1_code)
   );
 
@@ -557,7 +527,7 @@ module hfps_cube #(
           tag: q1_tag_q,
           marker: 1'b0,
           last: 1'b0,
-          code: q1_code_q,
+          code: q1_code,
           cube: q1_cube_q
       };
 
