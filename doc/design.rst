@@ -86,7 +86,7 @@ A query carries the tag, mode, center point, bound D and K. In FPS and ball mode
 
 Each visited page is requested once with its filled-slot mask (all sixteen for a page that is not the tail of its cube, the low ``fill`` slots for the tail). After the last request of a query has been taken, ``qdone`` pulses with the tag and the number of requests. The next query may be accepted while earlier queries' pages are still in flight.
 
-Tags in flight are distinct, and a tag is used again only after its ``qdone`` and, in grouping, after its row has left the selector. The split input stays stable for the whole job. The unit registers the split and decodes it in the following two cycles, so a query is accepted no earlier than the third cycle after the split is set, which the build at the start of every job ensures. Clear and discard reach the unit's queues one cycle after they arrive, and in that cycle the unit accepts no query and issues no page request or ``qdone``, so it looks cleared from outside while ``busy_o`` stays high for the extra cycle. The first page request of a query follows the query handshake by about 14 cycles, and pages of a neighbouring cube by about 30.
+Tags in flight are distinct, and a tag is used again only after its ``qdone`` and, in grouping, after its row has left the selector. The split input stays stable for the whole job. Clear and discard reach the unit's queues one cycle after they arrive, and in that cycle the unit accepts no query and issues no page request or ``qdone``, so it looks cleared from outside while ``busy_o`` stays high for the extra cycle. The first page request of a query follows the query handshake by about 14 cycles, and pages of a neighbouring cube by about 30.
 
 The next-page table addresses its own next read, so the chain walk takes one hop per cycle. When every page of a cube passes the box test and ``req_ready`` stays high, the pages of the cube are requested on consecutive cycles, and a cube of 76 pages takes 76 cycles from its first request to its last.
 
