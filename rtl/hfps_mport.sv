@@ -101,8 +101,6 @@ module hfps_mport
   localparam int unsigned RdCountBits = $clog2(RdLimit + 1);
   localparam int unsigned WrCountBits = $clog2(WrLimit + 1);
   localparam int unsigned WrPortBits = $clog2(WrPorts);
-  localparam int unsigned OrderDepth = 8;
-  localparam int unsigned OrderCountBits = $clog2(OrderDepth + 1);
 
   localparam logic [2:0] AxiSize = 3'(BeatOffsetBits);
   localparam logic [1:0] AxiBurstIncr = 2'b01;
@@ -126,17 +124,6 @@ module hfps_mport
     logic                   last;
     logic                   first_err;
   } rbeat_t;
-
-  typedef struct packed {
-    logic [AxiDataBits-1:0] data;
-    logic [AxiStrbBits-1:0] strb;
-    logic                   last;
-  } wbeat_t;
-
-  typedef struct packed {
-    logic [WrPortBits-1:0] port;
-    logic [LenBits-1:0]    len;
-  } order_t;
 
   typedef struct packed {
     axi_id_t    id;
@@ -189,15 +176,6 @@ module hfps_mport
       port[p] = (client == wr_client(p));
     end
     return port;
-  endfunction
-
-  function automatic logic [ByteCountBits-1:0] popcount(logic [AxiStrbBits-1:0] strb);
-    logic [ByteCountBits-1:0] count;
-    count = '0;
-    for (int unsigned b = 0; b < AxiStrbBits; b++) begin
-      count = count + ByteCountBits'(strb[b]);
-    end
-    return count;
   endfunction
 
   // reads
@@ -346,10 +324,7 @@ module hfps_mport
     rd_rsp_o.last = r_out.last;
   end
 
-  logic r_err;
-  logic b_err;
   logic err_inflight;
-  logic err_stage_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -400,8 +375,6 @@ module hfps_mport
       .empty_o    (rd_track_empty)
   );
 
-  // an error response keeps the pending flags up until it is captured, so that no fence passes it
-  assign err_inflight = r_err || b_err || err_stage_valid_q;
   assign rd_pending_o = (rd_count_q != '0) || err_inflight;
   assign rd_beat_o = rd_beat_q;
 
@@ -421,13 +394,8 @@ module hfps_mport
   burst_t                      aw_out;
   logic   [   WrCountBits-1:0] wr_count_q;
   logic   [   WrCountBits-1:0] wr_port_count_q  [WrPorts];
-
   logic                        order_in_ready;
-  logic                        order_valid;
-  order_t                      order_push_data;
-  order_t                      order_head;
-  logic                        order_pop;
-  logic   [OrderCountBits-1:0] order_count;
+  logic                        data_busy;
 
   // write arbitration
   hfps_mport_arb #(
@@ -500,100 +468,28 @@ module hfps_mport
   assign m_awcache_o = AxiCacheModifiable;
   assign m_awprot_o = AxiProtData;
 
-  // order of write data, one entry per accepted address
-  always_comb begin
-    order_push_data.port = wr_grant_index;
-    order_push_data.len  = aw_next.len;
-  end
-
-  hfps_fifo #(
-      .T    (order_t),
-      .DEPTH(OrderDepth)
-  ) u_order (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (wr_take),
-      .in_ready_o (order_in_ready),
-      .in_data_i  (order_push_data),
-      .out_valid_o(order_valid),
-      .out_ready_i(order_pop),
-      .out_data_o (order_head),
-      .count_o    (order_count)
+  // write data in the order of the accepted addresses
+  hfps_mport_data #(
+      .CFG     (CFG),
+      .wr_dat_t(wr_dat_t)
+  ) u_data (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .take_i        (wr_take),
+      .take_port_i   (wr_grant_index),
+      .take_len_i    (aw_next.len),
+      .take_ready_o  (order_in_ready),
+      .wr_dat_valid_i(wr_dat_valid_i),
+      .wr_dat_ready_o(wr_dat_ready_o),
+      .wr_dat_i      (wr_dat_i),
+      .m_wvalid_o    (m_wvalid_o),
+      .m_wready_i    (m_wready_i),
+      .m_wdata_o     (m_wdata_o),
+      .m_wstrb_o     (m_wstrb_o),
+      .m_wlast_o     (m_wlast_o),
+      .wr_bytes_o    (wr_bytes_o),
+      .busy_o        (data_busy)
   );
-
-  // write data
-  logic   [      LenBits-1:0] w_beat_q;
-  logic                       w_last;
-  logic                       w_sel_valid;
-  logic                       w_sel_last;
-  logic                       w_skid_ready;
-  logic                       w_fire;
-  wbeat_t                     w_in;
-  wbeat_t                     w_out;
-  logic   [ByteCountBits-1:0] wr_bytes_q;
-
-  assign w_last = (w_beat_q == order_head.len);
-
-  always_comb begin
-    w_sel_valid = 1'b0;
-    w_sel_last = 1'b0;
-    w_in = '0;
-    for (int unsigned p = 0; p < WrPorts; p++) begin
-      wr_dat_ready_o[p] = order_valid && (order_head.port == WrPortBits'(p)) && w_skid_ready;
-      if (order_head.port == WrPortBits'(p)) begin
-        w_sel_valid = wr_dat_valid_i[p];
-        w_sel_last  = wr_dat_i[p].last;
-        w_in.data   = wr_dat_i[p].data;
-        w_in.strb   = wr_dat_i[p].strb;
-      end
-    end
-    w_in.last = w_last;
-  end
-
-  assign w_fire = order_valid && w_sel_valid && w_skid_ready;
-  assign order_pop = w_fire && w_last;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      w_beat_q <= '0;
-    end else if (w_fire) begin
-      if (w_last) begin
-        w_beat_q <= '0;
-      end else begin
-        w_beat_q <= w_beat_q + 1'b1;
-      end
-    end
-  end
-
-  hfps_mport_skid #(
-      .T(wbeat_t)
-  ) u_w_skid (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (w_fire),
-      .in_ready_o (w_skid_ready),
-      .in_data_i  (w_in),
-      .out_valid_o(m_wvalid_o),
-      .out_ready_i(m_wready_i),
-      .out_data_o (w_out)
-  );
-
-  assign m_wdata_o = w_out.data;
-  assign m_wstrb_o = w_out.strb;
-  assign m_wlast_o = w_out.last;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wr_bytes_q <= '0;
-    end else if (m_wvalid_o && m_wready_i) begin
-      wr_bytes_q <= popcount(w_out.strb);
-    end else begin
-      wr_bytes_q <= '0;
-    end
-  end
-
-  assign wr_bytes_o = wr_bytes_q;
 
   // write response, always accepted and retired in the cycle it is routed
   logic                     b_valid_q;
@@ -681,107 +577,35 @@ module hfps_mport
   end
 
   // error capture
+  logic err_busy;
 
-  // the first error is chosen as it is taken from the bus, because a read beat held in the skid
-  // buffer can be overtaken by a later write error, and it is captured at retire with its address
-  logic               r_bus_err;
-  logic               b_bus_err;
-  logic               err_claimed_q;
-  logic               err_unclaimed;
-  logic               r_first;
-  logic               b_first;
-  logic               err_open;
-  logic         [1:0] r_flags_q;
-  logic         [1:0] r_stale_q;
-  logic               r_live;
-  logic               b_live;
-  logic               err_stage_write_q;
-  client_code_t       err_stage_client_q;
-  logic         [1:0] err_stage_resp_q;
-  bus_err_t           bus_err_q;
-
-  // descriptor fetch and debug read errors are reported by the register block, not as job faults
-  assign r_bus_err = m_rvalid_i && m_rready_o && m_rresp_i[1]
-                  && (m_rid_i[AxiIdBits-1-:ClientCodeBits] != ClientCodeBits'(ClientDesc));
-  assign b_bus_err = m_bvalid_i && m_bready_o && m_bresp_i[1];
-  assign err_unclaimed = err_clear_i || !err_claimed_q;
-
-  // a read and a write error in the same cycle count as the read first
-  assign r_bus_first = r_bus_err && err_unclaimed;
-  assign b_bus_first = b_bus_err && err_unclaimed && !r_bus_err;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      err_claimed_q <= 1'b0;
-    end else if (err_clear_i) begin
-      err_claimed_q <= r_bus_err || b_bus_err;
-    end else if (r_bus_err || b_bus_err) begin
-      err_claimed_q <= 1'b1;
-    end
-  end
-
-  assign r_err = r_ret_valid_q && r_ret_q.resp[1]
-              && (r_ret_q.id[AxiIdBits-1-:ClientCodeBits] != ClientCodeBits'(ClientDesc));
-  assign b_err = b_valid_q && b_q.resp[1];
-  assign r_first = r_ret_valid_q && r_ret_q.first_err;
-  assign b_first = b_valid_q && b_q.first_err;
-
-  // A first error taken from the bus before a clear can still wait in the read skid buffer
-  // after it, and it must not be captured there. Read beats retire in bus order, so the
-  // flagged beats inside at the clear are counted and the same number of flags is dropped.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      r_flags_q <= '0;
-      r_stale_q <= '0;
-    end else begin
-      r_flags_q <= r_flags_q + 2'(r_bus_first) - 2'(r_first);
-      if (err_clear_i) begin
-        r_stale_q <= r_flags_q - 2'(r_first);
-      end else if (r_first && r_stale_q != '0) begin
-        r_stale_q <= r_stale_q - 1'b1;
-      end
-    end
-  end
-
-  // a response retiring in the cycle of a clear was taken from the bus before it
-  assign r_live = r_first && (r_stale_q == '0) && !err_clear_i;
-  assign b_live = b_first && !err_clear_i;
-  assign err_open = !bus_err_q.valid && !err_stage_valid_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      err_stage_valid_q  <= 1'b0;
-      err_stage_write_q  <= 1'b0;
-      err_stage_client_q <= '0;
-      err_stage_resp_q   <= '0;
-    end else begin
-      err_stage_valid_q <= (r_live || b_live) && err_open;
-      if (r_live) begin
-        err_stage_write_q  <= 1'b0;
-        err_stage_client_q <= r_ret_q.id[AxiIdBits-1-:ClientCodeBits];
-        err_stage_resp_q   <= r_ret_q.resp;
-      end else if (b_live) begin
-        err_stage_write_q  <= 1'b1;
-        err_stage_client_q <= b_q.id[AxiIdBits-1-:ClientCodeBits];
-        err_stage_resp_q   <= b_q.resp;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      bus_err_q <= '0;
-    end else if (err_clear_i) begin
-      bus_err_q <= '0;
-    end else if (err_stage_valid_q) begin
-      bus_err_q.valid  <= 1'b1;
-      bus_err_q.client <= client_e'(err_stage_client_q);
-      bus_err_q.resp   <= err_stage_resp_q;
-      bus_err_q.addr   <= err_stage_write_q ? wr_err_addr : rd_err_addr;
-    end
-  end
-
-  assign bus_err_o = bus_err_q;
+  hfps_mport_error #(
+      .CFG(CFG)
+  ) u_error (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .clear_i       (err_clear_i),
+      .r_bus_valid_i (m_rvalid_i && m_rready_o),
+      .r_bus_fail_i  (m_rresp_i[1]),
+      .r_bus_client_i(m_rid_i[AxiIdBits-1-:ClientCodeBits]),
+      .b_bus_valid_i (m_bvalid_i && m_bready_o),
+      .b_bus_fail_i  (m_bresp_i[1]),
+      .r_ret_valid_i (r_ret_valid_q),
+      .r_ret_client_i(r_ret_q.id[AxiIdBits-1-:ClientCodeBits]),
+      .r_ret_resp_i  (r_ret_q.resp),
+      .r_ret_first_i (r_ret_q.first_err),
+      .b_valid_i     (b_valid_q),
+      .b_client_i    (b_q.id[AxiIdBits-1-:ClientCodeBits]),
+      .b_resp_i      (b_q.resp),
+      .b_first_i     (b_q.first_err),
+      .rd_err_addr_i (rd_err_addr),
+      .wr_err_addr_i (wr_err_addr),
+      .r_bus_first_o (r_bus_first),
+      .b_bus_first_o (b_bus_first),
+      .inflight_o    (err_inflight),
+      .busy_o        (err_busy),
+      .bus_err_o     (bus_err_o)
+  );
 
   // idle for the fatal drain, a burst counts from the cycle it is taken
   assign idle_o = (rd_count_q == '0) && (wr_count_q == '0) && !rd_take && !wr_take && !err_inflight;
@@ -798,10 +622,9 @@ module hfps_mport
                || r_out_valid
                || r_ret_valid_q
                || b_valid_q
-               || err_stage_valid_q
+               || err_busy
                || rd_beat_q
-               || (wr_bytes_q != '0)
-               || (order_count != '0)
+               || data_busy
                || !rd_track_empty
                || !wr_track_empty;
 
@@ -872,17 +695,6 @@ module hfps_mport
   assert property (@(posedge clk_i) disable iff (!$sampled(rst_ni)) $onehot0(rd_rsp_valid_o));
   a_wr_rsp_onehot :
   assert property (@(posedge clk_i) disable iff (!$sampled(rst_ni)) $onehot0(wr_rsp_valid_o));
-
-  // write data follow the accepted addresses
-  a_w_client_last :
-  assert property (@(posedge clk_i) disable iff (!$sampled(rst_ni))
-    w_fire |-> (w_sel_last == w_last));
-  a_w_order_port :
-  assert property (@(posedge clk_i) disable iff (!$sampled(rst_ni))
-    order_valid |-> (int'(order_head.port) < WrPorts));
-
-  a_stale_flags :
-  assert property (@(posedge clk_i) disable iff (!$sampled(rst_ni)) r_stale_q <= r_flags_q);
 
   a_client_inputs_known :
   assert property (@(posedge clk_i) disable iff (!$sampled(rst_ni)) !$isunknown(

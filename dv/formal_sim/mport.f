@@ -18,6 +18,8 @@ rtl/common/hfps_fifo.sv
 rtl/hfps_mport_arb.sv
 rtl/hfps_mport_skid.sv
 rtl/hfps_mport_track.sv
+rtl/hfps_mport_data.sv
+rtl/hfps_mport_error.sv
 rtl/hfps_mport.sv
 formal/hfps_fv_pkg.sv
 formal/hfps_mport_fv.sv

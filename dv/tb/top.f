@@ -29,6 +29,8 @@ rtl/hfps_mport.sv
 rtl/hfps_mport_arb.sv
 rtl/hfps_mport_skid.sv
 rtl/hfps_mport_track.sv
+rtl/hfps_mport_data.sv
+rtl/hfps_mport_error.sv
 rtl/hfps_out.sv
 rtl/hfps_pcache.sv
 rtl/hfps_pcache_add.sv

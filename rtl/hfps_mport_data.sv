@@ -1,0 +1,179 @@
+module hfps_mport_data
+  import hfps_pkg::*;
+#(
+    /* verilator lint_off VARHIDDEN */
+    parameter  cfg_t        CFG           = hfps_pkg::CFG,
+    /* verilator lint_on VARHIDDEN */
+    parameter  type         wr_dat_t      = hfps_pkg::wr_dat_t,
+    localparam int unsigned WrPortBits    = $clog2(WrPorts),
+    localparam int unsigned ByteCountBits = $clog2(CFG.data_bits / 8 + 1)
+) (
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
+
+    // accepted write addresses
+    input  logic                       take_i,
+    input  logic [     WrPortBits-1:0] take_port_i,
+    input  logic [        LenBits-1:0] take_len_i,
+    output logic                       take_ready_o,
+
+    // write clients
+    input  logic    [WrPorts-1:0]      wr_dat_valid_i,
+    output logic    [WrPorts-1:0]      wr_dat_ready_o,
+    input  wr_dat_t [WrPorts-1:0]      wr_dat_i,
+
+    // write data
+    output logic                       m_wvalid_o,
+    input  logic                       m_wready_i,
+    output logic [  CFG.data_bits-1:0] m_wdata_o,
+    output logic [CFG.data_bits/8-1:0] m_wstrb_o,
+    output logic                       m_wlast_o,
+
+    // status
+    output logic [  ByteCountBits-1:0] wr_bytes_o,
+    output logic                       busy_o
+);
+
+  localparam int unsigned AxiDataBits = CFG.data_bits;
+  localparam int unsigned AxiStrbBits = CFG.data_bits / 8;
+  localparam int unsigned OrderDepth = 8;
+  localparam int unsigned OrderCountBits = $clog2(OrderDepth + 1);
+
+  typedef struct packed {
+    logic [AxiDataBits-1:0] data;
+    logic [AxiStrbBits-1:0] strb;
+    logic                   last;
+  } wbeat_t;
+
+  typedef struct packed {
+    logic [WrPortBits-1:0] port;
+    logic [LenBits-1:0]    len;
+  } order_t;
+
+  function automatic logic [ByteCountBits-1:0] popcount(logic [AxiStrbBits-1:0] strb);
+    logic [ByteCountBits-1:0] count;
+    count = '0;
+    for (int unsigned b = 0; b < AxiStrbBits; b++) begin
+      count = count + ByteCountBits'(strb[b]);
+    end
+    return count;
+  endfunction
+
+  // order of write data, one entry per accepted address
+  logic                        order_valid;
+  order_t                      order_push_data;
+  order_t                      order_head;
+  logic                        order_pop;
+  logic   [OrderCountBits-1:0] order_count;
+
+  always_comb begin
+    order_push_data.port = take_port_i;
+    order_push_data.len  = take_len_i;
+  end
+
+  hfps_fifo #(
+      .T    (order_t),
+      .DEPTH(OrderDepth)
+  ) u_order (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (take_i),
+      .in_ready_o (take_ready_o),
+      .in_data_i  (order_push_data),
+      .out_valid_o(order_valid),
+      .out_ready_i(order_pop),
+      .out_data_o (order_head),
+      .count_o    (order_count)
+  );
+
+  // write data
+  logic   [      LenBits-1:0] w_beat_q;
+  logic                       w_last;
+  logic                       w_sel_valid;
+  logic                       w_sel_last;
+  logic                       w_skid_ready;
+  logic                       w_fire;
+  wbeat_t                     w_in;
+  wbeat_t                     w_out;
+  logic   [ByteCountBits-1:0] wr_bytes_q;
+
+  assign w_last = (w_beat_q == order_head.len);
+
+  always_comb begin
+    w_sel_valid = 1'b0;
+    w_sel_last = 1'b0;
+    w_in = '0;
+    for (int unsigned p = 0; p < WrPorts; p++) begin
+      wr_dat_ready_o[p] = order_valid && (order_head.port == WrPortBits'(p)) && w_skid_ready;
+      if (order_head.port == WrPortBits'(p)) begin
+        w_sel_valid = wr_dat_valid_i[p];
+        w_sel_last  = wr_dat_i[p].last;
+        w_in.data   = wr_dat_i[p].data;
+        w_in.strb   = wr_dat_i[p].strb;
+      end
+    end
+    w_in.last = w_last;
+  end
+
+  assign w_fire = order_valid && w_sel_valid && w_skid_ready;
+  assign order_pop = w_fire && w_last;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      w_beat_q <= '0;
+    end else if (w_fire) begin
+      if (w_last) begin
+        w_beat_q <= '0;
+      end else begin
+        w_beat_q <= w_beat_q + 1'b1;
+      end
+    end
+  end
+
+  hfps_mport_skid #(
+      .T(wbeat_t)
+  ) u_w_skid (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (w_fire),
+      .in_ready_o (w_skid_ready),
+      .in_data_i  (w_in),
+      .out_valid_o(m_wvalid_o),
+      .out_ready_i(m_wready_i),
+      .out_data_o (w_out)
+  );
+
+  assign m_wdata_o = w_out.data;
+  assign m_wstrb_o = w_out.strb;
+  assign m_wlast_o = w_out.last;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_bytes_q <= '0;
+    end else if (m_wvalid_o && m_wready_i) begin
+      wr_bytes_q <= popcount(w_out.strb);
+    end else begin
+      wr_bytes_q <= '0;
+    end
+  end
+
+  assign wr_bytes_o = wr_bytes_q;
+  assign busy_o = (wr_bytes_q != '0) || (order_count != '0);
+
+`ifndef SYNTHESIS
+  // the checks read the reset as sampled at the clock, as in the parent
+  /* verilator lint_off SYNCASYNCNET */
+
+  // write data follow the accepted addresses
+  a_w_client_last :
+  assert property (@(posedge clk_i) disable iff (!$sampled(rst_ni))
+    w_fire |-> (w_sel_last == w_last));
+  a_w_order_port :
+  assert property (@(posedge clk_i) disable iff (!$sampled(rst_ni))
+    order_valid |-> (int'(order_head.port) < WrPorts));
+
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule
