@@ -53,6 +53,24 @@ The counting outputs ``rd_beat_o`` and ``wr_bytes_o`` follow the handshake they 
 
 A burst counts as outstanding for ``idle_o`` from the cycle its request is taken. ``rd_pending_o`` and ``wr_pending_o`` rise one cycle later. A response whose ID names no client is dropped so that the bus keeps moving, and an assertion reports it.
 
+``hfps_mport`` holds the request stages, the outstanding counts and the response routing of both directions, and connects these modules:
+
+.. list-table:: Memory port modules
+   :header-rows: 1
+
+   * - module
+     - contents
+   * - ``hfps_mport_arb``
+     - round-robin choice among the ports of one direction
+   * - ``hfps_mport_skid``
+     - two-entry skid buffer on the AR, AW, W and R channels
+   * - ``hfps_mport_track``
+     - outstanding bursts with their IDs and addresses, chained per ID, which give the address of an error
+   * - ``hfps_mport_data``
+     - write data order, selection of the client's beats, ``WLAST`` and the byte count
+   * - ``hfps_mport_error``
+     - choice of the first error, stale flags after a clear and ``bus_err_o``
+
 Ingest (hfps_ingest)
 --------------------
 
