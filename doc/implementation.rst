@@ -244,7 +244,7 @@ The split of the sequencer into ``hfps_seq`` and its submodules was checked in b
 
 The split of ``hfps_pcache`` into its lookup, line table, flush, delivery and waiter table modules was checked in both directions at the default configuration, against a copy of ``rtl/`` taken before the split. The split RTL was synthesized by the script behind ``make synth`` (``$(SYNTH_SCRIPT) build/synth_split default hfps_pcache``) and its netlist checked by the script behind ``make eqcheck`` (``$(EQ_SCRIPT) build/eq_split default hfps_pcache build/synth_split/hfps_pcache/hfps_pcache.v build/synth_split/hfps_pcache/stages FILE_LIST``, where ``FILE_LIST`` names the copy). The same was done the other way round, with the netlist of the copy against the split RTL and without the stages. Both checks exited 0, after 39 and 17 minutes on a loaded machine. The two netlists have the same 47,292 cells and 11,042 registers.
 
-The write data path and the error capture of ``hfps_mport`` were moved into ``hfps_mport_data`` and ``hfps_mport_error``, and the split was checked in both directions at the default configuration, against a copy of ``rtl/`` taken before the split. The split RTL was synthesized by the script behind ``make synth`` (``$(SYNTH_SCRIPT) build/synth_split default hfps_mport``) and its netlist checked by the script behind ``make eqcheck`` (``$(EQ_SCRIPT) build/eq_split default hfps_mport build/synth_split/hfps_mport/hfps_mport.v build/synth_split/hfps_mport/stages FILE_LIST``, where ``FILE_LIST`` names the copy). The same was done the other way round, with the netlist of the copy against the split RTL and without the stages. Both checks exited 0, after 8 and 3 minutes on a loaded machine. The two netlists have the same 27,942 cells and 7,246 registers.
+The write data path and the error capture of ``hfps_mport`` were moved into ``hfps_mport_data`` and ``hfps_mport_error``, and the split was checked in both directions at the default configuration, against a copy of ``rtl/`` taken before the split. The split RTL was synthesized by the script behind ``make synth`` (``$(SYNTH_SCRIPT) build/synth_split default hfps_mport``) and its netlist checked by the script behind ``make eqcheck`` (``$(EQ_SCRIPT) build/eq_split default hfps_mport build/synth_split/hfps_mport/hfps_mport.v build/synth_split/hfps_mport/stages FILE_LIST``, where ``FILE_LIST`` names the copy). The same was done the other way round, with the netlist of the copy against the split RTL and without the stages. Both checks exited 0, after 8 and 3 minutes on a loaded machine. The two netlists have the same 27,942 cells and 7,246 registers. A copy of the split RTL with one planted fault (a write error flagged as first in the same cycle as a read error) was reported different (exit 1) against the earlier RTL.
 
 Not run
 -------
