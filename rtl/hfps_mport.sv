@@ -380,22 +380,22 @@ module hfps_mport
 
   // writes
 
-  logic                        wr_room;
-  logic   [       WrPorts-1:0] wr_grant;
-  logic                        wr_take;
-  burst_t                      aw_next;
-  logic   [    WrPortBits-1:0] wr_grant_index;
-  logic                        aw_stage_valid_q;
-  burst_t                      aw_stage_q;
-  logic                        aw_skid_ready;
-  logic                        aw_push;
-  logic                        aw_move;
-  logic                        wr_track_ready;
-  burst_t                      aw_out;
-  logic   [   WrCountBits-1:0] wr_count_q;
-  logic   [   WrCountBits-1:0] wr_port_count_q  [WrPorts];
-  logic                        order_in_ready;
-  logic                        data_busy;
+  logic                     wr_room;
+  logic   [    WrPorts-1:0] wr_grant;
+  logic                     wr_take;
+  burst_t                   aw_next;
+  logic   [ WrPortBits-1:0] wr_grant_index;
+  logic                     aw_stage_valid_q;
+  burst_t                   aw_stage_q;
+  logic                     aw_skid_ready;
+  logic                     aw_push;
+  logic                     aw_move;
+  logic                     wr_track_ready;
+  burst_t                   aw_out;
+  logic   [WrCountBits-1:0] wr_count_q;
+  logic   [WrCountBits-1:0] wr_port_count_q  [WrPorts];
+  logic                     order_in_ready;
+  logic                     data_busy;
 
   // write arbitration
   hfps_mport_arb #(

@@ -8,19 +8,19 @@ module hfps_mport_data
     localparam int unsigned WrPortBits    = $clog2(WrPorts),
     localparam int unsigned ByteCountBits = $clog2(CFG.data_bits / 8 + 1)
 ) (
-    input  logic                       clk_i,
-    input  logic                       rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
     // accepted write addresses
-    input  logic                       take_i,
-    input  logic [     WrPortBits-1:0] take_port_i,
-    input  logic [        LenBits-1:0] take_len_i,
-    output logic                       take_ready_o,
+    input  logic                  take_i,
+    input  logic [WrPortBits-1:0] take_port_i,
+    input  logic [   LenBits-1:0] take_len_i,
+    output logic                  take_ready_o,
 
     // write clients
-    input  logic    [WrPorts-1:0]      wr_dat_valid_i,
-    output logic    [WrPorts-1:0]      wr_dat_ready_o,
-    input  wr_dat_t [WrPorts-1:0]      wr_dat_i,
+    input  logic    [WrPorts-1:0] wr_dat_valid_i,
+    output logic    [WrPorts-1:0] wr_dat_ready_o,
+    input  wr_dat_t [WrPorts-1:0] wr_dat_i,
 
     // write data
     output logic                       m_wvalid_o,
@@ -30,8 +30,8 @@ module hfps_mport_data
     output logic                       m_wlast_o,
 
     // status
-    output logic [  ByteCountBits-1:0] wr_bytes_o,
-    output logic                       busy_o
+    output logic [ByteCountBits-1:0] wr_bytes_o,
+    output logic                     busy_o
 );
 
   localparam int unsigned AxiDataBits = CFG.data_bits;

@@ -6,29 +6,29 @@ module hfps_mport_error
     /* verilator lint_on VARHIDDEN */
     localparam int unsigned ClientCodeBits = CFG.id_bits - CFG.lid_bits
 ) (
-    input  logic                      clk_i,
-    input  logic                      rst_ni,
-    input  logic                      clear_i,
-    input  logic                      r_bus_valid_i,
-    input  logic                      r_bus_fail_i,
-    input  logic [ClientCodeBits-1:0] r_bus_client_i,
-    input  logic                      b_bus_valid_i,
-    input  logic                      b_bus_fail_i,
-    input  logic                      r_ret_valid_i,
-    input  logic [ClientCodeBits-1:0] r_ret_client_i,
-    input  logic [               1:0] r_ret_resp_i,
-    input  logic                      r_ret_first_i,
-    input  logic                      b_valid_i,
-    input  logic [ClientCodeBits-1:0] b_client_i,
-    input  logic [               1:0] b_resp_i,
-    input  logic                      b_first_i,
-    input  logic [ CFG.addr_bits-1:0] rd_err_addr_i,
-    input  logic [ CFG.addr_bits-1:0] wr_err_addr_i,
-    output logic                      r_bus_first_o,
-    output logic                      b_bus_first_o,
-    output logic                      inflight_o,
-    output logic                      busy_o,
-    output bus_err_t                  bus_err_o
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    input  logic                          clear_i,
+    input  logic                          r_bus_valid_i,
+    input  logic                          r_bus_fail_i,
+    input  logic     [ClientCodeBits-1:0] r_bus_client_i,
+    input  logic                          b_bus_valid_i,
+    input  logic                          b_bus_fail_i,
+    input  logic                          r_ret_valid_i,
+    input  logic     [ClientCodeBits-1:0] r_ret_client_i,
+    input  logic     [               1:0] r_ret_resp_i,
+    input  logic                          r_ret_first_i,
+    input  logic                          b_valid_i,
+    input  logic     [ClientCodeBits-1:0] b_client_i,
+    input  logic     [               1:0] b_resp_i,
+    input  logic                          b_first_i,
+    input  logic     [ CFG.addr_bits-1:0] rd_err_addr_i,
+    input  logic     [ CFG.addr_bits-1:0] wr_err_addr_i,
+    output logic                          r_bus_first_o,
+    output logic                          b_bus_first_o,
+    output logic                          inflight_o,
+    output logic                          busy_o,
+    output bus_err_t                      bus_err_o
 );
 
   typedef logic [ClientCodeBits-1:0] client_code_t;
@@ -101,8 +101,8 @@ module hfps_mport_error
   end
 
   // a response retiring in the cycle of a clear was taken from the bus before it
-  assign r_live = r_first && (r_stale_q == '0) && !clear_i;
-  assign b_live = b_first && !clear_i;
+  assign r_live   = r_first && (r_stale_q == '0) && !clear_i;
+  assign b_live   = b_first && !clear_i;
   assign err_open = !bus_err_q.valid && !err_stage_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
