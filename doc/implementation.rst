@@ -83,71 +83,77 @@ Measured by ``make synth``. Area is in square micrometers and includes the SRAM 
 .. csv-table:: Synthesis, default configuration
    :header: block, cells, registers, area, estimated slack, worst path slack, late endpoints, seconds
 
-   ``hfps_top``, "619,501", "155,736", "526,628", 58, -98, 107, 410
-   ``hfps_regs``, "5,724", "1,413", 900, 18, 37, 0, 6
-   ``hfps_pwr``, "2,624", 547, 365, 95, 62, 0, 4
-   ``hfps_mport``, "27,948", "7,242", "4,111", 12, 86, 0, 23
-   ``hfps_ingest``, "6,694", "1,767", "2,133", 51, 136, 0, 5
-   ``hfps_build``, "34,929", "7,717", "339,908", 31, 50, 0, 48
-   ``hfps_cube``, "43,689", "9,876", "6,434", 6, 60, 0, 53
-   ``hfps_pcache``, "47,568", "11,082", "12,314", 11, 4, 0, 41
-   ``hfps_dist``, "87,582", "24,304", "13,788", 8, 73, 0, 49
-   ``hfps_max``, "234,533", "62,195", "125,979", 14, 103, 0, 145
-   ``hfps_topk``, "111,613", "26,037", "17,163", 49, 231, 0, 13
-   ``hfps_seq``, "6,254", "1,742", "1,050", 100, 12, 0, 0
-   ``hfps_out``, "9,527", "2,550", "2,352", 3, 89, 0, 2
+   ``hfps_top``, "647,142", "156,444", "529,406", 45, -24, 1, 268
+   ``hfps_regs``, "5,844", "1,413", 905, 98, 95, 0, 1
+   ``hfps_pwr``, "2,624", 547, 365, 95, 62, 0, 1
+   ``hfps_mport``, "27,942", "7,246", "4,113", 45, 119, 0, 3
+   ``hfps_ingest``, "6,694", "1,767", "2,133", 51, 136, 0, 2
+   ``hfps_build``, "34,929", "7,717", "339,908", 31, 50, 0, 9
+   ``hfps_cube``, "45,286", "10,448", "6,739", 7, 90, 0, 10
+   ``hfps_pcache``, "47,696", "11,105", "12,322", 6, -65, 185, 9
+   ``hfps_dist``, "87,582", "24,304", "13,788", 8, 73, 0, 11
+   ``hfps_max``, "234,533", "62,195", "125,979", 14, 103, 0, 31
+   ``hfps_topk``, "139,816", "26,297", "20,022", 147, 362, 0, 13
+   ``hfps_seq``, "6,263", "1,742", "1,051", 92, 74, 0, 1
+   ``hfps_out``, "9,481", "2,550", "2,350", 16, -25, 40, 2
 
 .. csv-table:: Synthesis, default configuration, units inside the top
    :header: unit, cells, area
 
-   ``hfps_build``, "35,513", "339,983"
-   ``hfps_cube``, "47,344", "6,792"
-   ``hfps_dist``, "86,191", "13,788"
-   ``hfps_ingest``, "6,689", "2,132"
-   ``hfps_max``, "234,270", "125,979"
-   ``hfps_mport``, "26,821", "3,975"
-   ``hfps_out``, "9,321", "2,310"
-   ``hfps_pcache``, "47,142", "12,285"
-   ``hfps_pwr``, "2,726", 387
-   ``hfps_regs``, "5,697", 890
-   ``hfps_seq``, "5,902", 984
-   ``hfps_topk``, "111,793", "17,113"
+   ``hfps_build``, "35,397", "339,981"
+   ``hfps_cube``, "48,071", "6,874"
+   ``hfps_dist``, "86,297", "13,792"
+   ``hfps_ingest``, "6,696", "2,133"
+   ``hfps_max``, "233,942", "125,905"
+   ``hfps_mport``, "27,000", "3,978"
+   ``hfps_out``, "9,409", "2,312"
+   ``hfps_pcache``, "47,156", "12,320"
+   ``hfps_pwr``, "2,699", 386
+   ``hfps_regs``, "5,811", 902
+   ``hfps_seq``, "5,910", 987
+   ``hfps_topk``, "138,663", "19,824"
 
-Every unit synthesized alone meets the clock, in the estimate and path by path, with no late endpoint at its ports either. The whole design meets the clock in the estimate (+58 ps), so synthesis keeps the given clock and the path-by-path list is meaningful. It leaves 107 late endpoints, each path inside one unit:
+The whole design meets the clock in the estimate (+45 ps), so synthesis keeps the given clock and the path-by-path list is meaningful. It leaves one late endpoint, and two units synthesized alone leave late endpoints at their own budget:
 
-.. csv-table:: Late paths of the whole design, default configuration
-   :header: unit, from, to, slack, endpoints
+.. csv-table:: Late paths, default configuration
+   :header: block, from, to, slack, endpoints
 
-   ``hfps_cube``, ``block_bits_q``, "``u_block.bt_bound_q``, ``u_block.bt_center_q``", -98, 73
-   ``hfps_topk``, ``u_chain.pass_key_q``, "``u_chain.held_key_q``, ``u_chain.pass_key_q``", -27, 33
-   ``hfps_pcache``, ``u_mshr.beat_q``, ``waiter_ready_q``, -19, 1
+   ``hfps_top``, ``u_cube.block_bits_q``, ``u_cube.u_block.st_bypass_q``, -24, 1
+   ``hfps_pcache`` alone, input ``clear_i``, ``u_deliver.u_hit_fifo.mem_q`` (write enables), -65, 152
+   ``hfps_pcache`` alone, ``u_deliver.u_waiters.waiter_valid_q``, "``u_deliver.u_waiters.waiter_ready_q``, distance bank read address", -19, 25
+   ``hfps_pcache`` alone, input ``discard_i``, ``u_lines.line_pin_q``, -59, 8
+   ``hfps_out`` alone, ``u_burst_fifo.count_q``, ``burst_addr_q``, -25, 40
 
-Each of these paths meets in the unit synthesized alone. The whole design's path-by-path figures take wire loads from the area of the whole die, which is pessimistic for paths that stay inside one unit, and most for nets of high fanout. They are still listed as misses (``clock-full`` in ``doc/known_issues.txt``).
+The paths from ``clear_i`` and ``discard_i`` start at input ports, which a unit alone times with 500 ps of input delay, while in the whole design they come from registers of the sequencer, and none of them is late there. The whole design's path-by-path figures take wire loads from the area of the whole die, which is pessimistic for paths that stay inside one unit. The misses are still listed (``clock-full`` in ``doc/known_issues.txt``).
 
 The first round registered the sequencer's commands and phase towards the other units, split the cache lookup into a registered tag match and an action stage, decoded the builder's split once per job, pipelined the address adds of the builder, the ingest unit and the cache, split the distance sums and the max tree's compares into chunks, and moved the cube unit's ring decode, reach and distance sums a stage earlier. It took the whole design from -323 ps in the estimate (clock given up, 29,526 late endpoints) to +18 ps with 420 late endpoints. The second round registered the cache victim one-hot, searched the memory port's free write entry from registers, cut the lane multiplies into 5-bit products within their two stages, and moved the cube unit's ring window and stop test off the ring register. That left 29 late endpoints: the performance counter adds of ``hfps_pwr`` (-42 ps) and the cache's fill address select from the write-back buffer's valid bits (-37 ps).
 
-The third round registered each counter's step and split its add into a narrow add whose carry selects a prepared increment of the upper bits. The cache's miss select fields now load whenever the select stage can take an entry, a new write-back's wait mask is found a cycle after allocation from the table's own registers, the write-back copy takes the discard a cycle late, and the victim search keeps its round-robin start as a mask. Neither of the two earlier paths has been late in the five runs of the whole design made during this round, but each run showed other late paths, up to -165 ps: from the output unit's ring address into the top-k chain shift, then inside the output unit, then in ``hfps_cube`` and the cache lookup. The selectors' row output was given a second entry, so that the output unit's ready no longer reaches the chain, and the output unit keeps its ring slot end in a register. The list above is that of the last run. Note that unrelated edits move individual paths of this synthesis by up to about 100 ps, so a unit that meets by a few picoseconds (``hfps_pcache`` by 4 ps) can miss in another run.
+The third round registered each counter's step and split its add into a narrow add whose carry selects a prepared increment of the upper bits. The cache's miss select fields now load whenever the select stage can take an entry, a new write-back's wait mask is found a cycle after allocation from the table's own registers, the write-back copy takes the discard a cycle late, and the victim search keeps its round-robin start as a mask. Neither of the two earlier paths has been late since. The selectors' row output was given a second entry, so that the output unit's ready no longer reaches the chain, and the output unit keeps its ring slot end in a register. Runs of the whole design then showed other late paths, worst -98 ps with 107 endpoints, in the cube unit's block test, the top-k chain's key compare and the cache's fill beat into the waiter table.
+
+The fourth round started the cube unit's long paths from registers (the center cube registered at the query, the block test's range held in blocks, the bit scan decoded byte by byte), compared each top-k cell's next key a cycle ahead with a one-hot emit tag, which costs about 28,000 cells, and announced the end of a fill one cycle after its last beat. The tables above are from the run of ``make synth`` on the RTL after this round. Note that unrelated edits move individual paths of this synthesis by up to about 150 ps, as runs of nearly identical RTL showed, so a path that meets by a few tens of picoseconds can miss in another run.
 
 Results, 16K-point configuration
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Each unit was synthesized with the 16K-point tables as the first step of its ``make pnr`` run. ``hfps_pcache``, ``hfps_topk`` and ``hfps_out`` were changed in the third round but not laid out again, so their rows come from the synthesis script of ``make synth-16k`` run on these three units alone. The whole design was not synthesized again at this size after the changes above.
+Each unit was synthesized with the 16K-point tables as the first step of its ``make pnr`` run, on the same RTL as its row of the layout table below. The whole design was not synthesized at this size after the changes above.
 
 .. csv-table:: Synthesis, 16K-point configuration
    :header: block, cells, registers, area, estimated slack, worst path slack, late endpoints
 
-   ``hfps_regs``, "5,727", "1,413", 900, 53, 72, 0
+   ``hfps_regs``, "5,750", "1,413", 900, 2, 15, 0
    ``hfps_pwr``, "2,624", 547, 365, 95, 62, 0
-   ``hfps_mport``, "27,948", "7,242", "4,111", 12, 86, 0
+   ``hfps_mport``, "27,942", "7,246", "4,113", 45, 119, 0
    ``hfps_ingest``, "6,694", "1,767", "2,133", 51, 136, 0
    ``hfps_build``, "29,528", "7,380", "46,228", 55, 118, 0
-   ``hfps_cube``, "42,670", "9,516", "6,213", 29, 68, 0
-   ``hfps_pcache``, "45,611", "10,659", "12,027", 6, 28, 0
+   ``hfps_cube``, "44,890", "10,115", "6,559", 0, 73, 0
+   ``hfps_pcache``, "45,597", "10,682", "12,034", 10, 10, 0
    ``hfps_dist``, "87,313", "24,268", "13,773", 1, 94, 0
    ``hfps_max``, "50,850", "12,673", "18,560", 3, 43, 0
-   ``hfps_topk``, "111,613", "26,037", "17,163", 49, 231, 0
-   ``hfps_seq``, "6,074", "1,706", "1,025", 146, 103, 0
-   ``hfps_out``, "9,527", "2,550", "2,352", 3, 89, 0
+   ``hfps_topk``, "139,816", "26,297", "20,022", 147, 362, 0
+   ``hfps_seq``, "6,086", "1,706", "1,025", 38, 87, 0
+   ``hfps_out``, "9,481", "2,550", "2,350", 16, -25, 40
+
+The late endpoints of ``hfps_out`` are those of the path from ``u_burst_fifo.count_q`` to ``burst_addr_q`` seen at full size. Its layout meets setup at the slow corner by 304 ps, because the extracted layout is timed with real wire loads.
 
 Elaboration check
 ~~~~~~~~~~~~~~~~~
