@@ -583,7 +583,7 @@ Distance evaluations cannot be seen at the ports, so that figure is the block's 
 Results
 -------
 
-The performance targets below were measured by ``make perf`` (``perf_street_120k``) and ``make test`` (``perf_16k``) on the final RTL, after the timing changes. The long-list and continuous-integration figures further down are from the runs of the revisions that added them, and every test of the continuous-integration list passed again on the final RTL.
+The performance targets below were measured by ``make perf`` (``perf_street_120k``) and ``make test`` (``perf_16k``) on the current RTL, after the fourth round of timing changes. The long-list and continuous-integration figures further down are from the runs of the revisions that added them, and every test of the continuous-integration list passed again on the final RTL.
 
 .. list-table:: Performance targets
    :header-rows: 1
@@ -593,12 +593,12 @@ The performance targets below were measured by ``make perf`` (``perf_street_120k
      - measured
      - limit
    * - 120,000 to 30,000 samples
-     - cycles, doorbell to completion record (build 148,285, sampling 7,777,207)
-     - 7,925,627
+     - cycles, doorbell to completion record (build 148,285, sampling 7,807,124)
+     - 7,955,544
      - 9,000,000
    * - 120,000 to 30,000 samples
      - bytes read in the sampling loop
-     - 78,641,664 (0.18 % of 12NM)
+     - 78,638,592 (0.18 % of 12NM)
      - 1,296,000,000
    * - 120,000 to 30,000 samples
      - distance evaluations
@@ -892,9 +892,9 @@ The grouping tests and runs below were run on the RTL of the revision that added
      - passed
      - 718,011
 
-In every grouping run the sample list and the group table equal the model's. Cycles are counted from the end of the sampling phase to the completion record, and the phase counters and read counters were within the bounds seen at the ports in every run. The table gives the runs of ``make perf`` on the final design, in which kNN looks no ring ahead and cuts its rings to the box of the K-th distance. The sampling phase took 7,777,207 cycles on 120,000 points and 1,080,886 on 16,384.
+In every grouping run the sample list and the group table equal the model's. Cycles are counted from the end of the sampling phase to the completion record, and the phase counters and read counters were within the bounds seen at the ports in every run. The table gives the runs of ``make perf`` on the current RTL, in which kNN looks no ring ahead and cuts its rings to the box of the K-th distance. The sampling phase took 7,807,124 cycles on 120,000 points and 1,084,873 on 16,384. Before the third and fourth rounds of timing changes the four runs took 3,400,495, 8,770,791, 406,884 and 1,159,775 grouping cycles.
 
-.. list-table:: Grouping runs, K = 32, 7/7/3, final design
+.. list-table:: Grouping runs, K = 32, 7/7/3, current RTL
    :header-rows: 1
 
    * - run
@@ -903,24 +903,24 @@ In every grouping run the sample list and the group table equal the model's. Cyc
      - bytes read in grouping (counter and port)
      - goal
    * - ``perf_group_ball_120k``, 120,000 to 30,000, ball query (r² = 9,307, median 32 points)
-     - 3,400,495
-     - 113.3
-     - 50,568,576
+     - 3,405,840
+     - 113.5
+     - 50,569,472
      - 9,000,000
    * - ``perf_group_knn_120k``, 120,000 to 30,000, kNN
-     - 8,770,791
-     - 292.4
-     - 60,104,192
+     - 8,784,833
+     - 292.8
+     - 60,108,928
      - 9,000,000
    * - ``perf_group_ball_16k``, 16,384 to 4,096, ball query (r² = 93,645, median 32 points)
-     - 406,884
-     - 99.3
-     - 5,202,560
+     - 407,623
+     - 99.5
+     - 5,202,304
      -
    * - ``perf_group_knn_16k``, 16,384 to 4,096, kNN
-     - 1,159,775
-     - 283.1
-     - 8,178,944
+     - 1,162,734
+     - 283.9
+     - 8,175,744
      -
 
 Before the grouping changes the same runs took 3,405,967, 8,663,804, 401,864 and 1,115,248 grouping cycles. With one ring of kNN lookahead, which was tried and left off, kNN grouping of the 120,000-point scene took 15,720,441 cycles and read 121,050,240 bytes, over the goal, while the other three runs changed by less than 3 %. The sampling phase is about 120,000 cycles longer than before the timing changes (7,655,576 cycles), because the registered controls add cycles to every iteration.
