@@ -20,12 +20,17 @@ if ! command -v sby > /dev/null; then
   exit 1
 fi
 
+# the files run side by side, each within the task limit, because a file of one or two long tasks
+# (regs) would otherwise leave the other cores idle
 for name in "${names[@]}"; do
-  start=$SECONDS
-  rm -rf "$build/$name"_*
-  sby -f -j "$jobs" --prefix "$build/$name" "formal/$name.sby" > "$build/$name.log" 2>&1
-  echo "$name: $((SECONDS - start)) s"
+  (
+    start=$SECONDS
+    rm -rf "$build/$name"_*
+    sby -f -j "$jobs" --prefix "$build/$name" "formal/$name.sby" > "$build/$name.log" 2>&1
+    echo "$name: $((SECONDS - start)) s"
+  ) &
 done
+wait
 
 # a task passes only on PASS; a failure, an unknown result or a missing status all fail
 passed=0
