@@ -181,8 +181,11 @@ def run_one(row, build, sim_script, fields=None):
 
 def run(table, build, units, sim_script, jobs):
     rows = [row for row in read(table) if not units or row["unit"] in units]
+    # the equivalence proofs are the longest jobs, so they start first
+    order = sorted(rows, key=lambda row: not row["test"].startswith("equivalent"))
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        results = list(pool.map(lambda row: run_one(row, build, sim_script), rows))
+        verdicts = dict(pool.map(lambda row: run_one(row, build, sim_script), order))
+    results = [(row["id"], verdicts[row["id"]]) for row in rows]
     for identifier, verdict in results:
         print(f"mutant {identifier}: {verdict}")
     settled = ("KILLED", "EQUIVALENT", "WAIVED")
