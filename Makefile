@@ -3,15 +3,22 @@ include tools/tools.mk
 BUILD_DIR ?= build
 JOBS ?= $(shell nproc)
 UNIT_LISTS := $(sort $(wildcard dv/unit/*/tests.list))
-TOP_LISTS := $(wildcard dv/formal_sim/tests.list dv/tb/tests.list)
-TEST_LISTS ?= $(UNIT_LISTS) $(TOP_LISTS)
+TOP_LISTS := $(wildcard dv/tb/tests.list dv/formal_sim/tests.list)
+# top-level lines first, so that the short unit tests fill the cores at the end
+TEST_LISTS ?= $(TOP_LISTS) $(UNIT_LISTS)
+CI_STEPS := lint test elab formal mutants coverage
 
 VERILATOR_LINT := verilator --lint-only -Wall --top-module hfps_top rtl/hfps.vlt
 SLANG_LINT := slang --top hfps_top -Werror
 
 .PHONY: ci lint lint-default lint-16k test test-model elab mutants coverage formal synth synth-16k gate pnr eqcheck model long perf clean
 
-ci: lint test elab formal mutants coverage
+# each step in turn with its wall and processor time, stopping at the first failure
+ci:
+	@for step in $(CI_STEPS); do \
+	  bash -c 'TIMEFORMAT="$$0 took %0R s, processor time %0U s user and %0S s system"; time $(MAKE) --no-print-directory $$0' \
+	    $$step || exit 1; \
+	done
 
 lint: lint-default lint-16k
 

@@ -18,9 +18,14 @@ run_one() {
   else
     echo "FAIL $name"
   fi
+  # processor time of the simulator; times runs in this shell, as a pipeline would see no children
+  times > "$out/$name.times"
+  tail -1 "$out/$name.times" | awk -v name="$name" '{ gsub(/[ms]/, " "); print name, $1 * 60 + $2 + $3 * 60 + $4 }' \
+    >> "$out/times.txt"
 }
 export -f run_one
 export sim out
+rm -f "$out/times.txt"
 
 xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _ < "$out/list.txt" | tee "$out/results.txt"
 
@@ -38,4 +43,5 @@ while read -r status name; do
   fi
 done < "$out/results.txt"
 echo "$passed passed, $failed failed, $known_failed known failures"
+awk '{ total += $2 } END { printf "processor time of the tests: %.1f min\n", total / 60 }' "$out/times.txt"
 [ "$failed" -eq 0 ]
