@@ -4,4 +4,5 @@ set -u
 build=$1 files=$2 top=$3 seed=$4
 shift 4
 mkdir -p "$build"
-exec poppy sim -f "$files" --top "$top" --seed "$seed" "$@"
+# one simulation thread, because tests run side by side and the extra threads cost processor time under load
+exec poppy sim --threads 1 -f "$files" --top "$top" --seed "$seed" "$@"
