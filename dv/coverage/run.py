@@ -11,6 +11,7 @@ import shutil
 import signal
 import subprocess
 import sys
+import threading
 from collections import defaultdict
 
 GOAL = 90.0
@@ -83,6 +84,56 @@ def read_lists(paths):
     return tests, problems
 
 
+def read_selection(path, tests):
+    """The tests named in a selection file, in its order; a name that no test list holds is a problem."""
+    if not os.path.isfile(path):
+        return [], ["%s: missing" % path]
+    by_name = {test.name: test for test in tests}
+    chosen, problems, seen = [], [], set()
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            fields = line.split("#", 1)[0].split()
+            if not fields:
+                continue
+            where = "%s:%d" % (path, number)
+            if len(fields) > 1:
+                problems.append("%s: one test name a line expected" % where)
+            elif fields[0] not in by_name:
+                problems.append("%s: %s is in no test list" % (where, fields[0]))
+            elif fields[0] in seen:
+                problems.append("%s: %s is named twice" % (where, fields[0]))
+            else:
+                seen.add(fields[0])
+                chosen.append(by_name[fields[0]])
+    if not chosen:
+        problems.append("%s: names no test" % path)
+    return chosen, problems
+
+
+def measured(command, handle, cpu_limit, wall_limit):
+    """Runs a command and returns its exit code, or "timeout", and the processor seconds of it and its children."""
+    limit = None
+    if cpu_limit:
+        limit = lambda: resource.setrlimit(resource.RLIMIT_CPU, (cpu_limit, cpu_limit + 5))
+    process = subprocess.Popen(command, stdout=handle, stderr=subprocess.STDOUT, preexec_fn=limit)
+    expired = threading.Event()
+
+    def stop():
+        expired.set()
+        process.kill()
+    timer = threading.Timer(wall_limit, stop) if wall_limit else None
+    if timer:
+        timer.start()
+    _, status, usage = os.wait4(process.pid, 0)
+    if timer:
+        timer.cancel()
+    code = os.waitstatus_to_exitcode(status)
+    process.returncode = code
+    if expired.is_set() or code == -signal.SIGXCPU:
+        code = "timeout"
+    return code, usage.ru_utime + usage.ru_stime
+
+
 def filelist_sources(path):
     sources = []
     if not os.path.isfile(path):
@@ -119,12 +170,13 @@ def build(test, out, build_jobs):
     with open(directory + ".log", "w") as handle:
         handle.write(" ".join(command) + "\n")
         handle.flush()
-        if subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT).returncode != 0:
-            return False
+        code, seconds = measured(command, handle, None, None)
+        if code != 0:
+            return False, seconds
 
         # the top-level test program becomes one coroutine of some 200,000 lines, which took most of
-        # the top-level build at -Os and takes under a minute at -O0, so such a file gets the flags
-        # and precompiled header of the model's slow files; it drives the host side, not the design
+        # the top-level build at -Os, so such a file gets the flags and precompiled header of the
+        # model's slow files; it drives the host side, not the design
         large = sorted(os.path.basename(path) for path in glob.glob(os.path.join(directory, "*.cpp"))
                        if not path.endswith("__Slow.cpp") and os.path.getsize(path) > LARGE_SOURCE)
         rules = []
@@ -140,8 +192,10 @@ def build(test, out, build_jobs):
         make = ["make", "-C", directory, "-f", "V%s.mk" % test.top, "-f", "large.mk", "-j", str(build_jobs)]
         handle.write(" ".join(make) + "\n")
         handle.flush()
-        result = subprocess.run(make, stdout=handle, stderr=subprocess.STDOUT)
-    return result.returncode == 0 and os.path.isfile(os.path.join(directory, "sim"))
+        code, make_seconds = measured(make, handle, None, None)
+        seconds += make_seconds
+        handle.write("processor time %.0f s\n" % seconds)
+    return code == 0 and os.path.isfile(os.path.join(directory, "sim")), seconds
 
 
 def run(test, out, timeout):
@@ -159,19 +213,12 @@ def run(test, out, timeout):
         handle.flush()
         # the limit is on processor time, so that a loaded or two-core machine does not fail a test
         # that a quiet one passes; the wall clock only stops a model that waits without running
-        limit = lambda: resource.setrlimit(resource.RLIMIT_CPU, (timeout, timeout + 5))
-        try:
-            code = subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT, timeout=WALL_FACTOR * timeout,
-                                  preexec_fn=limit).returncode
-        except subprocess.TimeoutExpired:
-            code = "timeout"
-        if code == -signal.SIGXCPU:
-            code = "timeout"
+        code, seconds = measured(command, handle, timeout, WALL_FACTOR * timeout)
     with open(log, errors="replace") as handle:
         text = handle.read()
     if code != 0 or "TEST PASSED" not in text or "TEST FAILED" in text:
-        return "fail (exit %s)" % code
-    return "pass" if os.path.isfile(data) else "no coverage file"
+        return "fail (exit %s)" % code, seconds
+    return ("pass" if os.path.isfile(data) else "no coverage file"), seconds
 
 
 # coverage data
@@ -461,6 +508,8 @@ def report(points, expected, measured, exclusions, regions, cover_text, out):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("lists", nargs="*", help="test lists (default: every unit list and dv/tb/tests.list)")
+    parser.add_argument("--tests", default="dv/coverage/tests.list", help="names of the tests to run, in order")
+    parser.add_argument("--all", action="store_true", help="run every line of the test lists instead")
     parser.add_argument("--out", default="build/coverage")
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
     parser.add_argument("--timeout", type=int, default=1200, help="processor seconds per test")
@@ -474,6 +523,9 @@ def main():
 
     lists = options.lists or sorted(glob.glob("dv/unit/*/tests.list")) + ["dv/tb/tests.list"]
     tests, problems = read_lists(lists)
+    if not options.all:
+        tests, selection_problems = read_selection(options.tests, tests)
+        problems += selection_problems
     os.makedirs(os.path.join(options.out, "obj"), exist_ok=True)
     os.makedirs(os.path.join(options.out, "tests"), exist_ok=True)
 
@@ -482,7 +534,7 @@ def main():
     for test in tests:
         models.setdefault(test.model, test)
     order = sorted(models, key=lambda model: -len(filelist_sources(models[model].filelist)))
-    built, results = {}, {}
+    built, results, seconds = {}, {}, {}
     if options.report_only:
         built = {model: os.path.isfile(os.path.join(options.out, "obj", model, "sim")) for model in models}
         with open(os.path.join(options.out, "results.txt")) as handle:
@@ -497,16 +549,22 @@ def main():
             started = {}
             for future in concurrent.futures.as_completed(pending):
                 model = pending[future]
-                built[model] = future.result()
+                built[model], seconds["model " + model] = future.result()
                 print("%s %s" % ("built" if built[model] else "BUILD FAILED", model), flush=True)
                 for test in tests:
                     if built[model] and test.model == model:
                         started[runs.submit(run, test, options.out, options.timeout)] = test
             for future in concurrent.futures.as_completed(started):
-                results[started[future].name] = future.result()
-                print("%-4s %s" % ("PASS" if future.result() == "pass" else "FAIL", started[future].name), flush=True)
+                name = started[future].name
+                results[name], seconds["test " + name] = future.result()
+                print("%-4s %s" % ("PASS" if results[name] == "pass" else "FAIL", name), flush=True)
         with open(os.path.join(options.out, "results.txt"), "w") as handle:
             handle.writelines("%s %s\n" % (test.name, results[test.name]) for test in tests if test.name in results)
+        with open(os.path.join(options.out, "times.txt"), "w") as handle:
+            handle.writelines("%s %.1f\n" % item for item in sorted(seconds.items()))
+        for kind in ("model", "test"):
+            total = sum(value for key, value in seconds.items() if key.startswith(kind + " "))
+            print("processor time of the %s: %.1f min" % ("model builds" if kind == "model" else "tests", total / 60))
     for model in sorted(model for model, ok in built.items() if not ok):
         skipped = sum(1 for test in tests if test.model == model)
         problems.append("%s does not build, %d tests not run (%s.log)"
