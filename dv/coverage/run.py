@@ -508,7 +508,7 @@ def report(points, expected, measured, exclusions, regions, cover_text, out):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("lists", nargs="*", help="test lists (default: every unit list and dv/tb/tests.list)")
-    parser.add_argument("--tests", default="dv/coverage/tests.list", help="names of the tests to run, in order")
+    parser.add_argument("--tests", default="dv/coverage/coverage.list", help="names of the tests to run, in order")
     parser.add_argument("--all", action="store_true", help="run every line of the test lists instead")
     parser.add_argument("--out", default="build/coverage")
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
