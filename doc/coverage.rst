@@ -1,12 +1,13 @@
 Haslemere-FPS coverage
 ======================
 
-Line and branch coverage of the RTL is measured with Verilator 5.052, which runs the same testbenches and test lists as the simulator of ``make test``. ``dv/coverage/run.py`` builds one model per testbench, runs every test of ``dv/unit/*/tests.list`` and ``dv/tb/tests.list`` in parallel, merges the coverage files of the passing tests with ``verilator_coverage`` and reports every file of ``rtl/hfps.f``, every unit and the total, followed by every cover point of the test plan. ``make coverage`` runs it, and it is the last step of ``make ci``. ``tools/README.rst`` says which tool runs each of the other steps.
+Line and branch coverage of the RTL is measured with Verilator 5.052, which runs the same testbenches and test lines as the simulator of ``make test``. ``dv/coverage/run.py`` builds one model per testbench, runs the tests named in ``dv/coverage/coverage.list`` in parallel, merges the coverage files of the passing tests with ``verilator_coverage`` and reports every file of ``rtl/hfps.f``, every unit and the total, followed by every cover point of the test plan. ``make coverage`` runs it, and it is the last step of ``make ci``. ``tools/README.rst`` says which tool runs each of the other steps.
 
 The goal is 90 % of the lines and 90 % of the branches of the RTL, taken over the whole suite. The run fails when:
 
 - either total is below 90 %,
 - a model does not build, or a test fails that ``doc/known_issues.txt`` does not name,
+- a name in ``dv/coverage/coverage.list`` is in no test list or is named twice,
 - a file of ``rtl/hfps.f`` is not reached by any passing test,
 - a line of a test list cannot be mapped to Verilator,
 - an exclusion matches no coverage point, or its text is no longer in the file,
@@ -16,7 +17,7 @@ The goal is 90 % of the lines and 90 % of the branches of the RTL, taken over th
 Building and running
 --------------------
 
-Every model is built with ``--binary --timing --assert --coverage-line --coverage-user --x-initial unique`` from the test's own file list, so the C files of the DPI models are compiled with it. A testbench that calls ``$dumpvars`` is also built with ``--trace``. Lint and style warnings are left to ``make lint``, and other warnings do not stop the build. A model is built once for each testbench, file list and define set, and its tests start as soon as it is built. All top-level tests therefore share one model, and ``random_init`` takes its random start state at run time rather than from a build of its own. At least two models build at once, so that the unit models are built and run while the top-level model compiles. The C++ files are compiled with Verilator's own flags and with no machine-specific option such as ``-march=native``, so a model can be run on any x86-64 machine. A generated file above 4 MB is compiled like Verilator's slow files, without optimization. In practice this is the top-level test program, which Verilator turns into a single coroutine of about 200,000 lines. It took most of the former 15-minute build at ``-Os`` and compiles in under a minute of processor time at ``-O0``, and it only drives the host side of the testbench. The arguments of a test list line are mapped as follows.
+Every model is built with ``--binary --timing --assert --coverage-line --coverage-user --x-initial unique`` from the test's own file list, so the C files of the DPI models are compiled with it. A testbench that calls ``$dumpvars`` is also built with ``--trace``. Lint and style warnings are left to ``make lint``, and other warnings do not stop the build. A model is built once for each testbench, file list and define set, and its tests start as soon as it is built. All top-level tests therefore share one model, and ``random_init`` takes its random start state at run time rather than from a build of its own. At least two models build at once, so that the unit models are built and run while the top-level model compiles. The C++ files are compiled with Verilator's own flags and with no machine-specific option such as ``-march=native``, so a model can be run on any x86-64 machine. A generated file above 4 MB is compiled like Verilator's slow files, without optimization. In practice this is the top-level test program, which Verilator turns into a single coroutine of about 200,000 lines. It took most of the former 15-minute build at ``-Os``, and it only drives the host side of the testbench. At ``-O0`` it still took about six minutes of processor time in ``run.py --all`` on the loaded machine, the most of any file of the build. The arguments of a test list line are mapped as follows.
 
 .. list-table::
    :header-rows: 1
@@ -35,6 +36,22 @@ Every model is built with ``--binary --timing --assert --coverage-line --coverag
 The random start state covers the whole model rather than module M alone, and it is drawn from the seed of the line. Without it every variable starts at zero. Note that the two simulators draw different random streams from the same seed, so a coverage run exercises other random cases than ``make test``.
 
 A test passes as in ``make test``: exit status 0, ``TEST PASSED`` in its output and no ``TEST FAILED``. Only passing tests are merged. A test is stopped and failed after 20 minutes of processor time (``--timeout``) or six times that on the wall clock. The limit was on the wall clock alone before, which a loaded or two-core machine can reach in a long test that a quiet machine passes. The testbench's own cycle watchdog still fails a hung test.
+
+Test selection
+--------------
+
+Coverage runs a chosen part of the suite. ``dv/coverage/coverage.list`` names the tests of ``make coverage``, one a line, in groups under a comment that gives the reason for the group. Each name is looked up in the unit lists and ``dv/tb/tests.list``, so a test runs with the seed and plusargs of its line there. Every test stays in ``make test``, which runs every line of every list in the simulator. ``run.py --all`` runs every line instead, and it keeps the coverage file and the processor time of each test and model (``tests/NAME.dat``, ``times.txt``).
+
+The list is drawn from such a run by ``dv/coverage/pick.py``. It counts as a point every RTL line or branch point that a test hits and every bin of the plan's cover points, and takes tests one at a time by the points they add per second of processor time. A test of a model not yet taken is charged that model's build as well. Then every taken test whose points the others also reach is dropped. The list holds what is left, which reaches every point that the whole suite reaches, and the tests are ordered longest first within each model, because a model's tests start in list order. To draw the list again after tests or RTL change:
+
+.. code-block:: sh
+
+   python3 dv/coverage/run.py --all --out build/coverage-all
+   python3 dv/coverage/pick.py --out build/coverage-all
+
+A test that fails under Verilator leaves no coverage file, so the script cannot weigh it. For the choice, the tests that fail under Verilator (``doc/known_issues.txt``) were run again with ``+verilator+error+limit+10000``, which reports every failed assertion and runs on, and their coverage files were weighed with the rest. Such a file only serves the choice, and ``run.py`` still fails and leaves out such a test. The list was then checked so that its passing tests alone reach every point that a passing test of the suite reaches. Of the seven failing tests the list holds ``drain_writeback`` alone, the only test besides ``bus_error_writeback`` that reaches ``cg_bus_error.client_resp.writeback_x_decerr``, which is missed until the failure is mended.
+
+The present list was drawn from the run of every line on the RTL of this revision, in which 161 of the 169 lines left a coverage file. ``grouping_faults``, ``irq``, ``fps_heavy_backpressure``, ``knn_backpressure``, ``ball_backpressure``, ``perf_16k``, ``drain_ingest`` and ``drain_build`` had not finished under Verilator when the list was drawn, so they were not weighed. The list holds 29 tests, 11 unit tests of nine models and 18 top-level tests.
 
 Figures
 -------
@@ -60,6 +77,8 @@ Only files under ``rtl/`` count. Testbenches, the SRAM macro models and the C mo
      - sources annotated by ``verilator_coverage``
    * - ``results.txt``, ``tests/``, ``obj/``
      - result, log and coverage file of every test, and the build log of every model
+   * - ``times.txt``
+     - processor time of every model build and every test, in seconds
 
 Cover points
 ------------
@@ -108,9 +127,9 @@ Exclusions
 Results
 -------
 
-The last full run covered 143 tests: all 88 lines of the twelve unit test lists and the 55 lines of the top-level list, and every one passed under Verilator. ``idle_toggle`` passes now that its toggle count takes only the signals below ``tb_top.u_dut``. It counted no change in the 2,000 idle cycles and 7,429 in 500 cycles of a running job. The run from scratch took 77 minutes with ``JOBS=3`` while other jobs held the eight-core machine at a load average of 45 to 60, and the top-level model took 45 minutes of that to build. Six of the smaller unit models were built by a second process beside the run. A second run rebuilds only the models whose sources changed.
+The coverage files of the run of every line give the figures below for the 29 listed tests, merged as ``run.py`` merges them, so only passing tests count. The 154 passing lines among them, merged the same way, give exactly the same totals and cover points, so the list loses nothing that the measured suite reaches. The failing tests were left out of both merges.
 
-.. list-table:: Coverage by unit, excluded points left out
+.. list-table:: Coverage by unit of the listed tests, excluded points left out
    :header-rows: 1
 
    * - unit
@@ -119,97 +138,99 @@ The last full run covered 143 tests: all 88 lines of the twelve unit test lists 
      - branches
      - %
    * - build
-     - 442 / 442
+     - 519 / 519
      - 100.0
-     - 182 / 182
+     - 208 / 208
      - 100.0
    * - common
-     - 53 / 53
+     - 59 / 59
      - 100.0
-     - 27 / 28
-     - 96.4
+     - 30 / 32
+     - 93.8
    * - cube
-     - 636 / 636
+     - 906 / 906
      - 100.0
-     - 242 / 242
+     - 328 / 328
      - 100.0
    * - dist
-     - 280 / 280
+     - 333 / 333
      - 100.0
-     - 104 / 104
+     - 108 / 108
      - 100.0
    * - ingest
-     - 238 / 238
+     - 248 / 248
      - 100.0
-     - 88 / 88
+     - 91 / 91
      - 100.0
    * - max
-     - 214 / 218
-     - 98.2
-     - 104 / 109
-     - 95.4
+     - 237 / 239
+     - 99.2
+     - 107 / 111
+     - 96.4
    * - mport
-     - 284 / 284
+     - 309 / 309
      - 100.0
-     - 106 / 106
+     - 118 / 118
      - 100.0
    * - out
-     - 188 / 188
+     - 211 / 211
      - 100.0
-     - 81 / 81
+     - 93 / 93
      - 100.0
    * - pcache
-     - 404 / 404
+     - 487 / 487
      - 100.0
-     - 174 / 174
+     - 213 / 213
      - 100.0
    * - pwr
-     - 49 / 49
+     - 66 / 66
      - 100.0
-     - 33 / 33
+     - 37 / 37
      - 100.0
    * - regs
-     - 379 / 379
+     - 381 / 381
      - 100.0
      - 189 / 189
      - 100.0
    * - seq
-     - 354 / 354
-     - 100.0
-     - 154 / 155
-     - 99.4
+     - 439 / 446
+     - 98.4
+     - 205 / 214
+     - 95.8
    * - topk
-     - 138 / 138
+     - 163 / 163
      - 100.0
-     - 59 / 59
+     - 63 / 63
      - 100.0
    * - total
-     - 3,659 / 3,663
-     - 99.9
-     - 1,543 / 1,550
-     - 99.5
+     - 4,358 / 4,367
+     - 99.8
+     - 1,790 / 1,805
+     - 99.2
 
 ``hfps_pkg`` and ``hfps_top`` hold no procedural code and no conditional operator, so they have no points. The goal is met.
 
-Of the 42 testbench cover points, 41 were hit and ``cg_record.status.page_overflow`` was missed for the reason given above. None of the 24 unit labels is in the RTL yet, so each is reported as missed with the reason "not in the RTL".
+Of the 66 cover bins of the plan, 64 were hit. ``cg_record.status.page_overflow`` and ``cg_bus_error.client_resp.writeback_x_decerr`` were missed for the reasons given above. The unit labels are now in the RTL, and every one was hit.
 
-The points that no test reaches are listed below with the stimulus that would reach them.
+The points that no listed test reaches are those that no test of the suite reaches:
 
 .. list-table::
    :header-rows: 1
 
    * - file
-     - arms
-     - missing stimulus
+     - points
+     - cause
    * - ``hfps_max``
-     - discard in ``WalkWait``, ``WalkCapture``, ``WalkPick`` and ``WalkLeaf``
-     - ``discard_i`` raised while an argmax walk is in flight, which needs a fatal cause or an abort timed to the walk
-   * - ``hfps_max``
-     - debug request held in ``DbgPending``
-     - a debug read of the hierarchy issued while a refresh or walk is running
+     - discard in ``WalkCapture``, ``WalkPick`` and ``WalkLeaf``, and the debug request held in ``DbgPending``
+     - ``discard_i`` raised while an argmax walk is in flight, and a debug read of the hierarchy issued while a refresh or walk is running
    * - ``hfps_seq``
      - completion record not taken in ``StCpl``
      - ``cpl_ready_i`` held low when the completion record is offered
+   * - ``hfps_seq``
+     - the eight items of ``phase_of``
+     - each item ends in ``return`` inside a function, which Verilator 5.052 never counts (see Exclusions), and no exclusion names them yet
    * - ``hfps_rst_sync``
      - reset bypass when ``test_en_i`` is high
      - no test raises the scan enable
+
+A complete ``make coverage`` with this list has not yet been timed (``verification.rst``, section Continuous integration time).

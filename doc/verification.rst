@@ -773,9 +773,52 @@ The netlist holds 618,103 cells. The target took about 11 minutes on the eight-c
 Continuous integration time
 ---------------------------
 
-Continuous integration runs ``bash .ci/run``, which installs NumPy and SciPy and then runs ``make ci``: lint, the model cross-check, every test list in the simulator, elaboration, the formal proofs, the mutants and coverage. Every step takes its parallelism from ``nproc``. Before coverage joined it the run took 10.5 minutes on eight idle cores.
+Continuous integration runs ``bash .ci/run``, which installs NumPy and SciPy and then runs ``make ci``: lint, the model cross-check, every test list in the simulator, elaboration, the formal proofs, the mutants and coverage. Every step takes its parallelism from ``nproc``. ``make ci`` prints the wall and processor time of each step as it ends, and ``.ci/run`` prints the totals. The run must take at most 30 minutes on eight cores and at most two hours of processor time, so that a two-core machine stays within 120 minutes.
 
-The final run was made in a fresh clone on the eight-core machine. Lint, the test lists (179 passed), elaboration, the formal proofs (33 passed) and the mutants (25 killed, 3 proved equivalent, 2 waived) took 22 minutes 17 seconds while layout, performance and netlist runs held about six of the eight cores. Its coverage step then stopped when the disk filled up and was run again from scratch in the same clone, on a machine that was otherwise nearly idle, in 20 minutes 20 seconds (111 minutes of processor time, most of it in compiling the top-level model and running the top-level tests). The whole run therefore takes about 45 minutes on eight cores. On a two-core machine the coverage step alone would take about an hour from its processor time, which is past the hour's limit. That has not been measured.
+The following keep the processor time down:
+
+- Coverage runs only the tests of ``dv/coverage/coverage.list``, chosen from a run of every line so that they reach every line, branch and cover bin that the whole suite reaches (``coverage.rst``, section Test selection). Every test still runs in the simulator.
+- The simulator runs each test on one thread, because the tests already run side by side. Its extra threads took 12 to 21 % more processor time in two top-level tests on the loaded machine.
+
+The following keep the wall time down: the top-level lines start before the short unit tests, the formal proof files run side by side, and the mutant equivalence proofs start before the mutant tests.
+
+The run below was made in a fresh clone of commit 11b75f7 with an empty ``HOME`` (``/usr/bin/time -v bash .ci/run``). It started at a load average of 16 on the eight-core machine, which other jobs then held at 35 to 68, so the wall times are several times those of an idle machine, and the processor times are the figures to hold against the limits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - wall
+     - processor time
+     - result
+   * - ``make lint``
+     - 69 s
+     - 26 s
+     - passed
+   * - ``make test``
+     - 1,595 s
+     - 2,391 s
+     - 179 passed
+   * - ``make elab``
+     - 17 s
+     - 1 s
+     - passed
+   * - ``make formal``
+     - 372 s
+     - 243 s
+     - 33 passed
+   * - ``make mutants``
+     - 453 s
+     - 400 s
+     - stopped, see below
+   * - ``make coverage``
+     - not reached
+     -
+     -
+
+The run stopped in the mutant step, because the mutant script takes the first ``tests.list`` under ``dv`` that names the test, and at that commit the coverage list bore that name and holds names alone. The list has since been renamed ``coverage.list``, and the mutant script is unchanged. Most of the 400 s of that step went to the three equivalence proofs, which run first. Up to the stop the whole run took 41 minutes 56 seconds and 51 minutes of processor time, the package install included.
+
+The mutant step after the rename and the coverage step with the chosen list have not been timed in a complete run. A second ``make coverage`` in a fresh clone and a ``make mutants`` were stopped when the disk of the machine filled up. From the run of every line, the nine unit models of the list took 13.1 minutes of processor time to build and its 29 tests 20.4 minutes, against 24.9 minutes for all unit models and 65.9 minutes for the 161 tests that finished in that run. The top-level model comes on top of both, and its compile alone had used 8.5 minutes of processor time when the second run was stopped, before its largest file was compiled. Whether a complete run stays within two hours of processor time and 30 minutes on eight cores is therefore not shown.
 
 Known issues and limits
 -----------------------
