@@ -818,7 +818,7 @@ The run below was made in a fresh clone of commit 11b75f7 with an empty ``HOME``
 
 The run stopped in the mutant step, because the mutant script takes the first ``tests.list`` under ``dv`` that names the test, and at that commit the coverage list bore that name and holds names alone. The list has since been renamed ``coverage.list``, and the mutant script is unchanged. Most of the 400 s of that step went to the three equivalence proofs, which run first. Up to the stop the whole run took 41 minutes 56 seconds and 51 minutes of processor time, the package install included.
 
-After the rename, ``make mutants JOBS=8`` on commit ea56b7d took 94 s and 307 s of processor time at a load average of about 10, with 25 mutants killed, 3 proved equivalent and 2 waived. The steps other than coverage thus take about 50 minutes of processor time. The coverage step with the chosen list has not been timed in a complete run, because a second ``make coverage`` in a fresh clone was stopped when the disk of the machine filled up. From the run of every line, the nine unit models of the list took 13.1 minutes of processor time to build and its 29 tests 20.4 minutes, against 24.9 minutes for all unit models and 65.9 minutes for the 161 tests that finished in that run. The top-level model comes on top of both, and its compile alone had used 8.5 minutes of processor time when the second run was stopped, before its largest file was compiled. Whether a complete run stays within two hours of processor time and 30 minutes on eight cores is therefore not shown.
+After the rename, ``make mutants JOBS=8`` on commit ea56b7d took 94 s and 307 s of processor time at a load average of about 10, with 25 mutants killed, 3 proved equivalent and 2 waived. The steps other than coverage thus take about 50 minutes of processor time. ``make coverage`` on commit a916f14 in a fresh clone then took 15 minutes 22 seconds and 41.7 minutes of processor time at a load average of 5 to 19 (24.3 minutes for the ten model builds, 12.3 of them for the top-level model, and 17.4 for the 29 tests), and passed with 99.8 % of lines, 99.2 % of branches and 64 of 66 cover bins, ``drain_writeback`` failing as a known issue. The steps together thus take about 91 minutes of processor time, within the two hours. They were not timed in one complete run, and the wall time on eight idle cores has not been measured.
 
 Known issues and limits
 -----------------------
