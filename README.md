@@ -82,14 +82,14 @@ The block is implemented on the ASAP7 PDK at 600 MHz (1,667 ps) with the constra
 | `make eqcheck` | the equivalence check of every routed netlist of `make pnr` against its RTL |
 | `make gate` | the testbench on the full-size netlist of `make synth`: reset from unknown values, an access in the first cycle after reset, and an FPS and a ball-query job checked against the C model |
 
-The whole block at 16K points has about 400,000 cells, far more than one layout run takes, so the layout is built unit by unit, and the paths between units are timed by synthesis of the whole design.
+The whole block is far more than one layout run takes (647,142 cells in the full-size netlist of `make synth`), so the layout is built unit by unit at 16K points, and the paths between units are timed by synthesis of the whole design.
 
 | result | figure | measured by |
 | --- | --- | --- |
-| full-size design, synthesis estimate at the slow corner | +58 ps slack, 619,501 cells | `make synth` |
-| full-size design, path-by-path worst slack | -98 ps, 107 late endpoints (listed in `doc/known_issues.txt`) | `make synth` |
-| each unit synthesized alone, full size | no late endpoint | `make synth` |
-| 16K layout, every unit (`hfps_pcache`, `hfps_topk` and `hfps_out` before their last timing changes) | routed with no router violation and no unrouted net, setup and hold slack not negative at the slow and fast corners | `make pnr` |
+| full-size design, synthesis estimate at the slow corner | +45 ps slack, 647,142 cells | `make synth` |
+| full-size design, path-by-path worst slack | -24 ps, 1 late endpoint (listed in `doc/known_issues.txt`) | `make synth` |
+| each unit synthesized alone, full size | no late endpoint, except `hfps_pcache` (-65 ps, 185 endpoints, most from its clear input at the unit's port budget) and `hfps_out` (-25 ps, 40 endpoints), listed in `doc/known_issues.txt` | `make synth` |
+| 16K layout, every unit | routed with no router violation and no unrouted net, setup and hold slack not negative at the slow and fast corners | `make pnr` |
 | routed netlists against RTL | every unit proved equal | the last step of `make pnr`, which runs the check of `make eqcheck` |
 | netlist simulation from unknown values, reset and first access, FPS and ball-query jobs | all four tests pass, every control output known after reset | `make gate` |
 
