@@ -125,7 +125,7 @@ Exclusions
 Results
 -------
 
-The coverage files of the run of every line give the figures below for the 29 listed tests, merged as ``run.py`` merges them, so only passing tests count. The 154 passing lines among them, merged the same way, give exactly the same totals and cover points, so the list loses nothing that the measured suite reaches. The failing tests were left out of both merges.
+The figures below are those of ``make coverage`` in the continuous-integration run on the current RTL (``verification.rst``, section Continuous integration time), with the 29 listed tests, all of which passed under Verilator.
 
 .. list-table:: Coverage by unit of the listed tests, excluded points left out
    :header-rows: 1
@@ -141,15 +141,15 @@ The coverage files of the run of every line give the figures below for the 29 li
      - 208 / 208
      - 100.0
    * - common
-     - 59 / 59
+     - 62 / 62
      - 100.0
-     - 30 / 32
-     - 93.8
+     - 35 / 38
+     - 92.1
    * - cube
-     - 906 / 906
-     - 100.0
-     - 328 / 328
-     - 100.0
+     - 974 / 976
+     - 99.8
+     - 340 / 342
+     - 99.4
    * - dist
      - 333 / 333
      - 100.0
@@ -163,54 +163,54 @@ The coverage files of the run of every line give the figures below for the 29 li
    * - max
      - 237 / 239
      - 99.2
-     - 107 / 111
-     - 96.4
+     - 108 / 113
+     - 95.6
    * - mport
-     - 309 / 309
-     - 100.0
-     - 118 / 118
-     - 100.0
+     - 318 / 319
+     - 99.7
+     - 122 / 123
+     - 99.2
    * - out
-     - 211 / 211
-     - 100.0
-     - 93 / 93
-     - 100.0
+     - 215 / 216
+     - 99.5
+     - 94 / 95
+     - 98.9
    * - pcache
-     - 487 / 487
+     - 516 / 516
      - 100.0
-     - 213 / 213
+     - 227 / 227
      - 100.0
    * - pwr
-     - 66 / 66
+     - 57 / 57
      - 100.0
-     - 37 / 37
+     - 35 / 35
      - 100.0
    * - regs
-     - 381 / 381
+     - 380 / 380
      - 100.0
      - 189 / 189
      - 100.0
    * - seq
-     - 439 / 446
-     - 98.4
-     - 205 / 214
-     - 95.8
-   * - topk
-     - 163 / 163
+     - 460 / 460
      - 100.0
-     - 63 / 63
+     - 226 / 227
+     - 99.6
+   * - topk
+     - 196 / 196
+     - 100.0
+     - 76 / 76
      - 100.0
    * - total
-     - 4,358 / 4,367
-     - 99.8
-     - 1,790 / 1,805
-     - 99.2
+     - 4,515 / 4,521
+     - 99.9
+     - 1,859 / 1,872
+     - 99.3
 
 ``hfps_pkg`` and ``hfps_top`` hold no procedural code and no conditional operator, so they have no points. The goal is met.
 
-Of the 66 cover bins of the plan, 64 were hit. ``cg_record.status.page_overflow`` and ``cg_bus_error.client_resp.writeback_x_decerr`` were missed for the reasons given above. The unit labels are now in the RTL, and every one was hit.
+Of the 66 cover bins of the plan, 65 were hit. ``cg_record.status.page_overflow`` was missed for the reason given above.
 
-The points that no listed test reaches are those that no test of the suite reaches:
+The points that no listed test reaches are these:
 
 .. list-table::
    :header-rows: 1
@@ -219,16 +219,20 @@ The points that no listed test reaches are those that no test of the suite reach
      - points
      - cause
    * - ``hfps_max``
-     - discard in ``WalkCapture``, ``WalkPick`` and ``WalkLeaf``, and the debug request held in ``DbgPending``
+     - discard in the walk states and the debug request held while a refresh or walk runs
      - ``discard_i`` raised while an argmax walk is in flight, and a debug read of the hierarchy issued while a refresh or walk is running
-   * - ``hfps_seq``
+   * - ``hfps_cube``
+     - the two early ``return`` arms of ``bit_length_next``
+     - arms that end in ``return`` inside a function, which Verilator 5.052 never counts (see Exclusions), and no exclusion names them yet
+   * - ``hfps_mport_error``
+     - the count-down of stale error flags after a clear
+     - a flagged read beat still inside the port when a clear arrives, which no listed test produces
+   * - ``hfps_out``
+     - the full strobe of the unused stream code
+     - the guard of a stream code that the unit never issues (``implementation.rst``, section Elaboration check)
+   * - ``hfps_seq_state``
      - completion record not taken in ``StCpl``
      - ``cpl_ready_i`` held low when the completion record is offered
-   * - ``hfps_seq``
-     - the eight items of ``phase_of``
-     - each item ends in ``return`` inside a function, which Verilator 5.052 never counts (see Exclusions), and no exclusion names them yet
-   * - ``hfps_rst_sync``
-     - reset bypass when ``test_en_i`` is high
-     - no test raises the scan enable
-
-``make coverage`` with this list passed in a fresh clone in 15 minutes 22 seconds and 41.7 minutes of processor time, with the totals and cover points above (``verification.rst``, section Continuous integration time).
+   * - ``hfps_rst_sync``, ``hfps_ram_1r1w``, ``hfps_max_level``
+     - reset bypass when ``test_en_i`` is high, and the guards of reads past the end
+     - no test raises the scan enable, and the guarded indices stay in range
