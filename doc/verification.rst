@@ -606,11 +606,11 @@ The performance targets below were measured by ``make perf`` (``perf_street_120k
      - 144,000,000
    * - 16,384 to 4,096 samples
      - cycles, doorbell to completion record
-     - 1,105,401
+     - 1,109,388
      -
    * - 16,384 to 4,096 samples
      - bytes read in the sampling loop (port and counter agree)
-     - 10,526,592 (1.31 % of 12NM)
+     - 10,525,824 (1.31 % of 12NM)
      - 24,159,191
    * - 16,384 to 4,096 samples
      - distance evaluations
@@ -991,7 +991,7 @@ The following keep the processor time down:
 
 The following keep the wall time down: the top-level lines start before the short unit tests, the formal proof files run side by side, and the mutant equivalence proofs start before the mutant tests.
 
-The run below was made in a fresh clone of commit 11b75f7 with an empty ``HOME`` (``/usr/bin/time -v bash .ci/run``). It started at a load average of 16 on the eight-core machine, which other jobs then held at 35 to 68, so the wall times are several times those of an idle machine, and the processor times are the figures to hold against the limits.
+The run below was made in a fresh clone of the current RTL with an empty ``HOME`` (``/usr/bin/time -v bash .ci/run``) on the eight-core machine, which was otherwise idle.
 
 .. list-table::
    :header-rows: 1
@@ -1001,33 +1001,35 @@ The run below was made in a fresh clone of commit 11b75f7 with an empty ``HOME``
      - processor time
      - result
    * - ``make lint``
-     - 69 s
-     - 26 s
+     - 16 s
+     - 16 s
      - passed
    * - ``make test``
-     - 1,595 s
-     - 2,391 s
-     - 179 passed
+     - 361 s
+     - 2,706 s
+     - 195 passed
    * - ``make elab``
-     - 17 s
+     - 1 s
      - 1 s
      - passed
    * - ``make formal``
-     - 372 s
-     - 243 s
+     - 40 s
+     - 216 s
      - 33 passed
    * - ``make mutants``
-     - 453 s
-     - 400 s
-     - stopped, see below
+     - 88 s
+     - 384 s
+     - 25 killed, 3 proved equivalent, 2 waived
    * - ``make coverage``
-     - not reached
-     -
+     - 666 s
+     - 2,833 s
+     - see below
+   * - ``bash .ci/run`` in all
+     - 19 minutes 37 seconds
+     - 6,163 s (103 minutes)
      -
 
-The run stopped in the mutant step, because the mutant script takes the first ``tests.list`` under ``dv`` that names the test, and at that commit the coverage list bore that name and holds names alone. The list has since been renamed ``coverage.list``, and the mutant script is unchanged. Most of the 400 s of that step went to the three equivalence proofs, which run first. Up to the stop the whole run took 41 minutes 56 seconds and 51 minutes of processor time, the package install included.
-
-After the rename, ``make mutants JOBS=8`` on commit ea56b7d took 94 s and 307 s of processor time at a load average of about 10, with 25 mutants killed, 3 proved equivalent and 2 waived. The steps other than coverage thus take about 50 minutes of processor time. ``make coverage`` on commit a916f14 in a fresh clone then took 15 minutes 22 seconds and 41.7 minutes of processor time at a load average of 5 to 19 (24.3 minutes for the ten model builds, 12.3 of them for the top-level model, and 17.4 for the 29 tests), and passed with 99.8 % of lines, 99.2 % of branches and 64 of 66 cover bins, ``drain_writeback`` failing as a known issue. The steps together thus take about 91 minutes of processor time, within the two hours. They were not timed in one complete run, and the wall time on eight idle cores has not been measured.
+The whole run took 19 minutes 37 seconds on eight cores and 103 minutes of processor time, the package install included, within the limits of 30 minutes and two hours. The coverage step ran every listed test, and every one passed, with 99.9 % of lines, 99.3 % of branches and 65 of 66 cover bins. It then failed on two entries of ``dv/coverage/exclusions`` whose text was no longer in ``rtl/hfps_topk.sv`` after the chain timing change. The entries were pointed at the rewritten lines, with their reasons unchanged, and the report of the same run then passed (``run.py --report-only``). The run was repeated in a fresh clone of the corrected commit while a netlist simulation shared the machine, and passed.
 
 Known issues and limits
 -----------------------
