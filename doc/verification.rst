@@ -953,7 +953,7 @@ Gate-level simulation
 
 The testbenches refer to no signal inside the design, so the gate build needs no define of its own. Two checks of the RTL runs are absent. The concurrent assertions inside the design are not in the netlist, because synthesis drops them. ``idle_toggle`` selects instances by name, so it is not run on the netlist.
 
-.. list-table:: Results of ``make gate`` on the netlist of the final RTL
+.. list-table:: Results of ``make gate`` on the netlist of the current RTL
    :header-rows: 1
 
    * - test
@@ -963,21 +963,21 @@ The testbenches refer to no signal inside the design, so the gate build needs no
    * - ``gate_reset``
      - passed
      - 63
-     - 7 s
+     - 3 s
    * - ``gate_reset_first_cycle``
      - passed
      - 63
-     - 5 s
+     - 3 s
    * - ``gate_fps``
      - passed
-     - 10,686
-     - 199 s
+     - 12,768
+     - 580 s
    * - ``gate_ball``
      - passed
-     - 12,599
-     - 220 s
+     - 12,892
+     - 243 s
 
-The netlist holds 619,501 cells. The target took about 7 minutes on the eight-core machine while other runs shared it. In the first netlist run, before the final RTL, ``gate_reset_first_cycle`` failed, and the RTL did the same: the AXI4-Lite readies stayed low for three edges after ``rst_ni`` rose, one more than the interface specifies. The register slave now opens on a copy of the reset synchronizer's release, so an access presented in the first cycle after the two-cycle window is taken at once.
+The netlist holds 647,142 cells. The target took about 14 minutes on the eight-core machine while a continuous-integration run shared it. In the first netlist run, before the final RTL, ``gate_reset_first_cycle`` failed, and the RTL did the same: the AXI4-Lite readies stayed low for three edges after ``rst_ni`` rose, one more than the interface specifies. The register slave now opens on a copy of the reset synchronizer's release, so an access presented in the first cycle after the two-cycle window is taken at once.
 
 Continuous integration time
 ---------------------------
