@@ -1029,7 +1029,7 @@ The run below was made in a fresh clone of the current RTL with an empty ``HOME`
      - 6,163 s (103 minutes)
      -
 
-The whole run took 19 minutes 37 seconds on eight cores and 103 minutes of processor time, the package install included, within the limits of 30 minutes and two hours. The coverage step ran every listed test, and every one passed, with 99.9 % of lines, 99.3 % of branches and 65 of 66 cover bins. It then failed on two entries of ``dv/coverage/exclusions`` whose text was no longer in ``rtl/hfps_topk.sv`` after the chain timing change. The entries were pointed at the rewritten lines, with their reasons unchanged, and the report of the same run then passed (``run.py --report-only``). The run was repeated in a fresh clone of the corrected commit while a netlist simulation shared the machine, and passed.
+The whole run took 19 minutes 37 seconds on eight cores and 103 minutes of processor time, the package install included, within the limits of 30 minutes and two hours. The coverage step ran every listed test, and every one passed, with 99.9 % of lines, 99.3 % of branches and 65 of 66 cover bins. It then failed on two entries of ``dv/coverage/exclusions`` whose text was no longer in ``rtl/hfps_topk.sv`` after the chain timing change. The entries were pointed at the rewritten lines, with their reasons unchanged, and the report of the same run then passed (``run.py --report-only``). The run was repeated in a fresh clone of the corrected commit and passed every step, with the same coverage, in 26 minutes 24 seconds and 101 minutes of processor time, while the netlist simulation of ``make gate`` shared the machine.
 
 Known issues and limits
 -----------------------
