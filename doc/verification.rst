@@ -534,9 +534,9 @@ The units' points are cover properties inside the RTL under the labels given. A 
      - ``hfps_seq``
      - ``seq_checkpoint``, ``checkpoint_773``
    * - ``cp_drain_exact``
-     - a drain ends after exactly the five quiet cycles of the memory port
-     - ``hfps_seq``
-     - ``seq_fatal``, ``bus_error_*``
+     - a drain reaches its clear after a fatal cause that found a read or write address in the memory port's request stage
+     - ``hfps_top``
+     - ``bus_error_*``, ``drain_*``
 
 A point whose label is missing from the build is reported as missed with the reason "not in the RTL" for a unit and fails the run for the testbench. Every other missed point needs its reason in the coverage document (``coverage.rst``, section Missed cover points), or the run fails.
 
