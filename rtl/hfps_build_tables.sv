@@ -286,11 +286,11 @@ module hfps_build_tables
       .rdata_o(box_rdata)
   );
 
-  assign occ_rdata_o = occ_rdata;
-  assign ptr_rdata_o = ptr_rdata;
+  assign occ_rdata_o  = occ_rdata;
+  assign ptr_rdata_o  = ptr_rdata;
   assign ptab_rdata_o = ptab_rdata;
   assign next_rdata_o = next_rdata;
-  assign box_rdata_o = box_rdata;
+  assign box_rdata_o  = box_rdata;
 
   // the request is registered as it arrives, because in a unit laid out
   // alone the hold buffers on its input pins take most of the cycle

@@ -629,6 +629,7 @@ module hfps_mport
                || !wr_track_empty;
 
 `ifndef SYNTHESIS
+  // verilog_format: off
   // The checks read the reset as sampled at the clock. At the top level it is released by a
   // register on the same edge, and simulators differ on when a plain disable is evaluated.
   /* verilator lint_off SYNCASYNCNET */
@@ -702,6 +703,7 @@ module hfps_mport
   ));
 
   /* verilator lint_on SYNCASYNCNET */
+  // verilog_format: on
 `endif
 
 endmodule

@@ -162,6 +162,7 @@ module hfps_mport_data
   assign busy_o = (wr_bytes_q != '0) || (order_count != '0);
 
 `ifndef SYNTHESIS
+  // verilog_format: off
   // the checks read the reset as sampled at the clock, as in the parent
   /* verilator lint_off SYNCASYNCNET */
 
@@ -174,6 +175,7 @@ module hfps_mport_data
     order_valid |-> (int'(order_head.port) < WrPorts));
 
   /* verilator lint_on SYNCASYNCNET */
+  // verilog_format: on
 `endif
 
 endmodule

@@ -58,6 +58,7 @@ module hfps_mport_skid #(
   end
 
 `ifndef SYNTHESIS
+  // verilog_format: off
   a_spare_behind_out :
   assert property (@(posedge clk_i) disable iff (!$sampled(rst_ni)) !spare_free_q |-> out_valid_q);
   a_out_stable :
@@ -68,6 +69,7 @@ module hfps_mport_skid #(
   a_in_known :
   assert property (@(posedge clk_i) disable iff (!$sampled(rst_ni))
     !$isunknown({in_valid_i, out_ready_i}));
+  // verilog_format: on
 `endif
 
 endmodule

@@ -175,6 +175,7 @@ module hfps_mport_track #(
   assign empty_o = (valid_q == '0);
 
 `ifndef SYNTHESIS
+  // verilog_format: off
   a_hit_onehot :
   assert property (@(posedge clk_i) disable iff (!$sampled(rst_ni)) $onehot0(hit));
   a_tail_onehot :
@@ -195,6 +196,7 @@ module hfps_mport_track #(
   a_inputs_known :
   assert property (@(posedge clk_i) disable iff (!$sampled(rst_ni))
     !$isunknown({ins_valid_i, ret_valid_i}));
+  // verilog_format: on
 `endif
 
 endmodule

@@ -266,10 +266,10 @@ module hfps_pcache_wb
   end
 
   // tracking updates
-  logic                alloc_valid_q;
-  logic [WbIdBits-1:0] alloc_id_q;
-  page_t               alloc_page_q;
-  logic [     WBS-1:0] alloc_wait;
+  logic                 alloc_valid_q;
+  logic  [WbIdBits-1:0] alloc_id_q;
+  page_t                alloc_page_q;
+  logic  [     WBS-1:0] alloc_wait;
 
   // A new entry's wait mask is found and written a cycle late, from the entries that were valid
   // before it, to keep the lookup and the line table's page select off the table. Nothing reads

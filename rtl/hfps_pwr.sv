@@ -124,8 +124,8 @@ module hfps_pwr
   logic                                  phase_sample;
   logic                                  phase_group;
   logic                                  phase_finish;
-  logic [        StepBits-1:0]           read_bytes;
-  logic [        StepBits-1:0]           write_bytes;
+  logic [    StepBits-1:0]               read_bytes;
+  logic [    StepBits-1:0]               write_bytes;
 
   // clear counts as build, drain as finish
   assign counting = (phase_i != PhaseIdle);

@@ -311,7 +311,7 @@ module hfps_regs
   logic      dbg_bus_error;
   dbg_data_t dbg_data;
 
-  assign dbg_start = wr_valid && hit(wr_addr, RegDbgCtrl) && !dbg_busy;
+  assign dbg_start  = wr_valid && hit(wr_addr, RegDbgCtrl) && !dbg_busy;
 
   // refused during a fetch, before its job starts and while a job runs unpaused
   assign dbg_refuse = fetch_busy || ((job_open_q || job_active_i) && !paused_i);

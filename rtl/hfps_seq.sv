@@ -654,7 +654,7 @@ module hfps_seq #(
   logic       drain_over;
   logic       abort_taken;
 
-  assign mem_quiet   = !rd_pending_i && (wr_pending_i == '0);
+  assign mem_quiet = !rd_pending_i && (wr_pending_i == '0);
   assign drain_over  = ((state_q == StDrain) && drained) || (state_q == StDrainClear)
                     || (state_q == StDrainWait) || ((state_q == StFinish) && fatal_seen);
   assign abort_taken = fatal && (u_fatal.cause_status_q == StatusAborted);

@@ -331,6 +331,7 @@ module hfps_topk #(
       || row_spare_valid_q || (|alloc_q) || clear_q;
 
 `ifndef SYNTHESIS
+  // verilog_format: off
   a_row_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     row_valid_o && !row_ready_i && !discard_i && !clear_i |=> row_valid_o && $stable(
@@ -359,6 +360,7 @@ module hfps_topk #(
   cp_topk_k64 :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
     row_valid_o && row_ready_i && row_o.last && k_q[row_o.tag] == KWidth'(64));
+  // verilog_format: on
 `endif
 
 endmodule
