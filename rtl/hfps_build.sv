@@ -299,7 +299,7 @@ module hfps_build
     end
   end
 
-  // The start point is copied while it is offered, not only when it is taken, which
+  // the start point is copied while it is offered, not only when it is taken, which
   // keeps discard off the enable of the copy. An offered point stays stable until it
   // is taken, and only the found flag waits for the handshake.
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -361,7 +361,7 @@ module hfps_build
     end
   end
 
-  // Each forwarding flag is set a cycle early by comparing the point with the one in stage 6.
+  // each forwarding flag is set a cycle early by comparing the point with the one in stage 6.
   // The stage that uses it then only selects the registered result, and no compare follows a
   // table read.
   always_ff @(posedge clk_i) begin
@@ -420,7 +420,7 @@ module hfps_build
   end
 
   // stage 5: page-table entry
-  // The entry is registered before use because its tail addresses the next-page and box tables.
+  // the entry is registered before use because its tail addresses the next-page and box tables.
   assign s5_word   = s5_word_q | ((s5_fw_word_q && w_new_cube_q) ? w_word_q : '0);
   assign s5_exists = s5_exists_q || (s5_fw_cube_q && w_new_cube_q);
   assign s5_ptr    = (s5_fw_cube_q && w_new_cube_q) ? w_ptr_q : s5_ptr_q;
@@ -541,7 +541,7 @@ module hfps_build
   assign ptrq_push = commit && want_cube;
   assign ptrq_pop  = (ptrq_count_q != '0) && !s2_valid_q && running;
 
-  // The fill is also kept as a thermometer, from which the entry a push lands in is
+  // the fill is also kept as a thermometer, from which the entry a push lands in is
   // found without subtracting the pop from the count.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

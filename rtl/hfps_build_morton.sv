@@ -23,7 +23,7 @@ module hfps_build_morton
   typedef logic [PositionBits-1:0] position_t;
   typedef logic [IndexBits-1:0] index_t;
 
-  // The split is registered on the command and decoded in two more cycles, where and
+  // the split is registered on the command and decoded in two more cycles, where and
   // from which coordinate bit each round lands first and the selects from them. Intake
   // waits for the first of these cycles, so no point reaches stage 1 before its selects.
   split_t                    split_q;

@@ -158,7 +158,7 @@ module hfps_build_write
   logic [ADDR_BITS-1:0] coord_aw_addr;
   logic [ADDR_BITS-1:0] dist_aw_addr;
 
-  // The low part of a base is added when a beat or record is queued, and its carry picks
+  // the low part of a base is added when a beat or record is queued, and its carry picks
   // the upper part of the base or a copy stepped by one when the address register loads.
   // No adder then lies between the queue pointers and the address register. The copies
   // are ready long before the first beat of a job because the bases only change with a
@@ -305,7 +305,7 @@ module hfps_build_write
     end
   end
 
-  // The beat leaves from a register, so the queue read and the beat select stay
+  // the beat leaves from a register, so the queue read and the beat select stay
   // inside the unit and the port only sees a flop.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -342,7 +342,7 @@ module hfps_build_write
     end
   end
 
-  // The response count follows the handshakes a cycle late, which keeps its adder off
+  // the response count follows the handshakes a cycle late, which keeps its adder off
   // the ready and response ports, whose paths carry the hold buffers of the layout.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

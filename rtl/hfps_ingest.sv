@@ -224,7 +224,7 @@ module hfps_ingest
   assign req_load = running && burst_valid_q && !req_valid_q && (credit_q >= CreditBits'(burst_q));
   assign req_fire = req_valid_q && rd_req_ready_i;
 
-  // A burst ends at most on the next 4 KiB boundary, so only the page offset is added and
+  // a burst ends at most on the next 4 KiB boundary, so only the page offset is added and
   // the page number steps from a copy that is formed while the next burst is sized.
   assign offset_next = (PageLog + 1)'(next_addr_q[PageLog-1:0]) + (PageLog + 1)'({burst_q, 5'b0});
 

@@ -29,7 +29,7 @@ module hfps_max_level
   localparam int unsigned ChunkBits = 7;
   localparam int unsigned Chunks = (KeyBits + ChunkBits - 1) / ChunkBits;
 
-  // Synthesis builds a wide magnitude compare as one ripple chain, about 1.3 ns at the
+  // synthesis builds a wide magnitude compare as one ripple chain, about 1.3 ns at the
   // slow corner for a key, so the keys are compared in short chunks that are then merged.
   function automatic logic greater(key_t a, key_t b);
     logic [Chunks*ChunkBits-1:0] wide_a;
@@ -206,7 +206,7 @@ module hfps_max_level
     end
   end
 
-  // The quarter stage also compares every key that can win one quarter with every key
+  // the quarter stage also compares every key that can win one quarter with every key
   // that can win its neighbour, so the pair stage only selects a registered result.
   logic [Lanes/4-1:0] quarter_pick_q;
   logic [Lanes/8-1:0][1:0][1:0] cross_q;

@@ -630,7 +630,7 @@ module hfps_mport
 
 `ifndef SYNTHESIS
   // verilog_format: off
-  // The checks read the reset as sampled at the clock. At the top level it is released by a
+  // the checks read the reset as sampled at the clock. At the top level it is released by a
   // register on the same edge, and simulators differ on when a plain disable is evaluated.
   /* verilator lint_off SYNCASYNCNET */
 

@@ -83,7 +83,7 @@ module hfps_mport_error
   assign r_first = r_ret_valid_i && r_ret_first_i;
   assign b_first = b_valid_i && b_first_i;
 
-  // A first error taken from the bus before a clear can still wait in the read skid buffer
+  // a first error taken from the bus before a clear can still wait in the read skid buffer
   // after it, and it must not be captured there. Read beats retire in bus order, so the
   // flagged beats inside at the clear are counted and the same number of flags is dropped.
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -515,7 +515,7 @@ module hfps_pcache
   assign clear_busy_o = 1'b0;
 
 `ifndef SYNTHESIS
-  // The checks take the clear as sampled before the edge, as the flops do. Simulators differ on
+  // the checks take the clear as sampled before the edge, as the flops do. Simulators differ on
   // whether a disable reads a register loaded at this edge before or after its update.
   let sampled_clear = $sampled(
       clear_i

@@ -197,7 +197,7 @@ module hfps_pcache_deliver
   assign bus_busy_o = d_valid_q || dlv_valid_o;
 
 `ifndef SYNTHESIS
-  // The checks take the clear as sampled before the edge, as the flops do. Simulators differ on
+  // the checks take the clear as sampled before the edge, as the flops do. Simulators differ on
   // whether a disable reads a register loaded at this edge before or after its update.
   let sampled_clear = $sampled(
       clear_i

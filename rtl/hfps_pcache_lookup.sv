@@ -209,7 +209,7 @@ module hfps_pcache_lookup
   assign alloc_o      = miss_alloc;
 
 `ifndef SYNTHESIS
-  // The checks take the clear as sampled before the edge, as the flops do. Simulators differ on
+  // the checks take the clear as sampled before the edge, as the flops do. Simulators differ on
   // whether a disable reads a register loaded at this edge before or after its update.
   let sampled_clear = $sampled(
       clear_i

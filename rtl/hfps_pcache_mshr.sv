@@ -154,7 +154,7 @@ module hfps_pcache_mshr
   assign alloc_issue = alloc_valid_i && !pick_valid && sel_free && !alloc_wait_copy_i
       && (alloc_wait_wb_i == '0);
   assign sel_load = pick_load || alloc_issue;
-  // The select fields load whenever the stage can take an entry, whether or not one enters, and
+  // the select fields load whenever the stage can take an entry, whether or not one enters, and
   // follow pick_valid rather than pick_load. This keeps the write-back match, the lookup and the
   // discard off their enables and the read port's ready off their data. The discard empties the
   // stage, so fields loaded under it are never used.
@@ -254,7 +254,7 @@ module hfps_pcache_mshr
   assign fill_beat_o = beat_q.distance ? dist_beat_q[beat_q.mshr] : coord_beat_q[beat_q.mshr];
   assign fill_data_o = beat_q.data;
 
-  // The end of a fill is announced a cycle after its last beat is written, so that the waiter
+  // the end of a fill is announced a cycle after its last beat is written, so that the waiter
   // table and the line table compare a registered line. The entry is free at once.
   logic                  done_valid_q;
   logic [LineIdBits-1:0] done_line_q;

@@ -98,7 +98,7 @@ module hfps_pcache_wb
 
   assign alloc_ready_o = free_valid;
 
-  // The copy obeys the discard from its second cycle, to keep the input off the distance banks'
+  // the copy obeys the discard from its second cycle, to keep the input off the distance banks'
   // read select. A record copied in the first cycle is not presented to the bus.
   logic discard_q;
 
@@ -271,7 +271,7 @@ module hfps_pcache_wb
   page_t                alloc_page_q;
   logic  [     WBS-1:0] alloc_wait;
 
-  // A new entry's wait mask is found and written a cycle late, from the entries that were valid
+  // a new entry's wait mask is found and written a cycle late, from the entries that were valid
   // before it, to keep the lookup and the line table's page select off the table. Nothing reads
   // the mask that early, because the entry's record is still being copied.
   always_comb begin
@@ -296,7 +296,7 @@ module hfps_pcache_wb
     end
   end
 
-  // Every new entry's mask is written before it is read, so the clear leaves the masks alone,
+  // every new entry's mask is written before it is read, so the clear leaves the masks alone,
   // which keeps it off their inputs.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

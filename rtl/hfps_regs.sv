@@ -255,7 +255,7 @@ module hfps_regs
   logic [  IndexBits-1:0] cring_next_q;
   logic                   cring_fresh_q;
 
-  // The next producer index is registered to keep the wrap off the fetch start. It lags
+  // the next producer index is registered to keep the wrap off the fetch start. It lags
   // a change of the producer index or the ring size by a cycle, so no fetch starts then.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -271,7 +271,7 @@ module hfps_regs
                     + BusAddrBits'({dring_cons_q, DescShift'(0)});
   assign halted = cpl_error_q;
   assign cring_free = cring_fresh_q && (cring_next_q != cring_cons_q);
-  // A debug read that starts in the same cycle goes first, so the fetch never overlaps a
+  // a debug read that starts in the same cycle goes first, so the fetch never overlaps a
   // served read and the read never sees the fetched job replace the one it addresses.
   assign fetch_start = !fetch_busy && !job_open_q && !job_active_i && !halted && !fetch_block_i
                     && (dring_prod_q != dring_cons_q) && cring_free && !dbg_busy && !dbg_start;

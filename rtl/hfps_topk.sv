@@ -210,7 +210,7 @@ module hfps_topk #(
   assign drained = !moving[fin_tag_q] && !(cand_valid_q && cand_tag_q == fin_tag_q);
   assign emit = pop && !discard_i && !clear_i;
 
-  // The chain shifts without looking at clear or discard, which empty it in any case. The shift
+  // the chain shifts without looking at clear or discard, which empty it in any case. The shift
   // takes the emitting tag from a one-hot register, to keep the tag decode off its fan-out to
   // every held key.
   assign pop = (fin_state_q == FinEmit) && !row_spare_valid_q;
@@ -276,7 +276,7 @@ module hfps_topk #(
     end
   end
 
-  // A row held by the output stalls the chain only once a second row waits behind it, so the
+  // a row held by the output stalls the chain only once a second row waits behind it, so the
   // output's ready never reaches the chain's shift.
   row_entry_t row_new;
 

@@ -69,7 +69,7 @@ module hfps_topk_chain #(
     end
   end
 
-  // Each cell compares the key it will see next with the key it will hold next, a cycle ahead,
+  // each cell compares the key it will see next with the key it will hold next, a cycle ahead,
   // so that only a register reaches the swap. An arrival equal to the held key swaps with it,
   // which leaves the same keys in place. A key pushed out of the cell ahead is never above this
   // cell's held key nor above the key arriving now, so it takes the cell without a compare.
