@@ -28,7 +28,7 @@ files=$out/files.f
   echo "$cells/empty.v"
   cat dv/macros.f
   echo "$netlist"
-  grep -v -e '^rtl/' -e '^dv/macros/' dv/tb/top.f
+  grep -v -e '^rtl/' -e '^dv/macros/' -e '^-f ' dv/tb/top.f
   echo dv/gate/tb_gate_reset.sv
 } > "$files"
 

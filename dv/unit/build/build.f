@@ -2,13 +2,7 @@ rtl/hfps_pkg.sv
 rtl/common/hfps_ram_sp.sv
 rtl/common/hfps_ram_1r1w.sv
 rtl/common/hfps_fifo.sv
-dv/macros/fakeram7_128x64.sv
-dv/macros/fakeram7_2048x39.sv
-dv/macros/fakeram7_256x256.sv
-dv/macros/fakeram7_256x32.sv
-dv/macros/fakeram7_64x256.sv
-dv/macros/fakeregfile_128x64.sv
-dv/macros/fakeregfile_64x64.sv
+-f dv/macros.f
 rtl/hfps_build_morton.sv
 rtl/hfps_build_write.sv
 rtl/hfps_build_tables.sv

@@ -3,13 +3,7 @@ rtl/common/hfps_ram_sp.sv
 rtl/common/hfps_ram_1r1w.sv
 rtl/common/hfps_fifo.sv
 rtl/common/hfps_clkgate.sv
-dv/macros/fakeram7_128x64.sv
-dv/macros/fakeram7_2048x39.sv
-dv/macros/fakeram7_256x256.sv
-dv/macros/fakeram7_256x32.sv
-dv/macros/fakeram7_64x256.sv
-dv/macros/fakeregfile_128x64.sv
-dv/macros/fakeregfile_64x64.sv
+-f dv/macros.f
 rtl/hfps_max_fifo.sv
 rtl/hfps_max_level.sv
 rtl/hfps_max.sv
