@@ -138,6 +138,23 @@ def test_line(name):
     return None
 
 
+def apply_mutation(row, target):
+    """writes the row's new text over its line in target; False where the line is gone"""
+    with open(target) as handle:
+        lines = handle.read().split("\n")
+    # the row names its line by text, at the recorded number or the nearest line that holds it
+    recorded = int(row["line"])
+    matches = [n for n, text in enumerate(lines, 1) if text.strip() == row["old"]]
+    if not matches:
+        return False
+    number = min(matches, key=lambda n: abs(n - recorded))
+    indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
+    lines[number - 1] = indent + row["new"]
+    with open(target, "w") as handle:
+        handle.write("\n".join(lines))
+    return True
+
+
 def run_one(row, build, sim_script, fields=None):
     # a survivor proved equivalent, or waived with its reason, names that instead of a test
     if row["test"].startswith("equivalent"):
@@ -153,19 +170,8 @@ def run_one(row, build, sim_script, fields=None):
     os.makedirs(copy)
     for folder in ("rtl", "dv", "tools", "syn"):
         shutil.copytree(folder, os.path.join(copy, folder))
-    target = os.path.join(copy, row["file"])
-    with open(target) as handle:
-        lines = handle.read().split("\n")
-    # the row names its line by text, at the recorded number or the nearest line that holds it
-    recorded = int(row["line"])
-    matches = [n for n, text in enumerate(lines, 1) if text.strip() == row["old"]]
-    if not matches:
+    if not apply_mutation(row, os.path.join(copy, row["file"])):
         return row["id"], "LINE-GONE"
-    number = min(matches, key=lambda n: abs(n - recorded))
-    indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
-    lines[number - 1] = indent + row["new"]
-    with open(target, "w") as handle:
-        handle.write("\n".join(lines))
     name, top, files, seed = fields[:4]
     log = os.path.join(copy, "run.log")
     with open(log, "w") as handle:
@@ -226,19 +232,7 @@ def mutated_copy(row, folder):
     """writes rtl/ with the row's mutation applied into folder"""
     shutil.rmtree(folder, ignore_errors=True)
     shutil.copytree("rtl", folder)
-    target = os.path.join(folder, os.path.relpath(row["file"], "rtl"))
-    with open(target) as handle:
-        lines = handle.read().split("\n")
-    recorded = int(row["line"])
-    matches = [n for n, text in enumerate(lines, 1) if text.strip() == row["old"]]
-    if not matches:
-        return False
-    number = min(matches, key=lambda n: abs(n - recorded))
-    indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
-    lines[number - 1] = indent + row["new"]
-    with open(target, "w") as handle:
-        handle.write("\n".join(lines))
-    return True
+    return apply_mutation(row, os.path.join(folder, os.path.relpath(row["file"], "rtl")))
 
 
 def stub_modules():
