@@ -654,11 +654,10 @@ module tb_build;
     end
   endfunction
 
-  // reset in the middle of a build, with writes on the way
-  task automatic run_reset();
+  // build at the default split, fed without gaps and left valid
+  task automatic start_and_feed(input int drawn, input int count, output int sent);
     build_cmd_t c;
-    int sent = 0;
-    random_walk(model, 2000, 300, 2);
+    random_walk(model, drawn, 300, 2);
     clear_tables();
     c.split.sx = 4'(Sx);
     c.split.sy = 4'(Sy);
@@ -671,12 +670,19 @@ module tb_build;
     cmd <= c;
     do @(posedge clk); while (!cmd_ready);
     cmd_valid <= 1'b0;
-    while (sent < 700) begin
+    sent = 0;
+    while (sent < count) begin
       pt_valid <= 1'b1;
       pt <= points[sent];
       @(posedge clk);
       if (pt_valid && pt_ready) sent++;
     end
+  endtask
+
+  // reset in the middle of a build, with writes on the way
+  task automatic run_reset();
+    int sent;
+    start_and_feed(2000, 700, sent);
     pt_valid <= 1'b0;
     rst_n <= 1'b0;
     repeat (3) @(posedge clk);
@@ -688,27 +694,8 @@ module tb_build;
   endtask
 
   task automatic run_discard();
-    build_cmd_t c;
-    int sent = 0;
-    random_walk(model, 3000, 300, 2);
-    clear_tables();
-    c.split.sx = 4'(Sx);
-    c.split.sy = 4'(Sy);
-    c.split.sz = 4'(Sz);
-    c.start = '0;
-    c.page_coord_addr = AddrBits'(CoordBase);
-    c.page_dist_addr = AddrBits'(DistBase);
-    @(posedge clk);
-    cmd_valid <= 1'b1;
-    cmd <= c;
-    do @(posedge clk); while (!cmd_ready);
-    cmd_valid <= 1'b0;
-    while (sent < 1000) begin
-      pt_valid <= 1'b1;
-      pt <= points[sent];
-      @(posedge clk);
-      if (pt_valid && pt_ready) sent++;
-    end
+    int sent;
+    start_and_feed(3000, 1000, sent);
     discard <= 1'b1;
     repeat (2) @(posedge clk);
     // input stays ready and is dropped
