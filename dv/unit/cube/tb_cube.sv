@@ -104,7 +104,6 @@ module tb_cube;
     $finish;
   end
 
-  // ---------------------------------------------------------------
   // scene and build tables, binned by the testbench's own model
   int pt_x[$];
   int pt_y[$];
@@ -253,7 +252,6 @@ module tb_cube;
       fail("unknown read enable");
   end
 
-  // ---------------------------------------------------------------
   // reference: exact squared distances
   function automatic longint gap(int value, int lo, int hi);
     if (value < lo) return lo - value;
@@ -299,7 +297,6 @@ module tb_cube;
     return (1 << page_points[page].size()) - 1;
   endfunction
 
-  // ---------------------------------------------------------------
   // queries in flight, by tag
   bit tag_busy[Queries];
   bit tag_knn[Queries];
@@ -486,7 +483,6 @@ module tb_cube;
     end
   endfunction
 
-  // ---------------------------------------------------------------
   // request sink, retire and threshold model
   int retire_tag_q[$];
   int retire_page_q[$];
@@ -591,7 +587,6 @@ module tb_cube;
     end
   end
 
-  // ---------------------------------------------------------------
   // stimulus
   task automatic wait_tag_free(int tag);
     longint start = cycle;

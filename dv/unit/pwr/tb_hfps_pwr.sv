@@ -96,7 +96,6 @@ module tb_hfps_pwr;
     $finish;
   end
 
-  // ------------------------------------------------------------------
   // Q-Channel reference: two synchronizer flops, then one answer per request
   typedef enum {
     MRun,
@@ -159,7 +158,6 @@ module tb_hfps_pwr;
     end
   end
 
-  // ------------------------------------------------------------------
   // counter reference, written from the counter table; the unit registers its events before
   // counting, so the counters show the reference of one cycle earlier
   logic [31:0] m_perf[PerfCounters];
@@ -213,7 +211,6 @@ module tb_hfps_pwr;
     end
   end
 
-  // ------------------------------------------------------------------
   // stimulus
   task automatic set_busy(input logic [5:0] terms);
     {axil_pending, regs_busy, desc_pending, job_active, wr_pending, rd_pending} = terms;

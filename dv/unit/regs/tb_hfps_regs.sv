@@ -134,7 +134,6 @@ module tb_hfps_regs;
     .desc_pending_o    (desc_pending)
   );
 
-  // ------------------------------------------------------------------
   // bookkeeping
   int errors = 0;
   longint unsigned cycle = 0;
@@ -178,7 +177,6 @@ module tb_hfps_regs;
     return $urandom_range(0, 99) < pct;
   endfunction
 
-  // ------------------------------------------------------------------
   // reference model of the visible state, written from the register table
   logic [31:0] m_dring_base_lo;
   logic [31:0] m_dring_base_hi;
@@ -339,7 +337,6 @@ module tb_hfps_regs;
     endcase
   endtask
 
-  // ------------------------------------------------------------------
   // AXI4-Lite host, every task starts and ends at a falling edge
   task automatic axil_write(input logic [11:0] addr, input logic [31:0] data,
                             input logic [3:0] strb = 4'hF);
@@ -415,7 +412,6 @@ module tb_hfps_regs;
     end
   endtask
 
-  // ------------------------------------------------------------------
   // memory: 32-byte beats with injectable error responses
   logic [255:0] mem[logic [34:0]];
   logic [1:0] mem_err[logic [34:0]];
@@ -501,7 +497,6 @@ module tb_hfps_regs;
     end
   end
 
-  // ------------------------------------------------------------------
   // descriptors, words as laid out in the descriptor table
   typedef logic [31:0] desc_words_t[16];
 
@@ -625,7 +620,6 @@ module tb_hfps_regs;
     expect_eq("job groups", got.group_addr, {w[14], 8'h0});
   endtask
 
-  // ------------------------------------------------------------------
   // fetch monitor: address, conditions and the expected job
   typedef struct {
     desc_words_t words;
@@ -786,7 +780,6 @@ module tb_hfps_regs;
     end
   end
 
-  // ------------------------------------------------------------------
   // sequencer model
   job_t seq_job;
   bit   seq_taken = 1'b0;
@@ -847,7 +840,6 @@ module tb_hfps_regs;
     end
   end
 
-  // ------------------------------------------------------------------
   // debug responders for the build and max units
   int dbg_unit_requests = 0;
   dbg_req_t dbg_last_req;
@@ -890,7 +882,6 @@ module tb_hfps_regs;
     end
   end
 
-  // ------------------------------------------------------------------
   // output monitors
   int abort_pulses = 0;
   int resume_pulses = 0;
@@ -919,7 +910,6 @@ module tb_hfps_regs;
     end
   end
 
-  // ------------------------------------------------------------------
   // helpers
   task automatic do_reset();
     @(negedge clk_i);
@@ -1009,7 +999,6 @@ module tb_hfps_regs;
 
   `include "tb_hfps_regs_tests.svh"
 
-  // ------------------------------------------------------------------
   initial begin
     if (!$value$plusargs("test=%s", test_name)) begin
       test_name = "reset_values";
