@@ -143,7 +143,7 @@ The table gives the grouping cycles per query (``PERF[2]`` over M) from the top-
 
 The first row is the unit as it was before both measures. Without the ring cut, lookahead makes grouping slower, which points at the stepper's walk over the blocks of wide rings, not at the ring latency, as the limit. With the cut, one ring of lookahead gains 22 % on the sparse frame and 5 % at 16,384 points on the 7/7/3 split, while it loses 6 % on the flat 6/6/5 cubes at 16,384 points, and a second ring costs more misses than it saves. On the 7/7/3 split the unit was already near this rate before (273 cycles), because its cubes are cubic and few rings are needed, and the deeper pipeline alone makes a ring round trip a few cycles longer, which is why the cut without lookahead is slower there at 16,384 points.
 
-The 120,000-point street scene decided the setting. With one ring of lookahead, kNN grouping of its 30,000 samples at K = 32 took 15,720,441 cycles and 1,364,324 cache misses, because the extra ring of every query on that dense scene fetches pages that hold no neighbor, against 8,663,804 cycles for the unit before both measures. Without lookahead and with the ring cut it took about 8.77 million cycles (``perf_group_knn_120k``), so the lookahead is set to 0. The shipped design therefore gains the cut's factor of three on the flat 6/6/5 cubes and keeps the rate of the street scene.
+The 120,000-point street scene decided the setting. With one ring of lookahead, kNN grouping of its 30,000 samples at K = 32 took 15,720,441 cycles and 1,364,324 cache misses, because the extra ring of every query on that dense scene fetches pages that hold no neighbor, against 8,663,804 cycles for the unit before both measures. Without lookahead and with the ring cut it takes 8,784,833 cycles (``perf_group_knn_120k`` in ``make perf``), so the lookahead is set to 0. The shipped design therefore gains the cut's factor of three on the flat 6/6/5 cubes and keeps the rate of the street scene.
 
 The lanes' serializer takes one candidate slot a cycle, including slots that the threshold then drops. With one ring of lookahead at 16,384 points on the 6/6/5 split, 136,016 pages were requested in 1,894,392 grouping cycles, about 14 cycles a page, which suggests that the lanes rather than the ring latency set the pace there, and that the extra pages of the lookahead ring cost time even when they hold no neighbor.
 
@@ -204,7 +204,9 @@ Max hierarchy (hfps_max)
 
 Level 0 holds the block maximum key of every page, 16 keys to a word. Each higher level holds the maxima of the words below it (1,024, 64, 4 and 1 words of 16 keys for the default configuration), and the top key is the maximum of the last word. An update writes the level-0 key and the leaf point table entry of its page and queues the word for refresh.
 
-Refresh of a level waits until the level below has drained, so a continuous stream of level-0 updates delays the upper levels until a gap. Under discard updates and walks are accepted and dropped, and a sample already presented is held until it is taken.
+A key is ``{D, ~index}``, 49 bits. There is no separate sampled flag, because a sampled point has D = 0 and an empty slot has key zero, so neither can beat a live point.
+
+Level-0 words are refreshed into level 1 while updates still arrive, and a word written again after its refresh has read it is queued again. A higher level refreshes only once every level below it has drained, so a continuous stream of level-0 updates delays the upper levels until a gap. Under discard updates and walks are accepted and dropped, and a sample already presented is held until it is taken.
 
 ``walk`` is requested once every update of an iteration has been taken. The unit then finishes the refresh of every level, walks from the top down to the page whose key equals the top key and answers on ``sample`` with the key, the coordinates from the leaf point table and the page.
 
@@ -250,3 +252,42 @@ Output (hfps_out)
 -----------------
 
 The output unit writes the sample list (32-bit indices), the sample coordinates (int16 records ``{x + ox, y + oy, z + oz, 0}``) and the group table (K 32-bit indices per row), each coalesced into full beats and bursts. Bursts end at a 512-byte boundary or at the end of a stream. The completion record goes to the slot address given by ``hfps_regs`` once every earlier write of the unit has its response, and ``cpl_ready_o`` is high only in that state (every opened stream complete and answered, no discard). ``cpl_done_o`` pulses on the record's write response, with ``cpl_err_o`` set if the response was an error.
+
+Register block (hfps_regs)
+--------------------------
+
+The register block holds the registers of ``interface.rst``, fetches descriptors, keeps the pointers of both rings and drives the interrupt. ``hfps_regs_axil`` takes one write and one read at a time. A write is performed once both its address and its data have been taken, and each response is registered. The readies stay low until ``live_o`` of the reset synchronizer rises and while the Q-Channel is stopped, so an access waits instead of being lost.
+
+A descriptor fetch starts when the descriptor ring is not empty, the completion ring has a free slot, no job is open or running, the queue is not halted, no debug read is busy or starting and ``hfps_pwr`` does not block fetches. ``hfps_regs_fetch`` reads the descriptor in one two-beat burst, checks every field and hands the decoded job to the sequencer, or ends it with a descriptor or fetch error. The consumer index advances when the fetch completes, whatever its outcome. The completion ring's producer index advances on a record's OKAY response. An error response leaves it in place and halts the queue until the host clears the flag.
+
+``hfps_regs_dbg`` serves the debug window one read at a time. Table reads go to ``hfps_build`` or ``hfps_max`` on ``dbg_req``, and page distance reads use the descriptor read port with a local ID of their own, one beat from the job's page distance region. A debug read is refused while a fetch is busy, between a fetch and the start of its job, and while a job runs unpaused. The interrupt is registered from the four status bits (completion pending, completion error, paused and fetch error) and their enables.
+
+Power manager (hfps_pwr)
+------------------------
+
+``QREQn`` is synchronized by two flops, and the Q-Channel answers from the synchronized value with three states (run, stopped, denied). The request is accepted when no job is active, no descriptor is pending, no memory read or write is pending and no register access or debug read is open, and it is denied otherwise. ``QACTIVE`` is the OR of the same terms, with the AXI4-Lite valids among them, so it rises without a clock edge. ``fetch_block_o`` is high from the cycle the synchronized request is low until the channel is back in run.
+
+The enable of each unit's clock gate is the unit's ``busy_o``, its wake term from ``hfps_top`` (a valid, clear or discard at its inputs) or the reset. Every unit clock therefore runs during reset, so that a flop whose asynchronous reset saw no edge at power-up still takes its reset value at a clock edge.
+
+The 16 performance counters count only while the phase is not idle, with the clear phase counted as build and the drain as finish. Each counter's step is registered first, so the counters run one cycle behind their events, and the job start loads the first step in place of the old value. The upper 24 bits of a counter are incremented apart from the 8-bit step add, whose carry only selects between the two results.
+
+Shared modules
+--------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - contents
+   * - ``hfps_ram_sp``
+     - single-port RAM. An array of at most 4,096 bits is built from flops, and a larger one is tiled onto ``fakeram7`` macros chosen by its shape (2048x39, 256x32, 128x64, 64x256 or 256x256). Read data appear in the cycle after the enable, and the tile select is registered with the address.
+   * - ``hfps_ram_1r1w``
+     - RAM with one read and one write port, from flops up to 4,096 bits and from ``fakeregfile`` macros of 64 or 128 words by 64 bits above that
+   * - ``hfps_clkgate``
+     - clock gate, the ASAP7 integrated clock-gate cell in synthesis and a latch and an AND gate in simulation, forced open by ``test_en_i``
+   * - ``hfps_rst_sync``
+     - reset synchronizer, asserted at once and released after two clock edges, with ``live_o`` as a registered copy of the release that the register ports use as data
+   * - ``hfps_sync``
+     - two-flop synchronizer with a chosen reset value
+   * - ``hfps_fifo``
+     - valid and ready FIFO
