@@ -2,7 +2,7 @@ module hfps_build
   import hfps_pkg::*;
 #(
     /* verilator lint_off VARHIDDEN */
-    // same name as the package default, as every unit of the top level
+    // shadows the package default
     parameter cfg_t CFG = hfps_pkg::CFG,
     /* verilator lint_on VARHIDDEN */
     parameter type cmd_t = hfps_pkg::build_cmd_t,
@@ -94,7 +94,7 @@ module hfps_build
   logic                            running;
   logic                            idle;
 
-  // command
+  // command registers
   logic                            cmd_fire;
   logic        [     AddrBits-1:0] coord_base_q;
   logic        [     AddrBits-1:0] dist_base_q;
@@ -183,7 +183,7 @@ module hfps_build
   logic        [              5:0] bit_index;
   cptr_t                           s6_ptr_final;
 
-  // registered result of stage 6, forwarded to stages 3 to 6
+  // stage 6 result, forwarded
   logic                            w_valid_q;
   logic                            w_new_cube_q;
   logic                            w_new_page_q;
@@ -206,7 +206,7 @@ module hfps_build
   logic                            ptrq_push;
   logic                            ptrq_pop;
 
-  // tables
+  // table control
   logic                            clear_busy;
   logic                            tables_busy;
   logic        [             63:0] occ_rdata;
@@ -218,7 +218,7 @@ module hfps_build
   cptr_t                           ptr_rdata;
   logic                            next_write;
 
-  // writes
+  // write queues
   logic                            write_open;
   logic        [     UsedBits-1:0] coord_used;
   logic        [     UsedBits-1:0] dist_used;
@@ -269,7 +269,7 @@ module hfps_build
     end
   end
 
-  // intake, limited by what the write queues can still absorb
+  // intake, throttled by write queues
   assign in_flight = StageBits'(s1_valid_q) + StageBits'(s2_valid_q) + StageBits'(s3_valid_q)
                      + StageBits'(s4_valid_q) + StageBits'(s5_valid_q) + StageBits'(s6_valid_q)
                      + StageBits'(w_valid_q);
@@ -378,7 +378,7 @@ module hfps_build
     end
   end
 
-  // stage 3: bitmap word and pointer
+  // stage 3 bitmap and pointer
   always_comb begin
     s3_queue_hit = 1'b0;
     s3_queue_ptr = '0;
@@ -403,7 +403,7 @@ module hfps_build
     end
   end
 
-  // stage 4: existence bit and page-table read
+  // stage 4 existence bit
   assign s4_word   = s4_word_q | ((s4_fw_word_q && w_new_cube_q) ? w_word_q : '0);
   assign s4_exists = s4_word[s4_q.code[BlockBits-1:0]];
   assign s4_ptr    = (s4_fw_cube_q && w_new_cube_q) ? w_ptr_q : s4_ptr_q;
@@ -419,8 +419,8 @@ module hfps_build
     end
   end
 
-  // stage 5: page-table entry
-  // the entry is registered before use because its tail addresses the next-page and box tables.
+  // stage 5 page-table entry
+  // the entry is registered before use because its tail addresses the next-page and box tables
   assign s5_word   = s5_word_q | ((s5_fw_word_q && w_new_cube_q) ? w_word_q : '0);
   assign s5_exists = s5_exists_q || (s5_fw_cube_q && w_new_cube_q);
   assign s5_ptr    = (s5_fw_cube_q && w_new_cube_q) ? w_ptr_q : s5_ptr_q;
@@ -438,7 +438,7 @@ module hfps_build
     end
   end
 
-  // stage 6: the point ahead may have created or extended this cube
+  // stage 6 forwarding
   assign s6_word   = s6_word_q | ((s6_fw_word_q && w_new_cube_q) ? w_word_q : '0);
   assign s6_exists = s6_exists_q || (s6_fw_cube_q && w_new_cube_q);
   assign s6_ptr    = (s6_fw_cube_q && w_new_cube_q) ? w_ptr_q : s6_ptr_q;
@@ -569,7 +569,7 @@ module hfps_build
     assign ptrq_valid[i] = ptrq_fill_q[i];
   end
 
-  // entry 0 is the oldest and the queue shifts on a pop
+  // oldest entry first
   always_ff @(posedge clk_i) begin
     for (int i = 0; i < PtrQueueDepth; i++) begin
       if (ptrq_push && ptrq_tail[i]) begin
@@ -582,7 +582,7 @@ module hfps_build
     end
   end
 
-  // tables, shared with cube enumeration and debug while no build runs
+  // tables, shared when idle
   assign occ_write  = commit && want_cube;
   assign occ_wdata  = s6_word | (64'd1 << bit_index);
   assign next_write = commit && !want_cube && full_tail;
@@ -697,7 +697,7 @@ module hfps_build
       .wr_rsp_i      (wr_rsp_i)
   );
 
-  // done once the input has ended and every write has been handed over
+  // done condition
   assign finish = running && in_done_q && !s1_valid_q && !s2_valid_q && !s3_valid_q && !s4_valid_q
                   && !s5_valid_q && !s6_valid_q && !w_valid_q && write_idle && (ptrq_count_q == '0)
                   && !discard_i;
@@ -705,7 +705,7 @@ module hfps_build
   assign busy_o = !idle || done_q || write_busy || tables_busy;
 
 `ifndef SYNTHESIS
-  // assertions sample the reset synchronously through disable iff
+  // reset sampled by disable iff
   /* verilator lint_off SYNCASYNCNET */
   a_no_double_alloc :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -30,7 +30,7 @@ module hfps_build_morton
   logic                      decode_q;
   logic                      rows_q;
 
-  // per round, whether an axis gives a bit, the code bit it lands on and its coordinate bit
+  // per-round bit placement
   logic      [   Rounds-1:0] in_x_q;
   logic      [   Rounds-1:0] in_y_q;
   logic      [   Rounds-1:0] in_z_q;
@@ -41,12 +41,11 @@ module hfps_build_morton
   index_t                    bit_y_q     [   Rounds];
   index_t                    bit_z_q     [   Rounds];
 
-  // code bit c takes the coordinate bits selected by row c
   logic      [    XBits-1:0] select_x_q  [CUBE_BITS];
   logic      [    YBits-1:0] select_y_q  [CUBE_BITS];
   logic      [    ZBits-1:0] select_z_q  [CUBE_BITS];
 
-  // in-cube offset of each axis, masked then shifted down to 8 bits
+  // in-cube axis offsets
   logic      [    XBits-1:0] mask_x_q;
   logic      [    YBits-1:0] mask_y_q;
   logic      [    ZBits-1:0] mask_z_q;
@@ -62,13 +61,12 @@ module hfps_build_morton
     return (inner > BoxBits) ? ShiftBits'(inner - BoxBits) : '0;
   endfunction
 
-  // an axis gives a bit in round r while r is below its split, from bit r + width - split
   function automatic logic gives(input int unsigned round, input logic [AxisSplitBits-1:0] split,
                                  input int unsigned width);
     return (32'(split) > round) && (round + width >= 32'(split));
   endfunction
 
-  // rounds before this one in which an axis gives a bit
+  // earlier rounds per axis
   function automatic position_t taken(
       input int unsigned round, input logic [AxisSplitBits-1:0] split, input int unsigned width);
     position_t first;
@@ -78,7 +76,7 @@ module hfps_build_morton
     return (last > first) ? last - first : '0;
   endfunction
 
-  // coordinate bit b feeds code bit c when some round of the axis lands there from it
+  // coordinate to code bit map
   function automatic logic selected(input logic [Rounds-1:0] in_round,
                                     input position_t position[Rounds], input index_t index[Rounds],
                                     input position_t code_bit, input index_t coord_bit);
@@ -105,7 +103,7 @@ module hfps_build_morton
     end
   end
 
-  // rounds
+  // round decode
   always_ff @(posedge clk_i) begin
     if (decode_q) begin
       for (int unsigned round = 0; round < Rounds; round++) begin
@@ -146,7 +144,7 @@ module hfps_build_morton
     end
   end
 
-  // selects
+  // bit selects
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int unsigned c = 0; c < CUBE_BITS; c++) begin
@@ -169,7 +167,7 @@ module hfps_build_morton
     end
   end
 
-  // offsets
+  // offset registers
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       mask_x_q  <= '0;
@@ -200,7 +198,7 @@ module hfps_build_morton
   assign offset_z_o = BoxBits'((pos_i.z & mask_z_q) >> shift_z_q);
 
 `ifndef SYNTHESIS
-  // assertions sample the reset synchronously through disable iff
+  // reset sampled by disable iff
   /* verilator lint_off SYNCASYNCNET */
   a_split_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

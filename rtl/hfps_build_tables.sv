@@ -15,7 +15,7 @@ module hfps_build_tables
     input  logic run_i,
     output logic busy_o,
 
-    // build side, used while run_i is high
+    // build side ports
     input logic                        bld_occ_re_i,
     input logic        [ WordBits-1:0] bld_occ_raddr_i,
     input logic                        bld_occ_we_i,
@@ -108,7 +108,7 @@ module hfps_build_tables
   logic                          dbg_rsp_valid_q;
   logic        [DbgDataBits-1:0] dbg_rsp_q;
 
-  // bitmap clear, one word per cycle
+  // bitmap clear
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       clear_q      <= 1'b0;
@@ -126,7 +126,7 @@ module hfps_build_tables
 
   assign clear_busy_o = clear_q;
 
-  // the build owns the ports while it runs, the cube unit and debug otherwise
+  // port ownership
   assign shared = !run_i && !clear_q;
   assign dbg_issue = dbg_pending_q && shared && !dbg_read_q
                      && !(dbg_table_q == DbgOccBitmap && occ_re_i)
@@ -304,7 +304,7 @@ module hfps_build_tables
     end
   end
 
-  // debug reads wait for a cycle in which the table port is free
+  // debug reads
   assign dbg_mine = dbg_in_q.table_sel inside {DbgOccBitmap, DbgOccPointer, DbgPageTable,
                                                DbgNextPage, DbgPageBox};
 
@@ -347,7 +347,7 @@ module hfps_build_tables
   assign busy_o = clear_q || dbg_in_valid_q || dbg_pending_q || dbg_read_q || dbg_rsp_valid_q;
 
 `ifndef SYNTHESIS
-  // assertions sample the reset synchronously through disable iff
+  // reset sampled by disable iff
   /* verilator lint_off SYNCASYNCNET */
   a_cube_reads_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

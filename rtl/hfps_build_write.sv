@@ -62,7 +62,7 @@ module hfps_build_write
     point_t [SlotsPerBeat-1:0] slot;
   } beat_data_t;
 
-  // open beat, closed when the next slot falls elsewhere
+  // open beat
   logic                          open_q;
   beat_addr_t                    open_addr_q;
   beat_data_t                    open_data_q;
@@ -70,7 +70,7 @@ module hfps_build_write
   logic                          close;
   logic       [SlotLaneBits-1:0] lane;
 
-  // coordinate beats, address side and data side read separately
+  // coordinate beats
   logic       [  CoordLowBits:0] coord_addr_q       [QUEUE_DEPTH];
   beat_data_t                    coord_data_q       [QUEUE_DEPTH];
   logic       [       PtrBits:0] coord_wr_q;
@@ -98,7 +98,7 @@ module hfps_build_write
   logic                          aw_fire;
   logic                          pick_dist;
 
-  // data side follows the address order
+  // data side
   logic                          order_valid;
   logic                          order_dist;
   logic       [   OrderBits-1:0] order_count;
@@ -151,7 +151,7 @@ module hfps_build_write
   assign coord_w_head = coord_data_q[coord_w_q[PtrBits-1:0]];
   assign coord_used_o = coord_wr_q - coord_w_q;
 
-  // base addresses with their upper part stepped by one
+  // stepped base copies
   logic [ADDR_BITS-1:CoordLowBits] coord_high_next_q;
   logic [ADDR_BITS-1:DistLowBits] dist_high_next_q;
   logic [CoordLowBits:0] coord_push_low;
@@ -239,7 +239,7 @@ module hfps_build_write
 
   assign dist_used_o = dist_count;
 
-  // address register, loaded only while the data side has room to follow
+  // address register
   assign aw_fire = aw_valid_q && wr_req_ready_i;
   assign pick_dist = dist_valid && !discard_i;
   assign aw_load = (!aw_valid_q || aw_fire) && (pick_dist || (coord_addr_pending && !discard_i))
@@ -359,7 +359,7 @@ module hfps_build_write
   assign busy_o = !idle_o || (pending_q != '0) || aw_taken_q;
 
 `ifndef SYNTHESIS
-  // assertions sample the reset synchronously through disable iff
+  // reset sampled by disable iff
   /* verilator lint_off SYNCASYNCNET */
   a_coord_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

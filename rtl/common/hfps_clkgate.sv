@@ -15,7 +15,7 @@ module hfps_clkgate (
 `else
   logic en_latched;
 
-  // transparent while the clock is low
+  // transparent while clock low
   always_latch begin
     if (!clk_i) begin
       en_latched = en_i || test_en_i;

@@ -71,7 +71,7 @@ module hfps_ram_sp #(
       assign row = '0;
     end
 
-    // row of the last read selects the output
+    // last read row selects output
     always_ff @(posedge clk_i) begin
       if (ce_i && !we_i) begin
         row_q <= row;

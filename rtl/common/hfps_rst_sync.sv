@@ -10,7 +10,7 @@ module hfps_rst_sync (
   logic sync_q;
   logic live_q;
 
-  // asserted at once, released after two edges
+  // asynchronous assert, synchronous release
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       meta_q <= 1'b0;
