@@ -2,7 +2,7 @@ module hfps_dist
   import hfps_pkg::*;
 #(
     /* verilator lint_off VARHIDDEN */
-    // named as at the top level, over the package default
+    // shadows the package default
     parameter cfg_t CFG = hfps_pkg::CFG,
     /* verilator lint_on VARHIDDEN */
     parameter type query_t = hfps_pkg::query_t,
@@ -14,14 +14,14 @@ module hfps_dist
 ) (
     input  logic                   clk_i,
     /* verilator lint_off SYNCASYNCNET */
-    // the assertions sample the reset in disable iff
+    // sampled by disable iff
     input  logic                   rst_ni,
     /* verilator lint_on SYNCASYNCNET */
     input  logic                   clear_i,
     input  logic                   discard_i,
     input  logic                   qry_valid_i,
     /* verilator lint_off UNUSEDSIGNAL */
-    // k is used by the selectors only
+    // k unused here
     input  query_t                 qry_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                   dlv_valid_i,
@@ -67,7 +67,7 @@ module hfps_dist
     dist_t  bound;
   } query_entry_t;
 
-  // page fields that ride along every stage
+  // page fields
   typedef struct packed {
     tag_t                tag;
     logic [LineBits-1:0] line;
@@ -87,8 +87,7 @@ module hfps_dist
     dist_t  dval;
   } diff_lane_t;
 
-  // partial products of one axis from three equal pieces of the difference,
-  // packed so that the second stage adds three words
+  // partial products per axis
   typedef struct packed {
     logic [3*ProductBits-1:0] squares;
     logic [2*ProductBits-1:0] cross_near;
@@ -137,7 +136,7 @@ module hfps_dist
     coord_t pos;
   } node_t;
 
-  // dval is the new D in FPS and the candidate distance in grouping
+  // new D or candidate distance
   typedef struct packed {
     page_info_t            info;
     mask_t                 change;
@@ -179,7 +178,7 @@ module hfps_dist
     return (a & b) | (a & c) | (b & c);
   endfunction
 
-  // a wide compare would be synthesized as one ripple chain, so it is built from chunks
+  // chunked wide compare
   function automatic logic greater(key_t a, key_t b);
     logic [Chunks*ChunkBits-1:0] wide_a;
     logic [Chunks*ChunkBits-1:0] wide_b;
@@ -243,7 +242,6 @@ module hfps_dist
   logic                          dlv_fire;
   logic                          alive_q;
 
-  // no delivery is taken while in reset
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       alive_q <= 1'b0;
@@ -375,7 +373,7 @@ module hfps_dist
     end
   end
 
-  // three squares to sum and carry, then the low half of the add
+  // squares and low half
   logic                      sum_valid_q;
   page_info_t                sum_info_q;
   sum_lane_t  [NumLanes-1:0] sum_q;
@@ -416,7 +414,7 @@ module hfps_dist
     end
   end
 
-  // high half, with and without the bias of one
+  // high half, both biases
   logic                      dist_valid_q;
   page_info_t                dist_info_q;
   dist_lane_t [NumLanes-1:0] dist_q;
@@ -513,7 +511,7 @@ module hfps_dist
     end
   end
 
-  // block maximum, 16 to 8, 8 to 4, 4 to 2, and 2 to 1 into the record queue
+  // block maximum tree
   logic                     tree1_valid_q;
   result_t                  tree1_q;
   node_t   [NumLanes/2-1:0] tree1_node_q;
@@ -625,7 +623,7 @@ module hfps_dist
 
   assign evals_o = evals_q;
 
-  // registered pulses keep the clock running until they fall
+  // clock enable hold
   assign busy_o = in_valid_q || diff_valid_q || mul_valid_q || square_valid_q || sum_valid_q
                || dist_valid_q || cmp_valid_q || tree1_valid_q || tree2_valid_q
                || tree3_valid_q || out_busy || evals_q != '0;

@@ -9,7 +9,7 @@ module hfps_dist_out
 ) (
     input  logic                                  clk_i,
     /* verilator lint_off SYNCASYNCNET */
-    // the assertions sample the reset in disable iff
+    // sampled by disable iff
     input  logic                                  rst_ni,
     /* verilator lint_on SYNCASYNCNET */
     input  logic                                  clear_i,
@@ -58,7 +58,7 @@ module hfps_dist_out
     coord_t              best_pos;
   } record_t;
 
-  // one serialized candidate or end-of-page marker
+  // serialized item
   typedef struct packed {
     logic real_cand;
     logic last;
@@ -66,7 +66,7 @@ module hfps_dist_out
     key_t key;
   } item_t;
 
-  // the fields that steer the serializer
+  // serializer steering fields
   typedef struct packed {
     logic  fps;
     logic  write;
@@ -132,7 +132,7 @@ module hfps_dist_out
     end
   end
 
-  // ret and upd of the head record
+  // head record ret and upd
   logic ret_done_q;
   logic upd_done_q;
   logic ret_fire;
@@ -260,7 +260,7 @@ module hfps_dist_out
     end
   end
 
-  // retire
+  // retire register
   logic retire_q;
   tag_t retire_tag_q;
 
@@ -287,7 +287,7 @@ module hfps_dist_out
   localparam int unsigned ChunkBits = 7;
   localparam int unsigned Chunks = ($bits(key_t) + ChunkBits - 1) / ChunkBits;
 
-  // a wide compare would be synthesized as one ripple chain, so it is built from chunks
+  // chunked wide compare
   function automatic logic greater(key_t a, key_t b);
     logic [Chunks*ChunkBits-1:0] wide_a;
     logic [Chunks*ChunkBits-1:0] wide_b;

@@ -2,7 +2,7 @@ module hfps_ingest
   import hfps_pkg::*;
 #(
     /* verilator lint_off VARHIDDEN */
-    // same name as the package default, as every unit of the top level
+    // shadows the package default
     parameter cfg_t CFG = hfps_pkg::CFG,
     /* verilator lint_on VARHIDDEN */
     parameter type cmd_t = hfps_pkg::ingest_cmd_t,
@@ -60,7 +60,7 @@ module hfps_ingest
 
   state_e                          state_q;
 
-  // command
+  // command registers
   logic        [    CountBits-1:0] count_q;
   logic                            int16_q;
   logic signed [              9:0] bias_q;
@@ -124,11 +124,11 @@ module hfps_ingest
   logic        [             31:0] rec_y_q;
   logic        [             31:0] rec_z_q;
 
-  // index delay line, as deep as the axis pipeline plus the record register
+  // index delay line
   localparam int unsigned IndexDelay = 6;
   logic   [  IdxBits-1:0] index_pipe_q[IndexDelay];
 
-  // conversion
+  // axis conversion
   logic                   x_valid;
   logic                   y_valid;
   logic                   z_valid;
@@ -147,7 +147,7 @@ module hfps_ingest
   logic                   admit;
   point_t                 converted;
 
-  // output
+  // output stage
   logic                   out_valid;
   logic                   out_ready;
   point_t                 out_point;
@@ -160,7 +160,7 @@ module hfps_ingest
   assign running = (state_q == StRun) && !discard_i;
   assign pipe_flush = discard_i;
 
-  // command
+  // command handshake
   assign cmd_ready_o = discard_i || ((state_q == StIdle) && !req_valid_q && (outstanding_q == '0)
                                      && !done_q);
   assign cmd_fire = cmd_valid_i && cmd_ready_o && !discard_i;
@@ -187,7 +187,7 @@ module hfps_ingest
     end
   end
 
-  // finished once every record has left the pipeline and the last point was taken
+  // done condition
   assign finish = (state_q == StRun) && (retired_q == count_q) && !out_valid && !discard_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -208,7 +208,7 @@ module hfps_ingest
 
   assign done_o = done_q;
 
-  // burst size, at most 16 beats and never past a 4 KiB boundary
+  // burst size
   assign to_boundary = 8'(PageBeats) - {1'b0, next_addr_q[11:BeatBytesLog]};
 
   always_comb begin
@@ -238,7 +238,6 @@ module hfps_ingest
     end
   end
 
-  // the beat count is taken from the registered command a cycle after it is accepted
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       next_addr_q   <= '0;
@@ -289,7 +288,7 @@ module hfps_ingest
     rd_req_o.id   = Lid'(0);
   end
 
-  // credit covers every requested beat until it leaves the buffer
+  // beat credit
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       credit_q      <= CreditBits'(BufBeats);
@@ -305,7 +304,7 @@ module hfps_ingest
     end
   end
 
-  // beat buffer, always ready because room was reserved
+  // beat buffer
   assign rd_rsp_ready_o = 1'b1;
   assign beat_take = rd_rsp_valid_i && running;
   assign buf_read = running && (buf_count_q != '0) && (!beat_valid || (record_fire && hold_last));
@@ -348,7 +347,7 @@ module hfps_ingest
 
   // record split
   assign credit_ok = (in_pipe_q + out_count) < OutCountBits'(OutDepth);
-  // a beat is split in the cycle it leaves the buffer, then from the hold register
+  // beat split
   assign beat_valid = hold_valid_q || buf_read_q;
   assign beat = buf_read_q ? buf_rdata : hold_q;
   assign slot = buf_read_q ? 2'd0 : slot_q;
@@ -513,7 +512,7 @@ module hfps_ingest
   assign crop_o = crop_q;
   assign nan_o = nan_q;
 
-  // output queue, sized so the pipeline never stalls
+  // output queue
   hfps_fifo #(
       .T    (point_t),
       .DEPTH(OutDepth)
@@ -539,7 +538,7 @@ module hfps_ingest
   assign busy_o = (state_q != StIdle) || req_valid_q || (outstanding_q != '0) || done_q || out_valid;
 
 `ifndef SYNTHESIS
-  // assertions sample the reset synchronously through disable iff
+  // reset sampled by disable iff
   /* verilator lint_off SYNCASYNCNET */
   a_rsp_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -2,7 +2,7 @@ module hfps_max
   import hfps_pkg::*;
 #(
     /* verilator lint_off VARHIDDEN */
-    // named as at the top level, over the package default
+    // shadows the package default
     parameter cfg_t CFG = hfps_pkg::CFG,
     /* verilator lint_on VARHIDDEN */
     parameter type blkmax_t = hfps_pkg::blkmax_t,
@@ -11,7 +11,7 @@ module hfps_max
 ) (
     input  logic      clk_i,
     /* verilator lint_off SYNCASYNCNET */
-    // the assertions sample the reset in disable iff
+    // sampled by disable iff
     input  logic      rst_ni,
     /* verilator lint_on SYNCASYNCNET */
     input  logic      clear_i,
@@ -72,7 +72,7 @@ module hfps_max
   key_t  [Levels-1:0]               level_wr_key;
   logic  [Levels-1:0]               level_up_valid;
   /* verilator lint_off UNUSEDSIGNAL */
-  // the top word number is always zero, and the read word is cut per level
+  // top word always zero
   path_t [Levels-1:0]               level_up_ahead_word;
   path_t [Levels-1:0]               level_up_word;
   key_t  [Levels-1:0]               level_up_key;
@@ -91,7 +91,7 @@ module hfps_max
     assign level_refresh_en[l] = &level_idle[l-1:0];
   end
 
-  // update, registered before it writes level 0 and the leaf table
+  // update register
   logic    upd_fire;
   logic    walk_busy;
   logic    dbg_issue;
@@ -99,7 +99,6 @@ module hfps_max
   logic    write_valid_q;
   blkmax_t write_q;
 
-  // no update or walk is taken while in reset
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       alive_q <= 1'b0;
@@ -137,7 +136,7 @@ module hfps_max
   assign level_wr_lane[0] = LaneBits'(write_q.page);
   assign level_wr_key[0] = write_q.key;
 
-  // each level writes its word maximum into the entry of its parent
+  // parent entry writes
   for (genvar l = 1; l < Levels; l++) begin : g_link
     assign level_ahead_word[l] = level_up_ahead_word[l-1] >> LaneBits;
     assign level_wr_valid[l] = level_up_valid[l-1];
@@ -294,11 +293,11 @@ module hfps_max
       .rdata_o(leaf_rdata)
   );
 
-  // walk from the top word down, one level per two cycles
+  // top-down walk
   walk_state_e                walk_state_q;
   logic        [         1:0] walk_level_q;
   /* verilator lint_off UNUSEDSIGNAL */
-  // the path has a lane field per level, wider than a page number
+  // path wider than page number
   path_t                      walk_path_q;
   /* verilator lint_on UNUSEDSIGNAL */
   logic        [   Lanes-1:0] walk_match_q;
@@ -400,11 +399,11 @@ module hfps_max
   assign sample_valid_o = walk_state_q == WalkOut;
   assign sample_o = sample_q;
 
-  // debug reads, served while the hierarchy is at rest
+  // debug reads
   dbg_state_e dbg_state_q;
   dbg_table_e dbg_table_q;
   /* verilator lint_off UNUSEDSIGNAL */
-  // the window address is wider than the largest table
+  // window wider than largest table
   logic [19:0] dbg_addr_q;
   /* verilator lint_on UNUSEDSIGNAL */
   logic dbg_rsp_valid_q;
@@ -467,7 +466,7 @@ module hfps_max
   assign dbg_rsp_valid_o = dbg_rsp_valid_q;
   assign dbg_rsp_o = dbg_rsp_q;
 
-  // level read port, shared by the walk and debug
+  // shared level read port
   always_comb begin
     level_rd_valid = '0;
     level_rd_word  = '0;
@@ -486,11 +485,10 @@ module hfps_max
 
 `ifndef SYNTHESIS
   // verilog_format: off
-  // shadow copy of every level, checked at each walk against the children
-  // of every word written since the last walk
+  // shadow copy of levels
   /* verilator lint_off BLKSEQ */
   /* verilator lint_off UNUSEDSIGNAL */
-  // the shadow model is testbench code kept beside the assertions
+  // testbench code
   key_t shadow0[Pages];
   key_t shadow1[Words0];
   key_t shadow2[Words1];

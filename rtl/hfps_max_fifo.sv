@@ -89,7 +89,7 @@ module hfps_max_fifo #(
       .wdata_i(push_data_i)
   );
 
-  // head queue, fed by the read or straight from the push when the ram is empty
+  // head queue
   assign head_push = fetch_q || bypass;
   assign head_data = fetch_q ? ram_rdata : push_data_i;
 

@@ -54,7 +54,7 @@ module hfps_max_level
     return greater(b, a) ? b : a;
   endfunction
 
-  // clear walks every word of every bank at once
+  // clear of all banks
   logic  clearing_q;
   word_t clear_word_q;
 
@@ -75,7 +75,7 @@ module hfps_max_level
 
   assign clear_busy_o = clearing_q;
 
-  // change queue and its dedup bits
+  // change queue
   logic              pop;
   logic              push;
   logic              head_valid;
@@ -167,8 +167,7 @@ module hfps_max_level
     );
   end
 
-  // refresh, read then register then three compare levels, the last compare
-  // level feeds the write of the next level
+  // refresh pipeline
   logic                read_valid_q;
   word_t               read_word_q;
   logic                keys_valid_q;
