@@ -2,7 +2,7 @@ module hfps_mport
   import hfps_pkg::*;
 #(
     /* verilator lint_off VARHIDDEN */
-    // the parameter takes the package's name on purpose, as in every unit
+    // shadows the package default
     parameter  cfg_t        CFG           = hfps_pkg::CFG,
     /* verilator lint_on VARHIDDEN */
     parameter  type         rd_req_t      = hfps_pkg::rd_req_t,
@@ -76,7 +76,7 @@ module hfps_mport
     output logic    [WrPorts-1:0] wr_rsp_valid_o,
     output wr_rsp_t               wr_rsp_o,
 
-    // status
+    // error status
     input  logic                         err_clear_i,
     output bus_err_t                     bus_err_o,
     output logic                         rd_pending_o,
@@ -178,7 +178,7 @@ module hfps_mport
     return port;
   endfunction
 
-  // reads
+  // read path
 
   logic                     rd_room;
   logic   [    RdPorts-1:0] rd_grant;
@@ -219,7 +219,7 @@ module hfps_mport
     end
   end
 
-  // read request stage, enters the tracker as it moves on
+  // read request stage
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ar_stage_valid_q <= 1'b0;
@@ -378,7 +378,7 @@ module hfps_mport
   assign rd_pending_o = (rd_count_q != '0) || err_inflight;
   assign rd_beat_o = rd_beat_q;
 
-  // writes
+  // write path
 
   logic                     wr_room;
   logic   [    WrPorts-1:0] wr_grant;
@@ -427,7 +427,7 @@ module hfps_mport
     end
   end
 
-  // write request stage, enters the tracker as it moves on
+  // write request stage
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       aw_stage_valid_q <= 1'b0;
@@ -468,7 +468,7 @@ module hfps_mport
   assign m_awcache_o = AxiCacheModifiable;
   assign m_awprot_o = AxiProtData;
 
-  // write data in the order of the accepted addresses
+  // write data order
   hfps_mport_data #(
       .CFG     (CFG),
       .wr_dat_t(wr_dat_t)
@@ -491,7 +491,7 @@ module hfps_mport
       .busy_o        (data_busy)
   );
 
-  // write response, always accepted and retired in the cycle it is routed
+  // write response
   logic                     b_valid_q;
   bresp_t                   b_q;
   logic                     b_bus_first;
@@ -545,7 +545,7 @@ module hfps_mport
       .empty_o    (wr_track_empty)
   );
 
-  // outstanding writes, in total and per port
+  // outstanding writes
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wr_count_q <= '0;
@@ -607,10 +607,10 @@ module hfps_mport
       .bus_err_o     (bus_err_o)
   );
 
-  // idle for the fatal drain, a burst counts from the cycle it is taken
+  // idle for fatal drain
   assign idle_o = (rd_count_q == '0) && (wr_count_q == '0) && !rd_take && !wr_take && !err_inflight;
 
-  // busy
+  // busy flag
 
   assign busy_o = (rd_count_q != '0)
                || (wr_count_q != '0)
@@ -655,7 +655,7 @@ module hfps_mport
       {m_awready_i, m_wready_i, m_bvalid_i, m_arready_i, m_rvalid_i}
   ));
 
-  // bursts stay inside one 4 KiB page
+  // bursts within 4 KiB
   a_ar_page :
   assert property (@(posedge clk_i) disable iff (!$sampled(rst_ni))
     m_arvalid_o |-> (m_araddr_o[BeatOffsetBits-1:0] == '0)
@@ -679,7 +679,7 @@ module hfps_mport
   assert property (@(posedge clk_i) disable iff (!$sampled(rst_ni))
     b_valid_q |-> (wr_count_q != '0));
 
-  // responses belong to outstanding bursts of a known client
+  // responses match bursts
   a_rid_client :
   assert property (@(posedge clk_i) disable iff (!$sampled(rst_ni)) m_rvalid_i |-> (rd_port_of(
       m_rid_i[AxiIdBits-1-:ClientCodeBits]

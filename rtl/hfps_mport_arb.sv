@@ -16,7 +16,7 @@ module hfps_mport_arb #(
   logic [        N-1:0] pick_from;
   logic                 found;
 
-  // lowest request at or above the start index, else the lowest of all
+  // round robin pick
   always_comb begin
     for (int unsigned i = 0; i < N; i++) begin
       upper[i] = (i >= int'(start_q));

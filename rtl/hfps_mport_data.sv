@@ -29,7 +29,7 @@ module hfps_mport_data
     output logic [CFG.data_bits/8-1:0] m_wstrb_o,
     output logic                       m_wlast_o,
 
-    // status
+    // byte count and busy
     output logic [ByteCountBits-1:0] wr_bytes_o,
     output logic                     busy_o
 );
@@ -59,7 +59,7 @@ module hfps_mport_data
     return count;
   endfunction
 
-  // order of write data, one entry per accepted address
+  // write data order
   logic                        order_valid;
   order_t                      order_push_data;
   order_t                      order_head;
@@ -163,10 +163,10 @@ module hfps_mport_data
 
 `ifndef SYNTHESIS
   // verilog_format: off
-  // the checks read the reset as sampled at the clock, as in the parent
+  // reset sampled at clock
   /* verilator lint_off SYNCASYNCNET */
 
-  // write data follow the accepted addresses
+  // data follow addresses
   a_w_client_last :
   assert property (@(posedge clk_i) disable iff (!$sampled(rst_ni))
     w_fire |-> (w_sel_last == w_last));

@@ -145,7 +145,7 @@ module hfps_mport_error
   assign busy_o = err_stage_valid_q;
 
 `ifndef SYNTHESIS
-  // the check reads the reset as sampled at the clock, as in the parent
+  // reset sampled at clock
   /* verilator lint_off SYNCASYNCNET */
 
   a_stale_flags :

@@ -27,7 +27,7 @@ module hfps_mport_skid #(
   assign out_valid_o = out_valid_q;
   assign out_data_o = out_q;
 
-  // control
+  // skid control
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       out_valid_q  <= 1'b0;
@@ -44,7 +44,7 @@ module hfps_mport_skid #(
     end
   end
 
-  // payload
+  // skid payload
   always_ff @(posedge clk_i) begin
     if (out_open) begin
       if (!spare_free_q) begin

@@ -20,7 +20,7 @@ module hfps_mport_track #(
 
   localparam int unsigned TreeWidth = 1 << IndexBits;
 
-  // every id keeps its bursts as a chain from head (oldest) to tail
+  // per-id burst chains
   logic [  ENTRIES-1:0] valid_q;
   logic [  ENTRIES-1:0] head_q;
   logic [  ENTRIES-1:0] linked_q;
@@ -47,7 +47,7 @@ module hfps_mport_track #(
   logic                 promote;
   logic [IndexBits-1:0] promote_index;
 
-  // the lowest set bit, found by trees because an increment would ripple
+  // lowest set bit
   function automatic logic [ENTRIES-1:0] lowest_bit(logic [ENTRIES-1:0] bits);
     logic [ENTRIES-1:0] below;
     below = bits << 1;

@@ -9,7 +9,7 @@ module hfps_out #(
     parameter type wr_rsp_t = hfps_pkg::wr_rsp_t
 ) (
     input  logic                            clk_i,
-    // assertions sample the reset through disable iff
+    // sampled by disable iff
     /* verilator lint_off SYNCASYNCNET */
     input  logic                            rst_ni,
     /* verilator lint_on SYNCASYNCNET */
@@ -54,7 +54,7 @@ module hfps_out #(
   localparam int unsigned FillBits = 4;
   localparam int unsigned OutstandingBits = 8;
 
-  // streams, each with its own ring of one burst in the beat RAM
+  // stream rings
   localparam int unsigned StreamIndex = 0;
   localparam int unsigned StreamCoord = 1;
   localparam int unsigned StreamGroup = 2;
@@ -139,7 +139,7 @@ module hfps_out #(
   logic        [    RamAddrBits-1:0]                    ram_raddr;
   logic        [          DataW-1:0]                    ram_rdata;
 
-  // bursts
+  // burst queue
   logic                                                 burst_push;
   burst_t                                               burst_new;
   logic                                                 burst_in_ready;
@@ -174,17 +174,17 @@ module hfps_out #(
   logic        [OutstandingBits-1:0]                    outstanding_q;
   logic                                                 data_rsp;
 
-  // completion
+  // completion record
   cpl_state_e                                           cpl_state_q;
   logic        [          DataW-1:0]                    cpl_data_q;
   logic        [          AddrW-1:0]                    cpl_addr_q;
   logic                                                 cpl_take;
 
-  // intake
+  // idle and intake
   assign idle = !(|full_q) && !burst_stage_valid_q && !burst_valid && !aw_valid_q && !data_valid
              && !read_q && !skid_valid && (outstanding_q == '0) && (cpl_state_q == CplIdle);
 
-  // a command opens the sample streams (fps) or the group stream
+  // stream open
   assign job_open = smp_open_q || row_open_q;
   assign cmd_ready_o = discard_i || (!job_open && idle);
   assign cmd_take = cmd_valid_i && cmd_ready_o && !discard_i;
@@ -272,7 +272,7 @@ module hfps_out #(
     end
   end
 
-  // ram write arbitration, one beat per cycle
+  // ram write arbitration
   // a burst closes at a 512-byte boundary, so it never crosses 4 KiB
   for (genvar s = 0; s < Streams; s++) begin : g_request
     assign closes[s] = last_q[s] || slot_end_q[s];
@@ -420,7 +420,7 @@ module hfps_out #(
       .wdata_i(ram_wdata)
   );
 
-  // closed bursts pass a register before the queue, with room reserved at the grant
+  // burst staging register
   assign burst_room = (32'(burst_count) + 32'(burst_stage_valid_q)) < BurstFifoDepth;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -439,7 +439,7 @@ module hfps_out #(
     end
   end
 
-  // closed bursts waiting for their address slot
+  // bursts awaiting address
   hfps_fifo #(
       .T    (burst_t),
       .DEPTH(BurstFifoDepth)
@@ -456,7 +456,7 @@ module hfps_out #(
       .count_o    (burst_count)
   );
 
-  // address stage, kept through a discard once presented
+  // address stage
   assign aw_take   = aw_valid_q && data_in_ready && wr_req_ready_i && (cpl_state_q != CplAddr);
   assign burst_pop = burst_valid && !discard_i && (!aw_valid_q || aw_take);
 
@@ -472,7 +472,7 @@ module hfps_out #(
     end
   end
 
-  // bursts whose address was taken, data still to send
+  // bursts awaiting data
   hfps_fifo #(
       .T    (burst_t),
       .DEPTH(DataFifoDepth)
@@ -487,12 +487,12 @@ module hfps_out #(
       .out_ready_i(data_pop),
       .out_data_o (data_head),
       /* verilator lint_off PINCONNECTEMPTY */
-      // the fifo's own ready is enough here
+      // fifo ready suffices
       .count_o    ()
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  // beat reads, one in flight, credited against the skid buffer
+  // beat reads
   assign read_issue = data_valid
                    && ((SkidCountBits'(read_q) + skid_count) < SkidCountBits'(SkidDepth));
   assign data_pop = read_issue && (beat_index_q == data_head.len);
@@ -540,7 +540,7 @@ module hfps_out #(
       .flush_i    (1'b0),
       .in_valid_i (read_q),
       /* verilator lint_off PINCONNECTEMPTY */
-      // room is reserved by the read credit
+      // room reserved by read credit
       .in_ready_o (),
       /* verilator lint_on PINCONNECTEMPTY */
       .in_data_i  (skid_in),
@@ -565,7 +565,7 @@ module hfps_out #(
     end
   end
 
-  // completion record, taken only once every data write has its response
+  // completion record
   assign cpl_ready_o = idle && !job_open && !discard_i;
   assign cpl_take = cpl_valid_i && cpl_ready_o;
 
