@@ -2,7 +2,7 @@ module hfps_pcache
   import hfps_pkg::*;
 #(
     /* verilator lint_off VARHIDDEN */
-    // same name as the package default, as every unit of the top level
+    // shadows the package default
     parameter cfg_t CFG        = hfps_pkg::CFG,
     /* verilator lint_on VARHIDDEN */
     parameter type  cmd_t      = hfps_pkg::cache_cmd_t,
@@ -70,7 +70,7 @@ module hfps_pcache
     mask_t                 mask;
   } pending_t;
 
-  // command
+  // command registers
   mode_e                mode_q;
   logic  [AddrBits-1:0] coord_base_q;
   logic  [AddrBits-1:0] dist_base_q;
@@ -96,7 +96,7 @@ module hfps_pcache
   logic      [     Lines-1:0] pinned;
   logic      [     Lines-1:0] pin_full;
 
-  // lookup
+  // lookup stage
   logic                       head_valid;
   logic                       act_valid_q;
   page_req_t                  act_q;
@@ -115,7 +115,7 @@ module hfps_pcache
   logic                       victim_dirty;
   logic      [     Lines-1:0] alloc_onehot;
 
-  // the units that take a miss
+  // miss handlers
   logic                       mshr_free;
   logic                       waiter_free;
   logic                       wb_ready;
@@ -176,7 +176,7 @@ module hfps_pcache
     end
   end
 
-  // flush
+  // flush control
   logic                  flush_q;
   logic [     Lines-1:0] flush_pool;
   logic [LineIdBits-1:0] flush_line_q;
@@ -249,7 +249,7 @@ module hfps_pcache
       .onehot_o(victim_onehot)
   );
 
-  // fills
+  // fill writes
   logic                  fill_we;
   logic [LineIdBits-1:0] fill_line;
   logic                  fill_dist;
@@ -301,7 +301,7 @@ module hfps_pcache
       .bus_busy_o       (mshr_bus_busy)
   );
 
-  // write-backs
+  // write-back path
   logic                   wb_alloc;
   page_t                  wb_page;
   logic  [LineIdBits-1:0] wb_line;
@@ -348,7 +348,7 @@ module hfps_pcache
       .bus_busy_o    (wb_bus_busy)
   );
 
-  // ret stage, which yields the distance banks' write port to a fill beat
+  // ret stage
   logic      ret_valid_q;
   page_ret_t ret_q;
   logic      ret_apply;
@@ -374,7 +374,7 @@ module hfps_pcache
     end
   end
 
-  // hits and requests waiting for a fill
+  // hits and waiters
   logic     hit_push;
   pending_t hit_entry;
   logic     waiter_push;
@@ -396,7 +396,7 @@ module hfps_pcache
   // a join whose fill ends in this cycle is ready at once
   assign waiter_ready      = look_join && done_valid && done_line == look_line;
 
-  // deliveries
+  // delivery path
   logic                    read;
   logic   [LineIdBits-1:0] read_line;
   page_t                   read_page;
@@ -500,7 +500,7 @@ module hfps_pcache
       .pin_full_o    (pin_full)
   );
 
-  // status
+  // busy status
   logic work;
   logic bus_work;
 

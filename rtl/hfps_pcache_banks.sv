@@ -2,7 +2,7 @@ module hfps_pcache_banks
   import hfps_pkg::*;
 #(
     /* verilator lint_off VARHIDDEN */
-    // same name as the package default, as every unit of the top level
+    // shadows the package default
     parameter  cfg_t        CFG        = hfps_pkg::CFG,
     /* verilator lint_on VARHIDDEN */
     localparam int unsigned LineIdBits = $clog2(CFG.cache_lines),
@@ -22,7 +22,7 @@ module hfps_pcache_banks
     input logic  [LineIdBits-1:0] ret_line_i,
     input dist_t [     Lanes-1:0] ret_dval_i,
 
-    // reads of a whole line, or of the distance banks alone for a write-back copy
+    // line reads
     input  logic                    read_i,
     input  logic   [LineIdBits-1:0] read_line_i,
     input  logic                    copy_i,
@@ -41,7 +41,7 @@ module hfps_pcache_banks
   logic [CoordBeats-1:0][DataBits-1:0] coord_rdata;
   logic [ DistBeats-1:0][DataBits-1:0] dist_rdata;
 
-  // coordinate record, written by fills only
+  // coordinate record
   for (genvar b = 0; b < CoordBeats; b++) begin : g_coord_bank
     hfps_ram_1r1w #(
         .DEPTH(Lines),
@@ -57,7 +57,7 @@ module hfps_pcache_banks
     );
   end
 
-  // distance record, written by fills and rets, read by deliveries and copies
+  // distance record
   for (genvar b = 0; b < DistBeats; b++) begin : g_dist_bank
     logic                  fill_here;
     logic                  dist_we;

@@ -2,7 +2,7 @@ module hfps_pcache_deliver
   import hfps_pkg::*;
 #(
     /* verilator lint_off VARHIDDEN */
-    // same name as the package default, as every unit of the top level
+    // shadows the package default
     parameter  cfg_t        CFG        = hfps_pkg::CFG,
     /* verilator lint_on VARHIDDEN */
     parameter  type         page_dlv_t = hfps_pkg::page_dlv_t,
@@ -15,7 +15,7 @@ module hfps_pcache_deliver
     input logic clear_i,
     input logic discard_i,
 
-    // hits, and requests waiting for a fill
+    // hits and waiters
     input  logic                      hit_push_i,
     input  pending_t                  hit_entry_i,
     output logic                      hit_ready_o,
@@ -26,13 +26,13 @@ module hfps_pcache_deliver
     input  logic                      done_valid_i,
     input  logic     [LineIdBits-1:0] done_line_i,
 
-    // the ret register and the ret being loaded into it
+    // ret register
     input logic                  ret_load_i,
     input logic [LineIdBits-1:0] ret_next_line_i,
     input logic                  ret_pending_i,
     input logic [LineIdBits-1:0] ret_line_i,
 
-    // line bank read, which yields to a write-back copy
+    // line bank read
     input  logic                    copy_i,
     output logic                    read_o,
     output logic   [LineIdBits-1:0] read_line_o,
@@ -112,7 +112,7 @@ module hfps_pcache_deliver
       .valid_o        (waiter_valid)
   );
 
-  // delivery choice. A line whose accepted ret has not been written yet is not read.
+  // delivery choice
   logic                        hit_ok;
   logic                        prefer_waiter_q;
   logic                        pick_waiter;
@@ -165,7 +165,7 @@ module hfps_pcache_deliver
   assign read_line_o = sel.line;
   assign read_page_o = sel.page;
 
-  // deliveries
+  // delivery output
   page_dlv_t out_entry;
 
   always_comb begin
@@ -203,7 +203,7 @@ module hfps_pcache_deliver
       clear_i
   );
 
-  // every looked-up request is delivered exactly once
+  // exactly one delivery
   int unsigned undelivered_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

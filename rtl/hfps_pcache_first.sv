@@ -7,7 +7,7 @@ module hfps_pcache_first #(
     output logic [IndexBits-1:0] index_o
 );
 
-  // lowest set bit, found by a tree of pairs rather than a chain
+  // lowest set bit tree
   logic [IndexBits:0][WIDTH-1:0]                found;
   logic [IndexBits:0][WIDTH-1:0][IndexBits-1:0] index;
 

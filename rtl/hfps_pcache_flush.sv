@@ -2,7 +2,7 @@ module hfps_pcache_flush
   import hfps_pkg::*;
 #(
     /* verilator lint_off VARHIDDEN */
-    // same name as the package default, as every unit of the top level
+    // shadows the package default
     parameter  cfg_t        CFG        = hfps_pkg::CFG,
     /* verilator lint_on VARHIDDEN */
     localparam int unsigned Lines      = CFG.cache_lines,
@@ -97,7 +97,7 @@ module hfps_pcache_flush
 
   assign below = (Lines'(1) << flush_next_line) - 1'b1;
 
-  // lowest line left in the search
+  // lowest remaining line
   a_flush_next :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     flush_next_found == (flush_search != '0)

@@ -2,7 +2,7 @@ module hfps_pcache_lines
   import hfps_pkg::*;
 #(
     /* verilator lint_off VARHIDDEN */
-    // same name as the package default, as every unit of the top level
+    // shadows the package default
     parameter  cfg_t        CFG        = hfps_pkg::CFG,
     /* verilator lint_on VARHIDDEN */
     localparam int unsigned Lines      = CFG.cache_lines,
@@ -17,7 +17,7 @@ module hfps_pcache_lines
     input logic  [Lines-1:0] alloc_i,
     input page_t             alloc_page_i,
 
-    // hit or join in the action stage
+    // action stage claim
     input logic             claim_i,
     input logic [Lines-1:0] claim_onehot_i,
     input logic             hit_room_i,
@@ -78,7 +78,6 @@ module hfps_pcache_lines
       for (int l = 0; l < Lines; l++) begin
         logic inc;
         logic dec;
-        // look_done of a hit or join, taken from this line's own pin and fill state
         inc = claim_i && claim_onehot_i[l] && !pin_full[l]
             && (line_filling_q[l] ? join_room_i : hit_room_i);
         dec = ret_apply_i && ret_line_i == LineIdBits'(l);

@@ -2,7 +2,7 @@ module hfps_pcache_lookup
   import hfps_pkg::*;
 #(
     /* verilator lint_off VARHIDDEN */
-    // same name as the package default, as every unit of the top level
+    // shadows the package default
     parameter  cfg_t        CFG        = hfps_pkg::CFG,
     /* verilator lint_on VARHIDDEN */
     parameter  type         page_req_t = hfps_pkg::page_req_t,
@@ -14,7 +14,7 @@ module hfps_pcache_lookup
     input logic clear_i,
     input logic discard_i,
 
-    // requests
+    // request input
     input  logic      req_valid_i,
     output logic      req_ready_o,
     input  page_req_t req_i,
@@ -27,7 +27,7 @@ module hfps_pcache_lookup
     input logic  [Lines-1:0] pin_full_i,
     input logic  [Lines-1:0] alloc_onehot_i,
 
-    // victim and the units that take a miss
+    // victim and miss handlers
     input logic                  victim_valid_i,
     input logic [LineIdBits-1:0] victim_i,
     input logic [     Lines-1:0] victim_onehot_i,
@@ -51,7 +51,7 @@ module hfps_pcache_lookup
     output logic                       alloc_o
 );
 
-  // requests
+  // request queue
   logic      req_fifo_ready;
   logic      head_valid;
   page_req_t head;
@@ -73,7 +73,7 @@ module hfps_pcache_lookup
       .out_ready_i(head_pop),
       .out_data_o (head),
       /* verilator lint_off PINCONNECTEMPTY */
-      // the fill level is not needed here
+      // fill level unused
       .count_o    ()
       /* verilator lint_on PINCONNECTEMPTY */
   );
@@ -126,7 +126,6 @@ module hfps_pcache_lookup
     end
   end
 
-  // per line, since match holds at most one line
   always_comb begin
     for (int l = 0; l < Lines; l++) begin
       if (miss_alloc && head_same_page) begin
@@ -140,7 +139,6 @@ module hfps_pcache_lookup
   assign act_load = head_valid && !discard_i && (!act_valid_q || look_done);
   assign head_pop = act_load;
 
-  // act_claim_q is the one-hot line of a hit or join in the action stage, zero otherwise
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       act_valid_q <= 1'b0;

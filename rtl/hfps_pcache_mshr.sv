@@ -2,7 +2,7 @@ module hfps_pcache_mshr
   import hfps_pkg::*;
 #(
     /* verilator lint_off VARHIDDEN */
-    // same name as the package default, as every unit of the top level
+    // shadows the package default
     parameter  cfg_t        CFG        = hfps_pkg::CFG,
     /* verilator lint_on VARHIDDEN */
     parameter  type         rd_req_t   = hfps_pkg::rd_req_t,
@@ -40,7 +40,7 @@ module hfps_pcache_mshr
     input  logic    rd_rsp_valid_i,
     output logic    rd_rsp_ready_o,
     /* verilator lint_off UNUSEDSIGNAL */
-    // the memory port captures error responses, and a fill keeps the data it is given
+    // port captures error responses
     input  rd_rsp_t rd_rsp_i,
     /* verilator lint_on UNUSEDSIGNAL */
 
@@ -72,7 +72,7 @@ module hfps_pcache_mshr
     logic [MshrIdBits-1:0] mshr;
   } fill_beat_t;
 
-  // table
+  // entry table
   logic  [     Mshrs-1:0]                 busy_q;
   logic  [     Mshrs-1:0][LineIdBits-1:0] line_q;
   page_t [     Mshrs-1:0]                 page_q;

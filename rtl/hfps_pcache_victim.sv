@@ -2,7 +2,7 @@ module hfps_pcache_victim
   import hfps_pkg::*;
 #(
     /* verilator lint_off VARHIDDEN */
-    // same name as the package default, as every unit of the top level
+    // shadows the package default
     parameter  cfg_t        CFG        = hfps_pkg::CFG,
     /* verilator lint_on VARHIDDEN */
     localparam int unsigned Lines      = CFG.cache_lines,
@@ -33,7 +33,7 @@ module hfps_pcache_victim
   logic                                  found;
   logic [LineIdBits-1:0]                 line;
 
-  // invalid, then clean, then dirty lines, each searched from the start and from line zero
+  // invalid, clean, dirty order
   assign pool[0] = free_i & ~valid_i;
   assign pool[1] = free_i & ~dirty_i;
   assign pool[2] = free_i;

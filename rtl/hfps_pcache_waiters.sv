@@ -2,7 +2,7 @@ module hfps_pcache_waiters
   import hfps_pkg::*;
 #(
     /* verilator lint_off VARHIDDEN */
-    // same name as the package default, as every unit of the top level
+    // shadows the package default
     parameter  cfg_t        CFG          = hfps_pkg::CFG,
     /* verilator lint_on VARHIDDEN */
     parameter  type         pending_t    = logic,
@@ -14,7 +14,7 @@ module hfps_pcache_waiters
     input logic rst_ni,
     input logic clear_i,
 
-    // requests that joined or started a fill
+    // waiting requests
     input  logic     push_i,
     input  pending_t entry_i,
     input  logic     ready_i,
@@ -23,7 +23,7 @@ module hfps_pcache_waiters
     input logic                  done_valid_i,
     input logic [LineIdBits-1:0] done_line_i,
 
-    // the ret register and the ret being loaded into it
+    // ret register
     input logic                  ret_load_i,
     input logic [LineIdBits-1:0] ret_next_line_i,
     input logic                  ret_pending_i,
@@ -83,7 +83,7 @@ module hfps_pcache_waiters
     end
   end
 
-  // table
+  // waiter table
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       waiter_valid_q <= '0;

@@ -2,7 +2,7 @@ module hfps_pcache_wb
   import hfps_pkg::*;
 #(
     /* verilator lint_off VARHIDDEN */
-    // same name as the package default, as every unit of the top level
+    // shadows the package default
     parameter  cfg_t        CFG        = hfps_pkg::CFG,
     /* verilator lint_on VARHIDDEN */
     parameter  type         wr_req_t   = hfps_pkg::wr_req_t,
@@ -19,18 +19,18 @@ module hfps_pcache_wb
     input logic                discard_i,
     input logic [AddrBits-1:0] dist_base_i,
 
-    // allocation from the lookup or the flush
+    // allocation
     output logic                   alloc_ready_o,
     input  logic                   alloc_valid_i,
     input  page_t                  alloc_page_i,
     input  logic  [LineIdBits-1:0] alloc_line_i,
 
-    // entries of one page that have no write response yet
+    // pending page responses
     input  page_t           match_page_i,
     output logic  [WBS-1:0] match_o,
     output logic  [WBS-1:0] done_o,
 
-    // copy of a line's distance banks
+    // distance bank copy
     output logic                  copy_valid_o,
     output logic [LineIdBits-1:0] copy_line_o,
     input  logic [RecordBits-1:0] copy_data_i,
@@ -44,7 +44,7 @@ module hfps_pcache_wb
     output wr_dat_t wr_dat_o,
     input  logic    wr_rsp_valid_i,
     /* verilator lint_off UNUSEDSIGNAL */
-    // the memory port captures error responses
+    // port captures error responses
     input  wr_rsp_t wr_rsp_i,
     /* verilator lint_on UNUSEDSIGNAL */
 
@@ -134,7 +134,7 @@ module hfps_pcache_wb
       .out_ready_i(copy_read),
       .out_data_o (copy_head),
       /* verilator lint_off PINCONNECTEMPTY */
-      // the fill level is not needed here
+      // fill level unused
       .count_o    ()
       /* verilator lint_on PINCONNECTEMPTY */
   );
@@ -198,7 +198,7 @@ module hfps_pcache_wb
   assign wr_req_valid_o = aw_valid_q;
   assign wr_req_o       = aw_q;
 
-  // data channel, only for bursts whose address was taken
+  // data channel
   logic w_take;
 
   assign wr_dat_valid_o = (aw_accepted_q != '0);
@@ -319,7 +319,7 @@ module hfps_pcache_wb
     alloc_page_q <= alloc_page_i;
   end
 
-  // entries whose address was taken, until their response
+  // entries awaiting response
   logic [WBS-1:0] issued_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -372,7 +372,6 @@ module hfps_pcache_wb
   a_one_per_page :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !clear_i && aw_load |-> wait_q[aw_id] == '0);
-  // a response is owed only to a taken address, and bus_busy_o covers it until it arrives
   a_rsp_owed :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !clear_i && wr_rsp_valid_i |-> issued_q[wr_rsp_i.id[WbIdBits-1:0]] && bus_busy_o);
