@@ -1,6 +1,6 @@
 package hfps_pkg;
 
-  // configuration
+  // configuration record
   typedef struct packed {
     int unsigned max_points;
     int unsigned cube_bits;
@@ -37,7 +37,7 @@ package hfps_pkg;
       mshrs: 16
   };
 
-  // tables for 16K points, used by the layout build
+  // 16K point tables
   localparam cfg_t CFG_16K = '{
       max_points: 16384,
       cube_bits: 14,
@@ -62,7 +62,7 @@ package hfps_pkg;
   localparam cfg_t CFG = CFG_DEFAULT;
 `endif
 
-  // widths fixed by the memory formats
+  // memory format widths
   localparam int unsigned XBits = 15;
   localparam int unsigned YBits = 15;
   localparam int unsigned ZBits = 11;
@@ -99,7 +99,7 @@ package hfps_pkg;
   localparam int unsigned MshrBits = $clog2(CFG.mshrs);
   localparam int unsigned LenBits = 4;
 
-  // byte sizes of the memory records
+  // memory record sizes
   localparam int unsigned PageCoordBytes = 128;
   localparam int unsigned PageDistBytes = 64;
   localparam int unsigned DescBytes = 64;
@@ -131,7 +131,7 @@ package hfps_pkg;
     StatusAborted      = 8'd7
   } status_e;
 
-  // bus clients, also the upper field of the AXI ID
+  // bus clients
   typedef enum logic [2:0] {
     ClientDesc      = 3'd0,
     ClientIngest    = 3'd1,
@@ -141,7 +141,7 @@ package hfps_pkg;
     ClientOut       = 3'd5
   } client_e;
 
-  // read and write ports of the memory port
+  // memory port clients
   localparam int unsigned RdPorts = 3;
   localparam int unsigned RdPortDesc = 0;
   localparam int unsigned RdPortIngest = 1;
@@ -209,7 +209,7 @@ package hfps_pkg;
     box_t              box;
   } ptab_entry_t;
 
-  // descriptor as stored in memory, word 0 at the lowest address
+  // descriptor in memory
   typedef struct packed {
     logic [31:0] reserved15;
     logic [31:0] group_base;
@@ -242,7 +242,7 @@ package hfps_pkg;
     logic [1:0]  mode;
   } desc_mem_t;
 
-  // decoded job handed from the register block to the sequencer
+  // decoded job
   typedef struct packed {
     logic [7:0]           status;
     mode_e                mode;
@@ -266,7 +266,7 @@ package hfps_pkg;
     logic [AddrBits-1:0]  group_addr;
   } job_t;
 
-  // completion record as stored in memory, word 0 at the lowest address
+  // completion record in memory
   typedef struct packed {
     logic [31:0] reserved7;
     logic [31:0] cycles;
@@ -476,7 +476,7 @@ package hfps_pkg;
 
   typedef logic [PerfCounters-1:0][31:0] perf_t;
 
-  // gated units, one clock enable each
+  // gated units
   localparam int unsigned UnitMport = 0;
   localparam int unsigned UnitIngest = 1;
   localparam int unsigned UnitBuild = 2;

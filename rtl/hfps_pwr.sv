@@ -1,25 +1,25 @@
 module hfps_pwr
   import hfps_pkg::*;
 #(
-    // the parameter shadows the package default on purpose
+    // shadows the package default
     /* verilator lint_off VARHIDDEN */
     parameter cfg_t CFG = hfps_pkg::CFG,
     /* verilator lint_on VARHIDDEN */
     localparam int unsigned EvalBits = $clog2(CFG.lanes) + 1
 ) (
     input logic clk_i,
-    // the assertions sample the reset to disable themselves
+    // sampled by disable iff
     /* verilator lint_off SYNCASYNCNET */
     input logic rst_ni,
     /* verilator lint_on SYNCASYNCNET */
 
-    // q-channel
+    // q-channel interface
     input  logic qreqn_i,
     output logic qacceptn_o,
     output logic qdeny_o,
     output logic qactive_o,
 
-    // activity
+    // activity inputs
     input  logic axil_pending_i,
     input  logic regs_busy_i,
     input  logic desc_pending_i,
@@ -106,7 +106,7 @@ module hfps_pwr
 
   assign fetch_block_o = !qreqn_sync || (state_q != QRun);
 
-  // feeds the clock-gate latches, so it stays combinational
+  // clock-gate enables
   // every unit clock runs during reset, so that a flop whose asynchronous reset saw no edge after
   // power-up still takes its reset value at a clock edge
   assign unit_en_o = unit_busy_i | unit_wake_i | {Units{!rst_ni}};
@@ -127,7 +127,7 @@ module hfps_pwr
   logic [    StepBits-1:0]               read_bytes;
   logic [    StepBits-1:0]               write_bytes;
 
-  // clear counts as build, drain as finish
+  // clear counts as build
   assign counting = (phase_i != PhaseIdle);
   assign phase_build = (phase_i == PhaseClear) || (phase_i == PhaseBuild);
   assign phase_sample = (phase_i == PhaseSample);
@@ -173,8 +173,8 @@ module hfps_pwr
   end
 
   // performance counters
-  // The upper bits are incremented apart from the narrow step add, whose carry only picks
-  // between the two. This keeps the full carry chain out of the cycle.
+  // the upper bits are incremented apart from the narrow step add, whose carry only picks between
+  // the two. This keeps the full carry chain out of the cycle.
   logic [PerfCounters-1:0][CounterBits-1:0] perf_q;
   logic [PerfCounters-1:0][CounterBits-1:0] perf_next;
   logic [PerfCounters-1:0][StepBits:0] low_sum;

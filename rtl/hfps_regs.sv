@@ -1,7 +1,7 @@
 module hfps_regs
   import hfps_pkg::*;
 #(
-    // the parameter shadows the package default on purpose
+    // shadows the package default
     /* verilator lint_off VARHIDDEN */
     parameter cfg_t CFG = hfps_pkg::CFG,
     /* verilator lint_on VARHIDDEN */
@@ -11,7 +11,7 @@ module hfps_regs
     parameter type dbg_req_t = hfps_pkg::dbg_req_t
 ) (
     input logic clk_i,
-    // the assertions sample the reset to disable themselves
+    // sampled by disable iff
     /* verilator lint_off SYNCASYNCNET */
     input logic rst_ni,
     /* verilator lint_on SYNCASYNCNET */
@@ -46,7 +46,7 @@ module hfps_regs
     output logic    rd_rsp_ready_o,
     input  rd_rsp_t rd_rsp_i,
 
-    // sequencer
+    // sequencer handshake
     output logic                   job_valid_o,
     input  logic                   job_ready_i,
     output job_t                   job_o,
@@ -63,7 +63,7 @@ module hfps_regs
     output logic     [CFG.addr_bits-1:0] cpl_addr_o,
     input  logic                         cpl_done_i,
     input  logic                         cpl_err_i,
-    // only the tag, status and client of a failed record are kept
+    // failed record fields
     /* verilator lint_off UNUSEDSIGNAL */
     input  cpl_t                         cpl_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -79,7 +79,7 @@ module hfps_regs
 
     input perf_t perf_i,
 
-    // power
+    // power control
     input  logic fetch_block_i,
     input  logic qstopped_i,
     output logic regs_busy_o,
@@ -108,7 +108,7 @@ module hfps_regs
   logic [11:0] wr_addr;
   logic [31:0] wr_data;
   logic [ 3:0] wr_strb;
-  // the read mux is combinational, the strobe is only checked
+  // read mux is combinational
   /* verilator lint_off UNUSEDSIGNAL */
   logic        rd_valid;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -151,7 +151,7 @@ module hfps_regs
       .busy_o     (axil_busy)
   );
 
-  // the byte lanes of an offset select nothing
+  // byte lanes select nothing
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic hit(logic [11:0] addr, logic [11:0] offset);
     return addr[11:2] == offset[11:2];
@@ -215,7 +215,7 @@ module hfps_regs
   logic                      dbg_start;
   logic                      dbg_busy;
 
-  // written value of the addressed register, strobes applied
+  // masked write value
   logic    [           31:0] wr_old;
   logic    [           31:0] wr_new;
 
@@ -313,7 +313,7 @@ module hfps_regs
 
   assign dbg_start  = wr_valid && hit(wr_addr, RegDbgCtrl) && !dbg_busy;
 
-  // refused during a fetch, before its job starts and while a job runs unpaused
+  // abort acceptance
   assign dbg_refuse = fetch_busy || ((job_open_q || job_active_i) && !paused_i);
 
   hfps_regs_dbg #(
@@ -349,7 +349,7 @@ module hfps_regs
       .data_o           (dbg_data)
   );
 
-  // read port, shared by fetch and debug
+  // shared read port
   assign rd_req_valid_o = fetch_rd_valid || dbg_rd_valid;
   assign rd_req_o = dbg_rd_valid ? dbg_rd_req : fetch_rd_req;
   assign rd_rsp_ready_o = 1'b1;
@@ -456,7 +456,7 @@ module hfps_regs
     end
   end
 
-  // job bookkeeping, open from the handshake to its completion record
+  // job bookkeeping
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       job_open_q <= 1'b0;
@@ -482,7 +482,7 @@ module hfps_regs
 
   assign cpl_addr_o = cpl_addr_q;
 
-  // interrupt
+  // interrupt status
   assign irq_status[IrqCplPending] = (cring_prod_q != cring_cons_q);
   assign irq_status[IrqCplError] = cpl_error_q;
   assign irq_status[IrqPaused] = paused_i;

@@ -4,14 +4,14 @@ module hfps_regs_axil #(
     localparam int unsigned StrbBits  = DATA_BITS / 8
 ) (
     input logic clk_i,
-    // the assertions sample the reset to disable themselves
+    // sampled by disable iff
     /* verilator lint_off SYNCASYNCNET */
     input logic rst_ni,
     /* verilator lint_on SYNCASYNCNET */
     input logic live_i,
     input logic enable_i,
 
-    // slave
+    // AXI-Lite slave
     input  logic                 s_awvalid_i,
     output logic                 s_awready_o,
     input  logic [ADDR_BITS-1:0] s_awaddr_i,
@@ -60,7 +60,6 @@ module hfps_regs_axil #(
   logic                 ar_take;
   logic                 write_now;
 
-  // readies stay low while the reset synchronizer holds the block
   assign open = live_i && enable_i;
 
   // write channel

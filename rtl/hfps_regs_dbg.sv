@@ -1,7 +1,7 @@
 module hfps_regs_dbg
   import hfps_pkg::*;
 #(
-    // the parameter shadows the package default on purpose
+    // shadows the package default
     /* verilator lint_off VARHIDDEN */
     parameter cfg_t CFG = hfps_pkg::CFG,
     /* verilator lint_on VARHIDDEN */
@@ -12,7 +12,7 @@ module hfps_regs_dbg
     localparam int unsigned AddrFieldBits = 20
 ) (
     input logic clk_i,
-    // the assertions sample the reset to disable themselves
+    // sampled by disable iff
     /* verilator lint_off SYNCASYNCNET */
     input logic rst_ni,
     /* verilator lint_on SYNCASYNCNET */
@@ -31,13 +31,13 @@ module hfps_regs_dbg
     input  logic      dbg_max_valid_i,
     input  dbg_data_t dbg_max_data_i,
 
-    // distance records through the read port
+    // distance record reads
     input  logic    port_free_i,
     output logic    rd_req_valid_o,
     input  logic    rd_req_ready_i,
     output rd_req_t rd_req_o,
     input  logic    rd_rsp_valid_i,
-    // id and last are only checked by assertions
+    // checked by assertions only
     /* verilator lint_off UNUSEDSIGNAL */
     input  rd_rsp_t rd_rsp_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -113,7 +113,7 @@ module hfps_regs_dbg
             end else if (select_i == DbgPageDist) begin
               state_q <= DbgPortRequest;
             end else if (select_i > DbgPageDist) begin
-              // no such table, answered with zero
+              // unknown table reads zero
               done_q <= 1'b1;
               data_q <= '0;
             end else begin

@@ -1,7 +1,7 @@
 module hfps_regs_fetch
   import hfps_pkg::*;
 #(
-    // the parameter shadows the package default on purpose
+    // shadows the package default
     /* verilator lint_off VARHIDDEN */
     parameter cfg_t CFG = hfps_pkg::CFG,
     /* verilator lint_on VARHIDDEN */
@@ -11,7 +11,7 @@ module hfps_regs_fetch
     parameter logic [CFG.lid_bits-1:0] LOCAL_ID = '0
 ) (
     input logic clk_i,
-    // the assertions sample the reset to disable themselves
+    // sampled by disable iff
     /* verilator lint_off SYNCASYNCNET */
     input logic rst_ni,
     /* verilator lint_on SYNCASYNCNET */
@@ -23,7 +23,7 @@ module hfps_regs_fetch
     input  logic    rd_req_ready_i,
     output rd_req_t rd_req_o,
     input  logic    rd_rsp_valid_i,
-    // id and last are only checked by assertions
+    // checked by assertions only
     /* verilator lint_off UNUSEDSIGNAL */
     input  rd_rsp_t rd_rsp_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -60,7 +60,7 @@ module hfps_regs_fetch
   logic         [BusAddrBits-1:0] addr_q;
   logic         [   BeatBits-1:0] beat_low_q;
   logic         [   BeatBits-1:0] beat_high_q;
-  // reserved words and bits are ignored
+  // reserved fields ignored
   /* verilator lint_off UNUSEDSIGNAL */
   desc_mem_t                      desc;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -70,7 +70,7 @@ module hfps_regs_fetch
   logic                           take_low;
   logic                           take_high;
 
-  // the two beats form the descriptor, word 0 lowest
+  // descriptor assembly
   assign desc = desc_mem_t'({beat_high_q, beat_low_q});
   assign beat_error = rd_rsp_valid_i && rd_rsp_i.resp[1];
   assign take_low = (state_q == FetchLow) && rd_rsp_valid_i;
@@ -140,7 +140,7 @@ module hfps_regs_fetch
     rd_req_o.id = LOCAL_ID;
   end
 
-  // completion of the read, whatever its outcome
+  // read completion
   assign done_o  = take_high;
   assign error_o = take_high && (error_q || beat_error);
 
@@ -184,7 +184,7 @@ module hfps_regs_fetch
                  && (desc.page_dist_base[PageAlignBits-1:0] == '0);
   assign desc_ok = mode_ok && split_ok && n_ok && m_ok && start_ok && k_ok && origin_ok && align_ok;
 
-  // decode
+  // descriptor decode
   always_comb begin
     job_d = '0;
     job_d.mode = mode_e'(desc.mode);
@@ -210,14 +210,12 @@ module hfps_regs_fetch
     job_d.group_addr = byte_addr(desc.group_base);
     job_d.status = desc_ok ? StatusOk : StatusDescError;
 
-    // a failed fetch carries nothing but its status
     if (error_q) begin
       job_d = '0;
       job_d.status = StatusBusError;
     end
   end
 
-  // the decoded job stays readable after the handshake
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       job_q <= '0;

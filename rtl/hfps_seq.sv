@@ -1,4 +1,4 @@
-// disable iff samples the reset, which is also the flops' asynchronous reset
+// reset sampled by disable iff
 /* verilator lint_off SYNCASYNCNET */
 module hfps_seq #(
     parameter hfps_pkg::cfg_t CFG = hfps_pkg::CFG,
@@ -64,7 +64,7 @@ module hfps_seq #(
     input  logic                                         walk_ready_i,
     input  logic                                         sample_valid_i,
     output logic                                         sample_ready_o,
-    // the page of a sample is of no use here
+    // sample page unused
     /* verilator lint_off UNUSEDSIGNAL */
     input  sample_t                                      sample_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -107,7 +107,7 @@ module hfps_seq #(
   state_e                      state_q;
   state_e                      state_d;
 
-  // job, whose split is read only from the build command
+  // job register
   /* verilator lint_off UNUSEDSIGNAL */
   job_t                        job_q;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -158,7 +158,7 @@ module hfps_seq #(
   logic                        job_start_q;
   logic                        iteration_done_q;
 
-  // iterations
+  // iteration count
   logic        [CountBits-1:0] iteration_q;
   logic                        checkpoint_hit_q;
   logic                        last_hit_q;
@@ -517,7 +517,7 @@ module hfps_seq #(
             end
           end
 
-          // points flow only once the builder holds its command
+          // points after build command
           StBuild: begin
             if (bld_cmd_valid_q && bld_cmd_ready_i) begin
               ing_cmd_valid_q <= 1'b1;
@@ -547,7 +547,7 @@ module hfps_seq #(
             end
           end
 
-          // sample 0 is the start point
+          // start point sample
           StOutCmd: begin
             if (out_cmd_take) begin
               smp_valid_q <= 1'b1;
@@ -624,7 +624,7 @@ module hfps_seq #(
     end
   end
 
-  // outputs
+  // output assignments
   assign job_start_o = job_start_q;
   assign iteration_o = iteration_q;
   assign iteration_done_o = iteration_done_q;

@@ -1,4 +1,4 @@
-// disable iff samples the reset, which is also the flops' asynchronous reset
+// reset sampled by disable iff
 /* verilator lint_off SYNCASYNCNET */
 module hfps_seq_bound (
     input  logic            clk_i,
@@ -13,7 +13,7 @@ module hfps_seq_bound (
   dist_t radius_clamped_q;
   dist_t group_bound_q;
 
-  // ball bound is min(r^2, largest distance) + 1, registered in two steps
+  // ball bound
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       radius_clamped_q <= '0;

@@ -1,4 +1,4 @@
-// disable iff samples the reset, which is also the flops' asynchronous reset
+// reset sampled by disable iff
 /* verilator lint_off SYNCASYNCNET */
 module hfps_seq_fatal (
     input  logic                 clk_i,
@@ -8,7 +8,7 @@ module hfps_seq_fatal (
     input  logic                 job_take_i,
     input  logic                 commit_i,
     input  logic                 abort_i,
-    // response and address are for the register block
+    // for the register block
     /* verilator lint_off UNUSEDSIGNAL */
     input  hfps_pkg::bus_err_t   bus_err_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -43,7 +43,7 @@ module hfps_seq_fatal (
   logic    drain_armed_q;
   logic    drained_q;
 
-  // fatal causes, ignored once a status is committed
+  // fatal causes
   always_comb begin
     unique case (state_i)
       StIdle, StCpl, StCplWait, StDrain, StDrainClear, StDrainWait: running = 1'b0;
@@ -80,7 +80,7 @@ module hfps_seq_fatal (
     end
   end
 
-  // cause kept for the completion record
+  // cause for completion record
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fatal_q <= 1'b0;

@@ -1,4 +1,4 @@
-// disable iff samples the reset, which is also the flops' asynchronous reset
+// reset sampled by disable iff
 /* verilator lint_off SYNCASYNCNET */
 module hfps_seq_record #(
     parameter type job_t = hfps_pkg::job_t,
@@ -13,7 +13,7 @@ module hfps_seq_record #(
     input  hfps_pkg::status_e                              fatal_status_i,
     input  hfps_pkg::client_e                              fatal_client_i,
     input  logic                                           job_start_i,
-    // only the tag, status and sample count are read
+    // only some fields read
     /* verilator lint_off UNUSEDSIGNAL */
     input  job_t                                           job_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -80,7 +80,6 @@ module hfps_seq_record #(
       finish_ok_q <= finish_ok;
       finish_ok_2q <= finish_ok_q;
 
-      // the count restarts in the cycle after the job is taken
       if (job_start_i) begin
         cycles_q <= WordBits'(job_cycle_q && !commit);
       end else if (job_cycle_q && !commit) begin
@@ -89,7 +88,7 @@ module hfps_seq_record #(
     end
   end
 
-  // the status is committed here, an abort from now on has no effect
+  // status commit
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cpl_valid_q <= 1'b0;

@@ -1,4 +1,4 @@
-// disable iff samples the reset, which is also the flops' asynchronous reset
+// reset sampled by disable iff
 /* verilator lint_off SYNCASYNCNET */
 module hfps_seq_rows (
     input  logic                                           clk_i,
@@ -24,7 +24,6 @@ module hfps_seq_rows (
 
   assign grouping = !fatal_i && (state_i == StGroup);
 
-  // the counts restart in the cycle after the job is taken
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       queries_q <= '0;

@@ -1,4 +1,4 @@
-// disable iff samples the reset, which is also the flops' asynchronous reset
+// reset sampled by disable iff
 /* verilator lint_off SYNCASYNCNET */
 module hfps_seq_state (
     input  logic                 clk_i,
@@ -51,7 +51,7 @@ module hfps_seq_state (
   state_e state_d;
   phase_e phase_d;
 
-  // controls to other units, registered from the next state
+  // registered unit controls
   logic   job_ready_q;
   logic   job_active_q;
   logic   paused_q;
@@ -207,7 +207,6 @@ module hfps_seq_state (
     end
   end
 
-  // group_done_q is set in the cycle that StGroup moves on
   assign phase_d = phase_of(state_d, group_pending_i && (state_q != StGroup));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -1,4 +1,4 @@
-// disable iff samples the reset, which is also the flops' asynchronous reset
+// reset sampled by disable iff
 /* verilator lint_off SYNCASYNCNET */
 module hfps_seq_tags #(
     parameter hfps_pkg::cfg_t CFG = hfps_pkg::CFG,
@@ -47,7 +47,7 @@ module hfps_seq_tags #(
   logic     [Tags-1:0]                    tag_release;
   logic                                   fin_step;
 
-  // query tags and their page counts
+  // query tags and counts
   for (genvar t = 0; t < Tags; t++) begin : g_tag
     logic                     qdone_hit;
     logic                     retire_hit;
@@ -56,7 +56,7 @@ module hfps_seq_tags #(
     logic [PageCountBits-1:0] retires_inc_q;
     logic                     load_q;
 
-    // complete already in the cycle of the last page event, to save a cycle per iteration
+    // early completion
     // the retire count keeps its successor, so no adder follows the retire input
     assign qdone_hit = qdone_valid_i && (qdone_i.tag == seq_tag_t'(t));
     assign retire_hit = retire_valid_i && (retire_tag_i == seq_tag_t'(t));

@@ -11,7 +11,7 @@ module hfps_top
     input  logic        s_axil_awvalid,
     output logic        s_axil_awready,
     input  logic [11:0] s_axil_awaddr,
-    // protection attributes are ignored, every access is treated alike
+    // protection attributes ignored
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic [ 2:0] s_axil_awprot,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -25,7 +25,7 @@ module hfps_top
     input  logic        s_axil_arvalid,
     output logic        s_axil_arready,
     input  logic [11:0] s_axil_araddr,
-    // protection attributes are ignored, every access is treated alike
+    // protection attributes ignored
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic [ 2:0] s_axil_arprot,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -71,7 +71,7 @@ module hfps_top
 
     output logic irq_o,
 
-    // quiescence
+    // quiescence interface
     input  logic qreqn_i,
     output logic qacceptn_o,
     output logic qdeny_o,
@@ -167,7 +167,7 @@ module hfps_top
   point_t                        bld_start;
   logic                          bld_clear_busy;
 
-  // build tables read by cube enumeration
+  // build tables for cubes
   logic                          occ_re;
   logic        [OccWordBits-1:0] occ_addr;
   logic        [           63:0] occ_rdata;
@@ -211,7 +211,7 @@ module hfps_top
   logic                          cache_miss;
   logic        [     LaneBits:0] dist_evals;
 
-  // hierarchy
+  // hierarchy interface
   logic                          upd_valid;
   logic                          upd_ready;
   blkmax_t                       upd;
@@ -222,7 +222,7 @@ module hfps_top
   sample_t                       sample;
   logic                          max_clear_busy;
 
-  // selectors
+  // selector interface
   logic                          cand_valid;
   logic                          cand_ready;
   cand_t                         cand;
@@ -235,7 +235,7 @@ module hfps_top
   row_entry_t                    row;
   logic                          topk_clear_busy;
 
-  // output
+  // output interface
   logic                          out_cmd_valid;
   logic                          out_cmd_ready;
   out_cmd_t                      out_cmd;
@@ -257,7 +257,7 @@ module hfps_top
   logic                          dbg_max_valid;
   dbg_data_t                     dbg_max_data;
 
-  // power
+  // power control
   perf_t                         perf;
   logic                          regs_busy;
   logic                          desc_pending;
@@ -267,7 +267,7 @@ module hfps_top
 
   assign axil_pending = s_axil_awvalid || s_axil_wvalid || s_axil_arvalid;
 
-  // a unit is clocked while busy or while something waits at its inputs
+  // unit clock enables
   assign unit_wake[UnitMport] = |rd_req_valid || |wr_req_valid || |wr_dat_valid
                               || m_axi_rvalid || m_axi_bvalid || err_clear;
   assign unit_wake[UnitIngest] = ing_cmd_valid || rd_rsp_valid[RdPortIngest] || discard;
@@ -856,7 +856,7 @@ module hfps_top
   assert property (@(posedge clk_i) disable iff (!rst_n)
     rst_n && !job_active && !(|unit_busy) && !(|unit_wake) |-> unit_en == '0);
 
-  // a fatal cause that meets a request in the port's input stage
+  // fatal cause meets request
   logic stage_at_fatal_q;
 
   always_ff @(posedge clk_i or negedge rst_n) begin

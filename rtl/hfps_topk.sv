@@ -1,4 +1,4 @@
-// disable iff samples the reset, which is also the flops' asynchronous reset
+// reset sampled by disable iff
 /* verilator lint_off SYNCASYNCNET */
 module hfps_topk #(
     parameter hfps_pkg::cfg_t CFG = hfps_pkg::CFG,
@@ -15,7 +15,7 @@ module hfps_topk #(
     input  logic                     discard_i,
     output logic                     clear_busy_o,
     input  logic                     qry_valid_i,
-    // a selector takes only the tag and K of a query
+    // only tag and K used
     /* verilator lint_off UNUSEDSIGNAL */
     input  query_t                   qry_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -50,7 +50,7 @@ module hfps_topk #(
   sel_tag_t cand_tag_q;
   key_t cand_key_q;
 
-  // selectors
+  // selector state
   logic [Queries-1:0] open_q;
   logic [KWidth-1:0] k_q[Queries];
   logic [Cells-1:0] kth_select_q[Queries];
@@ -68,7 +68,7 @@ module hfps_topk #(
   logic [Queries-1:0] moving;
   logic moving_q;
 
-  // threshold
+  // threshold registers
   logic [Queries-1:0] thresh_valid_q;
   key_t thresh_key_q[Queries];
 
@@ -180,7 +180,7 @@ module hfps_topk #(
     );
   end
 
-  // published k-th key, withdrawn from the cycle after a reallocation or fin
+  // published k-th key
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       thresh_valid_q <= '0;
@@ -216,7 +216,7 @@ module hfps_topk #(
   assign pop = (fin_state_q == FinEmit) && !row_spare_valid_q;
   assign last_entry = (pos_q == k_q[fin_tag_q] - KWidth'(1));
 
-  // a short row repeats its first entry
+  // short row repeats first
   always_comb begin
     if (head_valid[fin_tag_q]) begin
       emit_index = head_key[fin_tag_q].nindex;
@@ -318,7 +318,7 @@ module hfps_topk #(
   assign row_valid_o = row_valid_q;
   assign row_o = row_q;
 
-  // keep the clock while keys move, and one cycle more for the threshold
+  // clock enable hold
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       moving_q <= 1'b0;

@@ -1,4 +1,4 @@
-// disable iff samples the reset, which is also the flops' asynchronous reset
+// reset sampled by disable iff
 /* verilator lint_off SYNCASYNCNET */
 module hfps_topk_chain #(
     parameter int unsigned CELLS = 64,
@@ -153,7 +153,7 @@ module hfps_topk_chain #(
   assign head_valid_o = held_valid_q[0];
   assign head_key_o = held_key_q[0];
 
-  // the last cell drops what it passes on
+  // last cell drops output
   assign moving_o = |pass_valid_q[CELLS-2:0];
 
 `ifndef SYNTHESIS
