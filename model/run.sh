@@ -1,6 +1,4 @@
 #!/usr/bin/env bash
-# Model-checks the page cache protocol models with rumur. Each model must finish without error, and each
-# seeded fault below must be found, which shows that the property guarding it can fail.
 set -u
 here=$(cd "$(dirname "$0")" && pwd)
 out=${1:-$here/../build/model}
