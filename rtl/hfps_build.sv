@@ -40,7 +40,7 @@ module hfps_build
     input  wr_rsp_t                                   wr_rsp_i,
     input  logic                                      occ_re_i,
     input  logic        [CFG.cube_bits-BlockBits-1:0] occ_addr_i,
-    output logic        [                       63:0] occ_rdata_o,
+    output logic        [             BlockCubes-1:0] occ_rdata_o,
     input  logic                                      ptr_re_i,
     input  logic        [          CFG.cube_bits-1:0] ptr_addr_i,
     output logic        [      CFG.cube_ptr_bits-1:0] ptr_rdata_o,
@@ -127,7 +127,7 @@ module hfps_build
   logic                            s3_valid_q;
   item_t                           s3_q;
   logic                            s3_fw_word_q;
-  logic        [             63:0] s3_word;
+  logic        [   BlockCubes-1:0] s3_word;
   cptr_t                           s3_ptr;
   logic                            s3_queue_hit;
   cptr_t                           s3_queue_ptr;
@@ -135,23 +135,23 @@ module hfps_build
   // stage 4, page-table read
   logic                            s4_valid_q;
   item_t                           s4_q;
-  logic        [             63:0] s4_word_q;
+  logic        [   BlockCubes-1:0] s4_word_q;
   cptr_t                           s4_ptr_q;
   logic                            s4_fw_cube_q;
   logic                            s4_fw_word_q;
-  logic        [             63:0] s4_word;
+  logic        [   BlockCubes-1:0] s4_word;
   logic                            s4_exists;
   cptr_t                           s4_ptr;
 
   // stage 5, page-table data
   logic                            s5_valid_q;
   item_t                           s5_q;
-  logic        [             63:0] s5_word_q;
+  logic        [   BlockCubes-1:0] s5_word_q;
   logic                            s5_exists_q;
   cptr_t                           s5_ptr_q;
   logic                            s5_fw_cube_q;
   logic                            s5_fw_word_q;
-  logic        [             63:0] s5_word;
+  logic        [   BlockCubes-1:0] s5_word;
   logic                            s5_exists;
   cptr_t                           s5_ptr;
   ptab_entry_t                     s5_entry;
@@ -160,13 +160,13 @@ module hfps_build
   // stage 6, allocation and write
   logic                            s6_valid_q;
   item_t                           s6_q;
-  logic        [             63:0] s6_word_q;
+  logic        [   BlockCubes-1:0] s6_word_q;
   logic                            s6_exists_q;
   cptr_t                           s6_ptr_q;
   ptab_entry_t                     s6_entry_q;
   logic                            s6_fw_cube_q;
   logic                            s6_fw_word_q;
-  logic        [             63:0] s6_word;
+  logic        [   BlockCubes-1:0] s6_word;
   logic                            s6_exists;
   cptr_t                           s6_ptr;
   ptab_entry_t                     s6_entry;
@@ -188,7 +188,7 @@ module hfps_build
   logic                            w_new_cube_q;
   logic                            w_new_page_q;
   cptr_t                           w_ptr_q;
-  logic        [             63:0] w_word_q;
+  logic        [   BlockCubes-1:0] w_word_q;
   ptab_entry_t                     w_entry_q;
   logic        [        SlotW-1:0] w_slot_q;
   point_t                          w_point_q;
@@ -209,9 +209,9 @@ module hfps_build
   // table control
   logic                            clear_busy;
   logic                            tables_busy;
-  logic        [             63:0] occ_rdata;
+  logic        [   BlockCubes-1:0] occ_rdata;
   logic                            occ_write;
-  logic        [             63:0] occ_wdata;
+  logic        [   BlockCubes-1:0] occ_wdata;
   logic                            ptr_ce;
   logic                            ptr_we;
   code_t                           ptr_addr;

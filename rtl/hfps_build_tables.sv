@@ -16,43 +16,43 @@ module hfps_build_tables
     output logic busy_o,
 
     // build side ports
-    input logic                        bld_occ_re_i,
-    input logic        [ WordBits-1:0] bld_occ_raddr_i,
-    input logic                        bld_occ_we_i,
-    input logic        [ WordBits-1:0] bld_occ_waddr_i,
-    input logic        [         63:0] bld_occ_wdata_i,
-    input logic                        bld_ptr_ce_i,
-    input logic                        bld_ptr_we_i,
-    input logic        [CUBE_BITS-1:0] bld_ptr_addr_i,
-    input logic        [ PTR_BITS-1:0] bld_ptr_wdata_i,
-    input logic                        bld_ptab_re_i,
-    input logic        [ PTR_BITS-1:0] bld_ptab_raddr_i,
-    input logic                        bld_ptab_we_i,
-    input logic        [ PTR_BITS-1:0] bld_ptab_waddr_i,
-    input ptab_entry_t                 bld_ptab_wdata_i,
-    input logic                        bld_next_we_i,
-    input logic        [PAGE_BITS-1:0] bld_next_addr_i,
-    input logic        [PAGE_BITS-1:0] bld_next_wdata_i,
-    input logic                        bld_box_we_i,
-    input logic        [PAGE_BITS-1:0] bld_box_addr_i,
-    input box_t                        bld_box_wdata_i,
+    input logic                         bld_occ_re_i,
+    input logic        [  WordBits-1:0] bld_occ_raddr_i,
+    input logic                         bld_occ_we_i,
+    input logic        [  WordBits-1:0] bld_occ_waddr_i,
+    input logic        [BlockCubes-1:0] bld_occ_wdata_i,
+    input logic                         bld_ptr_ce_i,
+    input logic                         bld_ptr_we_i,
+    input logic        [ CUBE_BITS-1:0] bld_ptr_addr_i,
+    input logic        [  PTR_BITS-1:0] bld_ptr_wdata_i,
+    input logic                         bld_ptab_re_i,
+    input logic        [  PTR_BITS-1:0] bld_ptab_raddr_i,
+    input logic                         bld_ptab_we_i,
+    input logic        [  PTR_BITS-1:0] bld_ptab_waddr_i,
+    input ptab_entry_t                  bld_ptab_wdata_i,
+    input logic                         bld_next_we_i,
+    input logic        [ PAGE_BITS-1:0] bld_next_addr_i,
+    input logic        [ PAGE_BITS-1:0] bld_next_wdata_i,
+    input logic                         bld_box_we_i,
+    input logic        [ PAGE_BITS-1:0] bld_box_addr_i,
+    input box_t                         bld_box_wdata_i,
 
     // cube enumeration side
-    input  logic                        occ_re_i,
-    input  logic        [ WordBits-1:0] occ_addr_i,
-    output logic        [         63:0] occ_rdata_o,
-    input  logic                        ptr_re_i,
-    input  logic        [CUBE_BITS-1:0] ptr_addr_i,
-    output logic        [ PTR_BITS-1:0] ptr_rdata_o,
-    input  logic                        ptab_re_i,
-    input  logic        [ PTR_BITS-1:0] ptab_addr_i,
-    output ptab_entry_t                 ptab_rdata_o,
-    input  logic                        next_re_i,
-    input  logic        [PAGE_BITS-1:0] next_addr_i,
-    output logic        [PAGE_BITS-1:0] next_rdata_o,
-    input  logic                        box_re_i,
-    input  logic        [PAGE_BITS-1:0] box_addr_i,
-    output box_t                        box_rdata_o,
+    input  logic                         occ_re_i,
+    input  logic        [  WordBits-1:0] occ_addr_i,
+    output logic        [BlockCubes-1:0] occ_rdata_o,
+    input  logic                         ptr_re_i,
+    input  logic        [ CUBE_BITS-1:0] ptr_addr_i,
+    output logic        [  PTR_BITS-1:0] ptr_rdata_o,
+    input  logic                         ptab_re_i,
+    input  logic        [  PTR_BITS-1:0] ptab_addr_i,
+    output ptab_entry_t                  ptab_rdata_o,
+    input  logic                         next_re_i,
+    input  logic        [ PAGE_BITS-1:0] next_addr_i,
+    output logic        [ PAGE_BITS-1:0] next_rdata_o,
+    input  logic                         box_re_i,
+    input  logic        [ PAGE_BITS-1:0] box_addr_i,
+    output box_t                         box_rdata_o,
 
     // debug window
     input  logic                       dbg_req_valid_i,
@@ -76,10 +76,10 @@ module hfps_build_tables
 
   logic                          occ_re;
   logic        [   WordBits-1:0] occ_raddr;
-  logic        [           63:0] occ_rdata;
+  logic        [ BlockCubes-1:0] occ_rdata;
   logic                          occ_we;
   logic        [   WordBits-1:0] occ_waddr;
-  logic        [           63:0] occ_wdata;
+  logic        [ BlockCubes-1:0] occ_wdata;
   logic                          ptr_ce;
   logic                          ptr_we;
   code_t                         ptr_addr;

@@ -84,6 +84,7 @@ package hfps_pkg;
   localparam int unsigned MaxCubes = 1 << CFG.cube_ptr_bits;
   localparam int unsigned MaxPages = 1 << CFG.page_bits;
   localparam int unsigned BlockBits = 6;
+  localparam int unsigned BlockCubes = 1 << BlockBits;
   localparam int unsigned OccWords = (1 << CFG.cube_bits) >> BlockBits;
   localparam int unsigned OccWordBits = CFG.cube_bits - BlockBits;
   localparam int unsigned TagBits = CFG.tag_bits;

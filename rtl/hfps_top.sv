@@ -170,7 +170,7 @@ module hfps_top
   // build tables for cubes
   logic                          occ_re;
   logic        [OccWordBits-1:0] occ_addr;
-  logic        [           63:0] occ_rdata;
+  logic        [ BlockCubes-1:0] occ_rdata;
   logic                          ptr_re;
   cube_t                         ptr_addr;
   cube_ptr_t                     ptr_rdata;
