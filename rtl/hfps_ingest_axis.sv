@@ -5,7 +5,7 @@ module hfps_ingest_axis #(
     input  logic                    rst_ni,
     input  logic                    flush_i,
     input  logic                    valid_i,
-    input  logic        [     31:0] raw_i,
+    input  hfps_pkg::fp32_t         raw_i,
     input  logic                    int16_i,
     input  logic signed [      9:0] bias_i,
     input  logic signed [     15:0] origin_i,
@@ -70,7 +70,7 @@ module hfps_ingest_axis #(
   logic                        s5_huge_q;
   logic signed [ValueBits-1:0] s5_coord_q;
 
-  assign exponent = raw_i[30:23];
+  assign exponent = raw_i.exponent;
   assign exponent_min1 = (exponent == 8'd0) ? 8'd1 : exponent;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -98,10 +98,10 @@ module hfps_ingest_axis #(
   // value is mant * 2^-rshift with rshift = 150 - s - max(e, 1)
   always_ff @(posedge clk_i) begin
     if (valid_i) begin
-      s1_sign_q    <= raw_i[31];
+      s1_sign_q    <= raw_i.sign;
       s1_special_q <= !int16_i && (exponent == 8'hFF);
       s1_int16_q   <= int16_i;
-      s1_mant_q    <= {exponent != 8'd0, raw_i[22:0]};
+      s1_mant_q    <= {exponent != 8'd0, raw_i.fraction};
       s1_rshift_q  <= bias_i - signed'({2'b00, exponent_min1});
       s1_int_q     <= signed'(raw_i[15:0]);
     end

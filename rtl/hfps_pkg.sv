@@ -100,6 +100,13 @@ package hfps_pkg;
   localparam int unsigned MshrBits = $clog2(CFG.mshrs);
   localparam int unsigned LenBits = 4;
 
+  // fp32 coordinate fields
+  typedef struct packed {
+    logic        sign;
+    logic [7:0]  exponent;
+    logic [22:0] fraction;
+  } fp32_t;
+
   // memory record sizes
   localparam int unsigned PageCoordBytes = 128;
   localparam int unsigned PageDistBytes = 64;
