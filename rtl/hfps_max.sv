@@ -314,7 +314,7 @@ module hfps_max
   assign walk_busy = walk_state_q != WalkIdle;
   assign walk_start = walk_state_q == WalkWait && all_idle && !discard_i;
 
-  // the lane whose key equals the top key; live keys never tie
+  // the lane whose key equals the top key, as live keys never tie
   always_comb begin
     walk_lane = '0;
     for (int i = Lanes - 1; i >= 0; i--) begin

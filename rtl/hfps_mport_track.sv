@@ -74,7 +74,7 @@ module hfps_mport_track #(
   endfunction
 
   // the free entry is chosen a cycle ahead, so a release shows up one cycle late.
-  // it is searched from registers with and without this cycle's insert, and the
+  // It is searched from registers with and without this cycle's insert, and the
   // insert only selects, because it arrives late from the skid buffer
   assign taken_fill = valid_q | free_q;
   assign free_hold = lowest_bit(~valid_q);

@@ -19,7 +19,7 @@ module hfps_pcache_wb
     input logic                discard_i,
     input logic [AddrBits-1:0] dist_base_i,
 
-    // allocation
+    // allocation inputs
     output logic                   alloc_ready_o,
     input  logic                   alloc_valid_i,
     input  page_t                  alloc_page_i,

@@ -43,7 +43,7 @@ module hfps_seq_rows (
   end
 
   // the row count is stepped from a registered increment, because the step
-  // enable decodes the state; rows finish at least three cycles apart
+  // enable decodes the state, and rows finish at least three cycles apart
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fins_inc_q <= '0;
