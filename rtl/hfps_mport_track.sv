@@ -20,7 +20,7 @@ module hfps_mport_track #(
 
   localparam int unsigned TreeWidth = 1 << IndexBits;
 
-  // every id keeps its bursts as a chain from head (oldest) to tail
+  // per-id burst chains
   logic [  ENTRIES-1:0] valid_q;
   logic [  ENTRIES-1:0] head_q;
   logic [  ENTRIES-1:0] linked_q;
@@ -47,7 +47,7 @@ module hfps_mport_track #(
   logic                 promote;
   logic [IndexBits-1:0] promote_index;
 
-  // the lowest set bit, found by trees because an increment would ripple
+  // lowest set bit
   function automatic logic [ENTRIES-1:0] lowest_bit(logic [ENTRIES-1:0] bits);
     logic [ENTRIES-1:0] below;
     below = bits << 1;
@@ -74,7 +74,7 @@ module hfps_mport_track #(
   endfunction
 
   // the free entry is chosen a cycle ahead, so a release shows up one cycle late.
-  // it is searched from registers with and without this cycle's insert, and the
+  // It is searched from registers with and without this cycle's insert, and the
   // insert only selects, because it arrives late from the skid buffer
   assign taken_fill = valid_q | free_q;
   assign free_hold = lowest_bit(~valid_q);

@@ -1,4 +1,4 @@
-// disable iff samples the reset, which is also the flops' asynchronous reset
+// reset sampled by disable iff
 /* verilator lint_off SYNCASYNCNET */
 module hfps_seq_rows (
     input  logic                                           clk_i,
@@ -24,7 +24,6 @@ module hfps_seq_rows (
 
   assign grouping = !fatal_i && (state_i == StGroup);
 
-  // the counts restart in the cycle after the job is taken
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       queries_q <= '0;
@@ -44,7 +43,7 @@ module hfps_seq_rows (
   end
 
   // the row count is stepped from a registered increment, because the step
-  // enable decodes the state; rows finish at least three cycles apart
+  // enable decodes the state, and rows finish at least three cycles apart
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fins_inc_q <= '0;
