@@ -145,15 +145,15 @@ Tests are selected by ``+test=NAME`` and listed one to a line in ``dv/tb/tests.l
      - the memory model alone: data through reads and writes with strobes, the 100-cycle latency, ID order, reordering and interleaving under backpressure, error injection by range and by time, backdoor access and the byte counters
    * - ``regs``
      - reset value of every register, read and write masks, byte strobes, read-only, write-only and unlisted offsets, reset of the register state, and a read and a write presented in the first cycle after reset
-   * - ``fps_*``
-     - FPS on street scenes at 7/7/3, 8/8/1 and 6/6/5 in both formats, a random admitted start, M from 1 to N, and the corner scenes (one cube, duplicates with M above the distinct count, quantization limits, radius equality), with a debug read refused while the job runs and ``JOB_TAG``, ``ITERATION`` and the iteration counter after the job
+   * - ``fps_smoke``, ``fps_street_773_fp32``, ``fps_street_881_int16``, ``fps_street_665_fp32``, ``fps_m_equals_n``, ``fps_m1``, ``fps_one_cube``, ``fps_duplicates``, ``fps_limits_fp32``, ``fps_limits_int16``, ``fps_radius_edge``
+     - FPS on street scenes at 7/7/3, 8/8/1 and 6/6/5 in both formats, a random admitted start, M from 1 to N (two jobs of M = 1 in ``fps_m1``), and the corner scenes (one cube, duplicates with M above the distinct count, quantization limits, radius equality), with a debug read refused while the job runs and ``JOB_TAG``, ``ITERATION`` and the iteration counter after the job
    * - ``fps_street_backpressure``
      - FPS with every memory channel throttled to 60 %, reordered and interleaved, and random host delays
-   * - ``drops_*``
+   * - ``drops_fp32``, ``drops_int16``
      - crop and NaN drops in both formats: status completed with drops, exact counts and exact output over the admitted points
-   * - ``checkpoint_*``
+   * - ``checkpoint_773``, ``checkpoint_665_int16``
      - pauses at iterations 1, 37 and the last (and 5 and the last under backpressure) with the three invariants
-   * - ``bus_error_*``
+   * - ``bus_error_desc``, ``bus_error_ingest``, ``bus_error_build``, ``bus_error_fill_thrash``, ``bus_error_writeback``, ``bus_error_output``, ``bus_error_desc_decerr``, ``bus_error_ingest_slverr``, ``bus_error_build_decerr``, ``bus_error_fill_decerr``, ``bus_error_writeback_slverr``
      - SLVERR and DECERR on each client but the output (SLVERR only, DECERR on an output write is in ``grouping_faults``), one response per test: descriptor fetch (record with tag zero, ``IRQ_STATUS`` bit 3, consumer index advanced), input read, build write, page fill in mid-iteration with the cache thrashed under backpressure, write-back and output write. The record's status and client, ``BUSERR_INFO`` and ``BUSERR_ADDR`` against the failing burst, then an exact job and ``BUSERR_INFO`` cleared. The input case injects two errors and expects the first captured, and the descriptor case also fails a debug read (``DBG_STATUS`` bit 3, data registers unchanged)
    * - ``cpl_error``
      - a failed completion-record write: producer index held, ``CPL_ERR_*``, ``IRQ_STATUS`` bit 1, interrupt and halted queue, no fetch while halted, the next job's record in the same slot after the flag is cleared
@@ -177,7 +177,7 @@ Tests are selected by ``+test=NAME`` and listed one to a line in ``dv/tb/tests.l
      - the smoke job from a random initial state of the block
    * - ``chain``
      - three jobs doorbelled together, the second and third reading the previous job's sample coordinates as int16 input
-   * - ``ball_*``, ``knn_*``, ``mix40_grouping``
+   * - ``ball_smoke``, ``ball_radius_edge``, ``ball_all``, ``ball_zero``, ``ball_k1``, ``ball_backpressure``, ``knn_smoke``, ``knn_backpressure``, ``mix40_grouping``
      - group tables of ball query (including the radius-equality scene, r² of 0xFFFFFFFF, r² of zero on duplicates and K = 1) and kNN, with and without backpressure, and the random mix with grouping jobs
    * - ``fps_heavy_backpressure``
      - every memory channel at 20 %, reordered and interleaved, host delays, checkpoints at the first and last iteration
@@ -227,7 +227,7 @@ Tests are selected by ``+test=NAME`` and listed one to a line in ``dv/tb/tests.l
      - a page distance read of the last job's region against memory, a ``DBG_CTRL`` write while that read is busy (select updated, one bus read, the first read's data, ``STATUS`` bit 8), a descriptor fetch error (record, ``IRQ_STATUS`` bit 3, no halt, ``BUSERR_INFO`` clear, page distance reads from address zero), a failed debug read not captured in ``BUSERR_INFO``, and an exact job with the fetch error bit still set
    * - ``cpl_error_fields``
      - a completion record whose write gets DECERR, once after an SLVERR on an input read and once after a descriptor fetch error: ``CPL_ERR_TAG`` and ``CPL_ERR_STATUS`` with the record's tag, status and client, the producer index held, the halted queue, and the next job's record in the same slot after the flag is cleared
-   * - ``perf_16k``, ``perf_street_120k``, ``perf_group_*``
+   * - ``perf_16k``, ``perf_street_120k``, ``perf_group_ball_120k``, ``perf_group_knn_120k``, ``perf_group_ball_16k``, ``perf_group_knn_16k``
      - the performance targets below
 
 The long list runs outside continuous integration under ``make long``:
@@ -334,10 +334,10 @@ Each unit has its own testbench in ``dv/unit``, which drives the unit's ports an
      - the latency budget: 4 cycles from a miss to its read address, 10 from the first beat to the lanes, eight misses within 4 + 7 × 7 cycles, 2 more per dirty victim, and 16 write-back beats within 18 cycles
    * - ``pcache_back_to_back``
      - a page requested twice back to back is filled once, a page requested right behind the miss that evicts it misses, and a full round of new pages replaces every line
-   * - ``pcache_hazard_*``
+   * - ``pcache_hazard_back_to_back``, ``pcache_hazard_join_fill``, ``pcache_hazard_victim``, ``pcache_hazard_ret_same_cycle``, ``pcache_hazard_flush``, ``pcache_hazard_drop``, ``pcache_hazard_discard``, ``pcache_hazard_discard_stalled``, ``pcache_hazard_error_fill``, ``pcache_hazard_pin_count``, ``pcache_hazard_random``, ``pcache_hazard_random_wide``, ``pcache_hazard_phases``
      - the cases of the page cache pipeline review (``design_review.rst``), one to a test, against the testbench's own model of the cache on a gated clock: back-to-back pages, joins around the last fill beat, the only victim, a ret in the action cycle of a hit, flushes, drops and discards at every offset, a discard while a miss is stalled, an error on a fill with joins waiting, one page pinned by many requests, random streams over 80 and 130 pages and jobs of all phases
    * - ``pcache_discard_wresp``
-     - the drain rule of ``busy_o`` with write responses owed, on the testbench of the ``pcache_hazard_*`` tests: a flush's write-backs are answered 200 cycles after their last data beat, and discard rises once one to four of them are fully written. In every cycle of the drain ``busy_o`` must be high while a request is presented or a read beat, data beat or write response is owed, and low from the fourth cycle after the last of these, and a presented address is never withdrawn. Each drain ends with one clear, and a job of 24 pages follows (first pass all misses, second all hits, records as memory holds them, then a flush). The test fails on the current RTL and is listed in ``doc/known_issues.txt``
+     - the drain rule of ``busy_o`` with write responses owed, on the testbench of the ``pcache_hazard_*`` tests: a flush's write-backs are answered 200 cycles after their last data beat, and discard rises once one to four of them are fully written. In every cycle of the drain ``busy_o`` must be high while a request is presented or a read beat, data beat or write response is owed, and low from the fourth cycle after the last of these, and a presented address is never withdrawn. Each drain ends with one clear, and a job of 24 pages follows (first pass all misses, second all hits, records as memory holds them, then a flush)
    * - ``pcache_discard_unissued``
      - a flush followed by discard 0 to 11 cycles later, and four rounds with the write address channel held, so that one address waits presented with later records behind it until 20 cycles into the drain. The drain must end within 400 cycles, ``busy_o`` must follow the rule above except for owed write responses, and the same job of 24 pages follows the clear
    * - ``pwr_qchannel``, ``pwr_qchannel_b``
@@ -467,11 +467,11 @@ The units' points are cover properties inside the RTL under the labels given. A 
      - ``pcache_all_pinned``
    * - ``cp_knn_stop_threshold``
      - a kNN query stops because the K-th distance is below the bound of the unvisited rings
-     - ``hfps_cube``
+     - ``hfps_cube_ring``
      - ``knn_smoke``
    * - ``cp_knn_stop_grid``
      - a kNN query stops because its rings cover the grid
-     - ``hfps_cube``
+     - ``hfps_cube_ring``
      - ``cube_sparse_278``, ``mix40_grouping``
    * - ``cp_queries_in_flight_4``
      - four queries are in flight in the cube unit at once
@@ -479,7 +479,7 @@ The units' points are cover properties inside the RTL under the labels given. A 
      - ``cube_773``, ``ball_smoke``
    * - ``cp_cube_at_bound``
      - a cube whose minimum squared distance equals the query bound
-     - ``hfps_cube``
+     - ``hfps_cube_bits``
      - ``fps_radius_edge``, ``ball_radius_edge``
    * - ``cp_topk_k1``
      - a selector runs a row of K = 1
@@ -527,11 +527,11 @@ The units' points are cover properties inside the RTL under the labels given. A 
      - ``seq_commit_abort``
    * - ``cp_checkpoint_pause``
      - the job pauses at a checkpoint
-     - ``hfps_seq``
+     - ``hfps_seq_state``
      - ``seq_checkpoint``, ``checkpoint_773``
    * - ``cp_checkpoint_resume``
      - a paused job resumes
-     - ``hfps_seq``
+     - ``hfps_seq_state``
      - ``seq_checkpoint``, ``checkpoint_773``
    * - ``cp_drain_exact``
      - a drain reaches its clear after a fatal cause that found a read or write address in the memory port's request stage
@@ -977,7 +977,7 @@ The testbenches refer to no signal inside the design, so the gate build needs no
      - 12,892
      - 243 s
 
-The netlist holds 647,142 cells. The target took about 14 minutes on the eight-core machine while a continuous-integration run shared it. In the first netlist run, before the final RTL, ``gate_reset_first_cycle`` failed, and the RTL did the same: the AXI4-Lite readies stayed low for three edges after ``rst_ni`` rose, one more than the interface specifies. The register slave now opens on a copy of the reset synchronizer's release, so an access presented in the first cycle after the two-cycle window is taken at once.
+The netlist holds 647,142 cells. The target took about 14 minutes on the eight-core machine while a continuous-integration run shared it. In the first netlist run, before the final RTL, ``gate_reset_first_cycle`` failed, and the RTL did the same. The AXI4-Lite readies stayed low for three edges after ``rst_ni`` rose, one more than the interface specifies. The register slave now opens on a copy of the reset synchronizer's release, so an access presented in the first cycle after the two-cycle window is taken at once.
 
 Continuous integration time
 ---------------------------
