@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before design work by reviewers who had only the requirements and the plan, and a second set of cases was raised later against the same plan. Each row gives the failing case, its severity, the fix that the design carries, and the test or run that covers it. Test names refer to the unit lists in ``dv/unit/*/tests.list``, the top-level list ``dv/tb/tests.list`` and the performance list ``dv/tb/perf.list``. A run named by its make target is one of the implementation or model steps.
+The architecture was reviewed before design work from the requirements and the plan alone, and a second set of cases was raised later against the same plan. Each row gives the failing case, its severity, the fix that the design carries, and the test or run that covers it. Test names refer to the unit lists in ``dv/unit/*/tests.list``, the top-level list ``dv/tb/tests.list``, the performance list ``dv/tb/perf.list`` and the list ``dv/formal_sim/tests.list`` of the formal properties in simulation. A run named by its make target is one of the implementation or model steps.
 
 .. list-table::
    :header-rows: 1
@@ -28,7 +28,7 @@ The architecture was reviewed before design work by reviewers who had only the r
      - A fatal cause puts every unit into a discard state in which it issues nothing and keeps consuming. The queues are cleared once the memory port is idle, and only then is the record written. An abort after the record is committed has no effect.
      - ``seq_fatal``, ``seq_commit_abort``, ``seq_drain``, ``drain_ingest``, ``drain_build`` (abort, bus error and cube overflow aimed at input reads and build writes), ``bus_error_ingest``, ``bus_error_build``, ``bus_error_fill_thrash``, ``bus_error_writeback``, ``bus_error_output``, ``abort``
    * - 4
-     - A quiescence request and a doorbell in the same cycle: the request is accepted and a descriptor read is issued while the clock may stop, and nothing wakes the controller.
+     - A quiescence request and a doorbell come in the same cycle. The request is accepted and a descriptor read is issued while the clock may stop, and nothing wakes the controller.
      - major
      - No descriptor fetch starts once the synchronized request is low. ``QACTIVE`` is high while a descriptor is pending, a job runs or a transaction is outstanding.
      - ``pwr_qchannel``, ``pwr_regs_doorbell``, ``qchan``
@@ -81,12 +81,12 @@ The architecture was reviewed before design work by reviewers who had only the r
      - A doorbell written while the clock is stopped cannot wake the block, because ``QACTIVE`` needs a clock edge to see it. Open register accesses and debug reads did not block the accept.
      - major
      - ``QACTIVE`` also follows the AXI4-Lite valid inputs combinationally, the AXI4-Lite readies stay low while stopped, and quiescence is denied while any register access, valid or debug read is open.
-     - ``pwr_qactive``, ``regs_access`` (held read while stopped), ``qchan`` (doorbell while the clock is stopped)
+     - ``pwr_qactive``, ``regs_access`` (held read while stopped), ``qchan`` (doorbell while the clock is stopped), ``qchan_points`` (requests denied with a debug read open and with a register response not taken)
    * - 15
      - An abort while the completion record's write address waits for ``AWREADY`` produces a second record or a changed one.
      - major
      - The cut-off is the cycle in which the sequencer commits the status and hands the record to the output unit, before any valid of the record.
-     - ``seq_commit_abort``, ``abort``
+     - ``seq_commit_abort``, ``abort``, ``abort_points`` (abort after the record's address), ``doorbell_abort`` (abort swept over the end of a job)
    * - 16
      - ``QREQn`` is asynchronous, and two units sampling it directly can disagree, so the block accepts with a descriptor read outstanding.
      - major
@@ -96,7 +96,7 @@ The architecture was reviewed before design work by reviewers who had only the r
      - A completion record write error halts the queue with no defined restart, and the producer index would advance over an unwritten slot.
      - major
      - The producer index holds, the failed record's tag and status are readable, and clearing the error flag resumes the queue, whose next record takes the same slot.
-     - ``regs_cpl_error``, ``cpl_error``
+     - ``regs_cpl_error``, ``cpl_error``, ``cpl_error_fields``
    * - 18
      - With the lookup in two stages, a second request for an uncached page is matched in the cycle in which the first allocates it, misses and allocates the page into a second line.
      - critical
@@ -126,7 +126,7 @@ The architecture was reviewed before design work by reviewers who had only the r
 Page cache pipeline
 -------------------
 
-The split of the cache lookup into a registered tag match and an action stage, with the victim chosen a cycle ahead and replaced round robin, was reviewed later by a reviewer who had only its pipeline model, its notes and the cache sections of the design manual. Each case was worked cycle by cycle and then run as a directed test of ``tb_pcache_hazard``, whose reference model of the cache's visible behaviour is its own. The unit runs there on a clock gated as in the block, enabled by ``busy_o`` or by a valid, clear, discard, flush or drop at its inputs. The cases were:
+The split of the cache lookup into a registered tag match and an action stage, with the victim chosen a cycle ahead and replaced round robin, was reviewed later from its pipeline model, its notes and the cache sections of the design manual alone. Each case was worked cycle by cycle and then run as a directed test of ``tb_pcache_hazard``, whose reference model of the cache's visible behaviour is its own. The unit runs there on a clock gated as in the block, enabled by ``busy_o`` or by a valid, clear, discard, flush or drop at its inputs. The cases were:
 
 - the same page two and three times in a row, cold and cached,
 - a join looked up from two cycles before to three cycles after the last beat of its fill,
