@@ -118,7 +118,7 @@ Rules 2 to 5, 7, 12, 13 and 21 each guard a failure that the checker reports whe
      - a dirty page is evicted and requested again, and the refill is served before the write-back commits, so the refill sees the stale record
      - ``pcache_refill_wb``
    * - 3
-     - a dirty page is flushed, hit and written again, then evicted; the memory commits the eviction's write first and the flush's write last
+     - a dirty page is flushed, hit and written again, then evicted, and the memory commits the eviction's write first and the flush's write last
      - ``pcache_two_wb``
    * - 4
      - the fill of a dirty victim's line arrives before the copy and overwrites the record that was to be written back
