@@ -5,6 +5,198 @@ Thirty one-line faults of the RTL are kept in ``dv/mutants/mutants.tsv``, one ro
 
 ``make mutants`` applies each row to a copy of ``rtl/`` and runs the row's test there. A row is found by its old text at the recorded line or the nearest line that holds it. A mutant is killed when the test fails: the testbench reports a failure or its cycle watchdog, or an assertion fails, which makes the simulator exit with an error even after ``TEST PASSED``. A build error is not a kill. The simulation has no wall-clock limit, so only the testbench's watchdog ends a hang.
 
+Every row and its result in a run of ``make mutants JOBS=2`` on the RTL of this revision are listed below. A row whose test is none is proved equivalent or waived, as described further down.
+
+.. list-table:: Rows of ``dv/mutants/mutants.tsv`` and their result in ``make mutants``
+   :header-rows: 1
+
+   * - row
+     - unit
+     - file
+     - kind
+     - test
+     - result
+   * - 1
+     - topk
+     - ``hfps_topk_chain.sv``
+     - control
+     - ``topk_random``
+     - killed
+   * - 2
+     - build
+     - ``hfps_build_write.sv``
+     - control
+     - none
+     - waived
+   * - 3
+     - build
+     - ``hfps_build_tables.sv``
+     - control
+     - ``build_mixed_s1``
+     - killed
+   * - 4
+     - mport
+     - ``hfps_mport.sv``
+     - control
+     - ``mport_basic``
+     - killed
+   * - 5
+     - cube
+     - ``hfps_cube_walk.sv``
+     - control
+     - ``cube_773``
+     - killed
+   * - 6
+     - cube
+     - ``hfps_cube_walk.sv``
+     - control
+     - ``cube_773``
+     - killed
+   * - 7
+     - out
+     - ``hfps_out.sv``
+     - control
+     - ``out_discard_heavy``
+     - killed
+   * - 8
+     - out
+     - ``hfps_out.sv``
+     - control
+     - ``out_basic``
+     - killed
+   * - 9
+     - pcache
+     - ``hfps_pcache_wb.sv``
+     - control
+     - ``pcache_random``
+     - killed
+   * - 10
+     - seq
+     - ``hfps_seq_tags.sv``
+     - control
+     - ``seq_fps``
+     - killed
+   * - 11
+     - pcache
+     - ``hfps_pcache_mshr.sv``
+     - control
+     - ``pcache_random``
+     - killed
+   * - 13
+     - dist
+     - ``hfps_dist_out.sv``
+     - control
+     - ``dist_seed1``
+     - killed
+   * - 14
+     - pcache
+     - ``hfps_pcache_mshr.sv``
+     - control
+     - ``pcache_random_s7``
+     - killed
+   * - 15
+     - dist
+     - ``hfps_dist_out.sv``
+     - control
+     - ``dist_seed1``
+     - killed
+   * - 17
+     - mport
+     - ``hfps_mport.sv``
+     - data
+     - none, proved
+     - equivalent
+   * - 18
+     - cube
+     - ``hfps_cube.sv``
+     - data
+     - none, proved
+     - equivalent
+   * - 19
+     - out
+     - ``hfps_out.sv``
+     - data
+     - ``out_basic``
+     - killed
+   * - 20
+     - out
+     - ``hfps_out.sv``
+     - data
+     - ``out_basic``
+     - killed
+   * - 21
+     - cube
+     - ``hfps_cube_bits.sv``
+     - data
+     - ``cube_773``
+     - killed
+   * - 22
+     - dist
+     - ``hfps_dist_out.sv``
+     - data
+     - ``dist_seed1``
+     - killed
+   * - 23
+     - cube
+     - ``hfps_cube_walk.sv``
+     - data
+     - ``cube_773``
+     - killed
+   * - 24
+     - mport
+     - ``hfps_mport_arb.sv``
+     - data
+     - ``mport_basic``
+     - killed
+   * - 25
+     - pcache
+     - ``hfps_pcache.sv``
+     - data
+     - ``pcache_random``
+     - killed
+   * - 26
+     - ingest
+     - ``hfps_ingest.sv``
+     - data
+     - ``ingest_mix_s1``
+     - killed
+   * - 27
+     - ingest
+     - ``hfps_ingest.sv``
+     - data
+     - ``ingest_mix_s1``
+     - killed
+   * - 28
+     - mport
+     - ``hfps_mport_track.sv``
+     - data
+     - ``mport_basic``
+     - killed
+   * - 29
+     - cube
+     - ``hfps_cube.sv``
+     - data
+     - none
+     - waived
+   * - 31
+     - out
+     - ``hfps_out.sv``
+     - data
+     - ``out_basic``
+     - killed
+   * - 32
+     - cube
+     - ``hfps_cube_ring.sv``
+     - data
+     - none, proved
+     - equivalent
+   * - 33
+     - regs
+     - ``hfps_regs.sv``
+     - control
+     - ``regs_controls``
+     - killed
+
 A row leaves the table only when it does not build or its line is gone, and each replacement is drawn the same way and added with a new number:
 
 .. list-table::
@@ -23,7 +215,7 @@ A row leaves the table only when it does not build or its line is gone, and each
      - the line was rewritten when the sequencer's cycle count moved to registered flags
      - 33
 
-Two survivors are waived, with their reasons in the table (rows 2 and 29): each changes a value that no output can observe. Rows 17, 18 and 32 survive every test of their unit and are proved equivalent. Each moves a loop bound one step past the end of a vector, so the extra iteration sets a bit that does not exist (17), resets the state of a tag that does not exist (32) or tests a bit that does not exist, which is false in a condition (18).
+Two survivors are waived, with their reasons in the table (rows 2 and 29). Each changes a value that no output can observe. Rows 17, 18 and 32 survive every test of their unit and are proved equivalent. Each moves a loop bound one step past the end of a vector, so the extra iteration sets a bit that does not exist (17), resets the state of a tag that does not exist (32) or tests a bit that does not exist, which is false in a condition (18).
 
 Row 10 moved with its line when the sequencer was split into submodules. Its text occurs once in ``rtl/hfps_seq_tags.sv``, so the row still names the tag release it was drawn on. Rows 5, 7, 14 and 32 name a text that occurs several times in their file, and edits above the drawn lines had moved them further than another occurrence, so the nearest-line rule had come to mutate that other occurrence. Every row's line number was then set again to its drawn line, followed through the edits of its file since the row was last written by a line-by-line comparison of the two versions, and every row found its line in an unchanged stretch of the file. A run of ``mutate.py run``, the command behind ``make mutants``, on the corrected table killed 25 rows, proved 3 equivalent and left the 2 waived rows, with rows 5, 7 and 14 killed by their tests and row 32 proved equivalent on their drawn lines. Row 14 still names ``pcache_random_s7``, which kills it.
 
