@@ -82,10 +82,179 @@ Assumptions
 
 The memory port is proved in groups, one task each. The read groups tie the write clients and write responses to zero, the write groups tie off the reads, and the error groups run both directions. A task with one group of properties is several times faster than one task with all of them.
 
+Proof files
+-----------
+
+``formal/run.sh`` runs the tasks below, all but ``level_prove``. The depth of a bounded or cover task is in clock cycles from the reset, and every task of a file proves or covers the statements named in its row.
+
+.. list-table::
+   :header-rows: 1
+
+   * - file
+     - task
+     - kind
+     - depth
+     - statements
+   * - ``fifo.sby``
+     - ``prove_d3``, ``prove_d4``
+     - ``abc pdr``
+     - full
+     - every assertion of ``hfps_fifo_fv``, at depth 3 and 4
+   * - ``fifo.sby``
+     - ``cover_d3``, ``cover_d4``
+     - ``smtbmc`` cover
+     - 16
+     - ``c_push_pop``, ``c_full``, ``c_flush_full``, ``c_order``, ``c_out_stable``
+   * - ``max.sby``
+     - ``fifo_prove``
+     - ``abc pdr``
+     - full
+     - every assertion of ``hfps_max_fifo_fv``
+   * - ``max.sby``
+     - ``fifo_cover``
+     - ``smtbmc`` cover
+     - 20
+     - ``c_full``, ``c_order``, ``c_bypass``, ``c_wait``, ``c_out_stable``
+   * - ``max.sby``
+     - ``level_bmc``
+     - ``abc bmc3``
+     - 15
+     - every assertion of ``hfps_max_level_fv``
+   * - ``max.sby``
+     - ``level_cover``
+     - ``smtbmc`` cover
+     - 20
+     - ``c_repush``, ``c_write_queued``, ``c_stale_popped``, ``c_all_queued``
+   * - ``max.sby``
+     - ``level_prove``, not a default task
+     - ``abc pdr``
+     - full
+     - every assertion of ``hfps_max_level_fv``
+   * - ``mport.sby``
+     - ``rd_route``
+     - ``abc bmc3``
+     - 12
+     - ``a_rd_route``, ``a_rd_tracked_inside``, ``a_rd_onehot``
+   * - ``mport.sby``
+     - ``rd_count``
+     - ``abc bmc3``
+     - 12
+     - ``a_rd_count``, ``a_rd_limit``, ``a_rd_pending``
+   * - ``mport.sby``
+     - ``rd_underflow``
+     - ``abc bmc3``
+     - 12
+     - ``a_rd_no_underflow``
+   * - ``mport.sby``
+     - ``rd_tracker``
+     - ``abc bmc3``
+     - 12
+     - ``a_r_tracked``
+   * - ``mport.sby``
+     - ``rd_fair``
+     - ``abc bmc3``
+     - 12
+     - ``a_rd_fair``
+   * - ``mport.sby``
+     - ``rd_progress``
+     - ``abc bmc3``
+     - 12
+     - ``a_rd_progress``
+   * - ``mport.sby``
+     - ``wr_route``
+     - ``abc bmc3``
+     - 12
+     - ``a_wr_onehot``, ``a_b_route``, ``a_b_fields``
+   * - ``mport.sby``
+     - ``wr_count``
+     - ``abc bmc3``
+     - 12
+     - ``a_wr_count``, ``a_wr_limit``, ``a_wr_port_count``, ``a_wr_pending``
+   * - ``mport.sby``
+     - ``wr_underflow``
+     - ``abc bmc3``
+     - 12
+     - ``a_wr_no_underflow``, ``a_wr_port_no_underflow``
+   * - ``mport.sby``
+     - ``wr_tracker``
+     - ``abc bmc3``
+     - 12
+     - ``a_b_tracked``
+   * - ``mport.sby``
+     - ``wr_order``
+     - ``abc bmc3``
+     - 12
+     - ``a_aw_order``, ``a_w_port``, ``a_w_tracked_inside``
+   * - ``mport.sby``
+     - ``wr_seq``
+     - ``abc bmc3``
+     - 12
+     - ``a_w_seq``
+   * - ``mport.sby``
+     - ``wr_fair``
+     - ``abc bmc3``
+     - 12
+     - ``a_wr_fair``
+   * - ``mport.sby``
+     - ``error``
+     - ``abc bmc3``
+     - 12
+     - ``a_err_hold``, ``a_err_retired``
+   * - ``mport.sby``
+     - ``error_bus``
+     - ``abc bmc3``
+     - 12
+     - ``a_err_first``
+   * - ``mport.sby``
+     - ``read_cover``
+     - ``smtbmc`` cover
+     - 16
+     - ``c_rd_route``, ``c_rd_full``, ``c_r_tracked``, ``c_rd_fair``, ``c_rd_progress``
+   * - ``mport.sby``
+     - ``write_cover``
+     - ``smtbmc`` cover
+     - 16
+     - ``c_b_route``, ``c_wr_full``, ``c_wr_port_answer``, ``c_b_tracked``, ``c_aw_order``, ``c_w_port``, ``c_w_seq``, ``c_wr_fair``
+   * - ``mport.sby``
+     - ``error_cover``
+     - ``smtbmc`` cover
+     - 16
+     - ``c_err_first``, ``c_err_write``, ``c_err_clear_held``, ``c_err_retired``, ``c_err_hold``
+   * - ``pwr.sby``
+     - ``prove``
+     - ``abc pdr``
+     - full
+     - every assertion of ``hfps_pwr_fv``
+   * - ``pwr.sby``
+     - ``cover``
+     - ``smtbmc`` cover
+     - 16
+     - ``c_accept``, ``c_deny``, ``c_accept_then_busy``, ``c_exit``, ``c_continue``, ``c_answer_wait``, ``c_exit_wait``
+   * - ``regs.sby``
+     - ``bmc``
+     - ``smtbmc`` bmc
+     - 40
+     - every assertion of ``hfps_regs_fv``
+   * - ``regs.sby``
+     - ``cover``
+     - ``smtbmc`` cover
+     - 32
+     - ``c_fetch``, ``c_prod_okay``, ``c_prod_error``, ``c_full_waits``, ``c_fetch_start``, ``c_stopped``, ``c_job_doorbell``, ``c_denied_fetch``
+   * - ``topk.sby``
+     - ``prove_c4``, ``prove_c6``
+     - ``smtbmc`` induction
+     - 8
+     - every assertion of ``hfps_topk_chain_fv``, with 4 and 6 cells
+   * - ``topk.sby``
+     - ``cover_c4``
+     - ``smtbmc`` cover
+     - 16
+     - ``c_drop``, ``c_duplicates``, ``c_dropped_full``, ``c_shift``, ``c_falls``
+
 Properties and results
 ----------------------
 
-Results are those of the last run of ``formal/run.sh`` on the committed RTL. The depth of a bounded proof is in clock cycles from the reset.
+Results are those of ``formal/run.sh``, the script behind ``make formal``, run file by file with two jobs on the RTL of this revision. Every default task passed.
 
 .. list-table::
    :header-rows: 1
@@ -305,17 +474,16 @@ Every harness also holds cover statements for the triggers of its properties, su
 
 ``hfps_max_level`` also has a full proof, task ``level_prove`` of ``formal/max.sby``. It is not a default task because its run time varies widely (1.5 and 10 minutes in two runs). It passed.
 
-Open results
-------------
-
-The simulation test ``formal_sim_fifo`` fails on the RTL's own assertion ``a_out_stable`` in ``hfps_fifo``, which uses ``disable iff`` on ``flush_i``. A disable condition is evaluated with current values, so when ``flush_i`` is driven by a flop it has already fallen when the attempt that starts in the flush cycle is evaluated, and that attempt then fails because the queue is empty. The formal property of the same name puts ``!flush_i`` into the trigger and passes.
-
 Simulation counterpart
 ----------------------
 
 Each property is written again as a concurrent assertion, with implications, ``$past`` and ``$stable``, in a checker under ``dv/formal_sim/`` that is bound into the same harness. The harness's one-expression assertions and its assumptions run in simulation as well, so an assumption that the testbench breaks is reported. The testbenches drive random traffic that keeps to the assumptions, with phases that fill and drain the queues, and resets in the middle of traffic, except for the register block. At the end each checker prints how often every trigger was seen, and a trigger never seen fails the test. A testbench prints ``TEST PASSED`` only with no failed property and no unseen trigger.
 
+The RTL's own assertions run in these tests as well. ``a_out_stable`` of ``hfps_fifo`` leaves a flush out of its trigger, as the formal property of the same name does, instead of naming ``flush_i`` in ``disable iff``. A disable condition is evaluated with current values, so a flush driven by a flop has already fallen when the attempt that starts in the flush cycle is evaluated, and that attempt would fail on the emptied queue.
+
 The topk testbench also runs the chain at its full size, 64 cells with 49-bit keys, and the max testbench checks the four-word level with the design's key banks.
+
+The tests are listed in ``dv/formal_sim/tests.list``, which ``make test`` runs. The results below are those of that list run by ``dv/run_tests.sh`` with two jobs on the RTL of this revision.
 
 .. list-table::
    :header-rows: 1
@@ -325,7 +493,7 @@ The topk testbench also runs the chain at its full size, 64 cells with 49-bit ke
      - result
    * - ``formal_sim_fifo``
      - ``hfps_fifo_fv`` at depths 3 and 4
-     - fail (``a_out_stable`` of the RTL, above)
+     - pass
    * - ``formal_sim_max``, ``formal_sim_max_b``
      - ``hfps_max_fifo_fv``, ``hfps_max_level_fv``
      - pass
@@ -348,6 +516,6 @@ What is left out
 - The memory port is proved to depth 12 only. Property-directed reachability did not finish a read group within ten minutes. The captured burst address is not checked, beats with an ID of no client are never sent, and the 4 KiB rule and the AXI burst lengths are left to the simulation assertions.
 - Progress of the memory port's writes is proved as a bound on grants to other ports only, not in cycles, because a write grant also waits for the write-order FIFO and so for the clients' data and the bus.
 - Only the insertion chain of the top-K selector is proved. The selectors, the published K-th key and the row emission of ``hfps_topk`` are not.
-- In ``hfps_max_level`` only the change queue and its dedup bits are proved. The refresh maxima and the argmax walk are left to the unit test of ``hfps_max``. The assumption that no level write comes in the first cycle after reset is needed because ``ahead_queued_q`` has no reset, and without it ``a_stale_queued`` fails in 3 cycles.
+- In ``hfps_max_level`` only the change queue and its dedup bits are proved. The refresh maxima and the argmax walk are left to the unit test of ``hfps_max``. The harness still assumes that no level write comes in the first cycle after reset, although ``ahead_queued_q`` is reset now, and ``level_bmc`` on a copy of the harness without that assumption passed to depth 15 as well.
 - The register-block harness leaves out the debug window, the interrupt, descriptor decoding and resets after the first.
 - The performance counters of ``hfps_pwr`` and the data paths (distance lanes, builder, cube enumeration, page cache) are not proved.
