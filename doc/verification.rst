@@ -617,7 +617,7 @@ The performance targets below were measured by ``make perf`` (``perf_street_120k
      - 496,035 (0.74 % of NM)
      - 2,684,354
 
-The long list (16,384 points to 4,096 samples at the three splits, 131,072 points to 2,000 samples, M = N on 4,000 points, checkpoints on 16,384 points, 8,000 points with M above the distinct count, ball and kNN on 16,384 points, the 16,384 to 4,096 to 1,024 to 256 chain, 40 jobs under backpressure and tiny kNN jobs with K above the point count) passed, each run taking 0.16 to 2.1 million cycles. The cKDTree cross-check passed all 35 of its checks.
+The long list (16,384 points to 4,096 samples at the three splits, 131,072 points to 2,000 samples, M = N on 4,000 points, checkpoints on 16,384 points, 8,000 points with M above the distinct count, ball and kNN on 16,384 points, the 16,384 to 4,096 to 1,024 to 256 chain, 40 jobs under backpressure and tiny kNN jobs with K above the point count) passed, each run taking 0.16 to 2.1 million cycles. The cKDTree cross-check (``make test-model``) passed all 35 of its checks, and passed them again on the model of this revision.
 
 The 131,072-point runs at 8/8/1 (int16, ``long_fps_131k_881``) and 6/6/5 (fp32, ``long_fps_131k_665``), 2,000 samples each, were added later and run once on the RTL of the revision that added them. Both matched the model exactly, in 1,956,185 and 1,967,511 cycles (263 and 285 seconds of simulation).
 
