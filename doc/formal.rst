@@ -85,7 +85,7 @@ The memory port is proved in groups, one task each. The read groups tie the writ
 Proof files
 -----------
 
-``formal/run.sh`` runs the tasks below, all but ``level_prove``. The depth of a bounded or cover task is in clock cycles from the reset, and every task of a file proves or covers the statements named in its row.
+``formal/run.sh`` runs the tasks below, all but ``level_prove``. The depth of a bounded or cover task is in clock cycles from the reset, and each task proves or covers the statements named in its row.
 
 .. list-table::
    :header-rows: 1
