@@ -256,7 +256,7 @@ The long list runs outside continuous integration under ``make long``:
    * - ``long_tiny_jobs_knn``
      - the jobs of ``tiny_jobs`` with kNN included, so K is often above the point count
 
-The tests of ``dv/formal_sim/tests.list`` are described in ``formal.rst`` (section Simulation counterpart) and those of ``dv/gate/tests.list`` in the section Gate-level simulation below.
+The tests of ``dv/formal_sim/tests.list`` (``formal_sim_fifo``, ``formal_sim_max``, ``formal_sim_max_b``, ``formal_sim_topk``, ``formal_sim_pwr``, ``formal_sim_regs``, ``formal_sim_regs_b``, ``formal_sim_mport``, ``formal_sim_mport_b`` and ``formal_sim_mport_c``) are described in ``formal.rst`` (section Simulation counterpart) and those of ``dv/gate/tests.list`` in the section Gate-level simulation below.
 
 Unit tests
 ----------
