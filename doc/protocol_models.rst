@@ -157,7 +157,7 @@ Both models cover FPS mode only. Grouping reads no distance record and writes no
 
 Every run below finishes without error, and every seeded fault of `Findings`_ is reported. The times were taken by ``make model`` with the checker's default threads on an eight-core machine that other jobs kept fully loaded, and the whole target took 542 seconds.
 
-A later run of ``model/run.sh`` on the models of this revision, with the checker generated for two threads, gave the same state counts, found every seeded fault and took 509 seconds.
+A later run of ``model/run.sh`` on the models of this revision, with the checker generated for two threads, gave the same state counts and found every seeded fault.
 
 .. list-table::
    :header-rows: 1
