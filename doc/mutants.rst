@@ -230,4 +230,4 @@ A row whose test column begins with ``equivalent`` is proved again in every ``ma
 
 A flop or pin found in one copy only makes the miter fail to build. The miter is written as AIGER, and ABC's ``dprove`` must report it equivalent, its output zero for every input sequence from the all-zero state. Any other answer, a build error or a run over 30 minutes fails the row. ``mutate.py equiv --ids ID...`` runs the same proof alone.
 
-The proofs run at the default configuration on the whole unit. Row 17 (memory port) and rows 18 and 32 (cube enumeration) each take a few minutes, most of it in Yosys. As a check of the flow, the killed row 4 (memory port) is reported not equivalent by ``mutate.py equiv --ids 4``. Row 3 (build, with its SRAM macros cut) served the same check before the split decode of ``hfps_build_morton`` was rewritten, and its miter no longer builds, because the front end stops at its unroll limit of 4,000 in that decode. A survivor in the builder could therefore not be proved equivalent without a higher limit. The last full run, ``dv/mutants/mutate.py run`` with two jobs as ``make mutants JOBS=2`` calls it, was made on the RTL after the sequencer split. It killed 25 rows, proved the three equivalent and took six minutes, the proofs included. Rows 10 (``seq_fps``) and 28 (``mport_basic``) are killed only by an assertion inside the RTL (``a_fps_one_query`` in ``hfps_seq_tags`` and ``a_r_tracked`` in ``hfps_mport``), while their testbenches print ``TEST PASSED``, so a run without the design's assertions, such as the netlist simulation, would not catch them.
+The proofs run at the default configuration on the whole unit. Row 17 (memory port) and rows 18 and 32 (cube enumeration) each take a few minutes, most of it in Yosys. As a check of the flow, the killed row 4 (memory port) is reported not equivalent by ``mutate.py equiv --ids 4``. Row 3 (build, with its SRAM macros cut) was named for the same check, but its miter does not build on this revision, because the front end stops at its unroll limit of 4,000 in the split decode of ``hfps_build_morton``. A survivor in the builder could therefore not be proved equivalent without a higher limit. The last full run, ``dv/mutants/mutate.py run`` with two jobs as ``make mutants JOBS=2`` calls it, was made on the RTL after the sequencer split. It killed 25 rows, proved the three equivalent and took six minutes, the proofs included. Rows 10 (``seq_fps``) and 28 (``mport_basic``) are killed only by an assertion inside the RTL (``a_fps_one_query`` in ``hfps_seq_tags`` and ``a_r_tracked`` in ``hfps_mport``), while their testbenches print ``TEST PASSED``, so a run without the design's assertions, such as the netlist simulation, would not catch them.
