@@ -105,9 +105,14 @@ module tb_out;
       .busy_o        (busy)
   );
 
+  // stop after a few errors, because a fault that repeats every cycle would fill the log
   function automatic void fail(string msg);
     $error("%0d: %s", cycle, msg);
     errors++;
+    if (errors > 20) begin
+      $display("TEST FAILED");
+      $finish;
+    end
   endfunction
 
   function automatic bit chance(int pct);
