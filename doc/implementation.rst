@@ -226,18 +226,18 @@ A unit passes when every net is routed, the router reports no DRC violation, set
 
    ``hfps_regs``, "8,896", 230.3, 26.1, 555.9, 18.6, 0, 0, proved, 3
    ``hfps_pwr``, "3,373", 262.3, 31.9, 538.1, 21.1, 0, 0, proved, 3
-   ``hfps_mport``, "36,281", 290.1, 64.3, 461.8, 23.7, 0, 0, proved, 7
-   ``hfps_ingest``, "9,763", 443.6, 29.4, 560.0, 15.3, 0, 0, proved, 8
-   ``hfps_build``, "48,123", 48.9, 37.5, 364.2, 14.6, 0, 0, proved, 17
+   ``hfps_mport``, "36,281", 290.1, 64.3, 461.8, 23.7, 0, 0, proved, 6
+   ``hfps_ingest``, "9,901", 427.5, 40.6, 543.1, 14.5, 0, 0, proved, 3
+   ``hfps_build``, "48,123", 48.9, 37.5, 364.2, 14.6, 0, 0, proved, 12
    ``hfps_cube``, "50,139", 143.9, 46.8, 529.3, 14.9, 0, 0, proved, 2
-   ``hfps_pcache``, "65,428", 81.9, 38.3, 389.2, 24.2, 0, 0, proved, 16
-   ``hfps_dist``, "107,041", 281.7, 46.0, 539.9, 12.1, 0, 0, proved, 17
-   ``hfps_max``, "57,431", 202.4, 58.8, 418.0, 8.3, 0, 0, proved, 31
-   ``hfps_topk``, "146,372", 211.0, 77.8, 555.1, 31.3, 0, 0, proved, 20
-   ``hfps_seq``, "10,204", 387.6, 36.1, 804.5, 21.7, 0, 0, proved, 9
-   ``hfps_out``, "13,368", 304.4, 34.6, 478.3, 15.3, 0, 0, proved, 4
+   ``hfps_pcache``, "65,428", 81.9, 38.3, 389.2, 24.2, 0, 0, proved, 14
+   ``hfps_dist``, "109,446", 283.1, 46.8, 540.2, 16.1, 0, 0, proved, 7
+   ``hfps_max``, "57,440", 161.2, 58.8, 391.0, 8.3, 0, 0, proved, 13
+   ``hfps_topk``, "146,372", 211.0, 77.8, 555.1, 31.3, 0, 0, proved, 28
+   ``hfps_seq``, "10,204", 387.6, 36.1, 804.5, 21.7, 0, 0, proved, 5
+   ``hfps_out``, "13,368", 304.4, 34.6, 478.3, 15.3, 0, 0, proved, 5
 
-The table was measured by ``tools/pnr.sh``, the script behind ``make pnr``, run on groups of units side by side, and the equivalence column by the same script's last step. Cells count the instances after layout, macros, buffers and hold cells included, and the slack is that of the extracted layout. The minutes are those of a shared machine under varying load. The rows of ``hfps_regs``, ``hfps_pwr``, ``hfps_mport``, ``hfps_cube``, ``hfps_pcache``, ``hfps_topk``, ``hfps_seq`` and ``hfps_out`` are of the current RTL, each laid out after the last change of its unit. The rows of ``hfps_ingest``, ``hfps_build``, ``hfps_dist`` and ``hfps_max`` are of earlier runs, because the synthesized netlists of these four units did not change since, only assertions and the guarded reads of the RAM and FIFO wrappers, which synthesis resolved to the same netlists. ``HOLD_SLACK_MARGIN`` was added for ``hfps_build``, so the ``hfps_ingest``, ``hfps_dist`` and ``hfps_max`` rows were taken without it. The setting only raises the target of the hold repair, and these rows meet hold at both corners. In the ``hfps_mport`` run the script's own equivalence step stopped without an answer, because the disk filled up at that moment, and the same check run again by hand on the same routed netlist gave a proof. Every row meets every criterion.
+The rows of every unit but ``hfps_cube`` are runs of ``make pnr`` on the release RTL, made in three groups of units side by side with two cores each (``PNR_CORES=2``). The groups were ``hfps_regs``, ``hfps_pwr``, ``hfps_out``, ``hfps_seq`` and ``hfps_max`` in one, ``hfps_topk``, ``hfps_dist`` and ``hfps_ingest`` in the second, and ``hfps_mport``, ``hfps_pcache`` and ``hfps_build`` in the third. The equivalence column comes from the check that ``make pnr`` runs as its last step. ``make eqcheck`` was then run on each group's build folder with the same units, and it exited 0 for all three groups, after 153, 184 and 134 seconds in that order. The ``hfps_cube`` row comes from a run of its own. Cells count the instances after layout, macros, buffers and hold cells included, and the slack is that of the extracted layout. The minutes are those of the layout flow alone on a shared machine under varying load. Every row meets every criterion.
 
 The builder's earlier routing violations at the page-table macros are gone with ``MACRO_ROWS_HALO_X`` at 6 um. The larger clock tree that the wider halo brings no longer costs setup, because the split is decoded once per job into registered selects and the debug request is registered as it reaches the tables. A placement blockage on the pin side of the macros alone was tried and failed the detailed placement check, because it covered the fixed end caps of the rows.
 
