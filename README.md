@@ -1,34 +1,44 @@
-# Haslemere-FPS
+# Haslemere-FPS 1.0
 
-Haslemere-FPS is an exact farthest-point-sampling and neighbor-grouping engine for LiDAR point clouds, written in SystemVerilog for ASAP7 at 600 MHz. It takes jobs from a descriptor ring, reads up to 131,072 points per job through a 256-bit AXI4 master, samples M points by exact FPS with 16 integer distance lanes, and writes the samples, their coordinates and, in ball-query and kNN modes, a table of K neighbors per sample. The algorithm follows "NS-FPS: Accelerating Farthest Point Sampling via Neighbor Search in Large-Scale Point Clouds" (sections IV and V) in exact integer arithmetic, so the output matches a brute-force model bit for bit.
+Haslemere-FPS release 1.0 is an exact farthest-point-sampling and neighbor-grouping engine for LiDAR point clouds, written in SystemVerilog for ASAP7 at 600 MHz. Its `VERSION` register reads 0x00010000. It takes jobs from a descriptor ring, reads up to 131,072 points per job through a 256-bit AXI4 master, samples M points by exact FPS with 16 integer distance lanes, and writes the samples, their coordinates and, in ball-query and kNN modes, a table of K neighbors per sample. The algorithm follows "NS-FPS: Accelerating Farthest Point Sampling via Neighbor Search in Large-Scale Point Clouds" (sections IV and V) in exact integer arithmetic, so the output matches a brute-force model bit for bit.
 
 ```
-            AXI4-Lite        irq   Q-Channel
-               |              ^       |
-        +------v------+       |   +---v----+
-        |  hfps_regs  |-------+   |hfps_pwr| clock enables, counters
-        +------+------+           +--------+
-               | jobs
-        +------v------+   queries  +-----------+  page requests  +-------------+
-        |  hfps_seq   |----------->| hfps_cube |---------------->| hfps_pcache |
-        +--+---+---+--+            +-----+-----+                 +------+------+
-           |   |   ^                     | table reads                  | pages
-           |   |   | samples       +-----v------+                +------v------+
-           |   |   +---------------|  hfps_max  |<---------------|  hfps_dist  |
-           |   |                   +------------+  block maxima  +------+------+
-           |   |                                                        | candidates
-           |   |    +-------------+  points  +------------+      +------v------+
-           |   +--->| hfps_ingest |--------->| hfps_build |      |  hfps_topk  |
-           |        +------+------+          +-----+------+      +------+------+
-           v               |                       |                    | rows
-        +------------+     |                       |                    |
-        |  hfps_out  |<----+-----------------------+--------------------+
-        +-----+------+
-              |          all memory traffic
-        +-----v----------------------------------------------+
-        |                 hfps_mport (AXI4, 256-bit)          |
-        +-----------------------------------------------------+
+          AXI4-Lite        irq    Q-Channel
+             |              ^         |
+      +------v------+       |    +----v-----+
+      |  hfps_regs  |-------+    | hfps_pwr | clock enables, counters
+      +------+------+            +----------+
+             | jobs
+      +------v------+  queries  +-------------+  page requests  +-------------+
+      |  hfps_seq   |---------->|  hfps_cube  |---------------->| hfps_pcache |
+      +--+---+---+--+           +------^------+                 +------+------+
+         |   ^   |                     | table reads                   | pages
+         |   |   |              +------+------+                 +------v------+
+         |   |   |              | hfps_build  |                 |  hfps_dist  |
+         |   |   |              +------^------+                 +--+-------+--+
+         |   |   |                     | points                    |       | candidates
+         |   |   |              +------+------+                    |       |
+         |   |   +------------->| hfps_ingest |                    |       |
+         |   |                  +-------------+                    |       |
+         |   |                                      block maxima   |       |
+         |   |                  +-------------+<-------------------+       |
+         |   +------------------|  hfps_max   |                            |
+         |         samples      +-------------+                     +------v------+
+         |                                                          |  hfps_topk  |
+         v                                                          +------+------+
+      +-------------+                      rows                            |
+      |  hfps_out   |<-----------------------------------------------------+
+      +-------------+
+
+      +-----------------------------------------------------------------------+
+      |  hfps_mport, the AXI4 master (256-bit) of hfps_regs, hfps_ingest,     |
+      |  hfps_build, hfps_pcache and hfps_out                                 |
+      +-----------------------------------+-----------------------------------+
+                                          |
+                                         AXI4
 ```
+
+Only the main data paths are drawn. The commands and queries of `hfps_seq` to the other units, the clear and discard signals, the debug reads, the readback of the sample coordinates, the page returns and retire pulses of `hfps_dist`, the K-th distance that `hfps_topk` feeds back, and the busy and enable signals of `hfps_pwr` are left out.
 
 ## Features
 
@@ -44,15 +54,32 @@ The specification of everything visible at the ports is in `doc/interface.rst`, 
 
 ## Build and test
 
+The tools that run each step, and their versions, are listed in `tools/README.rst`. They must be on the PATH. The C model's cross-check needs Python 3 with NumPy and SciPy, which can be installed with pip:
+
+```
+python3 -m pip install numpy scipy
+```
+
 The test command, which CI runs through `.ci/run`, is:
 
 ```
 make ci
 ```
 
-It runs `make lint` (Verilator `-Wall` and slang `-Werror` on the default and 16K configurations), `make test` (the C model's cross-check against SciPy, every unit test, the formal properties as concurrent assertions under random traffic, and the top-level tests in the simulator, `perf_16k` among them), `make elab` (synthesis elaboration that refuses latches, combinational loops and undriven or multiply driven nets), `make formal` (SymbiYosys proofs at reduced sizes, `doc/formal.rst`), `make mutants` (the mutant table, `doc/mutants.rst`) and `make coverage` (line and branch coverage with Verilator and the cover points of the test plan, `doc/coverage.rst`). Outside CI, `make perf` and `make long` run the large scenes, `make model` runs the Murphi models of the page cache protocol (`doc/protocol_models.rst`), and the implementation targets below run synthesis, layout, the equivalence check and the netlist simulation. The tools that run each step, and their versions, are listed in `tools/README.rst`.
+`.ci/run` installs NumPy and SciPy with pip, and make and g++ from the distribution where the image lacks them, before it starts `make ci`. The steps of `make ci` run in this order, and the first failure stops it:
 
-The C model's cross-check (`make test-model`, the first step of `make test`) needs NumPy and SciPy, which `.ci/run` installs with pip, and `make model` needs Rumur (Debian package `rumur`).
+| target | what it runs | described in |
+| --- | --- | --- |
+| `make lint` | Verilator `-Wall` and slang `-Werror` on the default and 16K configurations | `doc/verification.rst` |
+| `make test` | the C model's cross-check against SciPy (`make test-model`), every unit test, the formal properties as concurrent assertions under random traffic, and the top-level tests in the simulator, `perf_16k` among them | `doc/verification.rst` |
+| `make elab` | synthesis elaboration that refuses latches, combinational loops and undriven or multiply driven nets | `doc/implementation.rst` |
+| `make formal` | SymbiYosys proofs at reduced sizes | `doc/formal.rst` |
+| `make mutants` | the mutant table | `doc/mutants.rst` |
+| `make coverage` | line and branch coverage with Verilator and the cover points of the test plan | `doc/coverage.rst` |
+
+Outside CI, `make perf` and `make long` run the large scenes (`dv/tb/perf.list` and `dv/tb/long.list`, `doc/verification.rst`), `make model` runs the Murphi models of the page cache protocol (`doc/protocol_models.rst`), and the implementation targets below run synthesis, layout, the equivalence check and the netlist simulation. `make model` needs Rumur (Debian package `rumur`) and a C compiler.
+
+Each target that runs tests side by side takes `JOBS=N`, which defaults to the number of processors. Results go to `build/`, which `make clean` removes.
 
 ## Measured results
 
@@ -74,13 +101,15 @@ The byte and evaluation figures are counted at the ports by the testbench and ch
 
 The block is implemented on the ASAP7 PDK at 600 MHz (1,667 ps) with the constraints of `syn/hfps.sdc`, which serve synthesis and layout alike. `doc/implementation.rst` gives the constraints, the layout settings, every figure and the steps that were not run.
 
+These targets read the ASAP7 platform (libraries, LEF files and cell models) from an installation of OpenROAD-flow-scripts, whose flow folder must be named by the environment variable `FLOW_HOME`.
+
 | target | what it runs |
 | --- | --- |
-| `make synth` | synthesis of the full-size design (131,072-point tables) at the slow corner, the whole block with its units kept as modules and each unit alone, with netlists and timing reports in `build/synth/default` |
+| `make synth` | synthesis of the full-size design (131,072-point tables) at the slow corner, the whole block with its units kept as modules and each unit alone, with netlists and timing reports in `build/synth/default` and a summary in its `summary.txt` |
 | `make synth-16k` | the same with the 16K-point tables |
-| `make pnr` | synthesis with the 16K-point tables, then layout of each unit as a block of its own under the stock OpenROAD-flow-scripts ASAP7 flow, every unit from the same configuration (`syn/config.mk`) and constraints, then the equivalence check of each routed netlist against its RTL |
-| `make eqcheck` | the equivalence check of every routed netlist of `make pnr` against its RTL |
-| `make gate` | the testbench on the full-size netlist of `make synth`: reset from unknown values, an access in the first cycle after reset, and an FPS and a ball-query job checked against the C model |
+| `make pnr` | synthesis with the 16K-point tables, then layout of each unit as a block of its own under the stock OpenROAD-flow-scripts ASAP7 flow, every unit from the same configuration (`syn/config.mk`) and constraints, then the equivalence check of each routed netlist against its RTL, with one line per unit in `build/pnr/summary.txt` |
+| `make eqcheck` | the equivalence check of every routed netlist of `make pnr` against its RTL, in `build/eqcheck` |
+| `make gate` | the testbench on the full-size netlist of `make synth`: reset from unknown values, an access in the first cycle after reset, and an FPS and a ball-query job checked against the C model, with the results in `build/gate/summary.txt` |
 
 The whole block is far more than one layout run takes (647,142 cells in the full-size netlist of `make synth`), so the layout is built unit by unit at 16K points, and the paths between units are timed by synthesis of the whole design.
 
