@@ -66,7 +66,7 @@ The test command, which CI runs through `.ci/run`, is:
 make ci
 ```
 
-`.ci/run` installs NumPy and SciPy with pip, and make and g++ from the distribution where the image lacks them, before it starts `make ci`. The steps of `make ci` run in this order, and the first failure stops it:
+`.ci/run` installs NumPy and SciPy with pip, and make, gcc and g++ from the distribution where the image lacks them, before it starts `make ci`. The steps of `make ci` run in this order, and the first failure stops it:
 
 | target | what it runs | described in |
 | --- | --- | --- |
