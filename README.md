@@ -50,7 +50,7 @@ Only the main data paths are drawn. The commands and queries of `hfps_seq` to th
 - Bus errors, overflows and aborts end the job with a status after an exact drain: every memory client reports itself empty and the memory port has nothing outstanding before the next job starts.
 - Per-unit clock gating and an AMBA Q-Channel.
 
-The specification of everything visible at the ports is in `doc/interface.rst`, the unit design in `doc/design.rst`, the review findings and their tests in `doc/design_review.rst`, and the verification plan in `doc/verification.rst`. The C register header is `sw/hfps_regs.h`.
+The specification of everything visible at the ports is in `doc/interface.rst`, the unit design in `doc/design.rst`, the review findings and their tests in `doc/design_review.rst`, and the verification plan in `doc/verification.rst`. The C header `sw/hfps_regs.h` gives the register offsets and fields, the codes, and the layouts of the descriptor and the completion record. It needs only `<stdint.h>` and compiles as C99, and the unit test `regs_header` compares its values with the RTL package.
 
 ## Build and test
 
