@@ -171,10 +171,15 @@ def run_one(row, build, sim_script, fields=None):
     with open(log, "w") as handle:
         code = subprocess.call([os.path.abspath(sim_script), "build", files, top, seed] + fields[4:],
                                cwd=copy, stdout=handle, stderr=subprocess.STDOUT)
-    text = open(log, errors="replace").read()
-    if "TEST PASSED" in text and code == 0:
+    # read line by line, because a mutant that fails every cycle until the watchdog writes a log of several GB
+    passed = reported = False
+    with open(log, errors="replace") as handle:
+        for line in handle:
+            passed = passed or "TEST PASSED" in line
+            reported = reported or "TEST" in line or "watchdog" in line.lower()
+    if passed and code == 0:
         return row["id"], "SURVIVED"
-    if "TEST" not in text and "watchdog" not in text.lower():
+    if not reported:
         return row["id"], "BUILD-ERROR"
     return row["id"], "KILLED"
 
