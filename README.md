@@ -79,7 +79,7 @@ make ci
 
 Outside CI, `make perf` and `make long` run the large scenes (`dv/tb/perf.list` and `dv/tb/long.list`, `doc/verification.rst`), `make model` runs the Murphi models of the page cache protocol (`doc/protocol_models.rst`), and the implementation targets below run synthesis, layout, the equivalence check and the netlist simulation. `make model` needs Rumur (Debian package `rumur`) and a C compiler.
 
-Each target that runs tests side by side takes `JOBS=N`, which defaults to the number of processors. Results go to `build/`, which `make clean` removes. Allow about 6 GB there for `make mutants`, because mutants 20 and 31 make their test report an error in every cycle until its watchdog, so their logs take 1.7 and 4.0 GB.
+Each target that runs tests side by side takes `JOBS=N`, which defaults to the number of processors. Results go to `build/`, which `make clean` removes. `make mutants` keeps a copy of `rtl/` and a log for each mutant there, about 250 MB in all.
 
 ## Measured results
 
