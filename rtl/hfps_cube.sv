@@ -59,7 +59,6 @@ module hfps_cube #(
   localparam int unsigned CenterCountBits = $clog2(CenterDepth + 1);
   localparam int unsigned CountWidth = PageBits + 1;
   localparam int unsigned KWidth = $clog2(CFG.k_max + 1);
-  localparam int unsigned LengthBits = 6;
   localparam int unsigned ReachBits = 17;
   localparam int unsigned RingLookahead = 0;
 
@@ -101,72 +100,6 @@ module hfps_cube #(
     logic [Lanes-1:0]    mask;
   } page_item_t;
 
-  function automatic logic [LengthBits-1:0] bit_length(dist_t value);
-    logic [LengthBits-1:0] length;
-    length = '0;
-    for (int i = 0; i < DistBits; i++) begin
-      if (value[i]) begin
-        length = LengthBits'(i + 1);
-      end
-    end
-    return length;
-  endfunction
-
-  // value + 1 with its carry as a prefix tree, as the ripple chain was too slow
-  function automatic dist_t increment(dist_t value);
-    dist_t prefix;
-    prefix = value;
-    for (int step = 1; step < DistBits; step = step * 2) begin
-      prefix = prefix & ((prefix << step) | dist_t'((64'd1 << step) - 64'd1));
-    end
-    return value ^ ((prefix << 1) | dist_t'(1));
-  endfunction
-
-  // bit length of value + 1 without its carry chain: a value that is all ones below its top bit
-  // gains a bit, and all ones wraps to zero
-  function automatic logic [LengthBits-1:0] bit_length_next(dist_t value);
-    if (value == '1) begin
-      return '0;
-    end
-    if (((value >> 1) & ~value) == '0) begin
-      return bit_length(value) + LengthBits'(1);
-    end
-    return bit_length(value);
-  endfunction
-
-  typedef struct packed {
-    logic                  wide;
-    logic [LengthBits-1:0] half;
-    logic [LengthBits-1:0] scale;
-    dist_t                 rest_mask;
-  } reach_prep_t;
-
-  // shift amounts of the reach, taken a cycle ahead of it
-  function automatic reach_prep_t reach_prep(logic [LengthBits-1:0] length);
-    reach_prep_t prep;
-    prep.half = (length + LengthBits'(1)) >> 1;
-    prep.wide = prep.half >= LengthBits'(3);
-    prep.scale = prep.wide ? (prep.half << 1) - LengthBits'(6) : '0;
-    prep.rest_mask = (dist_t'(1) << prep.scale) - dist_t'(1);
-    return prep;
-  endfunction
-
-  // half-width R of the ball's box with R * R >= D, in eighths of the power of two above sqrt(D);
-  // D <= s * s << e is taken on D >> e, which is below 64, and the bits shifted out
-  function automatic logic [ReachBits-1:0] reach_from(logic wide, logic [LengthBits-1:0] half,
-                                                      dist_t top, logic rest_zero);
-    logic [ReachBits-1:0] reach;
-    reach = ReachBits'(1) << half;
-    if (wide) begin
-      for (int step = 7; step >= 4; step--) begin
-        if (top < dist_t'(step * step) || (top == dist_t'(step * step) && rest_zero)) begin
-          reach = ReachBits'(step) << (half - 3);
-        end
-      end
-    end
-    return reach;
-  endfunction
-
   function automatic logic [15:0] axis_of(coord_t point, int axis);
     case (axis)
       0: return 16'(point.x);
@@ -180,7 +113,6 @@ module hfps_cube #(
   logic flush;
   logic query_room;
   logic accept;
-  thresh_t thresh_q;
 
   // geometry of the split
   logic [2:0][3:0] split_axis;
@@ -202,17 +134,6 @@ module hfps_cube #(
 
   // queries by tag
   coord_t [Queries-1:0] center_q;
-  dist_t [Queries-1:0] bound_q;
-  dist_t [Queries-1:0] test_bound_q;
-  logic [Queries-1:0][LengthBits-1:0] test_length_q;
-  logic [Queries-1:0][ReachBits-1:0] reach_q;
-  reach_prep_t [Queries-1:0] knn_prep_q;
-  dist_t [Queries-1:0] knn_top_q;
-  logic [Queries-1:0] knn_rest_zero_q;
-  logic [Queries-1:0][ReachBits-1:0] knn_reach_q;
-  logic [2:0] knn_age_q[Queries];
-  logic [Queries-1:0] knn_clamp;
-  logic [Queries-1:0] knn_q;
   logic [Queries-1:0][KWidth-1:0] k_q;
   logic [Queries-1:0][2:0][AxisBits-1:0] center_cube_q;
   logic [Queries-1:0][CubeBits-1:0] center_code_q;
@@ -220,20 +141,20 @@ module hfps_cube #(
   logic [Queries-1:0][CountWidth-1:0] req_count_q;
   logic [Queries-1:0][CountWidth-1:0] retire_count_q;
 
+  // bounds and reach by tag
+  thresh_t thresh;
+  dist_t [Queries-1:0] test_bound;
+  logic [Queries-1:0][ReachBits-1:0] reach;
+  logic [Queries-1:0][ReachBits-1:0] knn_reach;
+  logic [Queries-1:0] knn_clamp;
+
   // second query stage, center cube
   logic q1_valid_q;
   qtag_t q1_tag_q;
   logic q1_knn_q;
   logic q1_visit_q;
-  dist_t q1_bound_q;
-  logic [LengthBits-1:0] q1_length_q;
   logic q2_valid_q;
   qtag_t q2_tag_q;
-  reach_prep_t q1_prep;
-  logic q2_wide_q;
-  logic [LengthBits-1:0] q2_half_q;
-  dist_t q2_top_q;
-  logic q2_rest_zero_q;
   cube_coord_t q1_cube_q;
   logic [CubeBits-1:0] q1_code;
   logic center_push;
@@ -388,25 +309,14 @@ module hfps_cube #(
   always_ff @(posedge clk_i) begin
     if (accept) begin
       center_q[qry_i.tag] <= qry_i.center.pos;
-      bound_q[qry_i.tag] <= (qry_i.mode == ModeKnn) ? '1 : qry_i.bound;
-      knn_q[qry_i.tag] <= (qry_i.mode == ModeKnn);
       k_q[qry_i.tag] <= qry_i.k;
     end
     if (q1_valid_q) begin
       for (int a = 0; a < 3; a++) begin
         block_shift_q[a] <= 5'(block_bits_q[a]) + 5'(shift_q[a]);
       end
-      q2_wide_q <= q1_prep.wide;
-      q2_half_q <= q1_prep.half;
-      q2_top_q <= q1_bound_q >> q1_prep.scale;
-      q2_rest_zero_q <= (q1_bound_q & q1_prep.rest_mask) == '0;
       center_cube_q[q1_tag_q] <= q1_cube_q;
       center_code_q[q1_tag_q] <= q1_code;
-    end
-
-    // the reach is ready a cycle after the job is queued, before the block unit reads it
-    if (q2_valid_q) begin
-      reach_q[q2_tag_q] <= reach_from(q2_wide_q, q2_half_q, q2_top_q, q2_rest_zero_q);
     end
   end
 
@@ -415,15 +325,10 @@ module hfps_cube #(
   always_ff @(posedge clk_i) begin
     q1_knn_q <= (qry_i.mode == ModeKnn);
     q1_visit_q <= (qry_i.mode == ModeKnn) || (qry_i.bound != '0);
-    q1_bound_q <= (qry_i.mode == ModeKnn) ? '1 : qry_i.bound;
-    q1_length_q <= bit_length(qry_i.bound);
     for (int a = 0; a < 3; a++) begin
       q1_cube_q[a] <= AxisBits'(axis_of(qry_i.center.pos, a) >> shift[a]);
     end
   end
-
-
-  assign q1_prep = reach_prep(q1_length_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -452,74 +357,26 @@ module hfps_cube #(
       .code_o(q1_code)
   );
 
-  // a kNN query tests cubes and pages against its published K-th distance; the key is
-  // registered on entry and dropped with the accept of its tag, as the selector drops it
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      thresh_q <= '0;
-    end else begin
-      thresh_q <= thresh_i;
-      for (int t = 0; t < Queries; t++) begin
-        if (accept && qry_i.tag == qtag_t'(t)) begin
-          thresh_q.valid[t] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  // the bit length is registered beside the bound, so that the reach's shift starts from registers
-  always_ff @(posedge clk_i) begin
-    for (int t = 0; t < Queries; t++) begin
-      if (knn_q[t] && thresh_q.valid[t]) begin
-        test_bound_q[t]  <= increment(thresh_q.key[t].dval);
-        test_length_q[t] <= bit_length_next(thresh_q.key[t].dval);
-      end else begin
-        test_bound_q[t]  <= bound_q[t];
-        test_length_q[t] <= bit_length(bound_q[t]);
-      end
-    end
-  end
-
-  // half-width of the box around the published K-th distance, which bounds every later ring;
-  // it follows the threshold by two cycles, so a new query's rings are not clamped until then
-  always_ff @(posedge clk_i) begin
-    for (int t = 0; t < Queries; t++) begin
-      reach_prep_t prep;
-      prep = reach_prep(test_length_q[t]);
-      knn_prep_q[t] <= prep;
-
-      // the wide shift goes with the prep, as the shift amount fans out too far to share a
-      // stage with the reach compare
-      knn_top_q[t] <= test_bound_q[t] >> prep.scale;
-      knn_rest_zero_q[t] <= (test_bound_q[t] & prep.rest_mask) == '0;
-
-      knn_reach_q[t] <= reach_from(
-          knn_prep_q[t].wide, knn_prep_q[t].half, knn_top_q[t], knn_rest_zero_q[t]
-      );
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int t = 0; t < Queries; t++) begin
-        knn_age_q[t] <= '0;
-      end
-    end else begin
-      for (int t = 0; t < Queries; t++) begin
-        if (accept && qry_i.tag == qtag_t'(t)) begin
-          knn_age_q[t] <= 3'd4;
-        end else if (knn_age_q[t] != '0) begin
-          knn_age_q[t] <= knn_age_q[t] - 3'd1;
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    for (int t = 0; t < Queries; t++) begin
-      knn_clamp[t] = (knn_age_q[t] == '0);
-    end
-  end
+  hfps_cube_reach #(
+      .CFG     (CFG),
+      .thresh_t(thresh_t)
+  ) u_reach (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .accept_i   (accept),
+      .tag_i      (qry_i.tag),
+      .knn_i      (qry_i.mode == ModeKnn),
+      .bound_i    (qry_i.bound),
+      .thresh_i   (thresh_i),
+      .q1_valid_i (q1_valid_q),
+      .q2_valid_i (q2_valid_q),
+      .q2_tag_i   (q2_tag_q),
+      .thresh_o   (thresh),
+      .bound_o    (test_bound),
+      .reach_o    (reach),
+      .knn_reach_o(knn_reach),
+      .knn_clamp_o(knn_clamp)
+  );
 
   // the center cube skips the scan and the cube test, and a zero bound visits nothing
   assign center_push = q1_valid_q && !flush && q1_visit_q;
@@ -596,9 +453,9 @@ module hfps_cube #(
       .block_pos_i  (block_pos_q),
       .bit_offset_i (bit_offset_q),
       .center_i     (center_q),
-      .bound_i      (test_bound_q),
-      .reach_i      (reach_q),
-      .knn_reach_i  (knn_reach_q),
+      .bound_i      (test_bound),
+      .reach_i      (reach),
+      .knn_reach_i  (knn_reach),
       .knn_clamp_i  (knn_clamp),
       .center_cube_i(center_cube_q),
       .job_valid_i  (job_valid),
@@ -625,7 +482,7 @@ module hfps_cube #(
       .block_bits_i (block_bits_q),
       .bit_offset_i (bit_offset_q),
       .center_i     (center_q),
-      .bound_i      (test_bound_q),
+      .bound_i      (test_bound),
       .center_cube_i(center_cube_q),
       .center_code_i(center_code_q),
       .block_valid_i(word_valid),
@@ -649,7 +506,7 @@ module hfps_cube #(
       .shift_i      (shift_q),
       .box_shift_i  (box_shift_q),
       .center_i     (center_q),
-      .bound_i      (test_bound_q),
+      .bound_i      (test_bound),
       .first_valid_i(center_valid),
       .first_ready_o(center_ready),
       .first_i      (center_out),
@@ -760,7 +617,7 @@ module hfps_cube #(
       .query_done_tag_i  (page_item.tag),
       .req_count_i       (req_count_q),
       .retire_count_i    (retire_count_q),
-      .thresh_i          (thresh_q),
+      .thresh_i          (thresh),
       .push_valid_o      (ring_push_valid),
       .push_ready_i      (ring_push_ready),
       .push_job_o        (ring_job),

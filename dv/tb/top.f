@@ -16,6 +16,7 @@ rtl/hfps_cube_bits.sv
 rtl/hfps_cube_block.sv
 rtl/hfps_cube_mindist.sv
 rtl/hfps_cube_morton.sv
+rtl/hfps_cube_reach.sv
 rtl/hfps_cube_ring.sv
 rtl/hfps_cube_walk.sv
 rtl/hfps_dist.sv

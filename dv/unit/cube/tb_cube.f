@@ -5,6 +5,7 @@ rtl/hfps_cube_mindist.sv
 rtl/hfps_cube_block.sv
 rtl/hfps_cube_bits.sv
 rtl/hfps_cube_walk.sv
+rtl/hfps_cube_reach.sv
 rtl/hfps_cube_ring.sv
 rtl/hfps_cube.sv
 dv/unit/cube/tb_cube.sv
