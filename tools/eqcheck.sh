@@ -2,6 +2,7 @@
 # usage: eqcheck.sh WORK_DIR CONFIG TOP NETLIST [HINTS_DIR [FILE_LIST]]
 # proves NETLIST equal to the RTL of TOP; exits 0 only on a proof
 # FILE_LIST is the source list that synthesis read, else the sources in rtl/
+# EQ_RESET (such as 'rst_ni: 0') names a reset for the check, held for EQ_RESET_CYCLES ticks (2)
 set -u
 work=$1 config=$2 top=$3 netlist=$4 hints=${5:-} file_list=${6:-}
 
@@ -67,6 +68,10 @@ cells=$(sed "s/.*/'&'/" "$work/libs.txt" | paste -s -d, -)
   echo "clock: [clk_i]"
   if [ -d "$work/in/hints" ]; then
     echo "hints: ['in/hints']"
+  fi
+  if [ -n "${EQ_RESET:-}" ]; then
+    echo "reset: {$EQ_RESET}"
+    echo "reset_cycles: ${EQ_RESET_CYCLES:-2}"
   fi
   echo "report_json: report.json"
   echo "log_file: eqcheck.log"
