@@ -42,7 +42,7 @@ The block has one clock and one active-low reset. All inputs are sampled on the 
 Reset
 -----
 
-``rst_ni`` must stay low over at least one rising edge of ``clk_i``, because the unit clocks are gated and a register whose asynchronous reset saw no falling edge at power-up takes its reset value at that edge. While ``rst_ni`` is low, and for two clock cycles after it rises, every control register is in its reset state. The AXI4-Lite ready outputs (``awready``, ``wready``, ``arready``), the master's valid outputs and its ``rready`` and ``bready`` are low, so no port accepts or starts a transfer while the logic behind it is in reset. A register access presented in the first cycle after that is accepted normally. A reset in the middle of a job abandons the job without a completion record. The memory slave and any interconnect must be reset together with the block, as AXI requires, because the master forgets its outstanding transactions. Register state after reset is given in the register table. The page regions and output arrays in memory are not touched by reset.
+``rst_ni`` must stay low over at least one rising edge of ``clk_i``, because the unit clocks are gated and a register whose asynchronous reset saw no falling edge at power-up takes its reset value at that edge. While ``rst_ni`` is low, and for two clock cycles after it rises, every control register is in its reset state. The AXI4-Lite ready outputs (``awready``, ``wready``, ``arready``), the master's valid outputs and its ``rready`` and ``bready`` are low, so no port accepts or starts a transfer while the logic behind it is in reset. A register access presented in the first cycle after that is accepted normally. A reset in the middle of a job abandons the job without a completion record. The memory slave and any interconnect must be reset together with the block, as AXI requires, because the master forgets its outstanding transactions. The same holds for the register master, because a register access in progress when the reset falls is lost. Register state after reset is given in the register table. The page regions and output arrays in memory are not touched by reset.
 
 Memory master
 -------------
@@ -67,7 +67,7 @@ The master issues INCR bursts of 32-byte beats (``arsize`` = ``awsize`` = 5) of 
    * - 5
      - output writes and completion records
 
-A response of SLVERR or DECERR to any read or write of a job ends that job with the bus error status. The first such response of a job is captured in the bus error registers with its client and the start address of its burst, also when it comes during the drain after an abort or another fault, or on the job's completion record write. The registers are cleared one cycle after the start of a job that passes its fetch and its descriptor check. A job that fails either makes no other memory access and leaves them unchanged. Responses to descriptor fetches and debug reads (client 0) are not job faults and are not captured there, because they are reported in the completion record and in ``DBG_STATUS``. The block keeps accepting every read beat and write response, so an error never stalls the bus.
+A response of SLVERR or DECERR to any read or write of a job ends that job with the bus error status. The first such response of a job is captured in the bus error registers with its client and the start address of its burst, also when it comes during the drain after an abort or another fault, or on the job's completion record write. The registers are cleared one cycle after the start of a job that passes its fetch and its descriptor check. A job that fails either makes no other memory access and leaves them unchanged. Responses to descriptor fetches and debug reads (client 0) are not job faults and are not captured there, because they are reported in the completion record and in ``DBG_STATUS``. A job that fails its fetch or its descriptor check leaves the registers unchanged also when its own completion record write fails, which is reported in ``CPL_ERR_TAG`` and ``CPL_ERR_STATUS``. The block keeps accepting every read beat and write response, so an error never stalls the bus.
 
 Registers
 ---------
@@ -162,7 +162,7 @@ The slave holds one write and one read at a time. The address and data of a writ
    * - 0x060
      - ``ABORT``
      - WO
-     - 
+     - 0
      - writing 1 to bit 0 aborts the running job
    * - 0x064
      - ``CHECKPOINT``
@@ -172,7 +172,7 @@ The slave holds one write and one read at a time. The address and data of a writ
    * - 0x068
      - ``RESUME``
      - WO
-     - 
+     - 0
      - writing 1 to bit 0 resumes a paused job
    * - 0x070
      - ``CPL_ERR_TAG``
@@ -447,7 +447,7 @@ When an abort and a fault (bus error, cube or page overflow) meet in one job, th
 
 When ``CHECKPOINT`` is enabled with iteration number c, the job pauses after its c-th FPS iteration (the iteration that selects sample c, 1 to M - 1). Before it reports the pause, every modified distance record held on chip is written back to the page distance region. While paused, ``STATUS`` bit 1 and ``IRQ_STATUS`` bit 2 are set and the debug window may be used. ``ITERATION`` then reads c. Writing ``RESUME`` continues the job. ``CHECKPOINT`` is not changed by a job, so it applies to every following job until it is rewritten, and a value of c outside 1 to M - 1 never pauses a job. A checkpoint at the last iteration pauses before the job's distance records are discarded, so it shows the final state. Written while a job runs and is not paused, a value c pauses the job after iteration c if ``ITERATION`` was below c - 1 when the write took effect, and does not if it was c or more. With iteration c in progress (``ITERATION`` at c - 1) the outcome is undefined. A driver that reads ``ITERATION`` after the write's response and finds it below c - 1 can rely on the pause.
 
-A debug read is started by any write to ``DBG_CTRL`` (whatever its strobes), after setting ``DBG_ADDR``. It is served while no job runs and no descriptor is being fetched, or while the job is paused. Otherwise it completes at once with the refused bit set. A descriptor is being fetched from the start of its read until its job starts, so a fetched job that the sequencer has not yet taken also refuses a read. A read that starts in the cycle in which a fetch would start is served, and the fetch waits until the read completes. Starting a read clears the done, refused and bus error bits of ``DBG_STATUS``, and at most one of bits 0 to 3 is set at a time. A write to ``DBG_CTRL`` while a read is busy updates the select but starts nothing. Selects 12 to 15 complete at once with the done bit set and zero data. A bus error on a page distance read sets only bit 3 of ``DBG_STATUS``. The data registers keep their values until a read completes with the done bit, and data are right-aligned in ``DBG_DATA0`` to ``DBG_DATA2``. The page distance read uses the page distance region of the running or last job, and no region (address zero) after a descriptor fetch error.
+A debug read is started by any write to ``DBG_CTRL`` (whatever its strobes), after setting ``DBG_ADDR``. The select takes the strobed bytes of the write as in any register, and the read uses the select as updated, so a write with no strobed byte repeats the last select. It is served while no job runs and no descriptor is being fetched, or while the job is paused. Otherwise it completes at once with the refused bit set. A descriptor is being fetched from the start of its read until its job starts, so a fetched job that the sequencer has not yet taken also refuses a read. A read that starts in the cycle in which a fetch would start is served, and the fetch waits until the read completes. Starting a read clears the done, refused and bus error bits of ``DBG_STATUS``, and at most one of bits 0 to 3 is set at a time. A write to ``DBG_CTRL`` while a read is busy updates the select but starts nothing. A write to ``DBG_ADDR`` while a read is busy does not change the busy read, which returns the data of the address it started with, and the new address is used by the next read. Selects 12 to 15 complete at once with the done bit set and zero data. A bus error on a page distance read sets only bit 3 of ``DBG_STATUS``. The data registers keep their values until a read completes with the done bit, and data are right-aligned in ``DBG_DATA0`` to ``DBG_DATA2``. The page distance read uses the page distance region of the running or last job, and no region (address zero) after a descriptor fetch error.
 
 ``DBG_ADDR`` must be below the number of entries of the selected table. Beyond it the data are undefined, and a page distance read goes to memory past the page distance region. ``RESUME`` and ``ABORT`` act at once also while a read is busy, and the read then completes with undefined data. A driver therefore starts a debug read only while the job is paused or once every descriptor it has posted has its completion record, and waits for ``DBG_STATUS`` bit 0 to clear before it writes ``RESUME`` or ``ABORT``.
 
@@ -665,7 +665,7 @@ The counters are cleared when a job starts, count only while it runs (phase not 
      - 0x13C
      - bytes written in the finish and drain phases
 
-Bytes read count 32 per read beat, and bytes written count the strobed bytes of each write beat. Reads in the finish and drain phases are not counted. The sampling phase runs from the end of the build fence to the last sample, so counter 5 is the memory traffic of the sampling loop.
+Bytes read count 32 per read beat, and bytes written count the strobed bytes of each write beat. Counter 15 therefore includes the 32 bytes of the job's completion record, because the record is written in the finish phase. Reads in the finish and drain phases are not counted. The sampling phase runs from the end of the build fence to the last sample, so counter 5 is the memory traffic of the sampling loop.
 
 Requests that meet
 ------------------
@@ -719,6 +719,12 @@ Requests that meet
      - acts at once, the read completes with undefined data
    * - ``DBG_CTRL`` written while a debug read is busy
      - the select is updated, no second read starts, the busy read completes with its own data
+   * - ``DBG_ADDR`` written while a debug read is busy
+     - the busy read completes with the data of its own address, the next read uses the new address
+   * - doorbell while a debug read is busy
+     - the doorbell is registered, the fetch starts after the read completes
+   * - ``IRQ_STATUS`` bit 3 written as one in the cycle in which a further fetch error sets it
+     - free, the error is also in that descriptor's completion record
    * - register read and register write outstanding together
      - the read returns the value from before or after the write
    * - write to a read-only register or an unlisted offset while a job runs
@@ -728,11 +734,11 @@ Requests that meet
    * - SLVERR or DECERR on a descriptor fetch
      - record with bus error, client 0, tag zero, consumer index advances, the queue does not halt, the response is not captured in ``BUSERR_INFO``
    * - SLVERR or DECERR on a completion record write
-     - producer index holds, queue halts until ``IRQ_STATUS`` bit 1 is cleared, the next job's record takes the same slot
+     - producer index holds, queue halts until ``IRQ_STATUS`` bit 1 is cleared, the next job's record takes the same slot. The response is captured in ``BUSERR_INFO`` when it is the job's first error response and the job passed its fetch and its descriptor check
    * - a second bus error in the same job
      - ignored, the first is captured
    * - ``CHECKPOINT`` written while paused
-     - takes effect from the next iteration
+     - takes effect from the next iteration, so a value at or below the current iteration never pauses the job again
    * - ``CHECKPOINT`` set to c while a job runs and is not paused
      - pause after iteration c if ``ITERATION`` was below c - 1 at the write, none if it was c or more, undefined at c - 1
    * - ``RESUME`` while not paused
