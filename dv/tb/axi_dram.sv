@@ -54,6 +54,7 @@ module axi_dram #(
     int beat;
     longint unsigned ready_at;
     int resp;
+    int resp_beat;
     longint unsigned accepted_at;
   } read_t;
 
@@ -143,6 +144,12 @@ module axi_dram #(
   longint unsigned timed_error_cycle = 0;
   int timed_error_resp = 0;
 
+  // an error on one beat of the next read burst of a client, the other beats OKAY
+  bit beat_error_armed = 0;
+  int beat_error_client = 0;
+  int beat_error_index = 0;
+  int beat_error_resp = 0;
+
   // first error response handed to the master
   bit first_error_valid = 0;
   longint unsigned first_error_addr = 0;
@@ -215,6 +222,14 @@ module axi_dram #(
   task automatic clear_errors();
     rules.delete();
     timed_error_resp = 0;
+    beat_error_armed = 0;
+  endtask
+
+  task automatic add_beat_error(int client, int index, int resp);
+    beat_error_client = client;
+    beat_error_index = index;
+    beat_error_resp = resp;
+    beat_error_armed = 1;
   endtask
 
   task automatic add_timed_error(longint unsigned from_cycle, int resp);
@@ -399,6 +414,12 @@ module axi_dram #(
         r.ready_at = cycle + longint'(latency);
         r.accepted_at = cycle;
         r.resp = pick_resp(1, r.addr, r.len, arid);
+        r.resp_beat = -1;
+        if (beat_error_armed && client_of(arid) == beat_error_client && r.len >= beat_error_index) begin
+          r.resp = beat_error_resp;
+          r.resp_beat = beat_error_index;
+          beat_error_armed = 0;
+        end
         check_burst("read", r.addr, arlen, arsize, arburst, arcache, arprot);
         read_bursts[client_of(arid)]++;
         if (r.resp != 0) read_errors++;
@@ -514,7 +535,7 @@ module axi_dram #(
           rvalid <= 1'b1;
           rid <= r.id;
           rdata <= data;
-          rresp <= 2'(timed_resp(r.id, r.addr, r.resp));
+          rresp <= 2'((r.resp_beat >= 0 && r.beat != r.resp_beat) ? 0 : timed_resp(r.id, r.addr, r.resp));
           rlast <= (r.beat == r.len);
           wready <= 1'b0;
         end else begin

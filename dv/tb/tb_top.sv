@@ -276,6 +276,9 @@ module tb_top;
       if (m_axi_arvalid === 1'b1 || m_axi_awvalid === 1'b1 || m_axi_wvalid === 1'b1)
         fail($sformatf("memory master valids ar %b aw %b w %b at edge %0d after reset (reset %b)",
                        m_axi_arvalid, m_axi_awvalid, m_axi_wvalid, edges_after_reset, rst_n));
+      if (m_axi_rready === 1'b1 || m_axi_bready === 1'b1)
+        fail($sformatf("memory master readies r %b b %b at edge %0d after reset (reset %b)",
+                       m_axi_rready, m_axi_bready, edges_after_reset, rst_n));
     end
   end
 
@@ -665,6 +668,8 @@ module tb_top;
     end else begin
       check(cpl.samples == 0, $sformatf("%s: %0d samples reported for a failed job", label,
                                         cpl.samples));
+      check_counts(job, cpl, expected == STS_DESC || (expected == STS_BUS && expected_client == CL_DESC),
+                   label);
     end
   endtask
 
@@ -701,6 +706,7 @@ module tb_top;
 
   `include "tb_tests.svh"
   `include "tb_tests_driver.svh"
+  `include "tb_tests_iface.svh"
   `include "tb_cover.svh"
 
   initial begin
@@ -718,6 +724,7 @@ module tb_top;
     begin
       bit found;
       run_driver_test(test_name, found);
+      if (!found) run_iface_test(test_name, found);
       if (!found) run_test(test_name);
     end
     finish();
