@@ -86,7 +86,7 @@ Testbench
 
 These checks run in every test:
 
-- no AXI4-Lite ready and no memory valid is high while the reset is low (from its second clock edge) or in the two cycles after it,
+- no AXI4-Lite ready, no memory valid and neither ``rready`` nor ``bready`` is high while the reset is low (from its second clock edge) or in the two cycles after it,
 - every memory burst is INCR, 32-byte, at most 16 beats, ``cache`` 0011 and ``prot`` 000, does not cross 4 KiB, has as many data beats as its length, and keeps valid and payload until ready,
 - at most 32 read and 64 write bursts are outstanding,
 - the completion record is written only when no other write of the block awaits its response,
@@ -227,6 +227,24 @@ Tests are selected by ``+test=NAME`` and listed one to a line in ``dv/tb/tests.l
      - a page distance read of the last job's region against memory, a ``DBG_CTRL`` write while that read is busy (select updated, one bus read, the first read's data, ``STATUS`` bit 8), a descriptor fetch error (record, ``IRQ_STATUS`` bit 3, no halt, ``BUSERR_INFO`` clear, page distance reads from address zero), a failed debug read not captured in ``BUSERR_INFO``, and an exact job with the fetch error bit still set
    * - ``cpl_error_fields``
      - a completion record whose write gets DECERR, once after an SLVERR on an input read and once after a descriptor fetch error: ``CPL_ERR_TAG`` and ``CPL_ERR_STATUS`` with the record's tag, status and client, the producer index held, the halted queue, and the next job's record in the same slot after the flag is cleared
+   * - ``iface_regs``
+     - every unlisted offset of the 4 KiB window written with ones and read as zero with the registers unchanged, address bits 1:0 ignored, a write with no strobe, bits 31:16 of the two host indices, a read and a write presented in one cycle (old or new value, both OKAY), a second write and a second read held off until the first response is taken, the interrupt in the cycle after an ``IRQ_ENABLE`` write's response, and debug reads started by ``DBG_CTRL`` writes with no strobe and with byte 0 unstrobed (one bus read each, select kept)
+   * - ``iface_job_regs``
+     - the counters of an FPS job read at the interrupt and 500 cycles later (equal), job cycles equal to the sum of the phase cycles, written bytes equal to the strobed bytes at the port, read bytes within the port's job reads, a 20,000-cycle pause counted in the record, ``CHECKPOINT`` applied to the next job, ``JOB_TAG``, ``ITERATION``, counters and zero record counts after a descriptor error and a fetch error, ``BUSERR_*`` kept through both and through a failed debug read, the interrupt low in the cycle after the fetch error flag is cleared, a failed record write captured in ``BUSERR_*`` and not retried while the queue is halted, and ``BUSERR_*`` kept when the record write of a descriptor error fails
+   * - ``iface_desc_fields``
+     - FPS, ball and kNN jobs with every ignored descriptor bit set, K of 0 and 127 in FPS, a misaligned page coordinate region, aborts every 8 cycles from 0 to 200 after the doorbell of a descriptor error and of a fetch error (status kept, one record, zero counts), and an enabled checkpoint at iteration zero
+   * - ``iface_abort_timing``
+     - abort every 6 cycles from 0 to 150 after the doorbell (no effect if answered before the fetch's last beat, aborted if written after the job started), abort every 2 cycles over the end of a job (aborted if answered before the last output write's response, not aborted if written after the record's address), and a bus error that arrives in the drain after an abort during the input reads (aborted status, zero counts, ``BUSERR_*`` captured). After every abort that took effect no job request may be presented from 16 cycles after the abort's response to the record
+   * - ``iface_debug_races``
+     - a doorbell while a page distance read is busy (read served, fetch after it), a read during a fetch (refused at once, no bus read, data kept), ``DBG_ADDR`` rewritten while busy, ``RESUME`` and ``ABORT`` while a read is busy in a pause, a read served while a quiescence request is held after its deny (no fetch until it rises), and a page distance read from the region of a job that failed its descriptor check
+   * - ``iface_checkpoint_live``
+     - ``CHECKPOINT`` written ahead of a running job (pause there), rewritten at the pause with the current iteration (no second pause), and written behind a running job (no pause)
+   * - ``iface_input_release``
+     - FPS, ball and kNN jobs whose input array is overwritten as soon as ``STATUS`` shows phase 3, with exact outputs, no input read after that in FPS, and the phases seen in increasing order without drain
+   * - ``iface_client_map``
+     - FPS, ball and kNN jobs with a pause and debug reads, every burst of each client inside the areas of its job: client 0 in the descriptor ring or the page distance region, reads of clients 1 and 3 in the input array, the page regions or the sample coordinates, reads of client 5 in the sample coordinates, writes of clients 2 and 4 in the page regions, writes of client 5 in the output arrays or its completion slot
+   * - ``iface_beat_errors``
+     - an error on one beat of a burst: the second and the first beat of a descriptor fetch (bus error record with client 0 and tag zero, ``IRQ_STATUS`` bit 3, consumer index advanced, ``BUSERR_*`` and ``JOB_TAG`` as specified), the fourth beat of an input read and the second beat of a cache fill (``BUSERR_ADDR`` holding the start of the burst)
    * - ``perf_16k``, ``perf_street_120k``, ``perf_group_*``
      - the performance targets below
 
@@ -864,6 +882,51 @@ The driver tests were written from the interface specification alone, with the e
 In its first runs every port-level check of ``doorbell_abort`` passed, but the sequencer's assertion ``a_drain_exact`` fired about 18 cycles after the aborts that arrive 70 and 50 cycles before the running job's completion record would have been presented, in the simulator and under Verilator. The assertion required the four memory clients' ``busy_o`` to stay low for two cycles after the sample that ended the drain, which the specification does not require. The cache's ``busy_o`` rose again in the clear cycle for a page delivery from the lanes, which needs no memory traffic. The assertion now states the rule of the specification, that the memory port stays idle with nothing pending from the end of the drain to the commit of the completion record, and ``seq_drain_rebusy`` covers a client that is busy again under discard. The test then passed with the same cycle count.
 
 The runs showed three outcomes that the specification leaves open. An abort written while the descriptor fetch is in flight has no effect, and the job completes normally. This was seen in ``abort_points`` and for every abort in ``doorbell_abort`` answered within about 100 cycles of the fetch's address, which is the memory model's read latency. An abort in the drain after a bus error leaves the bus error status. An abort at the first output write aborted the job.
+
+Interface tests
+---------------
+
+The interface tests (``iface_*``) check the promises of the interface specification that no earlier test reached, with the expected values from the specification and the model. While they run, a watcher requires at every falling clock edge that ``QACTIVE`` is high while a register access is presented or in progress, while a memory transaction is outstanding and while a doorbelled job has no record. The memory model can fail a single beat of the next burst of a client (``add_beat_error``), which ``iface_beat_errors`` uses on the second and the first beat of a descriptor fetch, the fourth beat of an input read and the second beat of a cache fill.
+
+Two checks were added to every test with them: the master's ``rready`` and ``bready`` stay low in reset and in the two cycles after it, and the counts of a failed job's record are either all zero or the model's, and zero after a descriptor error or a fetch error.
+
+They were run on the current RTL with the seeds of ``dv/tb/tests.list`` by ``SIM_SCRIPT=tools/sim.sh JOBS=2 dv/run_tests.sh`` on a list of these lines and of the 30 earlier lines that the added checks reach most (``regs``, ``reset_mid``, ``reset_points``, ``abort``, ``abort_points``, ``doorbell_abort``, ``qchan_points``, ``faults``, ``desc_errors``, the eleven ``bus_error`` lines, ``cpl_error``, ``cpl_error_fields``, ``debug_window``, ``grouping_faults``, ``group_abort``, ``group_fill_error``, ``drain_ingest``, ``drain_output``, ``fps_smoke`` and ``dram_selftest``). All 39 passed. The other lines of the list were not run again with the added checks.
+
+.. list-table:: Interface tests
+   :header-rows: 1
+
+   * - test
+     - result
+     - cycles
+   * - ``iface_regs``
+     - passed
+     - 25,197
+   * - ``iface_job_regs``
+     - passed
+     - 254,210
+   * - ``iface_desc_fields``
+     - passed
+     - 233,760
+   * - ``iface_abort_timing``
+     - passed
+     - 1,399,350
+   * - ``iface_debug_races``
+     - passed
+     - 402,415
+   * - ``iface_checkpoint_live``
+     - passed
+     - 206,357
+   * - ``iface_input_release``
+     - passed
+     - 238,621
+   * - ``iface_client_map``
+     - passed
+     - 272,098
+   * - ``iface_beat_errors``
+     - passed
+     - 83,270
+
+In the sweep of ``iface_abort_timing`` over the end of a job, the last abort that took effect was answered one cycle after the last output write's response, and every later one left the job completed, with the record's address 8 cycles after that response. An aborted job's record followed the abort by about 2,060 cycles, with no request of the job in between. No abort answered before the last beat of the descriptor fetch aborted the job.
 
 Grouping tests and runs
 -----------------------
