@@ -890,7 +890,7 @@ The interface tests (``iface_*``) check the promises of the interface specificat
 
 Two checks were added to every test with them: the master's ``rready`` and ``bready`` stay low in reset and in the two cycles after it, and the counts of a failed job's record are either all zero or the model's, and zero after a descriptor error or a fetch error.
 
-They were run on the current RTL with the seeds of ``dv/tb/tests.list`` by ``SIM_SCRIPT=tools/sim.sh JOBS=2 dv/run_tests.sh`` on a list of these lines and of the 30 earlier lines that the added checks reach most (``regs``, ``reset_mid``, ``reset_points``, ``abort``, ``abort_points``, ``doorbell_abort``, ``qchan_points``, ``faults``, ``desc_errors``, the eleven ``bus_error`` lines, ``cpl_error``, ``cpl_error_fields``, ``debug_window``, ``grouping_faults``, ``group_abort``, ``group_fill_error``, ``drain_ingest``, ``drain_output``, ``fps_smoke`` and ``dram_selftest``). All 39 passed. The other lines of the list were not run again with the added checks.
+They were run on the current RTL with the seeds of ``dv/tb/tests.list`` by ``SIM_SCRIPT=tools/sim.sh JOBS=2 dv/run_tests.sh`` on a list of these lines and of the 30 earlier lines that the added checks reach most (``regs``, ``reset_mid``, ``reset_points``, ``abort``, ``abort_points``, ``doorbell_abort``, ``qchan_points``, ``faults``, ``desc_errors``, the eleven ``bus_error`` lines, ``cpl_error``, ``cpl_error_fields``, ``debug_window``, ``grouping_faults``, ``group_abort``, ``group_fill_error``, ``drain_ingest``, ``drain_output``, ``fps_smoke`` and ``dram_selftest``). All 39 passed. The other lines of the list were not run again with the added checks. The nine interface tests also passed under Verilator, built with the options of ``dv/coverage/run.py``, which include ``--assert``.
 
 .. list-table:: Interface tests
    :header-rows: 1
