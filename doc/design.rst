@@ -1,7 +1,7 @@
 Haslemere-FPS design
 ====================
 
-This manual describes the units of Haslemere-FPS and the streams between them. What is visible at the block's ports and registers is specified in ``interface.rst``. The algorithm follows "NS-FPS: Accelerating Farthest Point Sampling via Neighbor Search in Large-Scale Point Clouds" (sections IV and V), carried out in exact integer arithmetic.
+Haslemere-FPS is built from twelve units that pass records to each other as valid and ready streams, with one memory port for all traffic. What is visible at the block's ports and registers is specified in the interface specification (``doc/interface.rst``). The algorithm follows "NS-FPS: Accelerating Farthest Point Sampling via Neighbor Search in Large-Scale Point Clouds" (sections IV and V), carried out in exact integer arithmetic.
 
 Every size is derived from the configuration struct ``cfg_t`` in ``hfps_pkg``. The package selects ``CFG_DEFAULT`` (131,072 points) unless ``HFPS_CFG_16K`` is defined, in which case the tables are sized for 16,384 points. Records that cross a unit boundary are packed structs of the package, and each unit takes them as type parameters.
 

@@ -516,7 +516,7 @@ The units' points are cover properties inside the RTL under the labels given. A 
      - ``hfps_pwr``
      - ``qchan``
    * - ``cp_qch_deny_write``
-     - a quiescence request is denied during a register access
+     - a quiescence request is denied while a memory write awaits its response
      - ``hfps_pwr``
      - ``qchan``, ``pwr_qchannel``
    * - ``cp_qch_accept``
@@ -1097,7 +1097,7 @@ The whole run took 19 minutes 37 seconds on eight cores and 103 minutes of proce
 Known issues and limits
 -----------------------
 
-- Page overflow (status 5) cannot be produced at the ports. Every page but a cube's tail is full, so pages never exceed cubes + (N - cubes)/16, which is at most 15,872 with 8,192 cubes and 131,072 points, and cube overflow always comes first. The status is left untested.
+- Page overflow (status 5) cannot be produced at the ports. Every page but a cube's tail is full, so pages never exceed cubes + (N - cubes)/16, which is at most 15,872 with 8,192 cubes and 131,072 points, and cube overflow always comes first. Only the builder's unit test ``build_page_limit``, which feeds more points than a job may hold, produces it.
 - A kNN query whose job has fewer admitted points than K walks every ring of the grid, as the stop rule states. A job of 23 points with K = 52 at 8/6/3 took 292,800 cycles.
 - The idle toggle check excludes the instances whose names contain ``u_regs`` and ``u_pwr``, the names under which the dump shows the register block and the power manager. A renamed instance changes the check.
 - The first clock edge of every reset is not checked for quiet ports. From a random start state a flop whose reset saw no falling edge keeps its random value until that edge in simulation, although the silicon would be reset by the level.

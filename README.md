@@ -95,7 +95,7 @@ Measured with the DRAM model at 100 cycles of read latency and full speed. Every
 | grouping of 16,384 points to 4,096 samples at K = 32, ball query and kNN | 407,623 and 1,162,734 cycles (100 and 284 per query) | none | `make perf` (`perf_group_ball_16k`, `perf_group_knn_16k`) |
 | line and branch coverage of the RTL, cover points of the test plan | 99.9 % of lines, 99.3 % of branches, 65 of 66 cover points hit (the miss has a written reason) | 90 % each | `make coverage` |
 
-The byte and evaluation figures are counted at the ports by the testbench and checked against the block's own counters. Grouping is counted from the end of the sampling phase to the completion record.
+The byte figure is counted at the memory port by the testbench and checked against the block's own counter, and the evaluation figure is the block's distance evaluation counter, which the distance unit's tests check. Grouping is counted from the end of the sampling phase to the completion record.
 
 ## Implementation
 
