@@ -162,7 +162,7 @@ Elaboration check
 
 A read of an array whose size is not a power of two is guarded by a compare of the index with the size and gives a fixed value past the end. This covers the queues of depth 10 in the cube unit, the one-word top level of the max hierarchy, the RAMs of a single macro row and the three tail strobes of the output unit. Every such index stays in range in operation, as assertions check in simulation, so the guard changes no behaviour and only keeps the netlist from depending on an index that cannot occur. One such read is left in the single-port RAM wrapper ``hfps_ram_sp``, whose row register is read without a guard when the RAM is one macro row deep, which happens only with the 16K-point tables. That register is loaded with zero on every read, so only the output before the first read after power-up depends on it, and that output is undefined for any macro. It was left as it is so that the 16K layouts of the builder and the max hierarchy stay those of the RTL that was laid out.
 
-The check passes with warnings that a register clocks logic which reads registers of the same edge (160 of them under ``make elab``). Each names a register whose output reaches the enable of a unit clock gate, and the check, which cannot see into the black box, takes the gated clock to follow that enable at once. The latch of the gate is closed while ``clk_i`` is high, so an enable that changes after a rising edge takes effect at the next rising edge, and there is no race in simulation or in the netlist. ``tools/README.rst`` lists the runs that show this.
+The check passes with warnings that a register clocks logic which reads registers of the same edge (159 of them under ``make elab``). Each names a register whose output reaches the enable of a unit clock gate, and the check, which cannot see into the black box, takes the gated clock to follow that enable at once. The latch of the gate is closed while ``clk_i`` is high, so an enable that changes after a rising edge takes effect at the next rising edge, and there is no race in simulation or in the netlist. ``tools/README.rst`` lists the runs that show this.
 
 Layout
 ------
