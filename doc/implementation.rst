@@ -78,24 +78,24 @@ When the estimate misses the clock by more than about 15 %, synthesis stops buil
 Results, default configuration
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Measured by ``make synth``. Area is in square micrometers and includes the SRAM macros.
+Measured by ``make synth`` on the release RTL. Area is in square micrometers and includes the SRAM macros. The target exits with status 1, because the late endpoints below remain, and its seconds are those of a machine shared with other runs.
 
 .. csv-table:: Synthesis, default configuration
    :header: block, cells, registers, area, estimated slack, worst path slack, late endpoints, seconds
 
-   ``hfps_top``, "647,142", "156,444", "529,406", 45, -24, 1, 268
-   ``hfps_regs``, "5,844", "1,413", 905, 98, 95, 0, 1
-   ``hfps_pwr``, "2,624", 547, 365, 95, 62, 0, 1
-   ``hfps_mport``, "27,942", "7,246", "4,113", 45, 119, 0, 3
-   ``hfps_ingest``, "6,694", "1,767", "2,133", 51, 136, 0, 2
-   ``hfps_build``, "34,929", "7,717", "339,908", 31, 50, 0, 9
-   ``hfps_cube``, "45,286", "10,448", "6,739", 7, 90, 0, 10
-   ``hfps_pcache``, "47,696", "11,105", "12,322", 6, -65, 185, 9
-   ``hfps_dist``, "87,582", "24,304", "13,788", 8, 73, 0, 11
-   ``hfps_max``, "234,533", "62,195", "125,979", 14, 103, 0, 31
-   ``hfps_topk``, "139,816", "26,297", "20,022", 147, 362, 0, 13
-   ``hfps_seq``, "6,263", "1,742", "1,051", 92, 74, 0, 1
-   ``hfps_out``, "9,481", "2,550", "2,350", 16, -25, 40, 2
+   ``hfps_top``, "647,142", "156,444", "529,406", 45, -24, 1, 692
+   ``hfps_regs``, "5,844", "1,413", 905, 98, 95, 0, 9
+   ``hfps_pwr``, "2,624", 547, 365, 95, 62, 0, 2
+   ``hfps_mport``, "27,942", "7,246", "4,113", 45, 119, 0, 34
+   ``hfps_ingest``, "6,694", "1,767", "2,133", 51, 136, 0, 7
+   ``hfps_build``, "34,929", "7,717", "339,908", 31, 50, 0, 56
+   ``hfps_cube``, "45,286", "10,448", "6,739", 7, 90, 0, 93
+   ``hfps_pcache``, "47,696", "11,105", "12,322", 6, -65, 185, 75
+   ``hfps_dist``, "87,582", "24,304", "13,788", 8, 73, 0, 80
+   ``hfps_max``, "234,533", "62,195", "125,979", 14, 103, 0, 125
+   ``hfps_topk``, "139,816", "26,297", "20,022", 147, 362, 0, 29
+   ``hfps_seq``, "6,263", "1,742", "1,051", 92, 74, 0, 3
+   ``hfps_out``, "9,481", "2,550", "2,350", 16, -25, 40, 3
 
 .. csv-table:: Synthesis, default configuration, units inside the top
    :header: unit, cells, area
@@ -135,11 +135,12 @@ The fourth round started the cube unit's long paths from registers (the center c
 Results, 16K-point configuration
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Each unit was synthesized with the 16K-point tables as the first step of its ``make pnr`` run, on the same RTL as its row of the layout table below. The whole design was not synthesized at this size after the changes above.
+Measured by ``make synth-16k`` on the release RTL, which exits with status 1 because of the late endpoints of ``hfps_out``. The first step of each unit's ``make pnr`` run gave the same figures.
 
 .. csv-table:: Synthesis, 16K-point configuration
    :header: block, cells, registers, area, estimated slack, worst path slack, late endpoints
 
+   ``hfps_top``, "456,286", "106,642", "128,110", 55, 38, 0
    ``hfps_regs``, "5,750", "1,413", 900, 2, 15, 0
    ``hfps_pwr``, "2,624", 547, 365, 95, 62, 0
    ``hfps_mport``, "27,942", "7,246", "4,113", 45, 119, 0
@@ -261,7 +262,6 @@ These steps have not run, and no figure in this manual stands for them:
 * Layout of the full-size configuration, which is only synthesized.
 * Scan mode. ``test_en_i`` is held low in every timing run.
 * Simulation of the routed netlists, and of any netlist with timing. ``make gate`` simulates the synthesized full-size netlist with zero delay (``doc/verification.rst``, Gate-level simulation).
-* Synthesis of the whole design with the 16K-point tables after the timing changes, whose units were only synthesized one by one.
 * A design rule check of the merged GDS beyond the router's own checks, since the platform has no sign-off deck.
 
 In the fast-corner libraries the ``XOR2`` and ``XNOR2`` cells lack the timing arc from input A, which the timer passes by with a warning, so hold at the fast corner is not checked through that arc.
