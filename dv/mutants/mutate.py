@@ -3,11 +3,9 @@
 import argparse
 import concurrent.futures
 import csv
-import glob
 import os
 import re
 import shutil
-import signal
 import subprocess
 import sys
 import time
@@ -35,8 +33,6 @@ OPERATORS = [
 
 CONTROL = re.compile(r"\b(if|case|state|_state|valid|ready|busy|done|pending|count|ptr|full|empty)\b|_q\b|state_")
 EQUIV_TIMEOUT = 1800
-SAT_TIMEOUT = 30
-PDR_TIMEOUT = 600
 WAIVER_LIMIT = 2
 UNROLL_LIMIT = 100000
 TABLE_FIELDS = ["id", "unit", "file", "line", "old", "new", "test", "kind"]
@@ -144,10 +140,10 @@ def test_line(name):
     return None
 
 
-def run_one(row, build, sim_script, fields=None, proof_jobs=1):
+def run_one(row, build, sim_script, fields=None):
     # a survivor proved equivalent, or waived with its reason, names that instead of a test
     if row["test"].startswith("equivalent"):
-        return row["id"], prove(row, build, proof_jobs)
+        return row["id"], prove(row, build)
     if row["test"].startswith("waived"):
         return row["id"], "WAIVED"
     if fields is None:
@@ -208,12 +204,10 @@ def run(table, build, units, sim_script, jobs):
     if problems:
         return 1
     rows = [row for row in table_rows if not units or row["unit"] in units]
-    # the equivalence proofs are the longest jobs, so they start first and share the cores between them
+    # the equivalence proofs are the longest jobs, so they start first
     order = sorted(rows, key=lambda row: not row["test"].startswith("equivalent"))
-    proofs = sum(1 for row in rows if row["test"].startswith("equivalent"))
-    proof_jobs = max(1, jobs // max(1, proofs))
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        verdicts = dict(pool.map(lambda row: run_one(row, build, sim_script, proof_jobs=proof_jobs), order))
+        verdicts = dict(pool.map(lambda row: run_one(row, build, sim_script), order))
     results = [(row["id"], verdicts[row["id"]]) for row in rows]
     for identifier, verdict in results:
         print(f"mutant {identifier}: {verdict}")
@@ -275,91 +269,46 @@ def stub_modules():
         return re.findall(r"^module\s+(\w+)", handle.read(), re.M)
 
 
-def equiv_config(unit, files):
-    """eqy configuration comparing the unit built from gold/ with the one built from gate/"""
+def equiv_script(unit, files):
+    """yosys script writing the miter of the original and mutated unit as AIGER, macros cut at their pins"""
     top = f"hfps_{unit}"
     lines = []
     for side in ("gold", "gate"):
         paths = " ".join(f"{side}/{f}" for f in files)
         lines += [
-            f"[{side}]",
             # the build unit's code decoder unrolls past the front end's default limit of 4000
             f"read_slang -DSYNTHESIS --empty-blackboxes --unroll-limit {UNROLL_LIMIT} --top {top} macro_stubs.sv {paths}",
             f"prep -flatten -top {top}",
             "memory_map",
             "async2sync",
+            # flops of the same name are cut into a shared present state and a compared next state
+            "expose -evert-dff",
             # each macro's inputs become outputs and its outputs inputs of the unit
             "expose -evert " + " ".join(f"t:{name}" for name in stub_modules()),
-            # constant X bits become zero in both copies, as an out-of-range read is false in a condition
-            "setundef -zero",
             "opt_clean",
-            "",
+            f"rename {top} {side}",
+            f"design -stash {side}",
         ]
     lines += [
-        # one partition a matched net rather than a bit keeps the count of solver runs low
-        "[collect *]",
-        "join *",
-        "",
-        # either strategy passes only on an unbounded proof, never on a bounded check
-        "[strategy sat]",
-        "use sat",
-        "depth 10",
-        f"timeout {SAT_TIMEOUT}",
-        "",
-        "[strategy pdr]",
-        "use sby",
-        "engine abc pdr",
-        f"timeout {PDR_TIMEOUT}",
+        "design -copy-from gold -as gold gold",
+        "design -copy-from gate -as gate gate",
+        "miter -equiv -flatten gold gate miter",
+        "hierarchy -top miter",
+        "opt -fast",
+        "techmap",
+        "opt -fast",
+        # constant X bits become zero in both copies, as an out-of-range read is false in a condition
+        "setundef -zero",
+        "setundef -init -zero",
+        "opt -fast",
+        "dffunmap",
+        "aigmap",
+        "write_aiger -zinit miter.aig",
     ]
     return "\n".join(lines) + "\n"
 
 
-def first_word(path):
-    if not os.path.exists(path):
-        return "MISSING"
-    with open(path) as handle:
-        words = handle.read().split()
-    return words[0] if words else "MISSING"
-
-
-def differing_partitions(work):
-    pattern = os.path.join(work, "eqy", "strategies", "*", "*", "status")
-    return sorted({path.split(os.sep)[-3] for path in glob.glob(pattern) if first_word(path) == "FAIL"})
-
-
-def eqy_verdict(work, code):
-    """a row is proved only when the last strategy of every partition passed and eqy itself passed"""
-    folder = os.path.join(work, "eqy")
-    listing = os.path.join(folder, "summary_targets.list")
-    if not os.path.exists(listing):
-        return "NOT-PROVED (build error)"
-    with open(listing) as handle:
-        targets = handle.read().split()
-    if not targets:
-        return "NOT-PROVED (no partitions)"
-    differing = differing_partitions(work)
-    if differing:
-        return f"NOT-EQUIVALENT ({', '.join(differing)})"
-    states = [first_word(os.path.join(folder, target)) for target in targets]
-    open_count = sum(1 for state in states if state != "PASS")
-    if open_count:
-        return f"NOT-PROVED ({open_count} of {len(targets)} partitions open)"
-    if code != 0 or not os.path.exists(os.path.join(folder, "PASS")):
-        return f"NOT-PROVED (eqy exit {code})"
-    return "EQUIVALENT"
-
-
-def stop(process):
-    # eqy starts each solver run in a process group of its own and ends them all on SIGTERM
-    process.terminate()
-    try:
-        process.wait(timeout=60)
-    except subprocess.TimeoutExpired:
-        os.killpg(process.pid, signal.SIGKILL)
-        process.wait()
-
-
-def prove(row, build, jobs=1):
+def prove(row, build):
     """proves one mutant equal to the RTL it was drawn from; any other outcome is a failure"""
     work = os.path.abspath(os.path.join(build, f"eq{row['id']}"))
     shutil.rmtree(work, ignore_errors=True)
@@ -371,35 +320,35 @@ def prove(row, build, jobs=1):
     unit = row["unit"]
     files = ["hfps_pkg.sv"] + [f"common/{n}" for n in sorted(os.listdir("rtl/common"))]
     files += [os.path.relpath(f, "rtl") for f in unit_files(unit)]
-    with open(os.path.join(work, "unit.eqy"), "w") as handle:
-        handle.write(equiv_config(unit, files))
-    # abc can hang when TMPDIR is a long path
-    environment = dict(os.environ, TMPDIR="/tmp")
-    deadline = time.monotonic() + EQUIV_TIMEOUT
-    with open(os.path.join(work, "eqy.log"), "w") as log:
-        process = subprocess.Popen(["eqy", "-f", "-d", "eqy", "-j", str(jobs), "unit.eqy"], cwd=work, env=environment,
-                                   stdout=log, stderr=subprocess.STDOUT, start_new_session=True)
-        # the first partition found different settles the row, so the rest are not run
-        while process.poll() is None:
-            if time.monotonic() > deadline:
-                stop(process)
-                return "NOT-PROVED (time-out)"
-            if differing_partitions(work):
-                stop(process)
-                break
-            time.sleep(2)
-    code = process.returncode
-    return eqy_verdict(work, code)
+    with open(os.path.join(work, "miter.ys"), "w") as handle:
+        handle.write(equiv_script(unit, files))
+    # the miter's output must be zero for every input sequence from the all-zero state
+    steps = [["yosys", "-q", "-l", "miter.log", "miter.ys"],
+             ["yosys-abc", "-c", "read_aiger miter.aig; print_stats; dprove"]]
+    for number, command in enumerate(steps):
+        try:
+            result = subprocess.run(command, cwd=work, capture_output=True, text=True, timeout=EQUIV_TIMEOUT)
+        except subprocess.TimeoutExpired:
+            return "NOT-PROVED (time-out)"
+        with open(os.path.join(work, f"step{number}.log"), "w") as handle:
+            handle.write(result.stdout + result.stderr)
+        if result.returncode != 0:
+            return f"NOT-PROVED ({command[0]} exit {result.returncode})"
+    if "Networks are not equivalent" in result.stdout:
+        return "NOT-EQUIVALENT"
+    if "Networks are equivalent" not in result.stdout:
+        return "NOT-PROVED"
+    return "EQUIVALENT"
 
 
-def equiv(table, build, ids, jobs):
+def equiv(table, build, ids):
     """proves the given surviving mutants equivalent to their unit"""
     status = 0
     for row in read(table):
         if row["id"] not in ids:
             continue
         start = time.monotonic()
-        verdict = prove(row, build, jobs)
+        verdict = prove(row, build)
         print(f"mutant {row['id']}: {verdict} ({time.monotonic() - start:.0f} s)")
         if verdict != "EQUIVALENT":
             status = 1
@@ -421,7 +370,7 @@ def main():
     if args.action == "draw":
         draw(args.count, args.seed_file, args.table)
     elif args.action == "equiv":
-        sys.exit(equiv(args.table, args.build, args.ids, args.jobs))
+        sys.exit(equiv(args.table, args.build, args.ids))
     elif args.action == "find":
         sys.exit(find(args.table, args.build, args.ids, args.sim, args.jobs))
     else:
