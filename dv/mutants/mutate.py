@@ -33,6 +33,8 @@ OPERATORS = [
 
 CONTROL = re.compile(r"\b(if|case|state|_state|valid|ready|busy|done|pending|count|ptr|full|empty)\b|_q\b|state_")
 EQUIV_TIMEOUT = 1800
+WAIVER_LIMIT = 2
+UNROLL_LIMIT = 100000
 TABLE_FIELDS = ["id", "unit", "file", "line", "old", "new", "test", "kind"]
 
 
@@ -190,8 +192,29 @@ def run_one(row, build, sim_script, fields=None):
     return row["id"], "KILLED"
 
 
+def waiver_problems(rows):
+    """checks the whole table against the waiver limit and for a reason on every waived row"""
+    waived = [row for row in rows if row["test"].startswith("waived")]
+    problems = []
+    for row in waived:
+        reason = row["test"][len("waived"):].lstrip(":").strip()
+        if not reason:
+            problems.append(f"mutant {row['id']} is waived without a reason (write it as 'waived: REASON')")
+    if len(waived) > WAIVER_LIMIT:
+        names = ", ".join(row["id"] for row in waived)
+        problems.append(f"{len(waived)} rows are waived ({names}), at most {WAIVER_LIMIT} may be; "
+                        "give the others a test or an equivalence proof")
+    return problems
+
+
 def run(table, build, units, sim_script, jobs):
-    rows = [row for row in read(table) if not units or row["unit"] in units]
+    table_rows = read(table)
+    problems = waiver_problems(table_rows)
+    for problem in problems:
+        print(problem)
+    if problems:
+        return 1
+    rows = [row for row in table_rows if not units or row["unit"] in units]
     # the equivalence proofs are the longest jobs, so they start first
     order = sorted(rows, key=lambda row: not row["test"].startswith("equivalent"))
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
@@ -252,7 +275,8 @@ def equiv_script(unit, files):
     for side in ("gold", "gate"):
         paths = " ".join(f"{side}/{f}" for f in files)
         lines += [
-            f"read_slang -DSYNTHESIS --empty-blackboxes --top {top} macro_stubs.sv {paths}",
+            # the build unit's code decoder unrolls past the front end's default limit of 4000
+            f"read_slang -DSYNTHESIS --empty-blackboxes --unroll-limit {UNROLL_LIMIT} --top {top} macro_stubs.sv {paths}",
             f"prep -flatten -top {top}",
             "memory_map",
             "async2sync",
@@ -309,6 +333,8 @@ def prove(row, build):
             handle.write(result.stdout + result.stderr)
         if result.returncode != 0:
             return f"NOT-PROVED ({command[0]} exit {result.returncode})"
+    if "Networks are not equivalent" in result.stdout:
+        return "NOT-EQUIVALENT"
     if "Networks are equivalent" not in result.stdout:
         return "NOT-PROVED"
     return "EQUIVALENT"
