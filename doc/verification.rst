@@ -635,9 +635,58 @@ The performance targets below were measured by ``make perf`` (``perf_street_120k
      - 496,035 (0.74 % of NM)
      - 2,684,354
 
-The long list (16,384 points to 4,096 samples at the three splits, 131,072 points to 2,000 samples, M = N on 4,000 points, checkpoints on 16,384 points, 8,000 points with M above the distinct count, ball and kNN on 16,384 points, the 16,384 to 4,096 to 1,024 to 256 chain, 40 jobs under backpressure and tiny kNN jobs with K above the point count) passed, each run taking 0.16 to 2.1 million cycles. The cKDTree cross-check (``make test-model``) passed all 35 of its checks, and passed them again on the model of this revision.
+``make long`` was run on the release RTL with three jobs side by side. Every test matched the model exactly. The run took 21 minutes on the wall clock and 22 minutes of processor time on a machine shared with other runs.
 
-The 131,072-point runs at 8/8/1 (int16, ``long_fps_131k_881``) and 6/6/5 (fp32, ``long_fps_131k_665``), 2,000 samples each, were added later and run once on the RTL of the revision that added them. Both matched the model exactly, in 1,956,185 and 1,967,511 cycles (263 and 285 seconds of simulation).
+.. list-table:: Long list, release RTL (``make long``)
+   :header-rows: 1
+
+   * - test
+     - result
+     - cycles
+   * - ``long_fps_16k_773``
+     - passed
+     - 1,027,592
+   * - ``long_fps_16k_881``
+     - passed
+     - 1,194,432
+   * - ``long_fps_16k_665``
+     - passed
+     - 1,079,562
+   * - ``long_fps_131k``
+     - passed
+     - 1,965,079
+   * - ``long_fps_131k_881``
+     - passed
+     - 1,934,522
+   * - ``long_fps_131k_665``
+     - passed
+     - 2,073,502
+   * - ``long_fps_m_equals_n``
+     - passed
+     - 747,860
+   * - ``long_checkpoint_16k``
+     - passed
+     - 1,168,171
+   * - ``long_duplicates``
+     - passed
+     - 169,078
+   * - ``long_mix40``
+     - passed
+     - 1,302,869
+   * - ``long_ball_16k``
+     - passed
+     - 2,079,688
+   * - ``long_knn_16k``
+     - passed
+     - 2,121,501
+   * - ``long_chain_16k``
+     - passed
+     - 1,514,856
+   * - ``long_tiny_jobs_knn``
+     - passed
+     - 1,408,424
+
+The cKDTree cross-check (``make test-model``) passed all 35 of its checks.
 
 .. list-table:: Continuous-integration tests
    :header-rows: 1
