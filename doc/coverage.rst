@@ -221,7 +221,7 @@ The points that no listed test reaches are these:
    * - ``hfps_max``
      - discard in the walk states and the debug request held while a refresh or walk runs
      - ``discard_i`` raised while an argmax walk is in flight, and a debug read of the hierarchy issued while a refresh or walk is running
-   * - ``hfps_cube``
+   * - ``hfps_cube_reach``
      - the two early ``return`` arms of ``bit_length_next``
      - arms that end in ``return`` inside a function, which Verilator 5.052 never counts (see Exclusions), and no exclusion names them yet
    * - ``hfps_mport_error``

@@ -229,7 +229,7 @@ A unit passes when every net is routed, the router reports no DRC violation, set
    ``hfps_mport``, "36,281", 290.1, 64.3, 461.8, 23.7, 0, 0, proved, 7
    ``hfps_ingest``, "9,763", 443.6, 29.4, 560.0, 15.3, 0, 0, proved, 8
    ``hfps_build``, "48,123", 48.9, 37.5, 364.2, 14.6, 0, 0, proved, 17
-   ``hfps_cube``, "50,139", 143.9, 46.8, 529.3, 14.9, 0, 0, proved, 2
+   ``hfps_cube``, "51,031", 151.9, 47.1, 516.9, 16.8, 0, 0, proved, 17
    ``hfps_pcache``, "65,428", 81.9, 38.3, 389.2, 24.2, 0, 0, proved, 16
    ``hfps_dist``, "107,041", 281.7, 46.0, 539.9, 12.1, 0, 0, proved, 17
    ``hfps_max``, "57,431", 202.4, 58.8, 418.0, 8.3, 0, 0, proved, 31
