@@ -252,6 +252,8 @@ The split of ``hfps_pcache`` into its lookup, line table, flush, delivery and wa
 
 The write data path and the error capture of ``hfps_mport`` were moved into ``hfps_mport_data`` and ``hfps_mport_error``, and the split was checked in both directions at the default configuration, against a copy of ``rtl/`` taken before the split. The split RTL was synthesized by the script behind ``make synth`` (``$(SYNTH_SCRIPT) build/synth_split default hfps_mport``) and its netlist checked by the script behind ``make eqcheck`` (``$(EQ_SCRIPT) build/eq_split default hfps_mport build/synth_split/hfps_mport/hfps_mport.v build/synth_split/hfps_mport/stages FILE_LIST``, where ``FILE_LIST`` names the copy). The same was done the other way round, with the netlist of the copy against the split RTL and without the stages. Both checks exited 0, after 8 and 3 minutes on a loaded machine. The two netlists have the same 27,942 cells and 7,246 registers. A copy of the split RTL with one planted fault (a write error flagged as first in the same cycle as a read error) was reported different (exit 1) against the earlier RTL.
 
+The kNN threshold and the reach of ``hfps_cube`` were moved into ``hfps_cube_reach``, and this split has not been proved. It was checked in both directions at the default configuration against a copy of ``rtl/`` taken before the split, with the same commands as the memory port, the split netlist with the stages of its synthesis and the earlier netlist without. The two netlists have the same 45,286 cells and 10,448 registers. Both checks ended without an answer (exit 2) after about 23 minutes, because the checker found no relation between the registers of the two designs. Run again from reset (``EQ_RESET='rst_ni: 0'``), which would only have covered the states reachable from reset and not every power-up state, both checks used up the hour of their budget and ended without an answer (exit 2), as did a copy of the split RTL with one planted fault (the kNN test bound taken as the published K-th distance rather than one above it). The routed netlist of the split unit is proved equal to the split RTL by the layout script (Layout).
+
 Not run
 -------
 
