@@ -230,7 +230,7 @@ A unit passes when every net is routed, the router reports no DRC violation, set
    ``hfps_mport``, "36,281", 290.1, 64.3, 461.8, 23.7, 0, 0, proved, 6
    ``hfps_ingest``, "9,901", 427.5, 40.6, 543.1, 14.5, 0, 0, proved, 3
    ``hfps_build``, "48,123", 48.9, 37.5, 364.2, 14.6, 0, 0, proved, 12
-   ``hfps_cube``, "50,139", 143.9, 46.8, 529.3, 14.9, 0, 0, proved, 2
+   ``hfps_cube``, "51,031", 151.9, 47.1, 516.9, 16.8, 0, 0, proved, 17
    ``hfps_pcache``, "65,428", 81.9, 38.3, 389.2, 24.2, 0, 0, proved, 14
    ``hfps_dist``, "109,446", 283.1, 46.8, 540.2, 16.1, 0, 0, proved, 7
    ``hfps_max``, "57,440", 161.2, 58.8, 391.0, 8.3, 0, 0, proved, 13
@@ -238,7 +238,7 @@ A unit passes when every net is routed, the router reports no DRC violation, set
    ``hfps_seq``, "10,204", 387.6, 36.1, 804.5, 21.7, 0, 0, proved, 5
    ``hfps_out``, "13,368", 304.4, 34.6, 478.3, 15.3, 0, 0, proved, 5
 
-The rows of every unit but ``hfps_cube`` are runs of ``make pnr`` on the release RTL, made in three groups of units side by side with two cores each (``PNR_CORES=2``). The groups were ``hfps_regs``, ``hfps_pwr``, ``hfps_out``, ``hfps_seq`` and ``hfps_max`` in one, ``hfps_topk``, ``hfps_dist`` and ``hfps_ingest`` in the second, and ``hfps_mport``, ``hfps_pcache`` and ``hfps_build`` in the third. The equivalence column comes from the check that ``make pnr`` runs as its last step. ``make eqcheck`` was then run on each group's build folder with the same units, and it exited 0 for all three groups, after 153, 184 and 134 seconds in that order. The ``hfps_cube`` row comes from a run of its own. Cells count the instances after layout, macros, buffers and hold cells included, and the slack is that of the extracted layout. The minutes are those of the layout flow alone on a shared machine under varying load. Every row meets every criterion.
+The rows of every unit but ``hfps_cube`` are runs of ``make pnr`` on the release RTL, made in three groups of units side by side with two cores each (``PNR_CORES=2``). The groups were ``hfps_regs``, ``hfps_pwr``, ``hfps_out``, ``hfps_seq`` and ``hfps_max`` in one, ``hfps_topk``, ``hfps_dist`` and ``hfps_ingest`` in the second, and ``hfps_mport``, ``hfps_pcache`` and ``hfps_build`` in the third. The equivalence column comes from the check that ``make pnr`` runs as its last step. ``make eqcheck`` was then run on each group's build folder with the same units, and it exited 0 for all three groups, after 153, 184 and 134 seconds in that order. The ``hfps_cube`` row comes from a run of its own after the split of its file. The RTL of the release differs from that of these runs only in comments, in the cube unit's split and in named widths of the builder and the ingest unit, and the netlist of every unit from ``make synth-16k`` on the release RTL is byte for byte the netlist that its layout run read. Cells count the instances after layout, macros, buffers and hold cells included, and the slack is that of the extracted layout. The minutes are those of the layout flow alone on a shared machine under varying load. Every row meets every criterion.
 
 The builder's earlier routing violations at the page-table macros are gone with ``MACRO_ROWS_HALO_X`` at 6 um. The larger clock tree that the wider halo brings no longer costs setup, because the split is decoded once per job into registered selects and the debug request is registered as it reaches the tables. A placement blockage on the pin side of the macros alone was tried and failed the detailed placement check, because it covered the fixed end caps of the rows.
 
@@ -252,6 +252,8 @@ The split of the sequencer into ``hfps_seq`` and its submodules was checked in b
 The split of ``hfps_pcache`` into its lookup, line table, flush, delivery and waiter table modules was checked in both directions at the default configuration, against a copy of ``rtl/`` taken before the split. The split RTL was synthesized by the script behind ``make synth`` (``$(SYNTH_SCRIPT) build/synth_split default hfps_pcache``) and its netlist checked by the script behind ``make eqcheck`` (``$(EQ_SCRIPT) build/eq_split default hfps_pcache build/synth_split/hfps_pcache/hfps_pcache.v build/synth_split/hfps_pcache/stages FILE_LIST``, where ``FILE_LIST`` names the copy). The same was done the other way round, with the netlist of the copy against the split RTL and without the stages. Both checks exited 0, after 39 and 17 minutes on a loaded machine. The two netlists have the same 47,292 cells and 11,042 registers.
 
 The write data path and the error capture of ``hfps_mport`` were moved into ``hfps_mport_data`` and ``hfps_mport_error``, and the split was checked in both directions at the default configuration, against a copy of ``rtl/`` taken before the split. The split RTL was synthesized by the script behind ``make synth`` (``$(SYNTH_SCRIPT) build/synth_split default hfps_mport``) and its netlist checked by the script behind ``make eqcheck`` (``$(EQ_SCRIPT) build/eq_split default hfps_mport build/synth_split/hfps_mport/hfps_mport.v build/synth_split/hfps_mport/stages FILE_LIST``, where ``FILE_LIST`` names the copy). The same was done the other way round, with the netlist of the copy against the split RTL and without the stages. Both checks exited 0, after 8 and 3 minutes on a loaded machine. The two netlists have the same 27,942 cells and 7,246 registers. A copy of the split RTL with one planted fault (a write error flagged as first in the same cycle as a read error) was reported different (exit 1) against the earlier RTL.
+
+The kNN threshold and the reach of ``hfps_cube`` were moved into ``hfps_cube_reach``, and this split has not been proved. It was checked in both directions at the default configuration against a copy of ``rtl/`` taken before the split, with the same commands as the memory port, the split netlist with the stages of its synthesis and the earlier netlist without. The two netlists have the same 45,286 cells and 10,448 registers. Both checks ended without an answer (exit 2) after about 23 minutes, because the checker found no relation between the registers of the two designs. Run again from reset (``EQ_RESET='rst_ni: 0'``), which would only have covered the states reachable from reset and not every power-up state, both checks used up the hour of their budget and ended without an answer (exit 2), as did a copy of the split RTL with one planted fault (the kNN test bound taken as the published K-th distance rather than one above it). The routed netlist of the split unit is proved equal to the split RTL by the layout script (Layout).
 
 Not run
 -------
