@@ -143,7 +143,7 @@ The table gives the grouping cycles per query (``PERF[2]`` over M) from the top-
 
 The first row is the unit as it was before both measures. Without the ring cut, lookahead makes grouping slower, which points at the stepper's walk over the blocks of wide rings, not at the ring latency, as the limit. With the cut, one ring of lookahead gains 22 % on the sparse frame and 5 % at 16,384 points on the 7/7/3 split, while it loses 6 % on the flat 6/6/5 cubes at 16,384 points, and a second ring costs more misses than it saves. On the 7/7/3 split the unit was already near this rate before (273 cycles), because its cubes are cubic and few rings are needed, and the deeper pipeline alone makes a ring round trip a few cycles longer, which is why the cut without lookahead is slower there at 16,384 points.
 
-The 120,000-point street scene decided the setting. With one ring of lookahead, kNN grouping of its 30,000 samples at K = 32 took 15,720,441 cycles and 1,364,324 cache misses, because the extra ring of every query on that dense scene fetches pages that hold no neighbor, against 8,663,804 cycles for the unit before both measures. Without lookahead and with the ring cut it takes 8,784,833 cycles (``perf_group_knn_120k`` in ``make perf``), so the lookahead is set to 0. The shipped design therefore gains the cut's factor of three on the flat 6/6/5 cubes and keeps the rate of the street scene.
+The 120,000-point street scene decided the setting. With one ring of lookahead, kNN grouping of its 30,000 samples at K = 32 took 15,720,441 cycles and 1,364,324 cache misses, because the extra ring of every query on that dense scene fetches pages that hold no neighbor, against 8,663,804 cycles for the unit before both measures. Without lookahead and with the ring cut it takes 8,776,518 cycles (``perf_group_knn_120k`` in ``make perf``), so the lookahead is set to 0. The shipped design therefore gains the cut's factor of three on the flat 6/6/5 cubes and keeps the rate of the street scene.
 
 The lanes' serializer takes one candidate slot a cycle, including slots that the threshold then drops. With one ring of lookahead at 16,384 points on the 6/6/5 split, 136,016 pages were requested in 1,894,392 grouping cycles, about 14 cycles a page, which suggests that the lanes rather than the ring latency set the pace there, and that the extra pages of the lookahead ring cost time even when they hold no neighbor.
 

@@ -601,7 +601,7 @@ Distance evaluations cannot be seen at the ports, so that figure is the block's 
 Results
 -------
 
-The performance targets below were measured by ``make perf`` (``perf_street_120k``) and ``make test`` (``perf_16k``) on the current RTL, after the fourth round of timing changes. The long-list and continuous-integration figures further down are from the runs of the revisions that added them, and every test of the continuous-integration list passed again on the final RTL.
+The performance targets below were measured by ``make perf`` (``perf_street_120k``) and ``make test`` (``perf_16k``) on the release RTL. ``make perf`` ran with five jobs side by side and took 33 minutes on the wall clock and 34 minutes of processor time on a shared machine. The long-list and continuous-integration figures further down are from the runs of the revisions that added them, and every test of the continuous-integration list passed again on the final RTL.
 
 .. list-table:: Performance targets
    :header-rows: 1
@@ -611,8 +611,8 @@ The performance targets below were measured by ``make perf`` (``perf_street_120k
      - measured
      - limit
    * - 120,000 to 30,000 samples
-     - cycles, doorbell to completion record (build 148,285, sampling 7,807,124)
-     - 7,955,544
+     - cycles, doorbell to completion record (build 148,375, sampling 7,807,124)
+     - 7,955,642
      - 9,000,000
    * - 120,000 to 30,000 samples
      - bytes read in the sampling loop
@@ -1004,9 +1004,9 @@ The grouping tests and runs below were run on the RTL of the revision that added
      - passed
      - 718,011
 
-In every grouping run the sample list and the group table equal the model's. Cycles are counted from the end of the sampling phase to the completion record, and the phase counters and read counters were within the bounds seen at the ports in every run. The table gives the runs of ``make perf`` on the current RTL, in which kNN looks no ring ahead and cuts its rings to the box of the K-th distance. The sampling phase took 7,807,124 cycles on 120,000 points and 1,084,873 on 16,384. Before the third and fourth rounds of timing changes the four runs took 3,400,495, 8,770,791, 406,884 and 1,159,775 grouping cycles.
+In every grouping run the sample list and the group table equal the model's. Cycles are counted from the end of the sampling phase to the completion record, and the phase counters and read counters were within the bounds seen at the ports in every run. The table gives the runs of ``make perf`` on the release RTL, in which kNN looks no ring ahead and cuts its rings to the box of the K-th distance. The sampling phase took 7,807,124 cycles on 120,000 points and 1,084,873 on 16,384. Before the third and fourth rounds of timing changes the four runs took 3,400,495, 8,770,791, 406,884 and 1,159,775 grouping cycles. The runs before the release took 3,405,840, 8,784,833, 407,623 and 1,162,734 cycles. Between those runs and the release the RTL changed only in comments, named widths and the split of the cube unit's file, while the testbench's memory model gained single-beat errors, so the differences of less than 0.1 % are put down to the testbench.
 
-.. list-table:: Grouping runs, K = 32, 7/7/3, current RTL
+.. list-table:: Grouping runs, K = 32, 7/7/3, release RTL
    :header-rows: 1
 
    * - run
@@ -1015,24 +1015,24 @@ In every grouping run the sample list and the group table equal the model's. Cyc
      - bytes read in grouping (counter and port)
      - goal
    * - ``perf_group_ball_120k``, 120,000 to 30,000, ball query (r² = 9,307, median 32 points)
-     - 3,405,840
+     - 3,404,636
      - 113.5
-     - 50,569,472
+     - 50,567,040
      - 9,000,000
    * - ``perf_group_knn_120k``, 120,000 to 30,000, kNN
-     - 8,784,833
-     - 292.8
-     - 60,108,928
+     - 8,776,518
+     - 292.6
+     - 60,117,632
      - 9,000,000
    * - ``perf_group_ball_16k``, 16,384 to 4,096, ball query (r² = 93,645, median 32 points)
-     - 407,623
+     - 407,728
      - 99.5
-     - 5,202,304
+     - 5,202,048
      -
    * - ``perf_group_knn_16k``, 16,384 to 4,096, kNN
-     - 1,162,734
-     - 283.9
-     - 8,175,744
+     - 1,163,341
+     - 284.0
+     - 8,176,896
      -
 
 Before the grouping changes the same runs took 3,405,967, 8,663,804, 401,864 and 1,115,248 grouping cycles. With one ring of kNN lookahead, which was tried and left off, kNN grouping of the 120,000-point scene took 15,720,441 cycles and read 121,050,240 bytes, over the goal, while the other three runs changed by less than 3 %. The sampling phase is about 120,000 cycles longer than before the timing changes (7,655,576 cycles), because the registered controls add cycles to every iteration.
@@ -1075,21 +1075,21 @@ The testbenches refer to no signal inside the design, so the gate build needs no
    * - ``gate_reset``
      - passed
      - 63
-     - 3 s
+     - 7 s
    * - ``gate_reset_first_cycle``
      - passed
      - 63
-     - 3 s
+     - 7 s
    * - ``gate_fps``
      - passed
-     - 12,768
-     - 580 s
+     - 10,283
+     - 421 s
    * - ``gate_ball``
      - passed
-     - 12,892
-     - 243 s
+     - 13,887
+     - 257 s
 
-The netlist holds 647,142 cells. The target took about 14 minutes on the eight-core machine while a continuous-integration run shared it. In the first netlist run, before the final RTL, ``gate_reset_first_cycle`` failed, and the RTL did the same. The AXI4-Lite readies stayed low for three edges after ``rst_ni`` rose, one more than the interface specifies. The register slave now opens on a copy of the reset synchronizer's release, so an access presented in the first cycle after the two-cycle window is taken at once.
+The table gives the run of ``make gate`` on the netlist of ``make synth`` from the release RTL, which holds 647,142 cells. The target took 12 minutes on the eight-core machine while other runs shared it. In the first netlist run, before the final RTL, ``gate_reset_first_cycle`` failed, and the RTL did the same. The AXI4-Lite readies stayed low for three edges after ``rst_ni`` rose, one more than the interface specifies. The register slave now opens on a copy of the reset synchronizer's release, so an access presented in the first cycle after the two-cycle window is taken at once.
 
 Continuous integration time
 ---------------------------

@@ -87,12 +87,12 @@ Measured with the DRAM model at 100 cycles of read latency and full speed. Every
 
 | figure | result | limit or goal | measured by |
 | --- | --- | --- | --- |
-| 120,000-point street scene to 30,000 samples, build included | 7,955,544 cycles | 9,000,000 | `make perf` (`perf_street_120k`) |
+| 120,000-point street scene to 30,000 samples, build included | 7,955,642 cycles | 9,000,000 | `make perf` (`perf_street_120k`) |
 | 16,384 points to 4,096 samples, bytes read in the sampling loop | 10,525,824 | 24,159,191 (3% of 12NM) | `make test` (`perf_16k`) |
 | same run, distance evaluations | 496,035 | 2,684,354 (4% of NM) | `make test` (`perf_16k`) |
-| grouping of the street scene's 30,000 samples at K = 32, ball query | 3,405,840 cycles (114 per query) | 9,000,000 (architecture goal) | `make perf` (`perf_group_ball_120k`) |
-| the same in kNN mode | 8,784,833 cycles (293 per query) | 9,000,000 (architecture goal) | `make perf` (`perf_group_knn_120k`) |
-| grouping of 16,384 points to 4,096 samples at K = 32, ball query and kNN | 407,623 and 1,162,734 cycles (100 and 284 per query) | none | `make perf` (`perf_group_ball_16k`, `perf_group_knn_16k`) |
+| grouping of the street scene's 30,000 samples at K = 32, ball query | 3,404,636 cycles (114 per query) | 9,000,000 (architecture goal) | `make perf` (`perf_group_ball_120k`) |
+| the same in kNN mode | 8,776,518 cycles (293 per query) | 9,000,000 (architecture goal) | `make perf` (`perf_group_knn_120k`) |
+| grouping of 16,384 points to 4,096 samples at K = 32, ball query and kNN | 407,728 and 1,163,341 cycles (100 and 284 per query) | none | `make perf` (`perf_group_ball_16k`, `perf_group_knn_16k`) |
 | line and branch coverage of the RTL, cover points of the test plan | 99.9 % of lines, 99.3 % of branches, 65 of 66 cover points hit (the miss has a written reason) | 90 % each | `make coverage` |
 
 The byte figure is counted at the memory port by the testbench and checked against the block's own counter, and the evaluation figure is the block's distance evaluation counter, which the distance unit's tests check. Grouping is counted from the end of the sampling phase to the completion record.
