@@ -6,6 +6,7 @@ import csv
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import time
@@ -263,51 +264,70 @@ def mutated_copy(row, folder):
     return apply_mutation(row, os.path.join(folder, os.path.relpath(row["file"], "rtl")))
 
 
-def stub_modules():
-    with open("syn/macro_stubs.sv") as handle:
-        return re.findall(r"^module\s+(\w+)", handle.read(), re.M)
-
-
-def equiv_script(unit, files):
-    """yosys script writing the miter of the original and mutated unit as AIGER, macros cut at their pins"""
+def scope_script(unit, files, module, instance, side):
+    """yosys script cutting one instance of the mutated module out of its unit, submodules cut at their pins"""
     top = f"hfps_{unit}"
-    lines = []
-    for side in ("gold", "gate"):
-        paths = " ".join(f"{side}/{f}" for f in files)
-        lines += [
-            # the build unit's code decoder unrolls past the front end's default limit of 4000
-            f"read_slang -DSYNTHESIS --empty-blackboxes --unroll-limit {UNROLL_LIMIT} --top {top} macro_stubs.sv {paths}",
-            f"prep -flatten -top {top}",
-            "memory_map",
-            "async2sync",
-            # flops of the same name are cut into a shared present state and a compared next state
-            "expose -evert-dff",
-            # each macro's inputs become outputs and its outputs inputs of the unit
-            "expose -evert " + " ".join(f"t:{name}" for name in stub_modules()),
-            "opt_clean",
-            f"rename {top} {side}",
-            f"design -stash {side}",
-        ]
-    lines += [
-        "design -copy-from gold -as gold gold",
-        "design -copy-from gate -as gate gate",
-        "miter -equiv -flatten gold gate miter",
-        "hierarchy -top miter",
-        "opt -fast",
-        "techmap",
-        "opt -fast",
+    lines = [
+        # the build unit's code decoder unrolls past the front end's default limit of 4000
+        f"read_slang --keep-hierarchy -DSYNTHESIS --empty-blackboxes --unroll-limit {UNROLL_LIMIT} --top {top} "
+        + " ".join(["../macro_stubs.sv"] + [f"../{side}/{f}" for f in files]),
+        f"hierarchy -top {top}",
+        f"rename {instance} {module}",
+        f"hierarchy -top {module}",
+        f"blackbox =* ={module} %d",
+        # each submodule's inputs become outputs and its outputs inputs of the module
+        f"expose -evert {module}/t:* {module}/t:$* %d",
+        f"hierarchy -top {module}",
+        "proc",
+        "memory_map",
+        "opt_clean",
         # constant X bits become zero in both copies, as an out-of-range read is false in a condition
         "setundef -zero",
         "setundef -init -zero",
-        "opt -fast",
-        "dffunmap",
-        "aigmap",
-        "write_aiger -zinit miter.aig",
+        # only ports and flop outputs keep their names, so the proof is cut into one partition a register
+        "select -set state t:$*dff* t:$*ff %x:+[Q] t:$*dff* t:$*ff %d",
+        "rename -hide w:* @state %d x:* %d",
+        "opt_clean",
+        f"write_rtlil {side}.il",
     ]
     return "\n".join(lines) + "\n"
 
 
-def prove(row, build):
+def eqy_config(module):
+    return "\n".join([
+        "[gold]",
+        "read_rtlil gold.il",
+        f"hierarchy -top {module}",
+        "",
+        "[gate]",
+        "read_rtlil gate.il",
+        f"hierarchy -top {module}",
+        "",
+        "[collect *]",
+        "join *",
+        "",
+        # an unbounded engine only, because the bounded sat strategy passed a killed mutant
+        "[strategy pdr]",
+        "use sby",
+        "engine abc pdr",
+        "",
+    ])
+
+
+def instances(work, unit, files, module):
+    """names the elaborated copies of module inside its unit, one for each instance"""
+    script = (f"read_slang --keep-hierarchy -DSYNTHESIS --empty-blackboxes --unroll-limit {UNROLL_LIMIT} "
+              f"--top hfps_{unit} " + " ".join(["macro_stubs.sv"] + [f"gold/{f}" for f in files])
+              + f"\nhierarchy -top hfps_{unit}\ntee -q -o modules.txt ls\n")
+    with open(os.path.join(work, "list.ys"), "w") as handle:
+        handle.write(script)
+    subprocess.run(["yosys", "-q", "list.ys"], cwd=work, capture_output=True, check=True)
+    with open(os.path.join(work, "modules.txt")) as handle:
+        names = [line.strip() for line in handle if line.startswith("  ")]
+    return [n for n in names if n == module or n.startswith(module + "$")]
+
+
+def prove(row, build, jobs=1):
     """proves one mutant equal to the RTL it was drawn from; any other outcome is a failure"""
     work = os.path.abspath(os.path.join(build, f"eq{row['id']}"))
     shutil.rmtree(work, ignore_errors=True)
@@ -319,35 +339,54 @@ def prove(row, build):
     unit = row["unit"]
     files = ["hfps_pkg.sv"] + [f"common/{n}" for n in sorted(os.listdir("rtl/common"))]
     files += [os.path.relpath(f, "rtl") for f in unit_files(unit)]
-    with open(os.path.join(work, "miter.ys"), "w") as handle:
-        handle.write(equiv_script(unit, files))
-    # the miter's output must be zero for every input sequence from the all-zero state
-    steps = [["yosys", "-q", "-l", "miter.log", "miter.ys"],
-             ["yosys-abc", "-c", "read_aiger miter.aig; print_stats; dprove"]]
-    for number, command in enumerate(steps):
-        try:
-            result = subprocess.run(command, cwd=work, capture_output=True, text=True, timeout=EQUIV_TIMEOUT)
-        except subprocess.TimeoutExpired:
-            return "NOT-PROVED (time-out)"
-        with open(os.path.join(work, f"step{number}.log"), "w") as handle:
-            handle.write(result.stdout + result.stderr)
-        if result.returncode != 0:
-            return f"NOT-PROVED ({command[0]} exit {result.returncode})"
-    if "Networks are not equivalent" in result.stdout:
-        return "NOT-EQUIVALENT"
-    if "Networks are equivalent" not in result.stdout:
-        return "NOT-PROVED"
+    module = os.path.splitext(os.path.basename(row["file"]))[0]
+    try:
+        found = instances(work, unit, files, module)
+    except subprocess.CalledProcessError:
+        return "NOT-PROVED (elaboration)"
+    if not found:
+        return "NOT-PROVED (no instance)"
+    deadline = time.monotonic() + EQUIV_TIMEOUT
+    # every instance is proved on its own, with its own parameters
+    for number, instance in enumerate(found):
+        scope = os.path.join(work, f"i{number}")
+        os.makedirs(scope)
+        for side in ("gold", "gate"):
+            with open(os.path.join(scope, f"{side}.ys"), "w") as handle:
+                handle.write(scope_script(unit, files, module, instance, side))
+            result = subprocess.run(["yosys", "-q", "-l", f"{side}.log", f"{side}.ys"], cwd=scope, capture_output=True, text=True)
+            if result.returncode != 0:
+                return f"NOT-PROVED (yosys exit {result.returncode})"
+        with open(os.path.join(scope, "scope.eqy"), "w") as handle:
+            handle.write(eqy_config(module))
+        # the run gets a process group of its own, so a time-out also ends its solvers
+        with open(os.path.join(scope, "eqy.log"), "w") as handle:
+            run = subprocess.Popen(["eqy", "-f", "-j", str(jobs), "scope.eqy"], cwd=scope, stdout=handle,
+                                   stderr=subprocess.STDOUT, start_new_session=True)
+            try:
+                code = run.wait(timeout=max(1, deadline - time.monotonic()))
+            except subprocess.TimeoutExpired:
+                os.killpg(run.pid, signal.SIGKILL)
+                run.wait()
+                return "NOT-PROVED (time-out)"
+        # the run leaves an empty file named after its result
+        status = next((name for name in ("PASS", "FAIL", "UNKNOWN", "ERROR", "TIMEOUT")
+                       if os.path.exists(os.path.join(scope, "scope", name))), "")
+        if status == "FAIL":
+            return "NOT-EQUIVALENT"
+        if code != 0 or status != "PASS":
+            return f"NOT-PROVED (eqy {status or 'exit ' + str(code)})"
     return "EQUIVALENT"
 
 
-def equiv(table, build, ids):
+def equiv(table, build, ids, jobs):
     """proves the given surviving mutants equivalent to their unit"""
     status = 0
     for row in read(table):
         if row["id"] not in ids:
             continue
         start = time.monotonic()
-        verdict = prove(row, build)
+        verdict = prove(row, build, jobs)
         print(f"mutant {row['id']}: {verdict} ({time.monotonic() - start:.0f} s)")
         if verdict != "EQUIVALENT":
             status = 1
@@ -369,7 +408,7 @@ def main():
     if args.action == "draw":
         draw(args.count, args.seed_file, args.table)
     elif args.action == "equiv":
-        sys.exit(equiv(args.table, args.build, args.ids))
+        sys.exit(equiv(args.table, args.build, args.ids, args.jobs))
     elif args.action == "find":
         sys.exit(find(args.table, args.build, args.ids, args.sim, args.jobs))
     else:
