@@ -108,7 +108,7 @@ Every row and its result in a run of ``make mutants JOBS=2`` on the RTL of this 
      - equivalent
    * - 18
      - cube
-     - ``hfps_cube.sv``
+     - ``hfps_cube_reach.sv``
      - data
      - none, proved
      - equivalent
@@ -222,24 +222,63 @@ Row 10 moved with its line when the sequencer was split into submodules. Its tex
 Equivalence proofs
 ------------------
 
-A row whose test column begins with ``equivalent`` is proved again in every ``make mutants`` run, on the RTL as it stands, so an edit of the line or its unit cannot leave a stale result behind. ``mutate.py`` copies ``rtl/`` twice, applies the row to one copy and elaborates the unit from both with Yosys (``read_slang`` with ``SYNTHESIS`` defined, empty modules as black boxes and the unroll limit raised to 100,000 for the build unit's code decoder, flattened, memories mapped to flops, asynchronous resets made synchronous). The two copies are joined as follows:
+A row whose test column begins with ``equivalent`` is proved again in every ``make mutants`` run, on the RTL as it stands, so an edit of the line or its unit cannot leave a stale result behind. The proof is made in eqy on the module that holds the mutated line, not on the whole unit. ``mutate.py`` copies ``rtl/`` twice, applies the row to one copy and elaborates the unit from each copy with Yosys (``read_slang`` with ``SYNTHESIS`` defined, the hierarchy kept, empty modules as black boxes and the unroll limit raised to 100,000 for the build unit's code decoder). Every instance of the mutated module is then taken out of the unit with its own parameters, and both copies of it are prepared as follows:
 
-- a flop is cut, where Yosys can, into its present state, an input shared by both copies through its name, and its next state, which is compared like an output, so the proof stays mostly combinational,
-- the SRAM macros and the clock-gate cell are cut at their pins, so their inputs are compared and their outputs are shared inputs,
-- constant X bits are set to zero in both copies, which is how the simulator resolves an out-of-range read in a condition.
+- every submodule instance is removed and its pins become ports of the module, its inputs outputs and its outputs inputs, so the submodules, which are the same in both copies, are compared at their pins as black boxes,
+- processes are converted and memories mapped to flops,
+- constant X bits are set to zero, which is how the simulator resolves an out-of-range read in a condition, and every flop starts at zero,
+- only ports and flop outputs keep their names.
 
-A flop or pin found in one copy only makes the miter fail to build. The miter is written as AIGER, and ABC's ``dprove`` must report it equivalent, its output zero for every input sequence from the all-zero state. Any other answer, a build error or a run over 30 minutes fails the row, as ``NOT-EQUIVALENT`` when ABC reports the networks different and as ``NOT-PROVED`` otherwise. ``mutate.py equiv --ids ID...`` runs the same proof alone.
+eqy matches the two copies by name, so its partitions are cut at the flop outputs, about one for each register and output port. Each partition is proved with SymbiYosys and ABC's ``pdr``, an unbounded engine, and the module is equivalent when every partition is proved. The module's inputs and the submodules' outputs are free in the proof, so a module equal at its ports and at the pins of its submodules is equal inside any unit that instantiates it. A partition found different reports the row ``NOT-EQUIVALENT``. Any other outcome, such as an elaboration error, an undecided partition or a run over 30 minutes for the row, fails it as ``NOT-PROVED``. ``mutate.py equiv --ids ID... --jobs N`` runs the same proof alone with N eqy jobs.
 
-The proofs run at the default configuration on the whole unit. Row 17 (memory port) and rows 18 and 32 (cube enumeration) each take about two minutes, most of it in Yosys, with ABC's part about a second. As a check of the flow, the killed rows 3 (build, with its SRAM macros cut) and 4 (memory port) are reported ``NOT-EQUIVALENT`` by ``mutate.py equiv --ids 3 4``, in 73 s and 60 s. The last full run, ``make mutants JOBS=2`` on the current RTL while other jobs loaded the eight-core machine, killed 25 rows, proved the three equivalent, left the 2 waived rows and took 4 minutes 29 seconds on the wall clock, the proofs included. Rows 10 (``seq_fps``) and 28 (``mport_basic``) are killed only by an assertion inside the RTL (``a_fps_one_query`` in ``hfps_seq_tags`` and ``a_r_tracked`` in ``hfps_mport``), while their testbenches print ``TEST PASSED``, so a run without the design's assertions, such as the netlist simulation, would not catch them.
+The killed rows 3 and 4 are the check that the flow can fail. Each is reported ``NOT-EQUIVALENT`` in the partition of the register or port that its line drives. The times below were measured by ``mutate.py equiv --ids 3 4 --jobs 1`` and ``mutate.py equiv --ids 17 18 32 --jobs 1``, run side by side at the default configuration while other jobs loaded the eight-core machine.
+
+.. list-table:: Scoped proofs in eqy
+   :header-rows: 1
+
+   * - row
+     - module
+     - partitions
+     - result
+     - time
+   * - 17
+     - ``hfps_mport``
+     - 113
+     - equivalent
+     - 66 s
+   * - 18
+     - ``hfps_cube_reach``
+     - 22
+     - equivalent
+     - 18 s
+   * - 32
+     - ``hfps_cube_ring``
+     - 57
+     - equivalent
+     - 52 s
+   * - 3
+     - ``hfps_build_tables``
+     - 47
+     - not equivalent in ``dbg_rsp_valid_q``
+     - 36 s
+   * - 4
+     - ``hfps_mport``
+     - 113
+     - not equivalent in ``rd_req_ready_o``
+     - 59 s
+
+The last full run, ``make mutants JOBS=2`` on the current RTL while other jobs loaded the eight-core machine, killed 25 rows, proved the three equivalent, left the 2 waived rows and took 1 minute 34 seconds on the wall clock, the proofs included. The proofs start first and take most of that time.
+
+Rows 10 (``seq_fps``) and 28 (``mport_basic``) are killed only by an assertion inside the RTL (``a_fps_one_query`` in ``hfps_seq_tags`` and ``a_r_tracked`` in ``hfps_mport``), while their testbenches print ``TEST PASSED``, so a run without the design's assertions, such as the netlist simulation, would not catch them.
 
 Proofs with eqy
 ---------------
 
-The proofs do not run in eqy, although eqy is installed, because no eqy set-up was found that is both sound and fast enough for CI. eqy cuts both copies at the nets of the same name into partitions and proves each with a strategy. The following was tried on rows 3, 4, 17 and 18:
+eqy cuts both copies at the nets of the same name into partitions and proves each with a strategy. The scoped flow above is its second use here. The first took the whole unit, flattened, and was not adopted for the following reasons:
 
 - One partition a bit gave 5,431 partitions for the memory port, each a separate solver run, and about 500 of them ran a minute with two jobs on the loaded machine.
 - With all bits of a net in one partition (``join *``) the memory port had 617 partitions, the build unit 2,472 and the cube 839. eqy's ``sat`` strategy reported rows 17 and 18 equivalent in 5 and 6 minutes, and found row 4 different in the partition of ``rd_room``, its mutated line. It also passed the killed row 3, whose reset value of ``dbg_rsp_valid_q`` differs whenever ``rst_ni`` is low. Yosys's ``sat`` finds that counterexample with ``-set-init-undef`` or with ``-set-def-formal``, and misses it with both, which is how the strategy runs it. That strategy is therefore not used.
-- SymbiYosys with ABC's ``pdr`` as the only strategy found row 4 and the partition of row 3 different. It took about 4 s on the wall clock for a small partition on the loaded machine, which would come to about 40 minutes a row at 617 partitions and one job. With the partitions of each submodule instance merged, the memory port had 99 partitions, but ``pdr`` had not proved the read tracker's partition after more than two minutes.
+- SymbiYosys with ABC's ``pdr`` found row 4 and the partition of row 3 different, but took about 4 s on the wall clock for a small partition on the loaded machine, which would come to about 40 minutes a row at 617 partitions and one job.
 - The memory port as one partition was not finished by ``sat`` in 20 minutes or by ``pdr`` in 9.
 
-The proofs are therefore made by neither eqy nor mcy, but by the Yosys miter and ABC described above.
+The proofs were then made with a Yosys miter of the whole unit and ABC's ``dprove``, about two minutes a row, until the scoped flow replaced them. Two steps of the scoped flow were needed to make it fast. With the whole module as one partition (``merge *``), ``pdr`` found rows 3 and 4 different in 48 s and 63 s and proved rows 17 and 18 in 28 s and 46 s, but had not proved the cube ring of row 32 after more than three minutes, with or without eqy's X propagation, although both copies of that module elaborate to the same netlist. With every named net kept, the cube ring had 280 partitions at 3 to 4 s each. Keeping names on ports and flop outputs only brought it to 57 partitions, which two eqy jobs proved in 52 s.
