@@ -231,7 +231,7 @@ A row whose test column begins with ``equivalent`` is proved again in every ``ma
 
 eqy matches the two copies by name, so its partitions are cut at the flop outputs, about one for each register and output port. Each partition is proved with SymbiYosys and ABC's ``pdr``, an unbounded engine, and the module is equivalent when every partition is proved. The module's inputs and the submodules' outputs are free in the proof, so a module equal at its ports and at the pins of its submodules is equal inside any unit that instantiates it. A partition found different reports the row ``NOT-EQUIVALENT``. Any other outcome, such as an elaboration error, an undecided partition or a run over 30 minutes for the row, fails it as ``NOT-PROVED``. ``mutate.py equiv --ids ID... --jobs N`` runs the same proof alone with N eqy jobs.
 
-The killed rows 3 and 4 are the check that the flow can fail. Each is reported ``NOT-EQUIVALENT`` in the partition of the register or port that its line drives. The times below were measured by ``mutate.py equiv --ids 3 4 --jobs 1`` and ``mutate.py equiv --ids 17 18 32 --jobs 1``, run side by side at the default configuration while other jobs loaded the eight-core machine.
+The killed rows 3 and 4 are the check that the flow can fail. Each is reported ``NOT-EQUIVALENT`` in the partition of the register or port that its line drives. Two faults planted in a copy of the table, with the loop of row 32 starting at tag 1 and the loop of row 18 at bit 1, were also reported ``NOT-EQUIVALENT`` by ``mutate.py equiv --table COPY``, in 28 s (partition ``knn_state_q``) and 13 s (``q1_length_q`` and ``test_length_q``), so the proofs of those two modules can fail as well. The times below were measured by ``mutate.py equiv --ids 3 4 --jobs 1`` and ``mutate.py equiv --ids 17 18 32 --jobs 1``, run side by side at the default configuration while other jobs loaded the eight-core machine.
 
 .. list-table:: Scoped proofs in eqy
    :header-rows: 1
@@ -278,7 +278,7 @@ eqy cuts both copies at the nets of the same name into partitions and proves eac
 
 - One partition a bit gave 5,431 partitions for the memory port, each a separate solver run, and about 500 of them ran a minute with two jobs on the loaded machine.
 - With all bits of a net in one partition (``join *``) the memory port had 617 partitions, the build unit 2,472 and the cube 839. eqy's ``sat`` strategy reported rows 17 and 18 equivalent in 5 and 6 minutes, and found row 4 different in the partition of ``rd_room``, its mutated line. It also passed the killed row 3, whose reset value of ``dbg_rsp_valid_q`` differs whenever ``rst_ni`` is low. Yosys's ``sat`` finds that counterexample with ``-set-init-undef`` or with ``-set-def-formal``, and misses it with both, which is how the strategy runs it. That strategy is therefore not used.
-- SymbiYosys with ABC's ``pdr`` found row 4 and the partition of row 3 different, but took about 4 s on the wall clock for a small partition on the loaded machine, which would come to about 40 minutes a row at 617 partitions and one job.
+- SymbiYosys with ABC's ``pdr`` found row 4 and the partition of row 3 different, but took about 4 s on the wall clock for a small partition on the loaded machine, which would come to about 40 minutes a row at 617 partitions and one job. With the partitions of each submodule instance merged, the memory port had 99 partitions, but ``pdr`` had not proved the read tracker's partition after more than two minutes.
 - The memory port as one partition was not finished by ``sat`` in 20 minutes or by ``pdr`` in 9.
 
 The proofs were then made with a Yosys miter of the whole unit and ABC's ``dprove``, about two minutes a row, until the scoped flow replaced them. Two steps of the scoped flow were needed to make it fast. With the whole module as one partition (``merge *``), ``pdr`` found rows 3 and 4 different in 48 s and 63 s and proved rows 17 and 18 in 28 s and 46 s, but had not proved the cube ring of row 32 after more than three minutes, with or without eqy's X propagation, although both copies of that module elaborate to the same netlist. With every named net kept, the cube ring had 280 partitions at 3 to 4 s each. Keeping names on ports and flop outputs only brought it to 57 partitions, which two eqy jobs proved in 52 s.
