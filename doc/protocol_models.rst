@@ -155,9 +155,7 @@ Limits
 
 Both models cover FPS mode only. Grouping reads no distance record and writes none back, so it adds no ordering. The pipeline model leaves out clear, discard and error responses, and both leave out query tags and slot masks, and the other clients of the memory port, whose IDs are kept apart by the client field. The message model sends a write-back's data beats in the step in which the port takes its address, and it obeys discard at once (rule 22). The pipeline model is cut down to finish within five minutes. Its queues hold one or two entries instead of the RTL's depths, the write-back buffer holds one record instead of four, and the request FIFO is a single register. Both records are one beat long, so a fill or a write-back never has a record half written. A run with the two-beat distance record of the RTL, before the victim and flush rules took their final form, found no error in 972,815 states but took six minutes. Flush and drop are checked only at the one-line size, so a flush never meets a second line's fill there. The message model keeps the lowest-index victim choice, because it has no pipeline stage in which a choice could be stale.
 
-Every run below finishes without error, and every seeded fault of `Findings`_ is reported. The times were taken by ``make model`` with the checker's default threads on an eight-core machine that other jobs kept fully loaded, and the whole target took 542 seconds.
-
-A later run of ``model/run.sh`` on the models of this revision, with the checker generated for two threads, gave the same state counts and found every seeded fault.
+Every run below finishes without error, and every seeded fault of `Findings`_ is reported. The times were taken by ``make model`` on the models of the release, with the checker's default threads on an eight-core machine that other jobs kept loaded, and the whole target took 474 seconds.
 
 .. list-table::
    :header-rows: 1
@@ -167,13 +165,13 @@ A later run of ``model/run.sh`` on the models of this revision, with the checker
      - seconds
    * - ``pcache_msgs``
      - 198,044
-     - 27
+     - 20
    * - ``pcache_msgs_fatal``
      - 850,576
-     - 131
+     - 96
    * - ``pcache_pipe``
      - 460,949
-     - 139
+     - 118
    * - ``pcache_pipe_flush``
      - 261,801
-     - 39
+     - 41
