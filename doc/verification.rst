@@ -688,6 +688,8 @@ The performance targets below were measured by ``make perf`` (``perf_street_120k
 
 The cKDTree cross-check (``make test-model``) passed all 35 of its checks.
 
+Before the release, 20 random top-level tests of the continuous-integration list were run with ten new seeds each (seeds 2001 to 2010) and four more with three, on the RTL before the release's comment edits and the cube unit's split, by ``dv/run_tests.sh`` from a list of the new seed lines that is not kept. All 212 runs passed. 23 of these tests were also run once at seed 3001 in the Verilator build of ``dv/coverage/run.py``, and all passed. ``group_abort`` had not finished there when the sweep was stopped.
+
 .. list-table:: Continuous-integration tests
    :header-rows: 1
 
