@@ -125,7 +125,7 @@ Exclusions
 Results
 -------
 
-The figures below are those of ``make coverage`` in the continuous-integration run on the current RTL (``verification.rst``, section Continuous integration time), with the 29 listed tests, all of which passed under Verilator.
+The figures below are those of ``make coverage`` in the continuous-integration run of the release (``verification.rst``, section Continuous integration time), with the 29 listed tests, all of which passed under Verilator.
 
 .. list-table:: Coverage by unit of the listed tests, excluded points left out
    :header-rows: 1
@@ -146,9 +146,9 @@ The figures below are those of ``make coverage`` in the continuous-integration r
      - 35 / 38
      - 92.1
    * - cube
-     - 974 / 976
+     - 979 / 981
      - 99.8
-     - 340 / 342
+     - 344 / 346
      - 99.4
    * - dist
      - 333 / 333
@@ -201,9 +201,9 @@ The figures below are those of ``make coverage`` in the continuous-integration r
      - 76 / 76
      - 100.0
    * - total
-     - 4,515 / 4,521
+     - 4,520 / 4,526
      - 99.9
-     - 1,859 / 1,872
+     - 1,863 / 1,876
      - 99.3
 
 ``hfps_pkg`` and ``hfps_top`` hold no procedural code and no conditional operator, so they have no points. The goal is met.

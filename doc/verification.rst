@@ -624,7 +624,7 @@ The performance targets below were measured by ``make perf`` (``perf_street_120k
      - 144,000,000
    * - 16,384 to 4,096 samples
      - cycles, doorbell to completion record
-     - 1,109,388
+     - 1,109,359
      -
    * - 16,384 to 4,096 samples
      - bytes read in the sampling loop (port and counter agree)
@@ -862,7 +862,7 @@ Before the release, 20 random top-level tests of the continuous-integration list
      - passed
      - 33,321
 
-The list takes about 20 minutes on eight cores, most of it in the three runs of about a million cycles.
+In the continuous-integration run below the list took 765 seconds on eight cores, most of it in the runs of about a million cycles.
 
 The drain tests were added later and run on the RTL of the revision that added them. Every run of the aimed job ended with the expected status, no request or write of the failed job followed its record, and every following job matched the model.
 
@@ -1105,7 +1105,7 @@ The following keep the processor time down:
 
 The following keep the wall time down: the top-level lines start before the short unit tests, the formal proof files run side by side, and the mutant equivalence proofs start before the mutant tests.
 
-The run below was made in a fresh clone of the current RTL with an empty ``HOME`` (``/usr/bin/time -v bash .ci/run``) on the eight-core machine, which was otherwise idle.
+The run below was made in a fresh clone of the release with an empty ``HOME`` (``/usr/bin/time -v bash .ci/run``) on the eight-core machine, while two equivalence proofs and the end of a seed sweep shared it.
 
 .. list-table::
    :header-rows: 1
@@ -1119,31 +1119,31 @@ The run below was made in a fresh clone of the current RTL with an empty ``HOME`
      - 16 s
      - passed
    * - ``make test``
-     - 361 s
-     - 2,706 s
-     - 195 passed
+     - 765 s
+     - 3,280 s
+     - 204 passed
    * - ``make elab``
      - 1 s
      - 1 s
      - passed
    * - ``make formal``
-     - 40 s
-     - 216 s
+     - 29 s
+     - 152 s
      - 33 passed
    * - ``make mutants``
-     - 88 s
-     - 384 s
+     - 60 s
+     - 147 s
      - 25 killed, 3 proved equivalent, 2 waived
    * - ``make coverage``
-     - 666 s
-     - 2,833 s
+     - 810 s
+     - 3,134 s
      - see below
    * - ``bash .ci/run`` in all
-     - 19 minutes 37 seconds
-     - 6,163 s (103 minutes)
+     - 28 minutes 6 seconds
+     - 6,737 s (112 minutes)
      -
 
-The whole run took 19 minutes 37 seconds on eight cores and 103 minutes of processor time, the package install included, within the limits of 30 minutes and two hours. The coverage step ran every listed test, and every one passed, with 99.9 % of lines, 99.3 % of branches and 65 of 66 cover bins. It then failed on two entries of ``dv/coverage/exclusions`` whose text was no longer in ``rtl/hfps_topk.sv`` after the chain timing change. The entries were pointed at the rewritten lines, with their reasons unchanged, and the report of the same run then passed (``run.py --report-only``). The run was repeated in a fresh clone of the corrected commit and passed every step, with the same coverage, in 26 minutes 24 seconds and 101 minutes of processor time, while the netlist simulation of ``make gate`` shared the machine.
+The whole run took 28 minutes 6 seconds on eight cores and 112 minutes of processor time, the package install included, within the limits of 30 minutes and two hours. Every step passed. The coverage step ran every listed test, and every one passed, with 99.9 % of lines, 99.3 % of branches and 65 of 66 cover bins. Before the release the same run on an idle machine took 19 minutes 37 seconds and 103 minutes of processor time, with nine fewer top-level tests.
 
 Known issues and limits
 -----------------------
