@@ -238,7 +238,7 @@ A unit passes when every net is routed, the router reports no DRC violation, set
    ``hfps_seq``, "10,204", 387.6, 36.1, 804.5, 21.7, 0, 0, proved, 5
    ``hfps_out``, "13,368", 304.4, 34.6, 478.3, 15.3, 0, 0, proved, 5
 
-The rows of every unit but ``hfps_cube`` are runs of ``make pnr`` on the release RTL, made in three groups of units side by side with two cores each (``PNR_CORES=2``). The groups were ``hfps_regs``, ``hfps_pwr``, ``hfps_out``, ``hfps_seq`` and ``hfps_max`` in one, ``hfps_topk``, ``hfps_dist`` and ``hfps_ingest`` in the second, and ``hfps_mport``, ``hfps_pcache`` and ``hfps_build`` in the third. The equivalence column comes from the check that ``make pnr`` runs as its last step. ``make eqcheck`` was then run on each group's build folder with the same units, and it exited 0 for all three groups, after 153, 184 and 134 seconds in that order. The ``hfps_cube`` row comes from a run of its own after the split of its file. The RTL of the release differs from that of these runs only in comments, in the cube unit's split and in named widths of the builder and the ingest unit, and the netlist of every unit from ``make synth-16k`` on the release RTL is byte for byte the netlist that its layout run read. Cells count the instances after layout, macros, buffers and hold cells included, and the slack is that of the extracted layout. The minutes are those of the layout flow alone on a shared machine under varying load. Every row meets every criterion.
+The rows of every unit but ``hfps_cube`` are runs of ``make pnr`` on the release RTL, made in three groups of units side by side with two cores each (``PNR_CORES=2``). The groups were ``hfps_regs``, ``hfps_pwr``, ``hfps_out``, ``hfps_seq`` and ``hfps_max`` in one, ``hfps_topk``, ``hfps_dist`` and ``hfps_ingest`` in the second, and ``hfps_mport``, ``hfps_pcache`` and ``hfps_build`` in the third. The equivalence column comes from the check that ``make pnr`` runs as its last step. ``make eqcheck`` was then run on each group's build folder with the same units, and it exited 0 for all three groups, after 153, 184 and 134 seconds in that order. The ``hfps_cube`` row comes from a run of its own after the split of its file, through ``tools/pnr.sh``, the script behind ``make pnr``, and ``make eqcheck`` on its build folder then exited 0 after 85 seconds. The RTL of the release differs from that of these runs only in comments, in the cube unit's split and in named widths of the builder and the ingest unit, and the netlist of every unit from ``make synth-16k`` on the release RTL is byte for byte the netlist that its layout run read. Cells count the instances after layout, macros, buffers and hold cells included, and the slack is that of the extracted layout. The minutes are those of the layout flow alone on a shared machine under varying load. Every row meets every criterion.
 
 The builder's earlier routing violations at the page-table macros are gone with ``MACRO_ROWS_HALO_X`` at 6 um. The larger clock tree that the wider halo brings no longer costs setup, because the split is decoded once per job into registered selects and the debug request is registered as it reaches the tables. A placement blockage on the pin side of the macros alone was tried and failed the detailed placement check, because it covered the fixed end caps of the rows.
 

@@ -122,6 +122,24 @@ The whole block is far more than one layout run takes (647,142 cells in the full
 | routed netlists against RTL | every unit proved equal | the last step of `make pnr`, which runs the check of `make eqcheck` |
 | netlist simulation from unknown values, reset and first access, FPS and ball-query jobs | all four tests pass, every control output known after reset | `make gate` |
 
+## Release runs
+
+Every run below was made on the RTL of release 1.0 on an eight-core machine that other jobs shared, and its figures stand in the document named.
+
+| run | result | figures in |
+| --- | --- | --- |
+| `bash .ci/run` in a fresh clone with an empty `HOME` | passed, 28 minutes 6 seconds and 112 minutes of processor time (limits 30 minutes and 2 hours) | `doc/verification.rst` |
+| `make perf` | the 5 runs pass, and the cycle target and both grouping goals are met | `doc/verification.rst` |
+| `make long` | the 14 runs match the model | `doc/verification.rst` |
+| `make synth`, `make synth-16k` | the figures below; both exit with status 1 on the late endpoints listed in `doc/known_issues.txt` | `doc/implementation.rst` |
+| `make pnr` | every unit routed clean at both corners and proved equal | `doc/implementation.rst` |
+| `make eqcheck` | every routed netlist proved equal to its RTL | `doc/implementation.rst` |
+| `make gate` | the 4 netlist tests pass | `doc/verification.rst` |
+| `make model` | the 4 model runs finish without error and all 12 seeded faults are found | `doc/protocol_models.rst` |
+| `make coverage` (in `make ci`) | 99.9 % of lines, 99.3 % of branches, 65 of 66 cover points | `doc/coverage.rst` |
+
+`make pnr` and `make eqcheck` ran on groups of units side by side (`UNITS` names the group), and the cube unit's layout ran through the same script after the split of its file. The netlists that the layouts read are byte for byte those that `make synth-16k` gives from the release RTL.
+
 ## Known issues
 
 Open issues, failing tests and missed targets are listed in `doc/known_issues.txt`, one line each with its reason.
