@@ -267,7 +267,7 @@ The killed rows 3 and 4 are the check that the flow can fail. Each is reported `
      - not equivalent in ``rd_req_ready_o``
      - 59 s
 
-The last full run, ``make mutants JOBS=2`` on the current RTL while other jobs loaded the eight-core machine, killed 25 rows, proved the three equivalent, left the 2 waived rows and took 1 minute 34 seconds on the wall clock, the proofs included. The proofs start first and take most of that time.
+The last full run, ``make mutants JOBS=2`` on the RTL of the release while other jobs loaded the eight-core machine, killed 25 rows, proved the three equivalent, left the 2 waived rows and took 1 minute 34 seconds on the wall clock, the proofs included. The proofs start first and take most of that time.
 
 Rows 10 (``seq_fps``) and 28 (``mport_basic``) are killed only by an assertion inside the RTL (``a_fps_one_query`` in ``hfps_seq_tags`` and ``a_r_tracked`` in ``hfps_mport``), while their testbenches print ``TEST PASSED``, so a run without the design's assertions, such as the netlist simulation, would not catch them.
 

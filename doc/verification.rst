@@ -864,7 +864,7 @@ Before the release, 20 random top-level tests of the continuous-integration list
 
 In the continuous-integration run below the list took 765 seconds on eight cores, most of it in the runs of about a million cycles.
 
-The drain tests were added later and run on the RTL of the revision that added them. Every run of the aimed job ended with the expected status, no request or write of the failed job followed its record, and every following job matched the model.
+The drain tests run in ``make test`` and passed in the continuous-integration run of the release. Every run of the aimed job ended with the expected status, no request or write of the failed job followed its record, and every following job matched the model.
 
 .. list-table:: Drain tests
    :header-rows: 1
@@ -941,7 +941,7 @@ The interface tests (``iface_*``) check the promises of the interface specificat
 
 Two checks were added to every test with them: the master's ``rready`` and ``bready`` stay low in reset and in the two cycles after it, and the counts of a failed job's record are either all zero or the model's, and zero after a descriptor error or a fetch error.
 
-They were run on the current RTL with the seeds of ``dv/tb/tests.list`` by ``SIM_SCRIPT=tools/sim.sh JOBS=2 dv/run_tests.sh`` on a list of these lines and of the 30 earlier lines that the added checks reach most (``regs``, ``reset_mid``, ``reset_points``, ``abort``, ``abort_points``, ``doorbell_abort``, ``qchan_points``, ``faults``, ``desc_errors``, the eleven ``bus_error`` lines, ``cpl_error``, ``cpl_error_fields``, ``debug_window``, ``grouping_faults``, ``group_abort``, ``group_fill_error``, ``drain_ingest``, ``drain_output``, ``fps_smoke`` and ``dram_selftest``). All 39 passed. The other lines of the list were not run again with the added checks. The nine interface tests also passed under Verilator, built with the options of ``dv/coverage/run.py``, which include ``--assert``.
+They were first run with the seeds of ``dv/tb/tests.list`` by ``SIM_SCRIPT=tools/sim.sh JOBS=2 dv/run_tests.sh`` on a list of these lines and of the 30 earlier lines that the added checks reach most (``regs``, ``reset_mid``, ``reset_points``, ``abort``, ``abort_points``, ``doorbell_abort``, ``qchan_points``, ``faults``, ``desc_errors``, the eleven ``bus_error`` lines, ``cpl_error``, ``cpl_error_fields``, ``debug_window``, ``grouping_faults``, ``group_abort``, ``group_fill_error``, ``drain_ingest``, ``drain_output``, ``fps_smoke`` and ``dram_selftest``). All 39 passed. Every other line of the list then passed with the added checks in the continuous-integration run of the release. The nine interface tests also passed under Verilator, built with the options of ``dv/coverage/run.py``, which include ``--assert``.
 
 .. list-table:: Interface tests
    :header-rows: 1
@@ -982,7 +982,7 @@ In the sweep of ``iface_abort_timing`` over the end of a job, the last abort tha
 Grouping tests and runs
 -----------------------
 
-The grouping tests and runs below were run on the RTL of the revision that added them.
+The grouping tests below run in ``make test`` and passed in the continuous-integration run of the release. The grouping runs of ``make perf`` were made on the release RTL.
 
 .. list-table:: Grouping tests
    :header-rows: 1
@@ -1067,7 +1067,7 @@ Gate-level simulation
 
 The testbenches refer to no signal inside the design, so the gate build needs no define of its own. Two checks of the RTL runs are absent. The concurrent assertions inside the design are not in the netlist, because synthesis drops them. ``idle_toggle`` selects instances by name, so it is not run on the netlist.
 
-.. list-table:: Results of ``make gate`` on the netlist of the current RTL
+.. list-table:: Results of ``make gate`` on the netlist of the release RTL
    :header-rows: 1
 
    * - test
