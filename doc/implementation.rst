@@ -253,7 +253,9 @@ The split of ``hfps_pcache`` into its lookup, line table, flush, delivery and wa
 
 The write data path and the error capture of ``hfps_mport`` were moved into ``hfps_mport_data`` and ``hfps_mport_error``, and the split was checked in both directions at the default configuration, against a copy of ``rtl/`` taken before the split. The split RTL was synthesized by the script behind ``make synth`` (``$(SYNTH_SCRIPT) build/synth_split default hfps_mport``) and its netlist checked by the script behind ``make eqcheck`` (``$(EQ_SCRIPT) build/eq_split default hfps_mport build/synth_split/hfps_mport/hfps_mport.v build/synth_split/hfps_mport/stages FILE_LIST``, where ``FILE_LIST`` names the copy). The same was done the other way round, with the netlist of the copy against the split RTL and without the stages. Both checks exited 0, after 8 and 3 minutes on a loaded machine. The two netlists have the same 27,942 cells and 7,246 registers. A copy of the split RTL with one planted fault (a write error flagged as first in the same cycle as a read error) was reported different (exit 1) against the earlier RTL.
 
-The kNN threshold and the reach of ``hfps_cube`` were moved into ``hfps_cube_reach``, and this split has not been proved. It was checked in both directions at the default configuration against a copy of ``rtl/`` taken before the split, with the same commands as the memory port, the split netlist with the stages of its synthesis and the earlier netlist without. The two netlists have the same 45,286 cells and 10,448 registers. Both checks ended without an answer (exit 2) after about 23 minutes, because the checker found no relation between the registers of the two designs. Run again from reset (``EQ_RESET='rst_ni: 0'``), which would only have covered the states reachable from reset and not every power-up state, both checks used up the hour of their budget and ended without an answer (exit 2), as did a copy of the split RTL with one planted fault (the kNN test bound taken as the published K-th distance rather than one above it). The routed netlist of the split unit is proved equal to the split RTL by the layout script (Layout).
+The kNN threshold and the reach of ``hfps_cube`` were moved into ``hfps_cube_reach``. The split was first checked in both directions at the default configuration against a copy of ``rtl/`` taken before the split, with the same commands as the memory port, the split netlist with the stages of its synthesis and the earlier netlist without. The two netlists have the same 45,286 cells and 10,448 registers. Both checks ended without an answer (exit 2) after about 23 minutes, because the checker found no relation between the registers of the two designs. Run again from reset (``EQ_RESET='rst_ni: 0'``), which would only have covered the states reachable from reset and not every power-up state, both checks used up the hour of their budget and ended without an answer (exit 2), as did a copy of the split RTL with one planted fault (the kNN test bound taken as the published K-th distance rather than one above it).
+
+Because the equivalence checker failed at this step, the split was then proved with open tools by ``formal/split_equiv.sh``, given the copy of ``rtl/`` from before the split and the split ``rtl/``. Yosys reads both copies of the unit as the mutant flow does (``SYNTHESIS`` defined, the SRAM macros and the clock gate cut at their pins), flattens them, makes the asynchronous resets synchronous and joins them in a miter whose registers all start at zero. ABC's ``dprove`` must then report the miter's output zero for every input sequence, and it reported the networks equivalent, after 2 minutes 41 seconds for the whole script. The reset is an input of the miter, so the proof covers every behavior after a reset, though not every power-up state. A copy with the reach output inverted was reported different at the sixth cycle, so the miter compares the unit's outputs. Two copies with faults that act only in the kNN threshold arithmetic (the test bound without its increment, and the test of its low bits negated) got no answer from ``dprove`` in 51 and 37 minutes and were stopped, so a fault that deep in the kNN arithmetic is not shown to be found by this check. The routed netlist of the split unit is proved equal to the split RTL by the layout script (Layout).
 
 Not run
 -------
