@@ -3,7 +3,7 @@ Haslemere-FPS formal proofs
 
 The formal checks prove, at small sizes, the properties that random simulation misses most easily: order kept, nothing lost or duplicated, exclusive use of a port or slot, counters within their limits, and progress within a bound. Each checked unit has a harness in ``formal/`` that instantiates the unit with reduced parameters, leaves its inputs free under the assumptions listed below, keeps small shadow models at the ports and states every property as a clocked assertion of one expression. SymbiYosys runs the harnesses with Yosys and its SystemVerilog front end. The RTL's own concurrent assertions are compiled out of the proofs, because the front end does not take sequences or implications.
 
-``formal/run.sh BUILD_DIR [NAME...]`` runs the default tasks of every ``formal/*.sby`` file, or of the named ones, and prints one line per task and a closing count. A task passes only when SymbiYosys reports PASS, so a failure, an unknown induction result, a tool error or a missing tool all fail the run. A task named in the known-issues list on a line ``formal TASK reason`` is reported as a known failure and does not fail the run. Under ``make formal`` in the continuous-integration run of the release the whole run took 29 seconds on eight cores and about two and a half minutes of processor time. ``formal/split_equiv.sh`` is not run by ``make formal``. It proves two copies of ``rtl/`` equal at the ports of a unit after a split of its files, and the design's implementation manual describes its use (``implementation.rst``, section Equivalence).
+``formal/run.sh BUILD_DIR [NAME...]`` runs the default tasks of every ``formal/*.sby`` file, or of the named ones, and prints one line per task and a closing count. A task passes only when SymbiYosys reports PASS, so a failure, an unknown induction result, a tool error or a missing tool all fail the run. A task named in the known-issues list on a line ``formal TASK reason`` is reported as a known failure and does not fail the run. Under ``make formal`` in the continuous-integration run of the release the whole run took 28 seconds on eight cores and about two and a half minutes of processor time. ``formal/split_equiv.sh`` is not run by ``make formal``. It proves two copies of ``rtl/`` equal at the ports of a unit after a split of its files, and the design's implementation manual describes its use (``implementation.rst``, section Equivalence).
 
 Methods
 -------

@@ -862,7 +862,7 @@ Before the release, 20 random top-level tests of the continuous-integration list
      - passed
      - 33,321
 
-In the continuous-integration run below the list took 765 seconds on eight cores, most of it in the runs of about a million cycles.
+In the continuous-integration run below the list took 422 seconds on eight cores, most of it in the runs of about a million cycles.
 
 The drain tests run in ``make test`` and passed in the continuous-integration run of the release. Every run of the aimed job ended with the expected status, no request or write of the failed job followed its record, and every following job matched the model.
 
@@ -1105,7 +1105,7 @@ The following keep the processor time down:
 
 The following keep the wall time down: the top-level lines start before the short unit tests, the formal proof files run side by side, and the mutant equivalence proofs start before the mutant tests.
 
-The run below was made in a fresh clone of the release with an empty ``HOME`` (``/usr/bin/time -v bash .ci/run``) on the eight-core machine, while two equivalence proofs and the end of a seed sweep shared it.
+The run below was made in a fresh clone of the release with an empty ``HOME`` (``/usr/bin/time -v bash .ci/run``) on the eight-core machine, which was otherwise idle.
 
 .. list-table::
    :header-rows: 1
@@ -1119,31 +1119,31 @@ The run below was made in a fresh clone of the release with an empty ``HOME`` (`
      - 16 s
      - passed
    * - ``make test``
-     - 765 s
-     - 3,280 s
+     - 422 s
+     - 3,068 s
      - 204 passed
    * - ``make elab``
      - 1 s
      - 1 s
      - passed
    * - ``make formal``
-     - 29 s
-     - 152 s
+     - 28 s
+     - 149 s
      - 33 passed
    * - ``make mutants``
-     - 60 s
-     - 147 s
+     - 45 s
+     - 115 s
      - 25 killed, 3 proved equivalent, 2 waived
    * - ``make coverage``
-     - 810 s
-     - 3,134 s
+     - 682 s
+     - 2,759 s
      - see below
    * - ``bash .ci/run`` in all
-     - 28 minutes 6 seconds
-     - 6,737 s (112 minutes)
+     - 19 minutes 58 seconds
+     - 6,113 s (102 minutes)
      -
 
-The whole run took 28 minutes 6 seconds on eight cores and 112 minutes of processor time, the package install included, within the limits of 30 minutes and two hours. Every step passed. The coverage step ran every listed test, and every one passed, with 99.9 % of lines, 99.3 % of branches and 65 of 66 cover bins. Before the release the same run on an idle machine took 19 minutes 37 seconds and 103 minutes of processor time, with nine fewer top-level tests.
+The whole run took 19 minutes 58 seconds on eight cores and 102 minutes of processor time, the package install included, within the limits of 30 minutes and two hours. Every step passed. The coverage step ran every listed test, and every one passed, with 99.9 % of lines, 99.3 % of branches and 65 of 66 cover bins. An earlier run of the same RTL and tests, while two equivalence proofs shared the machine, passed in 28 minutes 6 seconds and 112 minutes of processor time.
 
 Known issues and limits
 -----------------------

@@ -124,11 +124,11 @@ The whole block is far more than one layout run takes (647,142 cells in the full
 
 ## Release runs
 
-Every run below was made on the RTL of release 1.0 on an eight-core machine that other jobs shared, and its figures stand in the document named.
+Every run below was made on the RTL of release 1.0 on an eight-core machine, and its figures stand in the document named.
 
 | run | result | figures in |
 | --- | --- | --- |
-| `bash .ci/run` in a fresh clone with an empty `HOME` | passed, 28 minutes 6 seconds and 112 minutes of processor time (limits 30 minutes and 2 hours) | `doc/verification.rst` |
+| `bash .ci/run` in a fresh clone with an empty `HOME` | passed, 19 minutes 58 seconds and 102 minutes of processor time (limits 30 minutes and 2 hours) | `doc/verification.rst` |
 | `make perf` | the 5 runs pass, and the cycle target and both grouping goals are met | `doc/verification.rst` |
 | `make long` | the 14 runs match the model | `doc/verification.rst` |
 | `make synth`, `make synth-16k` | the figures below; both exit with status 1 on the late endpoints listed in `doc/known_issues.txt` | `doc/implementation.rst` |
