@@ -20,6 +20,82 @@ The control outputs of ``hfps_seq`` (``clear``, ``discard``, ``err_clear``, ``ph
 
 Memory read data are 32-byte beats. Byte ``b`` of a beat is bits ``8b+7:8b``, and a beat at address ``A`` holds the bytes ``A`` to ``A+31``.
 
+Two jobs in flight
+------------------
+
+From release 1.1 a job passes through two slots. The build slot holds it from the cycle ``hfps_seq`` takes its descriptor until it enters the sample slot, and the sample slot from then until its completion record's write response. The build slot clears the occupancy bitmap of its bank, runs the build and waits for every build write's response. A job enters the sample slot once its build fence is met, the sample slot is empty and the queue is not halted. The sample slot clears the sampling state (hierarchy, change FIFOs, cache tags, selectors, cube and lane queues) and then samples, groups and finishes as in release 1.0. At most two jobs are in flight, and records stay in descriptor order because jobs enter the sample slot in that order.
+
+The five build tables have two banks. A job builds into the bank that the other job in flight does not hold, which is the bank after the one the previous job took, and holds it until its record's response. The builder reads and writes the build bank (``bld_bank``). ``hfps_cube`` and the debug window read the sample bank (``smp_bank``), the bank of the job in the sample slot or of the last job that was there. Both selects are registers of ``hfps_seq`` that change only while the unit that reads through them is idle.
+
+Each slot has its own clear, discard, error clear and drain. A fault ends only the job of its slot, and the units that serve a slot see only that slot's controls.
+
+.. list-table:: Slot controls
+   :header-rows: 1
+
+   * - signal
+     - slot
+     - units
+   * - ``bld_clear``
+     - build
+     - ``hfps_build`` (bitmap clear of the build bank and builder reset), at a job's start and after a build-slot drain
+   * - ``bld_discard``
+     - build
+     - ``hfps_build``, the build context of ``hfps_ingest``
+   * - ``bld_err_clear``
+     - build
+     - ``hfps_mport`` build-slot error capture, at a job's start
+   * - ``smp_clear``
+     - sample
+     - ``hfps_cube``, ``hfps_pcache``, ``hfps_dist``, ``hfps_max``, ``hfps_topk``, at a job's entry to the sample slot and after a sample-slot drain
+   * - ``smp_discard``
+     - sample
+     - ``hfps_cube``, ``hfps_pcache``, ``hfps_dist``, ``hfps_max``, ``hfps_topk``, ``hfps_out``, the readback context of ``hfps_ingest``
+   * - ``smp_err_clear``
+     - sample
+     - ``hfps_mport`` sample-slot error capture, at a job's entry to the sample slot
+
+The memory clients belong to a slot by port. The build slot owns the input read of ``hfps_ingest`` (client 1) and the build writes (client 2). The sample slot owns the readback of ``hfps_ingest`` (client 6), the cache fills and write-backs (clients 3 and 4) and the output writes (client 5). Descriptor fetches and debug reads (client 0) belong to neither, and their errors reach only ``hfps_regs``.
+
+.. list-table:: Memory port per slot
+   :header-rows: 1
+
+   * - signal
+     - rule
+   * - ``bld_bus_err_o``, ``smp_bus_err_o``
+     - the first SLVERR or DECERR of the slot's clients since the slot's error clear, with client, response and burst address, timed as ``bus_err_o`` of release 1.0
+   * - ``bld_idle_o``, ``smp_idle_o``
+     - no burst of the slot's clients outstanding or being taken and no error of the slot on its way to capture
+   * - ``rd_beat_bld_o``, ``rd_beat_smp_o``, ``wr_bytes_bld_o``, ``wr_bytes_smp_o``
+     - the counting outputs of release 1.0 split by slot. Client 0 counts in neither
+   * - ``smp_active_i``
+     - high while the sample slot holds a job. The sample slot's ports then win every read and write arbitration over the build slot's ports and the descriptor port, and the input read of ``hfps_ingest`` holds at most 4 read bursts outstanding
+
+``hfps_ingest`` has two contexts, build (``cmd``, ``rd_req``, ``pt``) and readback (``rbk_cmd``, ``rbk_rd_req``, ``ctr``), each with its own request generator, record decoder and output buffer. A context requests a burst only when its buffer has room for every record of the burst, so a stalled consumer never holds read data on the bus and neither context stalls the other. ``done_o`` and the three counts belong to the build context. ``bld_busy_o`` and ``rbk_busy_o`` follow the rule of ``busy_o`` in release 1.0 for their own context, and ``busy_o`` is their OR.
+
+``hfps_seq`` keeps a build-slot controller (``hfps_seq_bslot``) and a sample-slot controller (the state machine of release 1.0 without the build states). The job context (``job_ctx_t``: the decoded job, bank, fault status, admitted and drop counts, start point, and the build slot's first bus error) moves from one to the other in the handoff cycle. A job whose descriptor failed, or that failed in the build slot, enters the sample slot with its status and goes straight to its record. A job held by the region rule (``serial`` set in ``job_t``) waits in the build slot, with no request issued, until the sample slot is empty, which is when the earlier job's record has its response. It starts then.
+
+.. list-table:: Sequencer outputs for the other units
+   :header-rows: 1
+
+   * - signal
+     - meaning
+   * - ``status_o``
+     - ``seq_status_t`` for ``hfps_regs``: a started job in flight, paused, phase of the oldest started job, build slot busy, region wait, build slot phase, sample slot busy, ``JOB_TAG``, ``BUILD_TAG``, and the page distance region of the sample slot's job for the debug window
+   * - ``bld_start_o``
+     - one-cycle pulse when a job starts in the build slot, also when it starts again after a halt
+   * - ``handoff_o``
+     - one-cycle pulse when a job enters the sample slot
+   * - ``bld_phase_o``, ``smp_phase_o``
+     - phase of each slot (``phase_e``). The build slot reports idle, clear, build, wait and drain; the sample slot idle, build (its clear), sample, group, finish and drain
+   * - ``cpl_buserr_o``
+     - the job's first bus error before its record (the build slot's capture, otherwise the sample slot's), valid with ``cpl_valid_o`` and held until ``cpl_done_i``. Its address bits 31:0 are also word 7 of the record for the bus error status
+
+``hfps_pwr`` keeps three sets of the 16 counters. The build set is cleared by ``bld_start`` and counts the build slot's events by ``bld_phase``. ``handoff`` copies it into the sample set, which then counts the sample slot's events by ``smp_phase``. ``cpl_done`` copies the sample set, including the step in flight, into the visible set that ``hfps_regs`` reads. The Q-Channel denies and ``QACTIVE`` stays high while either slot holds a job.
+
+``hfps_regs`` fetches a descriptor only while the build slot is empty and the completion ring has a free slot for the new job and for the job in the sample slot. The descriptor check then compares the new job's input array and page regions with the page regions and output arrays of the job in the sample slot, one of the fifteen pairs per cycle, and sets ``serial`` on any overlap. It also gives the descriptor error status to a descriptor any of whose six regions passes the top of the 40-bit address space. ``halted`` goes to ``hfps_seq``. On ``cpl_done`` the bus error registers take ``cpl_buserr`` (or the record's own write error, from ``cpl_resp``, when no error came before) unless the job failed its fetch or its check.
+
+On a completion record write error ``hfps_seq`` discards and drains a job that is building in the build slot and starts it again from its descriptor when the queue resumes. A job held by the region rule, or one that has finished its build or failed, waits. No job enters the sample slot while the queue is halted.
+
 Memory port (hfps_mport)
 ------------------------
 

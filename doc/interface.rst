@@ -66,8 +66,10 @@ The master issues INCR bursts of 32-byte beats (``arsize`` = ``awsize`` = 5) of 
      - page cache write-backs
    * - 5
      - output writes and completion records
+   * - 6
+     - readback of the sample coordinates for grouping (ingest)
 
-A response of SLVERR or DECERR to any read or write of a job ends that job with the bus error status. The first such response of a job is captured in the bus error registers with its client and the start address of its burst, also when it comes during the drain after an abort or another fault, or on the job's completion record write. The registers are cleared one cycle after the start of a job that passes its fetch and its descriptor check. A job that fails either makes no other memory access and leaves them unchanged. Responses to descriptor fetches and debug reads (client 0) are not job faults and are not captured there, because they are reported in the completion record and in ``DBG_STATUS``. A job that fails its fetch or its descriptor check leaves the registers unchanged also when its own completion record write fails, which is reported in ``CPL_ERR_TAG`` and ``CPL_ERR_STATUS``. The block keeps accepting every read beat and write response, so an error never stalls the bus.
+A response of SLVERR or DECERR to any read or write of a job ends that job with the bus error status. The first such response of a job is kept with its client and the start address of its burst, also when it comes during the drain after an abort or another fault, or on the job's completion record write. The bus error registers show the job whose completion record was written last. They are loaded when the record's write response arrives, with the job's first error response, or with zero when the job had none. A job that fails its fetch or its descriptor check makes no other memory access and leaves them unchanged, also when its own completion record write fails, which is reported in ``CPL_ERR_TAG`` and ``CPL_ERR_STATUS``. Responses to descriptor fetches and debug reads (client 0) are not job faults and are never kept, because they are reported in the completion record and in ``DBG_STATUS``. With two jobs in flight, a response belongs to the job of the client's slot (section Two jobs in flight), so a fault of one job never ends the other. The block keeps accepting every read beat and write response, so an error never stalls the bus.
 
 Registers
 ---------
@@ -92,7 +94,7 @@ The slave holds one write and one read at a time. The address and data of a writ
    * - 0x004
      - ``VERSION``
      - RO
-     - 0x00010000
+     - 0x00010100
      - interface version
    * - 0x010
      - ``DRING_BASE_LO``
@@ -158,12 +160,12 @@ The slave holds one write and one read at a time. The address and data of a writ
      - ``STATUS``
      - RO
      - 0
-     - bit 0 job active, bit 1 paused, bit 2 queue halted by a completion write error, bits 6:4 job phase (see below), bit 8 debug read busy
+     - bit 0 a job runs, bit 1 paused, bit 2 queue halted by a completion write error, bits 6:4 phase of the oldest running job (see below), bit 8 debug read busy, bit 9 build slot holds a job, bit 10 sample slot holds a job, bit 11 the build slot's job waits under the region rule, bits 14:12 phase of the build slot
    * - 0x060
      - ``ABORT``
      - WO
      - 0
-     - writing 1 to bit 0 aborts the running job
+     - writing 1 to bit 0 aborts every running job
    * - 0x064
      - ``CHECKPOINT``
      - RW
@@ -203,12 +205,17 @@ The slave holds one write and one read at a time. The address and data of a writ
      - ``JOB_TAG``
      - RO
      - 0
-     - tag of the running or last job
+     - tag of the oldest running job, otherwise of the last job that ran
    * - 0x094
      - ``ITERATION``
      - RO
      - 0
-     - FPS iterations completed in the running or last job
+     - FPS iterations completed in the job that ``JOB_TAG`` names
+   * - 0x098
+     - ``BUILD_TAG``
+     - RO
+     - 0
+     - tag of the job in the build slot, otherwise of the last job that was there
    * - 0x0A0
      - ``DBG_CTRL``
      - RW
@@ -243,11 +250,11 @@ The slave holds one write and one read at a time. The address and data of a writ
      - ``PERF[0..15]``
      - RO
      - 0
-     - performance counters, cleared when a job starts, frozen when it ends
+     - performance counters of the job whose completion record was written last
 
 The interrupt ``irq_o`` is high when any bit of ``IRQ_STATUS`` is set together with its enable in ``IRQ_ENABLE``. It is registered, so it follows a change of either register one cycle later.
 
-``STATUS`` bits 6:4 give the phase of the running job. A paused job is still running, so ``STATUS`` bits 0 and 1 are then both set, and every rule below that applies while a job runs applies while it is paused.
+``STATUS`` bits 6:4 give the phase of the oldest running job, which is the job in the sample slot if there is one and otherwise the job in the build slot. A paused job is still running, so ``STATUS`` bits 0 and 1 are then both set, and every rule below that applies while a job runs applies while it is paused. Bits 14:12 give the phase of the build slot with the same codes: 0 while it is empty, 1 and 2 while its job clears and builds, 6 while it drains after a fault, and 7 while its job waits, for the sample slot, for the queue to resume or under the region rule (bit 11). A job waiting in the build slot shows phase 2 in bits 6:4.
 
 .. list-table:: Job phases
    :header-rows: 1
@@ -268,11 +275,13 @@ The interrupt ``irq_o`` is high when any bit of ``IRQ_STATUS`` is set together w
      - finish
    * - 6
      - drain
+   * - 7
+     - waiting in the build slot (bits 14:12 only)
 
 Descriptor ring
 ---------------
 
-The host writes descriptors into ring slots (slot i at ``DRING_BASE + 64 i``) and then writes ``DRING_PROD``. Indices count modulo ``DRING_SIZE``. The block fetches the descriptor at ``DRING_CONS`` whenever ``DRING_PROD`` differs from ``DRING_CONS``, no job is running, the queue is not halted, no quiescence request is pending, no debug read is busy and the completion ring has a free slot (``(CRING_PROD + 1) mod CRING_SIZE`` differs from ``CRING_CONS``). A descriptor is fetched with one two-beat read, and ``DRING_CONS`` advances when the fetch completes, whatever its outcome. Descriptors therefore run one at a time and in ring order. Equal indices mean an empty ring, so at most ``DRING_SIZE`` - 1 descriptors can be pending. The block reads a slot only in its fetch, so the host may rewrite a slot as soon as ``DRING_CONS`` has passed it, even while its job runs. Rewriting ``DRING_BASE_*`` or ``DRING_SIZE`` while descriptors are pending has an undefined outcome. With none pending they may be rewritten, also while a job runs, and the next fetch reads slot ``DRING_CONS`` of the new ring.
+The host writes descriptors into ring slots (slot i at ``DRING_BASE + 64 i``) and then writes ``DRING_PROD``. Indices count modulo ``DRING_SIZE``. The block fetches the descriptor at ``DRING_CONS`` whenever ``DRING_PROD`` differs from ``DRING_CONS``, the build slot is empty, the queue is not halted, no quiescence request is pending, no debug read is busy and the completion ring has a free slot for this job and for the job in the sample slot, if any (with one job in flight, ``(CRING_PROD + 2) mod CRING_SIZE`` and ``(CRING_PROD + 1) mod CRING_SIZE`` both differ from ``CRING_CONS``, and with none the second alone). A descriptor is fetched with one two-beat read, and ``DRING_CONS`` advances when the fetch completes, whatever its outcome. Descriptors therefore enter the build slot one at a time and in ring order, and at most two jobs are in flight. Equal indices mean an empty ring, so at most ``DRING_SIZE`` - 1 descriptors can be pending. The block reads a slot only in its fetch, so the host may rewrite a slot as soon as ``DRING_CONS`` has passed it, even while its job runs. Rewriting ``DRING_BASE_*`` or ``DRING_SIZE`` while descriptors are pending has an undefined outcome. With none pending they may be rewritten, also while a job runs, and the next fetch reads slot ``DRING_CONS`` of the new ring.
 
 Both ring sizes must be set to 2 to 65,536 before the first doorbell, and a ring can later be resized only to a size above both of its indices, because the block's own index (``DRING_CONS``, ``CRING_PROD``) returns to zero only at reset. The host moves its index only forward and keeps it below the size, ``DRING_PROD`` over slots that hold descriptors and ``CRING_CONS`` over records that have been read, so never past ``CRING_PROD``. Any other size or index, including the reset size of zero, has an undefined outcome.
 
@@ -360,9 +369,9 @@ Both ring sizes must be set to 2 to 65,536 before the first doorbell, and a ring
      - reserved
      - ignored
 
-Bits not listed are ignored. A descriptor with a field out of its valid range is completed with the descriptor error status and causes no other memory access. A descriptor whose fetch returns SLVERR or DECERR on either beat is completed with the bus error status, client 0 and tag zero, sets bit 3 of ``IRQ_STATUS``, and the consumer index still advances.
+Bits not listed are ignored. A descriptor with a field out of its valid range, or any of whose six regions passes the top of the 40-bit address space (section Two jobs in flight), is completed with the descriptor error status and causes no other memory access. A descriptor whose fetch returns SLVERR or DECERR on either beat is completed with the bus error status, client 0 and tag zero, sets bit 3 of ``IRQ_STATUS``, and the consumer index still advances.
 
-A job starts when the sequencer takes its fetched descriptor, two cycles after ``DRING_CONS`` advances, and ``STATUS`` bit 0 rises in that cycle. It ends when the write response of its completion record arrives, and bit 0 falls in the cycle in which ``CRING_PROD`` advances or the queue halts. The fetch is not part of the job, so an abort that reaches the sequencer before the start has no effect. From the start, ``JOB_TAG`` holds the job's tag (zero after a fetch error), ``ITERATION`` counts from zero, the performance counters restart and the cycle count of the record begins. This holds also for a job that fails its fetch or its descriptor check. ``JOB_TAG`` and ``ITERATION`` keep their values until the next job starts, so ``ITERATION`` then reads the iterations the job completed before it ended, M - 1 for a completed job and zero for one that ended before sampling.
+A job enters the build slot when the sequencer takes its fetched descriptor, at least two cycles after ``DRING_CONS`` advances, which ends the fetch. It starts in that cycle, or, when the region rule holds it back, in the cycle after the earlier job's completion record has its write response. ``STATUS`` bit 0 is high while any job has started and not ended. A job ends when the write response of its completion record arrives, in the cycle in which ``CRING_PROD`` advances or the queue halts. An abort that reaches the sequencer before a job's start has no effect on that job. From the start, the cycle count of the record begins, and this holds also for a job that fails its fetch or its descriptor check. ``JOB_TAG`` names the oldest running job, and it and ``ITERATION`` keep their values after that job ends until another job starts, so ``ITERATION`` then reads the iterations the job completed, M - 1 for a completed job and zero for one that ended before sampling.
 
 Completion ring
 ---------------
@@ -401,7 +410,7 @@ Each job produces exactly one 32-byte completion record, written as one beat to 
      - clock cycles from the job's start to the commit of its status, modulo 2^32
    * - 7
      - 31:0
-     - reserved, zero
+     - bus error status: bits 31:0 of the start address of the failing burst (client 1 to 6), otherwise zero
 
 Words 2 to 4 are filled when the whole input has been read, so they sum to N. A job that ends before that, such as one with a fetch or descriptor error, reports zero in all three. The cycle count of word 6 includes the cycles spent paused and the drain after a fault or an abort. For a job that fails its fetch or its descriptor check it covers only the finish phase and can be zero. For any status other than 0 and 1 the output arrays are undefined.
 
@@ -441,13 +450,13 @@ When a completion record's write gets SLVERR or DECERR, ``CRING_PROD`` does not 
 Abort, checkpoints and debug reads
 ----------------------------------
 
-Writing 1 to ``ABORT`` while a job runs ends it with the aborted status. The block stops issuing requests, lets every outstanding burst finish, and then writes the completion record. The cut-off is one cycle before the block commits a job's status and hands its completion record to the output stage. That is after every output write of the job has its response and before the record's write address is presented, so the output arrays of an aborted job can be complete. An abort that reaches the sequencer at or after the cut-off, or while no job runs, has no effect, so a job never produces two records. A job that fails its fetch or its descriptor check keeps its status. An abort is not held for a later job, even when a descriptor is pending or being fetched. Only bit 0 of ``ABORT`` acts, and writing it as zero does nothing.
+Writing 1 to ``ABORT`` ends every running job with the aborted status, each with its own record and in descriptor order. A job that waits in the build slot under the region rule has not started and is not aborted. A job that has already failed in the build slot keeps its status. The block stops issuing requests for the aborted jobs, lets every outstanding burst finish, and then writes the completion records. The cut-off is one cycle before the block commits a job's status and hands its completion record to the output stage. That is after every output write of the job has its response and before the record's write address is presented, so the output arrays of an aborted job can be complete. An abort that reaches the sequencer at or after the cut-off, or while no job runs, has no effect, so a job never produces two records. A job that fails its fetch or its descriptor check keeps its status. An abort is not held for a later job, even when a descriptor is pending or being fetched. Only bit 0 of ``ABORT`` acts, and writing it as zero does nothing.
 
 When an abort and a fault (bus error, cube or page overflow) meet in one job, the record carries the status of the one that reached the sequencer first, and the later one is ignored. A bus error reaches the sequencer some cycles after its response appears on the bus, so the order of an abort and a bus error that come close together is free. Because a bus error in the drain is still captured, ``BUSERR_INFO`` shows whether an aborted job also saw one.
 
 When ``CHECKPOINT`` is enabled with iteration number c, the job pauses after its c-th FPS iteration (the iteration that selects sample c, 1 to M - 1). Before it reports the pause, every modified distance record held on chip is written back to the page distance region. While paused, ``STATUS`` bit 1 and ``IRQ_STATUS`` bit 2 are set and the debug window may be used. ``ITERATION`` then reads c. Writing ``RESUME`` continues the job. ``CHECKPOINT`` is not changed by a job, so it applies to every following job until it is rewritten, and a value of c outside 1 to M - 1 never pauses a job. A checkpoint at the last iteration pauses before the job's distance records are discarded, so it shows the final state. Written while a job runs and is not paused, a value c pauses the job after iteration c if ``ITERATION`` was below c - 1 when the write took effect, and does not if it was c or more. With iteration c in progress (``ITERATION`` at c - 1) the outcome is undefined. A driver that reads ``ITERATION`` after the write's response and finds it below c - 1 can rely on the pause.
 
-A debug read is started by any write to ``DBG_CTRL`` (whatever its strobes), after setting ``DBG_ADDR``. The select takes the strobed bytes of the write as in any register, and the read uses the select as updated, so a write with no strobed byte repeats the last select. It is served while no job runs and no descriptor is being fetched, or while the job is paused. Otherwise it completes at once with the refused bit set. A descriptor is being fetched from the start of its read until its job starts, so a fetched job that the sequencer has not yet taken also refuses a read. A read that starts in the cycle in which a fetch would start is served, and the fetch waits until the read completes. Starting a read clears the done, refused and bus error bits of ``DBG_STATUS``, and at most one of bits 0 to 3 is set at a time. A write to ``DBG_CTRL`` while a read is busy updates the select but starts nothing. A write to ``DBG_ADDR`` while a read is busy does not change the busy read, which returns the data of the address it started with, and the new address is used by the next read. Selects 12 to 15 complete at once with the done bit set and zero data. A bus error on a page distance read sets only bit 3 of ``DBG_STATUS``. The data registers keep their values until a read completes with the done bit, and data are right-aligned in ``DBG_DATA0`` to ``DBG_DATA2``. The page distance read uses the page distance region of the running or last job, and no region (address zero) after a descriptor fetch error.
+A debug read is started by any write to ``DBG_CTRL`` (whatever its strobes), after setting ``DBG_ADDR``. The select takes the strobed bytes of the write as in any register, and the read uses the select as updated, so a write with no strobed byte repeats the last select. It is served while no descriptor is being fetched and either both slots are empty or the job in the sample slot is paused, also while another job builds in the build slot. Otherwise it completes at once with the refused bit set. A descriptor is being fetched from the start of its read until the sequencer takes it into the build slot. The tables read are those of the sample slot's bank, which belongs to the job in the sample slot or to the last job that was there. A read that starts in the cycle in which a fetch would start is served, and the fetch waits until the read completes. Starting a read clears the done, refused and bus error bits of ``DBG_STATUS``, and at most one of bits 0 to 3 is set at a time. A write to ``DBG_CTRL`` while a read is busy updates the select but starts nothing. A write to ``DBG_ADDR`` while a read is busy does not change the busy read, which returns the data of the address it started with, and the new address is used by the next read. Selects 12 to 15 complete at once with the done bit set and zero data. A bus error on a page distance read sets only bit 3 of ``DBG_STATUS`` and ends no job. The data registers keep their values until a read completes with the done bit, and data are right-aligned in ``DBG_DATA0`` to ``DBG_DATA2``. The page distance read uses the page distance region of the job in the sample slot or of the last job that was there, and no region (address zero) when that job had a descriptor fetch error.
 
 ``DBG_ADDR`` must be below the number of entries of the selected table. Beyond it the data are undefined, and a page distance read goes to memory past the page distance region. ``RESUME`` and ``ABORT`` act at once also while a read is busy, and the read then completes with undefined data. A driver therefore starts a debug read only while the job is paused or once every descriptor it has posted has its completion record, and waits for ``DBG_STATUS`` bit 0 to clear before it writes ``RESUME`` or ``ABORT``.
 
@@ -530,7 +539,7 @@ The block gates the clock of each internal unit while it has no work. During res
 ``QACTIVE`` is high while any of the following holds, and low otherwise:
 
 * a descriptor is pending (``DRING_PROD`` differs from ``DRING_CONS``) or being fetched,
-* a job runs,
+* either slot holds a job, including one that waits under the region rule,
 * a debug read is busy,
 * a memory transaction is outstanding,
 * a register access is in progress, from the cycle its address or data is taken until its response has been taken,
@@ -545,7 +554,7 @@ The Q-Channel leaves reset in run. The controller must reset its side of the cha
 Input records and quantization
 ------------------------------
 
-Record i of the input array is at ``input + 16 i`` (fp32) or ``input + 8 i`` (int16). Every field is little-endian. The block reads the input array only in the build phase, so the host must keep it unchanged from the doorbell until ``STATUS`` bits 6:4 show a phase code of 3 or more or the job has ended.
+Record i of the input array is at ``input + 16 i`` (fp32) or ``input + 8 i`` (int16). Every field is little-endian. The block reads the input array only while the job is in the build slot, so the host must keep it unchanged from the doorbell until the job has ended, or until ``JOB_TAG`` reads the job's tag while ``STATUS`` bits 6:4 show a phase code of 3 or more. Two jobs may read the same input array.
 
 .. list-table::
    :header-rows: 1
@@ -608,7 +617,7 @@ The max hierarchy key of a page is ``{D, ~index}`` (49 bits) of its slot with th
 Performance counters
 --------------------
 
-The counters are cleared when a job starts, count only while it runs (phase not idle), hold their values after it ends and wrap at 2^32. They register every event before counting it, so they lag the job by one cycle. The last count of a job lands at the clock edge that raises its completion interrupt, so a read that follows the interrupt sees the final values.
+Each job's events are counted apart from the other job's, from its start to its completion record's write response, and wrap at 2^32. The registers show the counts of the job whose completion record was written last. They take them at the clock edge that advances ``CRING_PROD`` or halts the queue, which is also the edge that raises the completion interrupt, so a read that follows the interrupt sees the final values, and they hold them until the next record. A job that runs alone with nothing before it in flight therefore reads as in release 1.0. The phases below are the job's own. Its clear and build phases run from its start to its first sampling iteration, and include its waits in the build slot and the clear of the sampling state when it enters the sample slot. A drain in either slot counts as the drain phase.
 
 .. list-table::
    :header-rows: 1
@@ -665,7 +674,53 @@ The counters are cleared when a job starts, count only while it runs (phase not 
      - 0x13C
      - bytes written in the finish and drain phases
 
-Bytes read count 32 per read beat, and bytes written count the strobed bytes of each write beat. Counter 15 therefore includes the 32 bytes of the job's completion record, because the record is written in the finish phase. Reads in the finish and drain phases are not counted. The sampling phase runs from the end of the build fence to the last sample, so counter 5 is the memory traffic of the sampling loop.
+Bytes read count 32 per read beat, and bytes written count the strobed bytes of each write beat, each for the job of the client's slot. Descriptor fetches and debug reads count for no job. Counter 15 therefore includes the 32 bytes of the job's completion record, because the record is written in the finish phase. Reads in the finish and drain phases are not counted. The sampling phase runs from the end of the build fence to the last sample, so counter 5 is the memory traffic of the sampling loop.
+
+Two jobs in flight
+------------------
+
+A job passes through two slots. It holds the build slot from the cycle the sequencer takes its descriptor until its build has finished, every build write has its response and the sample slot is free, and it then holds the sample slot until its completion record's write response. The next descriptor is fetched once the build slot is empty, so a job's build can run while the job before it samples and groups. At most two jobs are in flight, and their completion records are written in descriptor order. The on-chip tables of the build have two banks, so the two jobs never share them.
+
+The two jobs share memory, so a job's build may start before the earlier job's completion record only if its input array and both page regions are disjoint from the earlier job's two page regions and three output arrays. Each region is a half-open interval of byte addresses at its largest extent:
+
+.. list-table::
+   :header-rows: 1
+
+   * - region
+     - start
+     - size in bytes
+   * - input array
+     - input address
+     - 16 N (fp32) or 8 N (int16)
+   * - page coordinates
+     - page coordinate region address
+     - 128 times the configuration's page count (2 MiB for 16,384 pages)
+   * - page distances
+     - page distance region address
+     - 64 times the configuration's page count (1 MiB for 16,384 pages)
+   * - sample list
+     - sample list address
+     - 4 M
+   * - sample coordinates
+     - sample coordinate address
+     - 8 M
+   * - group table
+     - group table address
+     - 4 M K in ball and kNN modes, none in FPS
+
+Two regions overlap when each starts below the other's end, and regions that only meet, one ending at the byte where the other starts, do not. A region of size zero overlaps nothing. Every start is a multiple of 256 bytes and every size a multiple of 4, so the smallest overlap is 4 bytes. A descriptor whose region passes the top of the 40-bit address space (start plus size above 2^40) gets the descriptor error status, so every region is one interval. Otherwise, when any of the fifteen pairs overlaps, the new job waits in the build slot (``STATUS`` bit 11), issues no memory request and has not started until the earlier job's completion record has its write response. A chained job, which reads the earlier output as its input, and a driver that reuses one scratch area therefore run one after the other as in release 1.0, and a driver that alternates two scratch areas gets the overlap. The rule compares only with the job in flight when the new descriptor is checked. A job that fails its fetch or its descriptor check holds no region and is never held back. Two jobs may read the same input array.
+
+The rule in three examples, with addresses in bytes and an earlier FPS job A with M = 1,000 whose sample list starts at 0x10_0000 (ending at 0x10_0FA0):
+
+* Job B's page distance region starts at 0x10_0F00, below A's sample list end. The pair overlaps, so B waits for A's record before its build starts.
+* Job B's input array (fp32, N = 4,096, 65,536 bytes) starts at 0x10_1000, above A's sample list end, and B's page regions lie elsewhere. No pair overlaps, and B builds while A samples.
+* Job B's page coordinate region starts at 0xFF_FFF0_0000 in the default configuration. It would end 1 MiB above the top of the address space, so B is completed with the descriptor error status and makes no memory access.
+
+Faults belong to a slot. A bus error on the input read or a build write, a cube or page overflow and too few points end the job in the build slot. A bus error on the readback, a cache fill or write-back or an output write ends the job in the sample slot. The other job goes on. A job that fails in the build slot waits there until the sample slot is free, and then only its completion record is written, after the earlier job's. Because that record can follow the earlier one within a few hundred cycles, it carries what a driver needs of a bus error: the client in word 1 and bits 31:0 of the failing burst's start address in word 7. With the descriptor's addresses these give the whole address. The bus error registers and the performance counters are loaded when each record is written, so an interrupt handler that reads them after one record sees that job's values until the next record's write response.
+
+When a completion record's write fails, the queue halts as in release 1.0. A job that is building in the build slot is stopped, its outstanding bursts are answered, and it starts its build again from its descriptor when the host clears ``IRQ_STATUS`` bit 1, so the host sees it complete after the resume with its record in the failed record's slot. A job that has finished its build, failed, or waits under the region rule stays in the build slot and continues after the resume. ``BUILD_TAG`` names that job while the queue is halted.
+
+A checkpoint pauses only the job in the sample slot, and the build slot goes on. The debug window then reads the tables of the paused job. The host may reuse a job's input array once the job has ended, or once ``JOB_TAG`` reads the job's tag with ``STATUS`` bits 6:4 at 3 or more, because the job has then left the build slot.
 
 Requests that meet
 ------------------
@@ -694,7 +749,21 @@ Requests that meet
    * - abort while paused
      - one record, status aborted
    * - doorbell for a further job while a job runs, with or without an abort of the running job
-     - the doorbell is registered, the further job is fetched after the running job's record and is not aborted
+     - the doorbell is registered and the further job is fetched once the build slot is empty. An abort that reaches the sequencer before the further job starts does not abort it
+   * - abort with two jobs running
+     - two records in descriptor order, each with status aborted, or with the status of a fault that reached the sequencer first for that job
+   * - abort while the build slot's job waits under the region rule
+     - the running job is aborted, the waiting job starts after its record and runs normally
+   * - fault (bus error, overflow, too few points) of the job in one slot while the other slot runs
+     - only the faulting job ends, with its status. The other job is unaffected, and the records stay in descriptor order
+   * - bus errors in both slots within a few cycles
+     - each job ends with the bus error status and its own client and word 7, in descriptor order
+   * - completion record write error while a job builds in the build slot
+     - the queue halts, the building job is stopped with every burst it started answered, and it starts its build again from its descriptor when ``IRQ_STATUS`` bit 1 is cleared. Its record then goes to the same completion slot as in release 1.0. A job that had finished its build or failed, or that waits under the region rule, waits for the queue and keeps its state
+   * - debug read error while the sample slot's job is paused and another job builds
+     - ``DBG_STATUS`` bit 3, no job ends
+   * - quiescence request while either slot holds a job
+     - denied
    * - full completion ring
      - no descriptor is fetched until the host advances ``CRING_CONS``, and one free slot lets exactly one job run
    * - quiescence request while a descriptor is pending but held back (full completion ring or halted queue)

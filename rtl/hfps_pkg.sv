@@ -17,6 +17,7 @@ package hfps_pkg;
     int unsigned wr_outstanding;
     int unsigned cache_lines;
     int unsigned mshrs;
+    int unsigned banks;
   } cfg_t;
 
   localparam cfg_t CFG_DEFAULT = '{
@@ -34,7 +35,8 @@ package hfps_pkg;
       rd_outstanding: 32,
       wr_outstanding: 64,
       cache_lines: 64,
-      mshrs: 16
+      mshrs: 16,
+      banks: 2
   };
 
   // 16K point tables
@@ -53,7 +55,8 @@ package hfps_pkg;
       rd_outstanding: 32,
       wr_outstanding: 64,
       cache_lines: 64,
-      mshrs: 16
+      mshrs: 16,
+      banks: 2
   };
 
 `ifdef HFPS_CFG_16K
@@ -99,6 +102,8 @@ package hfps_pkg;
   localparam int unsigned LineBits = $clog2(CFG.cache_lines);
   localparam int unsigned MshrBits = $clog2(CFG.mshrs);
   localparam int unsigned LenBits = 4;
+  localparam int unsigned Banks = CFG.banks;
+  localparam int unsigned BankBits = $clog2(CFG.banks);
 
   // fp32 coordinate fields
   typedef struct packed {
@@ -146,14 +151,16 @@ package hfps_pkg;
     ClientBuild     = 3'd2,
     ClientCacheFill = 3'd3,
     ClientCacheWb   = 3'd4,
-    ClientOut       = 3'd5
+    ClientOut       = 3'd5,
+    ClientReadback  = 3'd6
   } client_e;
 
   // memory port clients
-  localparam int unsigned RdPorts = 3;
+  localparam int unsigned RdPorts = 4;
   localparam int unsigned RdPortDesc = 0;
   localparam int unsigned RdPortIngest = 1;
   localparam int unsigned RdPortCache = 2;
+  localparam int unsigned RdPortReadback = 3;
   localparam int unsigned WrPorts = 3;
   localparam int unsigned WrPortBuild = 0;
   localparam int unsigned WrPortCache = 1;
@@ -166,7 +173,8 @@ package hfps_pkg;
     PhaseSample = 3'd3,
     PhaseGroup  = 3'd4,
     PhaseFinish = 3'd5,
-    PhaseDrain  = 3'd6
+    PhaseDrain  = 3'd6,
+    PhaseWait   = 3'd7
   } phase_e;
 
   // points and keys
@@ -209,6 +217,7 @@ package hfps_pkg;
   typedef logic [CubeBits-1:0] cube_t;
   typedef logic [TagBits-1:0] tag_t;
   typedef logic [Lanes-1:0] mask_t;
+  typedef logic [BankBits-1:0] bank_t;
 
   typedef struct packed {
     page_t             head;
@@ -252,6 +261,7 @@ package hfps_pkg;
 
   // decoded job
   typedef struct packed {
+    logic                 serial;
     logic [7:0]           status;
     mode_e                mode;
     fmt_e                 format;
@@ -276,7 +286,7 @@ package hfps_pkg;
 
   // completion record in memory
   typedef struct packed {
-    logic [31:0] reserved7;
+    logic [31:0] err_addr;
     logic [31:0] cycles;
     logic [31:0] samples;
     logic [31:0] nan_drops;
@@ -433,6 +443,32 @@ package hfps_pkg;
     logic [AddrBits-1:0] addr;
   } bus_err_t;
 
+  // job context, from the build slot to the sample slot
+  typedef struct packed {
+    job_t                 job;
+    bank_t                bank;
+    status_e              status;
+    logic [CountBits-1:0] admitted;
+    logic [CountBits-1:0] crop;
+    logic [CountBits-1:0] nan;
+    point_t               start;
+    bus_err_t             bus_err;
+  } job_ctx_t;
+
+  // sequencer state seen by the register block
+  typedef struct packed {
+    logic                active;
+    logic                paused;
+    phase_e              phase;
+    logic                bld_busy;
+    logic                bld_serial;
+    phase_e              bld_phase;
+    logic                smp_busy;
+    logic [31:0]         tag;
+    logic [31:0]         bld_tag;
+    logic [AddrBits-1:0] dbg_dist_addr;
+  } seq_status_t;
+
   localparam logic [1:0] RespOkay = 2'b00;
   localparam logic [1:0] RespExOkay = 2'b01;
   localparam logic [1:0] RespSlvErr = 2'b10;
@@ -523,6 +559,7 @@ package hfps_pkg;
   localparam logic [11:0] RegBusErrAddrHi = 12'h088;
   localparam logic [11:0] RegJobTag = 12'h090;
   localparam logic [11:0] RegIteration = 12'h094;
+  localparam logic [11:0] RegBuildTag = 12'h098;
   localparam logic [11:0] RegDbgCtrl = 12'h0A0;
   localparam logic [11:0] RegDbgAddr = 12'h0A4;
   localparam logic [11:0] RegDbgStatus = 12'h0A8;
@@ -532,6 +569,6 @@ package hfps_pkg;
   localparam logic [11:0] RegPerfBase = 12'h100;
 
   localparam logic [31:0] IdValue = 32'h4846_5053;
-  localparam logic [31:0] VersionValue = 32'h0001_0000;
+  localparam logic [31:0] VersionValue = 32'h0001_0100;
 
 endpackage
