@@ -707,6 +707,8 @@ module tb_top;
   `include "tb_tests.svh"
   `include "tb_tests_driver.svh"
   `include "tb_tests_iface.svh"
+  `include "tb_tests_overlap.svh"
+  `include "tb_tests_slots.svh"
   `include "tb_cover.svh"
 
   initial begin
@@ -725,6 +727,8 @@ module tb_top;
       bit found;
       run_driver_test(test_name, found);
       if (!found) run_iface_test(test_name, found);
+      if (!found) run_overlap_test(test_name, found);
+      if (!found) run_slot_test(test_name, found);
       if (!found) run_test(test_name);
     end
     finish();
