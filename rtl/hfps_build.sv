@@ -18,6 +18,8 @@ module hfps_build
     input  logic                                      clear_i,
     input  logic                                      discard_i,
     output logic                                      clear_busy_o,
+    input  logic        [      $clog2(CFG.banks)-1:0] bld_bank_i,
+    input  logic        [      $clog2(CFG.banks)-1:0] smp_bank_i,
     input  logic                                      cmd_valid_i,
     output logic                                      cmd_ready_o,
     input  cmd_t                                      cmd_i,
@@ -315,6 +317,8 @@ module hfps_build
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       start_q <= '0;
+    end else if (cmd_fire) begin
+      start_q <= '0;
     end else if (running && !start_found_q && pt_valid_i && (pt_i.index == start_index_q)) begin
       start_q <= pt_i;
     end
@@ -601,6 +605,7 @@ module hfps_build
   end
 
   hfps_build_tables #(
+      .BANKS       (CFG.banks),
       .CUBE_BITS   (CubeW),
       .PTR_BITS    (PtrW),
       .PAGE_BITS   (PageW),
@@ -613,8 +618,11 @@ module hfps_build
       .clear_busy_o    (clear_busy),
       .run_i           (running),
       .busy_o          (tables_busy),
+      .bld_bank_i      (bld_bank_i),
+      .smp_bank_i      (smp_bank_i),
       .bld_occ_re_i    (s2_valid_q),
       .bld_occ_raddr_i (s2_q.code[CubeW-1:BlockBits]),
+      .bld_occ_rdata_o (occ_rdata),
       .bld_occ_we_i    (occ_write),
       .bld_occ_waddr_i (s6_q.code[CubeW-1:BlockBits]),
       .bld_occ_wdata_i (occ_wdata),
@@ -622,8 +630,10 @@ module hfps_build
       .bld_ptr_we_i    (ptr_we),
       .bld_ptr_addr_i  (ptr_addr),
       .bld_ptr_wdata_i (ptrq_ptr_q[0]),
+      .bld_ptr_rdata_o (ptr_rdata),
       .bld_ptab_re_i   (s4_valid_q && s4_exists),
       .bld_ptab_raddr_i(s4_ptr),
+      .bld_ptab_rdata_o(ptab_rdata),
       .bld_ptab_we_i   (commit),
       .bld_ptab_waddr_i(s6_ptr_final),
       .bld_ptab_wdata_i(new_entry),
@@ -635,13 +645,13 @@ module hfps_build
       .bld_box_wdata_i (new_entry.box),
       .occ_re_i        (occ_re_i),
       .occ_addr_i      (occ_addr_i),
-      .occ_rdata_o     (occ_rdata),
+      .occ_rdata_o     (occ_rdata_o),
       .ptr_re_i        (ptr_re_i),
       .ptr_addr_i      (ptr_addr_i),
-      .ptr_rdata_o     (ptr_rdata),
+      .ptr_rdata_o     (ptr_rdata_o),
       .ptab_re_i       (ptab_re_i),
       .ptab_addr_i     (ptab_addr_i),
-      .ptab_rdata_o    (ptab_rdata),
+      .ptab_rdata_o    (ptab_rdata_o),
       .next_re_i       (next_re_i),
       .next_addr_i     (next_addr_i),
       .next_rdata_o    (next_rdata_o),
@@ -653,10 +663,6 @@ module hfps_build
       .dbg_rsp_valid_o (dbg_rsp_valid_o),
       .dbg_rsp_o       (dbg_rsp_o)
   );
-
-  assign occ_rdata_o  = occ_rdata;
-  assign ptr_rdata_o  = ptr_rdata;
-  assign ptab_rdata_o = ptab_rdata;
 
   // memory writes
   hfps_build_write #(
@@ -754,6 +760,21 @@ module hfps_build
   a_fault_holds :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     fault_o && !clear_i && !cmd_fire |=> fault_o);
+
+  // bank selects
+  a_cube_read_other_bank :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (running || clear_busy) && (occ_re_i || ptr_re_i || ptab_re_i || next_re_i || box_re_i)
+    |-> smp_bank_i != bld_bank_i);
+  a_dbg_read_other_bank :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (running || clear_busy) && dbg_req_valid_i
+    && (dbg_req_i.table_sel inside {DbgOccBitmap, DbgOccPointer, DbgPageTable, DbgNextPage,
+                                    DbgPageBox})
+    |-> smp_bank_i != bld_bank_i);
+  a_bld_bank_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !idle || clear_busy |-> $stable(bld_bank_i));
   /* verilator lint_on SYNCASYNCNET */
 
   function automatic logic [PtrQueueDepth-1:0] ptrq_hits();

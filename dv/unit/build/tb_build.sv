@@ -23,6 +23,8 @@ module tb_build;
   logic clear;
   logic discard;
   logic clear_busy;
+  bank_t bld_bank;
+  bank_t smp_bank;
   logic cmd_valid;
   logic cmd_ready;
   build_cmd_t cmd;
@@ -79,6 +81,8 @@ module tb_build;
       .clear_i        (clear),
       .discard_i      (discard),
       .clear_busy_o   (clear_busy),
+      .bld_bank_i     (bld_bank),
+      .smp_bank_i     (smp_bank),
       .cmd_valid_i    (cmd_valid),
       .cmd_ready_o    (cmd_ready),
       .cmd_i          (cmd),
@@ -271,14 +275,23 @@ module tb_build;
   int done_count;
   longint build_cycles;
 
+  // readers of the sample bank, counted by the build bank's phase
+  bit readers_stop;
+  phase_e job_phase;
+  int cube_reads[phase_e];
+  int dbg_reads[phase_e];
+
   always @(posedge clk) begin
     if (done) done_count++;
   end
 
+  // a job builds into the bank after the sample bank, chosen with its clear
   task automatic clear_tables();
     longint start;
     @(posedge clk);
     clear <= 1'b1;
+    bld_bank <= bank_t'((int'(smp_bank) + 1) % Banks);
+    job_phase = PhaseClear;
     @(posedge clk);
     clear <= 1'b0;
     start = cycle;
@@ -286,10 +299,35 @@ module tb_build;
     if (!clear_busy) fail("clear_busy not raised after the clear pulse");
     while (clear_busy) @(posedge clk);
     if (cycle - start > OccWords + 16) fail($sformatf("clear took %0d cycles", cycle - start));
+    job_phase = PhaseBuild;
   endtask
 
+  // with a model of the sample bank given, its tables are read through the cube ports and the
+  // debug window from the clear until done
   task automatic run_build(input int sx, input int sy, input int sz, input int start_index,
-                           input string name, input bit check_tables);
+                           input string name, input bit check_tables,
+                           input build_model sample = null);
+    readers_stop = 0;
+    fork
+      if (sample != null) read_sample_bank(sample);
+      begin
+        feed_build(sx, sy, sz, start_index, name);
+        readers_stop = 1;
+      end
+    join
+    job_phase = PhaseIdle;
+    @(posedge clk);
+    smp_bank <= bld_bank;
+    check_result(start_index);
+    if (check_tables) check_all_tables();
+    repeat (40) @(posedge clk);
+    if (rsp_due.size() != 0 || aw_q.size() != 0) fail("write responses left over");
+    expect_quiet = 0;
+    if (busy) fail("busy after done and responses");
+  endtask
+
+  task automatic feed_build(input int sx, input int sy, input int sz, input int start_index,
+                            input string name);
     build_cmd_t c;
     int sent;
     int done_before;
@@ -342,12 +380,6 @@ module tb_build;
         "%0t: %s: %0d points, %0d cubes, %0d pages, %0d coordinate and %0d distance bursts, %0d cycles",
         $time, name, points.size(), model.cubes(), model.pages(), coord_bursts, dist_bursts,
         cycle - start);
-    check_result(start_index);
-    if (check_tables) check_all_tables();
-    repeat (40) @(posedge clk);
-    if (rsp_due.size() != 0 || aw_q.size() != 0) fail("write responses left over");
-    expect_quiet = 0;
-    if (busy) fail("busy after done and responses");
   endtask
 
   task automatic check_result(input int start_index);
@@ -508,6 +540,154 @@ module tb_build;
         fail("cube port next page");
       if (box_rdata !== model.box_of(p)) fail("cube port box");
     end
+  endtask
+
+  function automatic logic [63:0] occ_word(input build_model m, input int w);
+    occ_word = '0;
+    for (int b = 0; b < 64; b++) begin
+      if (m.cube_ptr.exists(64 * w + b)) occ_word[b] = 1'b1;
+    end
+  endfunction
+
+  // each table is read in about half of the cycles, so a debug read of a table waits little
+  task automatic cube_reader(input build_model m);
+    while (!readers_stop) begin
+      logic [4:0] use_table = 5'($urandom);
+      int word = $urandom_range(OccWords - 1);
+      int c = (m.cubes() > 0) ? $urandom_range(m.cubes() - 1) : 0;
+      int p = (m.pages() > 0) ? $urandom_range(m.pages() - 1) : 0;
+      int code = (m.cubes() > 0) ? m.cube_code[c] : 0;
+      if (m.cubes() == 0) use_table[4:1] = '0;
+      if (m.pages() == 0 || m.next_page[p] < 0) use_table[3] = 1'b0;
+      @(posedge clk);
+      occ_re <= use_table[0];
+      occ_addr <= OccWordBits'(word);
+      ptr_re <= use_table[1];
+      ptr_addr <= cube_t'(code);
+      ptab_re <= use_table[2];
+      ptab_addr <= cube_ptr_t'(c);
+      next_re <= use_table[3];
+      next_addr <= page_t'(p);
+      box_re <= use_table[4];
+      box_addr <= page_t'(p);
+      @(posedge clk);
+      occ_re  <= 1'b0;
+      ptr_re  <= 1'b0;
+      ptab_re <= 1'b0;
+      next_re <= 1'b0;
+      box_re  <= 1'b0;
+      #1;
+      if (use_table != '0) cube_reads[job_phase]++;
+      if (use_table[0] && occ_rdata !== occ_word(m, word))
+        fail($sformatf("sample bank bitmap word %0d %h, expected %h", word, occ_rdata,
+                       occ_word(m, word)));
+      if (use_table[1] && ptr_rdata !== cube_ptr_t'(c))
+        fail($sformatf("sample bank pointer of cube %0d is %0d, expected %0d", code, ptr_rdata, c));
+      if (use_table[2] && ptab_rdata !== m.entry_of(c))
+        fail($sformatf("sample bank page table entry %0d %h", c, ptab_rdata));
+      if (use_table[3] && next_rdata !== page_t'(m.next_page[p]))
+        fail($sformatf("sample bank next of page %0d is %0d", p, next_rdata));
+      if (use_table[4] && box_rdata !== m.box_of(p))
+        fail($sformatf("sample bank box of page %0d %h", p, box_rdata));
+    end
+  endtask
+
+  task automatic dbg_reader(input build_model m);
+    while (!readers_stop) begin
+      dbg_data_t data;
+      dbg_data_t want;
+      dbg_table_e sel;
+      int addr;
+      int c = (m.cubes() > 0) ? $urandom_range(m.cubes() - 1) : 0;
+      int p = (m.pages() > 0) ? $urandom_range(m.pages() - 1) : 0;
+      int linked[$] = m.next_page.find_index(x) with (x >= 0);
+      int kind = (m.cubes() > 0) ? $urandom_range(linked.size() > 0 ? 4 : 3) : 0;
+      case (kind)
+        0: begin
+          sel  = DbgOccBitmap;
+          addr = $urandom_range(OccWords - 1);
+          want = DbgDataBits'(occ_word(m, addr));
+        end
+        1: begin
+          sel  = DbgOccPointer;
+          addr = m.cube_code[c];
+          want = DbgDataBits'(c);
+        end
+        2: begin
+          sel  = DbgPageTable;
+          addr = c;
+          want = DbgDataBits'(m.entry_of(c));
+        end
+        3: begin
+          sel  = DbgPageBox;
+          addr = p;
+          want = DbgDataBits'(m.box_of(p));
+        end
+        default: begin
+          // the next-page word of a tail page is left unwritten
+          p    = linked[$urandom_range(linked.size() - 1)];
+          sel  = DbgNextPage;
+          addr = p;
+          want = DbgDataBits'(m.next_page[p]);
+        end
+      endcase
+      dbg_read(sel, addr, data);
+      dbg_reads[job_phase]++;
+      if (data !== want)
+        fail($sformatf("sample bank debug read of %s %0d gave %h, expected %h", sel.name(), addr,
+                       data, want));
+      repeat ($urandom_range(4)) @(posedge clk);
+    end
+  endtask
+
+  task automatic read_sample_bank(input build_model m);
+    fork
+      cube_reader(m);
+      dbg_reader(m);
+    join
+  endtask
+
+  // two banks in turn, each built while the other one is read
+  task automatic run_banks(input string name);
+    build_model first;
+    build_model second;
+    bank_t first_bank;
+    cube_reads.delete();
+    dbg_reads.delete();
+    random_walk(model, 2500, 200, 1);
+    run_build(Sx, Sy, Sz, 40, {name, ", first bank"}, 1);
+    first = model;
+    first_bank = smp_bank;
+    recent_cubes(model, 3000);
+    run_build(Sx, Sy, Sz, 2, {name, ", second bank, first one read"}, 1, first);
+    second = model;
+    if (smp_bank == first_bank) fail("both jobs built into one bank");
+
+    // the first bank, read back in full after the second build
+    @(posedge clk);
+    smp_bank <= bank_t'((int'(smp_bank) + 1) % Banks);
+    model = first;
+    repeat (2) @(posedge clk);
+    check_all_tables();
+    @(posedge clk);
+    smp_bank <= bank_t'((int'(smp_bank) + 1) % Banks);
+    model = second;
+    repeat (2) @(posedge clk);
+    check_all_tables();
+
+    // the first bank cleared and built again while the second one is read
+    block_fill(model, 5);
+    run_build(Sx, Sy, Sz, 9999, {name, ", first bank again, second one read"}, 1, second);
+    if (smp_bank != first_bank) fail("third job not built into the first bank");
+    if (cube_reads[PhaseClear] == 0 || cube_reads[PhaseBuild] < 200)
+      fail($sformatf("cube port reads of the sample bank: %0d in the clear, %0d in the build",
+                     cube_reads[PhaseClear], cube_reads[PhaseBuild]));
+    if (dbg_reads[PhaseClear] == 0 || dbg_reads[PhaseBuild] < 20)
+      fail($sformatf("debug reads of the sample bank: %0d in the clear, %0d in the build",
+                     dbg_reads[PhaseClear], dbg_reads[PhaseBuild]));
+    $display("%0t: sample bank reads: %0d and %0d by the cube ports, %0d and %0d by debug",
+             $time, cube_reads[PhaseClear], cube_reads[PhaseBuild], dbg_reads[PhaseClear],
+             dbg_reads[PhaseBuild]);
   endtask
 
   // point sets
@@ -717,6 +897,7 @@ module tb_build;
 
   initial begin
     string scenario;
+    int first_job_bank;
     errors = 0;
     cycle = 0;
     last_progress = 0;
@@ -741,11 +922,17 @@ module tb_build;
     box_addr = '0;
     dbg_req_valid = 1'b0;
     dbg_req = '0;
+    job_phase = PhaseIdle;
+    readers_stop = 0;
     expect_quiet = 0;
     in_valid_pct = 80;
     aw_ready_pct = 70;
     w_ready_pct = 70;
     if (!$value$plusargs("scenario=%s", scenario)) scenario = "mixed";
+    // the first job builds into the bank after the sample bank
+    if (!$value$plusargs("first_bank=%d", first_job_bank)) first_job_bank = 0;
+    bld_bank = bank_t'(first_job_bank);
+    smp_bank = bank_t'((first_job_bank + Banks - 1) % Banks);
     model = new(Sx, Sy, Sz);
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
@@ -830,6 +1017,17 @@ module tb_build;
         w_ready_pct  = 70;
         spaced_revisits(model, 20);
         run_build(Sx, Sy, Sz, 5, "revisits at every distance, busy memory", 1);
+      end
+      "banks": begin
+        run_banks("banks");
+        in_valid_pct = 100;
+        aw_ready_pct = 100;
+        w_ready_pct  = 100;
+        run_banks("banks at full rate");
+        in_valid_pct = 80;
+        aw_ready_pct = 30;
+        w_ready_pct  = 40;
+        run_banks("banks, slow memory");
       end
       "rate": begin
         in_valid_pct = 100;
