@@ -7,7 +7,7 @@ module hfps_pwr_fv
     input logic             axil_pending_i,
     input logic             regs_busy_i,
     input logic             desc_pending_i,
-    input logic             job_active_i,
+    input logic             jobs_held_i,
     input logic             wr_pending_i,
     input logic             rd_pending_i,
     input logic [Units-1:0] unit_busy_i,
@@ -37,7 +37,7 @@ module hfps_pwr_fv
       .axil_pending_i(axil_pending_i),
       .regs_busy_i   (regs_busy_i),
       .desc_pending_i(desc_pending_i),
-      .job_active_i  (job_active_i),
+      .jobs_held_i   (jobs_held_i),
       .wr_pending_i  (wr_pending_i),
       .rd_pending_i  (rd_pending_i),
       .fetch_block_o (fetch_block),
@@ -45,10 +45,15 @@ module hfps_pwr_fv
       .unit_busy_i   (unit_busy_i),
       .unit_wake_i   (unit_wake_i),
       .unit_en_o     (unit_en),
-      .job_start_i   (1'b0),
-      .phase_i       (PhaseIdle),
-      .rd_beat_i     (1'b0),
-      .wr_bytes_i    ('0),
+      .bld_start_i   (1'b0),
+      .bld_phase_i   (PhaseIdle),
+      .handoff_i     (1'b0),
+      .smp_phase_i   (PhaseIdle),
+      .cpl_done_i    (1'b0),
+      .rd_beat_bld_i (1'b0),
+      .rd_beat_smp_i (1'b0),
+      .wr_bytes_bld_i('0),
+      .wr_bytes_smp_i('0),
       .dist_evals_i  (EvalBits'(0)),
       .cache_hit_i   (1'b0),
       .cache_miss_i  (1'b0),
@@ -68,7 +73,7 @@ module hfps_pwr_fv
 
   logic busy;
 
-  assign busy = axil_pending_i || regs_busy_i || desc_pending_i || job_active_i || wr_pending_i
+  assign busy = axil_pending_i || regs_busy_i || desc_pending_i || jobs_held_i || wr_pending_i
              || rd_pending_i;
 
   // previous cycle

@@ -24,7 +24,7 @@ module hfps_regs_fv
 
     // sequencer
     input logic           job_ready_i,
-    input logic           job_active_i,
+    input logic           handoff_i,
     input logic           cpl_done_i,
     input logic           cpl_err_i,
     input logic           rd_pending_i,
@@ -75,6 +75,37 @@ module hfps_regs_fv
   assign cpl = '0;
   assign axil_pending = s_awvalid_i || s_wvalid_i || s_arvalid_i;
 
+  // sequencer slots: a job taken fills the build slot, moves to a free sample slot while the
+  // queue runs, and leaves it with its record
+  logic        bld_q;
+  logic        smp_q;
+  logic        halted_out;
+  seq_status_t status;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bld_q <= 1'b0;
+      smp_q <= 1'b0;
+    end else begin
+      if (job_valid && job_ready_i) begin
+        bld_q <= 1'b1;
+      end else if (handoff_i && bld_q && !smp_q && !halted_out) begin
+        bld_q <= 1'b0;
+        smp_q <= 1'b1;
+      end
+      if (cpl_done_i) begin
+        smp_q <= 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    status = '0;
+    status.active = bld_q || smp_q;
+    status.bld_busy = bld_q;
+    status.smp_busy = smp_q;
+  end
+
   /* verilator lint_off PINCONNECTEMPTY */
   hfps_regs #(
       .CFG(CFG)
@@ -109,19 +140,19 @@ module hfps_regs_fv
       .job_valid_o       (job_valid),
       .job_ready_i       (job_ready_i),
       .job_o             (job),
-      .job_active_i      (job_active_i),
-      .paused_i          (1'b0),
-      .phase_i           (PhaseIdle),
+      .status_i          (status),
       .iteration_i       ('0),
       .abort_o           (abort),
       .checkpoint_valid_o(checkpoint_valid),
       .checkpoint_o      (checkpoint),
       .resume_o          (resume),
+      .halted_o          (halted_out),
       .cpl_addr_o        (cpl_addr),
       .cpl_done_i        (cpl_done_i),
       .cpl_err_i         (cpl_err_i),
+      .cpl_resp_i        (cpl_err_i ? RespSlvErr : RespOkay),
       .cpl_i             (cpl),
-      .bus_err_i         ('0),
+      .cpl_buserr_i      ('0),
       .dbg_req_valid_o   (dbg_req_valid),
       .dbg_req_o         (dbg_req),
       .dbg_build_valid_i (dbg_build_valid_i),
@@ -147,7 +178,7 @@ module hfps_regs_fv
       .axil_pending_i(axil_pending),
       .regs_busy_i   (regs_busy),
       .desc_pending_i(desc_pending),
-      .job_active_i  (job_active_i),
+      .jobs_held_i   (bld_q || smp_q),
       .wr_pending_i  (wr_pending_i),
       .rd_pending_i  (rd_pending_i),
       .fetch_block_o (fetch_block),
@@ -155,10 +186,15 @@ module hfps_regs_fv
       .unit_busy_i   ('0),
       .unit_wake_i   ('0),
       .unit_en_o     (unit_en),
-      .job_start_i   (1'b0),
-      .phase_i       (PhaseIdle),
-      .rd_beat_i     (1'b0),
-      .wr_bytes_i    ('0),
+      .bld_start_i   (1'b0),
+      .bld_phase_i   (PhaseIdle),
+      .handoff_i     (1'b0),
+      .smp_phase_i   (PhaseIdle),
+      .cpl_done_i    (1'b0),
+      .rd_beat_bld_i (1'b0),
+      .rd_beat_smp_i (1'b0),
+      .wr_bytes_bld_i('0),
+      .wr_bytes_smp_i('0),
       .dist_evals_i  (EvalBits'(0)),
       .cache_hit_i   (1'b0),
       .cache_miss_i  (1'b0),
@@ -240,23 +276,11 @@ module hfps_regs_fv
   assume property (@(posedge clk_i) !started || !ar_wait_q
       || (s_arvalid_i && s_araddr_i == araddr_q));
 
-  // the sequencer runs a job from its handshake to its completion record
-  logic job_open_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      job_open_q <= 1'b0;
-    end else if (job_valid && job_ready_i) begin
-      job_open_q <= 1'b1;
-    end else if (cpl_done_i) begin
-      job_open_q <= 1'b0;
-    end
-  end
-
+  // the build slot takes a job only while empty, and a record ends the sample slot's job
+  m_ready_empty :
+  assume property (@(posedge clk_i) !job_ready_i || !bld_q);
   m_cpl_for_job :
-  assume property (@(posedge clk_i) !cpl_done_i || (job_open_q && !job_valid));
-  m_active_for_job :
-  assume property (@(posedge clk_i) !job_active_i || job_open_q);
+  assume property (@(posedge clk_i) !cpl_done_i || smp_q);
 
   // q-channel controller
   logic past_qreqn_q;
@@ -286,6 +310,7 @@ module hfps_regs_fv
   logic [SizeBits-1:0]  cring_size;
   logic                 halted;
   logic                 cring_full;
+  logic                 cring_room;
 
   function automatic logic [IndexBits-1:0] advance(logic [IndexBits-1:0] index,
                                                    logic [SizeBits-1:0] size);
@@ -302,6 +327,8 @@ module hfps_regs_fv
   assign cring_size = dut.cring_size_q;
   assign halted = dut.cpl_error_q;
   assign cring_full = advance(cring_prod, cring_size) == cring_cons;
+  assign cring_room = !cring_full && (!smp_q
+                   || advance(advance(cring_prod, cring_size), cring_size) != cring_cons);
 
   // descriptor fetches, counted at the read port
   logic fetch_req;
@@ -327,6 +354,7 @@ module hfps_regs_fv
   logic                 cpl_okay_q;
   logic                 fetch_req_q;
   logic                 may_fetch_q;
+  logic                 halted_q;
   logic [IndexBits-1:0] dring_cons_q;
   logic [SizeBits-1:0]  dring_size_q;
   logic [IndexBits-1:0] cring_prod_q;
@@ -344,7 +372,8 @@ module hfps_regs_fv
     fetch_last_q <= fetch_last;
     cpl_okay_q   <= cpl_done_i && !cpl_err_i;
     fetch_req_q  <= fetch_req || fetch_open_q;
-    may_fetch_q  <= !halted && !cring_full && !fetch_block && !job_open_q && !job_active_i;
+    may_fetch_q  <= !halted && cring_room && !fetch_block && !bld_q;
+    halted_q     <= halted;
     dring_cons_q <= dring_cons;
     dring_size_q <= dring_size;
     cring_prod_q <= cring_prod;
@@ -359,10 +388,14 @@ module hfps_regs_fv
       || cring_prod == (cpl_okay_q ? advance(cring_prod_q, cring_size_q) : cring_prod_q));
   a_fetch_start :
   assert property (@(posedge clk_i) !live_q || !fetch_req || fetch_req_q || may_fetch_q);
+  // a fetch already under way when a record write fails is completed
   a_no_fetch_halted :
-  assert property (@(posedge clk_i) !rst_ni || !halted || !fetch_req);
-  a_one_job :
-  assert property (@(posedge clk_i) !rst_ni || !job_open_q || (!fetch_req && !fetch_open_q));
+  assert property (@(posedge clk_i) !live_q || !fetch_req || fetch_req_q || !halted_q);
+  a_build_slot_busy :
+  assert property (@(posedge clk_i) !rst_ni || !bld_q
+      || (!fetch_req && !fetch_open_q && !job_valid));
+  a_halted_out :
+  assert property (@(posedge clk_i) !rst_ni || halted_out == halted);
   a_stopped_quiet :
   assert property (@(posedge clk_i) !rst_ni || qacceptn
       || (!rd_req_valid && !job_valid && !desc_pending && !s_awready && !s_wready && !s_arready));
@@ -375,14 +408,19 @@ module hfps_regs_fv
   cover property (@(posedge clk_i) live_q && halted && dut.dring_prod_q != dring_cons);
   c_full_waits :
   cover property (@(posedge clk_i) live_q && cring_full && dut.dring_prod_q != dring_cons
-      && !job_open_q && !halted);
+      && !bld_q && !halted);
   c_fetch_start :
   cover property (@(posedge clk_i) live_q && fetch_req && !fetch_req_q);
   c_stopped :
   cover property (@(posedge clk_i) live_q && !qacceptn && axil_pending);
   c_job_doorbell :
-  cover property (@(posedge clk_i) live_q && job_open_q && dut.dring_prod_q != dring_cons
+  cover property (@(posedge clk_i) live_q && bld_q && dut.dring_prod_q != dring_cons
       && !cring_full && !halted);
+  c_fetch_behind :
+  cover property (@(posedge clk_i) live_q && fetch_req && !fetch_req_q && smp_q);
+  c_second_slot_waits :
+  cover property (@(posedge clk_i) live_q && smp_q && !bld_q && !cring_room && !cring_full
+      && dut.dring_prod_q != dring_cons && !halted);
   c_denied_fetch :
   cover property (@(posedge clk_i) live_q && qdeny && fetch_open_q);
 

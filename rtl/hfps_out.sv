@@ -29,6 +29,7 @@ module hfps_out #(
     input  logic        [CFG.addr_bits-1:0] cpl_addr_i,
     output logic                            cpl_done_o,
     output logic                            cpl_err_o,
+    output logic        [              1:0] cpl_resp_o,
     output logic                            wr_req_valid_o,
     input  logic                            wr_req_ready_i,
     output wr_req_t                         wr_req_o,
@@ -146,6 +147,8 @@ module hfps_out #(
   logic                                                 burst_stage_valid_q;
   burst_t                                               burst_stage_q;
   logic        [ BurstCountBits-1:0]                    burst_count;
+  logic        [ BurstCountBits-1:0]                    burst_count_held;
+  logic                                                 burst_room_q;
   logic                                                 burst_room;
   logic                                                 burst_valid;
   logic                                                 burst_pop;
@@ -421,7 +424,23 @@ module hfps_out #(
   );
 
   // burst staging register
-  assign burst_room = (32'(burst_count) + 32'(burst_stage_valid_q)) < BurstFifoDepth;
+  // the room for a closing beat is registered from the queue's next count, to keep the count
+  // out of the grant and the burst address
+  assign burst_room = burst_room_q;
+  assign burst_count_held = burst_count + BurstCountBits'(burst_stage_valid_q && burst_in_ready)
+                          - BurstCountBits'(burst_pop);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      burst_room_q <= 1'b1;
+    end else if (discard_i) begin
+      burst_room_q <= 1'b1;
+    end else if (burst_push) begin
+      burst_room_q <= (32'(burst_count_held) + 1) < BurstFifoDepth;
+    end else begin
+      burst_room_q <= 32'(burst_count_held) < BurstFifoDepth;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -611,6 +630,7 @@ module hfps_out #(
 
   assign cpl_done_o = (cpl_state_q == CplResp) && wr_rsp_valid_i && (wr_rsp_i.id == CplId);
   assign cpl_err_o  = cpl_done_o && wr_rsp_i.resp[1];
+  assign cpl_resp_o = wr_rsp_i.resp;
 
   // port outputs
   always_comb begin
@@ -674,6 +694,9 @@ module hfps_out #(
   a_cpl_rsp_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     wr_rsp_valid_i && wr_rsp_i.id == CplId |-> cpl_state_q == CplResp);
+  a_burst_room_early :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    burst_room_q == ((32'(burst_count) + 32'(burst_stage_valid_q)) < BurstFifoDepth));
   a_burst_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     burst_stage_valid_q && !discard_i |-> burst_in_ready);

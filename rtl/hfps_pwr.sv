@@ -23,7 +23,7 @@ module hfps_pwr
     input  logic axil_pending_i,
     input  logic regs_busy_i,
     input  logic desc_pending_i,
-    input  logic job_active_i,
+    input  logic jobs_held_i,
     input  logic wr_pending_i,
     input  logic rd_pending_i,
     output logic fetch_block_o,
@@ -35,10 +35,15 @@ module hfps_pwr
     output logic [Units-1:0] unit_en_o,
 
     // performance events
-    input  logic                  job_start_i,
-    input  phase_e                phase_i,
-    input  logic                  rd_beat_i,
-    input  logic   [         5:0] wr_bytes_i,
+    input  logic                  bld_start_i,
+    input  phase_e                bld_phase_i,
+    input  logic                  handoff_i,
+    input  phase_e                smp_phase_i,
+    input  logic                  cpl_done_i,
+    input  logic                  rd_beat_bld_i,
+    input  logic                  rd_beat_smp_i,
+    input  logic   [         5:0] wr_bytes_bld_i,
+    input  logic   [         5:0] wr_bytes_smp_i,
     input  logic   [EvalBits-1:0] dist_evals_i,
     input  logic                  cache_hit_i,
     input  logic                  cache_miss_i,
@@ -71,7 +76,7 @@ module hfps_pwr
   q_state_e state_q;
   logic     idle;
 
-  assign idle = !job_active_i && !desc_pending_i && !rd_pending_i && !wr_pending_i
+  assign idle = !jobs_held_i && !desc_pending_i && !rd_pending_i && !wr_pending_i
              && !regs_busy_i && !axil_pending_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -101,7 +106,7 @@ module hfps_pwr
   assign qstopped_o = (state_q == QStopped);
 
   // the slave valids pass without a clock edge, so a stopped block can be woken
-  assign qactive_o = job_active_i || desc_pending_i || rd_pending_i || wr_pending_i || regs_busy_i
+  assign qactive_o = jobs_held_i || desc_pending_i || rd_pending_i || wr_pending_i || regs_busy_i
                   || axil_pending_i;
 
   assign fetch_block_o = !qreqn_sync || (state_q != QRun);
@@ -114,91 +119,145 @@ module hfps_pwr
   // each counter's step is registered, so the counters run a cycle behind
   localparam int unsigned StepBits = 8;
 
-  logic                                  job_start_q;
-  logic                                  counting_q;
-  logic [PerfCounters-1:0][StepBits-1:0] step_q;
-  logic [PerfCounters-1:0]               step_on_q;
-  logic [PerfCounters-1:0][StepBits-1:0] step;
-  logic                                  counting;
-  logic                                  phase_build;
-  logic                                  phase_sample;
-  logic                                  phase_group;
-  logic                                  phase_finish;
-  logic [    StepBits-1:0]               read_bytes;
-  logic [    StepBits-1:0]               write_bytes;
+  typedef logic [PerfCounters-1:0][StepBits-1:0] step_t;
+  typedef logic [PerfCounters-1:0][CounterBits-1:0] count_t;
 
-  // clear counts as build
-  assign counting = (phase_i != PhaseIdle);
-  assign phase_build = (phase_i == PhaseClear) || (phase_i == PhaseBuild);
-  assign phase_sample = (phase_i == PhaseSample);
-  assign phase_group = (phase_i == PhaseGroup);
-  assign phase_finish = (phase_i == PhaseFinish) || (phase_i == PhaseDrain);
-  assign read_bytes = rd_beat_i ? StepBits'(BeatBytes) : '0;
-  assign write_bytes = StepBits'(wr_bytes_i);
+  // counters whose step is a single event per cycle
+  localparam logic [PerfCounters-1:0] SingleStep = (PerfCounters'(1) << PerfCyclesBuild)
+      | (PerfCounters'(1) << PerfCyclesSample) | (PerfCounters'(1) << PerfCyclesGroup)
+      | (PerfCounters'(1) << PerfCyclesFinish) | (PerfCounters'(1) << PerfCacheHits)
+      | (PerfCounters'(1) << PerfCacheMisses) | (PerfCounters'(1) << PerfIterations)
+      | (PerfCounters'(1) << PerfCyclesJob);
 
-  always_comb begin
+  // clear and wait count as build, drain as finish
+  function automatic step_t phase_step(phase_e phase, logic rd_beat, logic [5:0] wr_bytes,
+                                       logic [EvalBits-1:0] evals, logic hit, logic miss,
+                                       logic iteration);
+    logic           counting;
+    logic           build;
+    logic           sample;
+    logic           group;
+    logic           finish;
+    logic [StepBits-1:0] read_bytes;
+    logic [StepBits-1:0] write_bytes;
+    step_t          step;
+
+    counting = (phase != PhaseIdle);
+    build = (phase == PhaseClear) || (phase == PhaseBuild) || (phase == PhaseWait);
+    sample = (phase == PhaseSample);
+    group = (phase == PhaseGroup);
+    finish = (phase == PhaseFinish) || (phase == PhaseDrain);
+    read_bytes = rd_beat ? StepBits'(BeatBytes) : '0;
+    write_bytes = StepBits'(wr_bytes);
+
     step = '0;
-    step[PerfCyclesBuild] = StepBits'(phase_build);
-    step[PerfCyclesSample] = StepBits'(phase_sample);
-    step[PerfCyclesGroup] = StepBits'(phase_group);
-    step[PerfCyclesFinish] = StepBits'(phase_finish);
-    step[PerfReadBuild] = phase_build ? read_bytes : '0;
-    step[PerfReadSample] = phase_sample ? read_bytes : '0;
-    step[PerfReadGroup] = phase_group ? read_bytes : '0;
-    step[PerfWriteBuild] = phase_build ? write_bytes : '0;
-    step[PerfWriteSample] = phase_sample ? write_bytes : '0;
-    step[PerfWriteGroup] = phase_group ? write_bytes : '0;
-    step[PerfWriteFinish] = phase_finish ? write_bytes : '0;
-    step[PerfDistEvals] = counting ? StepBits'(dist_evals_i) : '0;
-    step[PerfCacheHits] = StepBits'(cache_hit_i && counting);
-    step[PerfCacheMisses] = StepBits'(cache_miss_i && counting);
-    step[PerfIterations] = StepBits'(iteration_i && counting);
+    step[PerfCyclesBuild] = StepBits'(build);
+    step[PerfCyclesSample] = StepBits'(sample);
+    step[PerfCyclesGroup] = StepBits'(group);
+    step[PerfCyclesFinish] = StepBits'(finish);
+    step[PerfReadBuild] = build ? read_bytes : '0;
+    step[PerfReadSample] = sample ? read_bytes : '0;
+    step[PerfReadGroup] = group ? read_bytes : '0;
+    step[PerfWriteBuild] = build ? write_bytes : '0;
+    step[PerfWriteSample] = sample ? write_bytes : '0;
+    step[PerfWriteGroup] = group ? write_bytes : '0;
+    step[PerfWriteFinish] = finish ? write_bytes : '0;
+    step[PerfDistEvals] = counting ? StepBits'(evals) : '0;
+    step[PerfCacheHits] = StepBits'(hit && counting);
+    step[PerfCacheMisses] = StepBits'(miss && counting);
+    step[PerfIterations] = StepBits'(iteration && counting);
     step[PerfCyclesJob] = StepBits'(counting);
-  end
+    return step;
+  endfunction
+
+  // the upper bits are incremented apart from the narrow step add, whose carry only picks between
+  // the two. This keeps the full carry chain out of the cycle.
+  function automatic logic [CounterBits-1:0] count_add(logic [CounterBits-1:0] count,
+                                                       logic [StepBits-1:0] step, logic carry);
+    logic [StepBits:0] low_sum;
+    logic [CounterBits-StepBits-1:0] high;
+    logic [CounterBits-StepBits-1:0] high_up;
+
+    low_sum = {1'b0, count[StepBits-1:0]} + {1'b0, step} + (StepBits + 1)'(carry);
+    high = count[CounterBits-1:StepBits];
+    high_up = high + 1'b1;
+    return {low_sum[StepBits] ? high_up : high, low_sum[StepBits-1:0]};
+  endfunction
+
+  // slot events
+  step_t bld_step;
+  step_t smp_step;
+
+  assign bld_step = phase_step(bld_phase_i, rd_beat_bld_i, wr_bytes_bld_i, '0, 1'b0, 1'b0, 1'b0);
+  assign smp_step = phase_step(smp_phase_i, rd_beat_smp_i, wr_bytes_smp_i, dist_evals_i,
+                               cache_hit_i, cache_miss_i, iteration_i);
+
+  logic                    bld_start_q;
+  logic                    handoff_q;
+  step_t                   bld_step_q;
+  step_t                   smp_step_q;
+  logic [PerfCounters-1:0] bld_step_on_q;
+  logic [PerfCounters-1:0] smp_step_on_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      job_start_q <= 1'b0;
-      counting_q <= 1'b0;
-      step_q <= '0;
-      step_on_q <= '0;
+      bld_start_q <= 1'b0;
+      handoff_q <= 1'b0;
+      bld_step_q <= '0;
+      smp_step_q <= '0;
+      bld_step_on_q <= '0;
+      smp_step_on_q <= '0;
     end else begin
-      job_start_q <= job_start_i;
-      counting_q <= counting;
-      step_q <= step;
+      bld_start_q <= bld_start_i;
+      handoff_q <= handoff_i;
+      bld_step_q <= bld_step;
+      smp_step_q <= smp_step;
       for (int i = 0; i < PerfCounters; i++) begin
-        step_on_q[i] <= (step[i] != '0);
+        bld_step_on_q[i] <= (bld_step[i] != '0);
+        smp_step_on_q[i] <= (smp_step[i] != '0);
       end
     end
   end
 
-  // performance counters
-  // the upper bits are incremented apart from the narrow step add, whose carry only picks between
-  // the two. This keeps the full carry chain out of the cycle.
-  logic [PerfCounters-1:0][CounterBits-1:0] perf_q;
-  logic [PerfCounters-1:0][CounterBits-1:0] perf_next;
-  logic [PerfCounters-1:0][StepBits:0] low_sum;
-  logic [PerfCounters-1:0][CounterBits-StepBits-1:0] high;
-  logic [PerfCounters-1:0][CounterBits-StepBits-1:0] high_up;
+  // build, sample and visible sets
+  // the visible set takes the sample set with its registered step, and the single events of the
+  // completion cycle itself as carry, so that its values are final at the completion edge
+  count_t bld_q;
+  count_t smp_q;
+  count_t perf_q;
+  count_t bld_next;
+  count_t smp_next;
+  count_t smp_final;
 
   always_comb begin
     for (int i = 0; i < PerfCounters; i++) begin
-      low_sum[i] = {1'b0, perf_q[i][StepBits-1:0]} + {1'b0, step_q[i]};
-      high[i] = perf_q[i][CounterBits-1:StepBits];
-      high_up[i] = high[i] + 1'b1;
-      perf_next[i] = {low_sum[i][StepBits] ? high_up[i] : high[i], low_sum[i][StepBits-1:0]};
+      bld_next[i] = count_add(bld_q[i], bld_step_q[i], 1'b0);
+      smp_next[i] = count_add(smp_q[i], smp_step_q[i], 1'b0);
+      smp_final[i] = count_add(smp_q[i], smp_step_q[i], SingleStep[i] && smp_step[i][0]);
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      bld_q <= '0;
+      smp_q <= '0;
       perf_q <= '0;
     end else begin
       for (int i = 0; i < PerfCounters; i++) begin
-        if (job_start_q) begin
-          perf_q[i] <= CounterBits'(step_q[i]);
-        end else if (step_on_q[i]) begin
-          perf_q[i] <= perf_next[i];
+        if (bld_start_q) begin
+          bld_q[i] <= CounterBits'(bld_step_q[i]);
+        end else if (bld_step_on_q[i]) begin
+          bld_q[i] <= bld_next[i];
+        end
+
+        if (handoff_q) begin
+          smp_q[i] <= bld_next[i];
+        end else if (smp_step_on_q[i]) begin
+          smp_q[i] <= smp_next[i];
+        end
+
+        if (cpl_done_i) begin
+          perf_q[i] <= smp_final[i];
         end
       end
     end
@@ -218,36 +277,59 @@ module hfps_pwr
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(qdeny_o && !qacceptn_o));
   a_stopped_quiet :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    qstopped_o |-> !job_active_i && !desc_pending_i && !rd_pending_i && !wr_pending_i);
+    qstopped_o |-> !jobs_held_i && !desc_pending_i && !rd_pending_i && !wr_pending_i);
   a_stay_stopped :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     state_q == QStopped && !qreqn_sync |=> state_q == QStopped);
   a_stay_denied :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     state_q == QDenied && !qreqn_sync |=> state_q == QDenied);
-  a_frozen_idle :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !counting_q && !job_start_q |=> $stable(
-      perf_q
-  ));
+  a_visible_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !cpl_done_i |=> $stable(perf_q));
+  a_sample_frozen :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !handoff_q && smp_step_q == '0 |=> $stable(smp_q));
+  a_build_frozen :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !bld_start_q && bld_step_q == '0 |=> $stable(bld_q));
+  // a job starts building only after the previous one has left the build slot
+  a_start_after_handoff :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(bld_start_i && handoff_i));
+  // the sample set takes the build set a cycle after the handoff, so the sample slot must be
+  // idle at the handoff and its record come two cycles later at the earliest
+  a_handoff_to_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) handoff_i |-> smp_phase_i == PhaseIdle);
+  a_record_after_handoff :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) handoff_i |=> !cpl_done_i);
+  // wide steps never fall in the completion cycle, since the record is the job's last write
+  for (genvar i = 0; i < PerfCounters; i++) begin : g_final_single
+    if (!SingleStep[i]) begin : g_wide
+      a_final_single :
+      assert property (@(posedge clk_i) disable iff (!rst_ni) cpl_done_i |-> smp_step[i] == '0);
+    end
+  end
   a_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
       {
         qreqn_sync,
-        job_active_i,
+        jobs_held_i,
         desc_pending_i,
         rd_pending_i,
         wr_pending_i,
         regs_busy_i,
         axil_pending_i,
-        job_start_i,
-        phase_i
+        bld_start_i,
+        handoff_i,
+        cpl_done_i,
+        bld_phase_i,
+        smp_phase_i
       }
   ));
 
   // cover points
   cp_qch_deny_job :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
-    state_q == QRun && !qreqn_sync && job_active_i);
+    state_q == QRun && !qreqn_sync && jobs_held_i);
   cp_qch_deny_desc :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
     state_q == QRun && !qreqn_sync && desc_pending_i);

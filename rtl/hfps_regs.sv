@@ -49,25 +49,25 @@ module hfps_regs
     // sequencer handshake
     output logic                   job_valid_o,
     input  logic                   job_ready_i,
-    output job_t                   job_o,
-    input  logic                   job_active_i,
-    input  logic                   paused_i,
-    input  phase_e                 phase_i,
-    input  logic   [CountBits-1:0] iteration_i,
-    output logic                   abort_o,
-    output logic                   checkpoint_valid_o,
-    output logic   [CountBits-1:0] checkpoint_o,
-    output logic                   resume_o,
+    output job_t                        job_o,
+    input  seq_status_t                 status_i,
+    input  logic        [CountBits-1:0] iteration_i,
+    output logic                        abort_o,
+    output logic                        checkpoint_valid_o,
+    output logic        [CountBits-1:0] checkpoint_o,
+    output logic                        resume_o,
+    output logic                        halted_o,
 
     // completion ring
     output logic     [CFG.addr_bits-1:0] cpl_addr_o,
     input  logic                         cpl_done_i,
     input  logic                         cpl_err_i,
-    // failed record fields
+    input  logic     [              1:0] cpl_resp_i,
+    // record fields read: tag, status, client
     /* verilator lint_off UNUSEDSIGNAL */
     input  cpl_t                         cpl_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  bus_err_t                     bus_err_i,
+    input  bus_err_t                     cpl_buserr_i,
 
     // debug window
     output logic      dbg_req_valid_o,
@@ -173,6 +173,19 @@ module hfps_regs
     return (incremented == size) ? '0 : incremented[IndexBits-1:0];
   endfunction
 
+  // index two slots ahead, for a ring of at least two slots
+  function automatic logic [IndexBits-1:0] ring_after(logic [IndexBits-1:0] index,
+                                                      logic [SizeBits-1:0] size);
+    logic [SizeBits-1:0] incremented;
+    incremented = SizeBits'(index) + SizeBits'(2);
+    if (incremented == size) begin
+      return '0;
+    end else if (incremented == size + 1'b1) begin
+      return IndexBits'(1);
+    end
+    return incremented[IndexBits-1:0];
+  endfunction
+
   // register state
   logic    [   31:DescShift] dring_base_lo_q;
   logic    [   HighBits-1:0] dring_base_hi_q;
@@ -195,8 +208,8 @@ module hfps_regs
   logic    [           31:0] cpl_err_tag_q;
   logic    [            7:0] cpl_err_status_q;
   logic    [            2:0] cpl_err_client_q;
-  logic    [           31:0] job_tag_q;
-  logic                      job_open_q;
+  logic                      handed_q;
+  bus_err_t                  bus_err_q;
   logic    [BusAddrBits-1:0] cpl_addr_q;
   logic    [            3:0] dbg_ctrl_q;
   logic    [DbgAddrBits-1:0] dbg_addr_q;
@@ -253,16 +266,19 @@ module hfps_regs
   // descriptor fetch
   logic [BusAddrBits-1:0] fetch_addr;
   logic [  IndexBits-1:0] cring_next_q;
+  logic [  IndexBits-1:0] cring_after_q;
   logic                   cring_fresh_q;
 
-  // the next producer index is registered to keep the wrap off the fetch start. It lags
+  // the next two producer indices are registered to keep the wrap off the fetch start. They lag
   // a change of the producer index or the ring size by a cycle, so no fetch starts then.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cring_next_q  <= '0;
+      cring_after_q <= '0;
       cring_fresh_q <= 1'b0;
     end else begin
       cring_next_q  <= ring_next(cring_prod_q, cring_size_q);
+      cring_after_q <= ring_after(cring_prod_q, cring_size_q);
       cring_fresh_q <= !cpl_done_i && !(wr_valid && hit(wr_addr, RegCringSize));
     end
   end
@@ -270,12 +286,23 @@ module hfps_regs
   assign fetch_addr = {dring_base_hi_q, dring_base_lo_q, DescShift'(0)}
                     + BusAddrBits'({dring_cons_q, DescShift'(0)});
   assign halted = cpl_error_q;
-  assign cring_free = cring_fresh_q && (cring_next_q != cring_cons_q);
+  assign cring_free = cring_fresh_q && (cring_next_q != cring_cons_q)
+                   && (!status_i.smp_busy || (cring_after_q != cring_cons_q));
   // a debug read that starts in the same cycle goes first, so the fetch never overlaps a
   // served read and the read never sees the fetched job replace the one it addresses.
-  assign fetch_start = !fetch_busy && !job_open_q && !job_active_i && !halted && !fetch_block_i
+  assign fetch_start = !fetch_busy && !handed_q && !status_i.bld_busy && !halted && !fetch_block_i
                     && (dring_prod_q != dring_cons_q) && cring_free && !dbg_busy && !dbg_start;
   assign job_take = job_valid_o && job_ready_i;
+
+  // the sequencer shows a taken job as busy from the next cycle, so the take itself blocks
+  // fetches and debug reads for that cycle
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      handed_q <= 1'b0;
+    end else begin
+      handed_q <= job_take;
+    end
+  end
 
   hfps_regs_fetch #(
       .CFG     (CFG),
@@ -288,6 +315,7 @@ module hfps_regs
       .rst_ni        (rst_ni),
       .start_i       (fetch_start),
       .addr_i        (fetch_addr),
+      .smp_busy_i    (status_i.smp_busy),
       .rd_req_valid_o(fetch_rd_valid),
       .rd_req_ready_i(rd_req_ready_i),
       .rd_req_o      (fetch_rd_req),
@@ -313,8 +341,9 @@ module hfps_regs
 
   assign dbg_start  = wr_valid && hit(wr_addr, RegDbgCtrl) && !dbg_busy;
 
-  // abort acceptance
-  assign dbg_refuse = fetch_busy || ((job_open_q || job_active_i) && !paused_i);
+  // served while both slots are empty or the sample slot is paused
+  assign dbg_refuse = fetch_busy || handed_q
+                   || ((status_i.bld_busy || status_i.smp_busy) && !status_i.paused);
 
   hfps_regs_dbg #(
       .CFG      (CFG),
@@ -329,7 +358,7 @@ module hfps_regs
       .select_i         (wr_new[3:0]),
       .addr_i           (dbg_addr_q),
       .refuse_i         (dbg_refuse),
-      .dist_base_i      (job_o.page_dist_addr),
+      .dist_base_i      (status_i.dbg_dist_addr),
       .dbg_req_valid_o  (dbg_req_valid_o),
       .dbg_req_o        (dbg_req_o),
       .dbg_build_valid_i(dbg_build_valid_i),
@@ -456,17 +485,26 @@ module hfps_regs
     end
   end
 
-  // job bookkeeping
+  // bus error registers follow the records, except those of jobs that failed their fetch or
+  // their descriptor check
+  logic record_checked;
+
+  assign record_checked = (cpl_i.status != StatusDescError)
+                       && !(cpl_i.status == StatusBusError && cpl_i.client == ClientDesc);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      job_open_q <= 1'b0;
-      job_tag_q  <= '0;
-    end else begin
-      if (job_take) begin
-        job_open_q <= 1'b1;
-        job_tag_q  <= job_o.tag;
-      end else if (cpl_done_i) begin
-        job_open_q <= 1'b0;
+      bus_err_q <= '0;
+    end else if (cpl_done_i && record_checked) begin
+      if (cpl_buserr_i.valid) begin
+        bus_err_q <= cpl_buserr_i;
+      end else if (cpl_err_i) begin
+        bus_err_q.valid <= 1'b1;
+        bus_err_q.client <= ClientOut;
+        bus_err_q.resp <= cpl_resp_i;
+        bus_err_q.addr <= cpl_addr_q;
+      end else begin
+        bus_err_q <= '0;
       end
     end
   end
@@ -485,7 +523,7 @@ module hfps_regs
   // interrupt status
   assign irq_status[IrqCplPending] = (cring_prod_q != cring_cons_q);
   assign irq_status[IrqCplError] = cpl_error_q;
-  assign irq_status[IrqPaused] = paused_i;
+  assign irq_status[IrqPaused] = status_i.paused;
   assign irq_status[IrqFetchError] = fetch_error_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -503,6 +541,7 @@ module hfps_regs
   assign resume_o = resume_q;
   assign checkpoint_valid_o = checkpoint_en_q;
   assign checkpoint_o = checkpoint_q;
+  assign halted_o = halted;
 
   // register reads
   always_comb begin
@@ -536,11 +575,15 @@ module hfps_regs
     end else if (hit(rd_addr, RegIrqEnable)) begin
       rd_data = 32'(irq_enable_q);
     end else if (hit(rd_addr, RegStatus)) begin
-      rd_data[0]   = job_active_i;
-      rd_data[1]   = paused_i;
-      rd_data[2]   = halted;
-      rd_data[6:4] = phase_i;
-      rd_data[8]   = dbg_busy;
+      rd_data[0]     = status_i.active;
+      rd_data[1]     = status_i.paused;
+      rd_data[2]     = halted;
+      rd_data[6:4]   = status_i.phase;
+      rd_data[8]     = dbg_busy;
+      rd_data[9]     = status_i.bld_busy;
+      rd_data[10]    = status_i.smp_busy;
+      rd_data[11]    = status_i.bld_serial;
+      rd_data[14:12] = status_i.bld_phase;
     end else if (hit(rd_addr, RegCheckpoint)) begin
       rd_data = {checkpoint_en_q, (31 - CountBits)'(0), checkpoint_q};
     end else if (hit(rd_addr, RegCplErrTag)) begin
@@ -548,15 +591,17 @@ module hfps_regs
     end else if (hit(rd_addr, RegCplErrStatus)) begin
       rd_data = 32'({cpl_err_client_q, cpl_err_status_q});
     end else if (hit(rd_addr, RegBusErrInfo)) begin
-      rd_data = 32'({bus_err_i.resp, bus_err_i.client, bus_err_i.valid});
+      rd_data = 32'({bus_err_q.resp, bus_err_q.client, bus_err_q.valid});
     end else if (hit(rd_addr, RegBusErrAddrLo)) begin
-      rd_data = bus_err_i.addr[31:0];
+      rd_data = bus_err_q.addr[31:0];
     end else if (hit(rd_addr, RegBusErrAddrHi)) begin
-      rd_data = 32'(bus_err_i.addr[BusAddrBits-1:32]);
+      rd_data = 32'(bus_err_q.addr[BusAddrBits-1:32]);
     end else if (hit(rd_addr, RegJobTag)) begin
-      rd_data = job_tag_q;
+      rd_data = status_i.tag;
     end else if (hit(rd_addr, RegIteration)) begin
       rd_data = 32'(iteration_i);
+    end else if (hit(rd_addr, RegBuildTag)) begin
+      rd_data = status_i.bld_tag;
     end else if (hit(rd_addr, RegDbgCtrl)) begin
       rd_data = 32'(dbg_ctrl_q);
     end else if (hit(rd_addr, RegDbgAddr)) begin
@@ -576,7 +621,7 @@ module hfps_regs
 
   // power manager view
   assign regs_busy_o = axil_busy || dbg_busy;
-  assign desc_pending_o = (dring_prod_q != dring_cons_q) || fetch_busy || job_open_q;
+  assign desc_pending_o = (dring_prod_q != dring_cons_q) || fetch_busy || handed_q;
 
 `ifndef SYNTHESIS
   a_port_onehot :
@@ -586,15 +631,34 @@ module hfps_regs
   a_rsp_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     rd_rsp_valid_i |-> fetch_port_busy || dbg_busy);
-  a_fetch_one_job :
+  // jobs handed and not yet completed
+  logic [1:0] in_flight_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_flight_q <= '0;
+    end else begin
+      in_flight_q <= in_flight_q + 2'(job_take) - 2'(cpl_done_i);
+    end
+  end
+
+  a_fetch_slot_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    fetch_start |-> !job_open_q && !job_active_i);
+    fetch_start |-> !status_i.bld_busy && !handed_q && !halted);
+  a_two_in_flight :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) in_flight_q <= 2'd2);
   a_cring_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni) cring_free |-> ring_next(
       cring_prod_q, cring_size_q
   ) != cring_cons_q);
+  a_cring_two_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cring_free && status_i.smp_busy |-> ring_after(cring_prod_q, cring_size_q) != cring_cons_q);
   a_cpl_for_job :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) cpl_done_i |-> job_open_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cpl_done_i |-> in_flight_q != '0);
+  a_serial_only_checked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    job_valid_o && job_o.serial |-> job_o.status == StatusOk);
   a_job_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     job_valid_o && !job_ready_i |=> job_valid_o && $stable(
@@ -613,8 +677,10 @@ module hfps_regs
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
       {
         job_ready_i,
-        job_active_i,
-        paused_i,
+        status_i.active,
+        status_i.paused,
+        status_i.bld_busy,
+        status_i.smp_busy,
         cpl_done_i,
         rd_rsp_valid_i,
         rd_req_ready_i,

@@ -18,6 +18,7 @@ module hfps_regs_fetch
 
     input logic                     start_i,
     input logic [CFG.addr_bits-1:0] addr_i,
+    input logic                     smp_busy_i,
 
     output logic    rd_req_valid_o,
     input  logic    rd_req_ready_i,
@@ -52,6 +53,7 @@ module hfps_regs_fetch
     FetchLow,
     FetchHigh,
     FetchDecode,
+    FetchCheck,
     FetchOffer
   } fetch_state_e;
 
@@ -69,6 +71,10 @@ module hfps_regs_fetch
   logic                           beat_error;
   logic                           take_low;
   logic                           take_high;
+  logic                           check_done;
+  logic                           check_overlap;
+  logic                           check_range_error;
+  logic                           job_take;
 
   // descriptor assembly
   assign desc = desc_mem_t'({beat_high_q, beat_low_q});
@@ -106,7 +112,12 @@ module hfps_regs_fetch
           end
         end
         FetchDecode: begin
-          state_q <= FetchOffer;
+          state_q <= FetchCheck;
+        end
+        FetchCheck: begin
+          if (check_done) begin
+            state_q <= FetchOffer;
+          end
         end
         FetchOffer: begin
           if (job_ready_i) begin
@@ -216,11 +227,35 @@ module hfps_regs_fetch
     end
   end
 
+  // region rule, for a job that passed its field checks
+  assign job_take = job_valid_o && job_ready_i;
+
+  hfps_regs_region #(
+      .CFG  (CFG),
+      .job_t(job_t)
+  ) u_region (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .start_i      (state_q == FetchDecode),
+      .job_i        (job_q),
+      .done_o       (check_done),
+      .overlap_o    (check_overlap),
+      .range_error_o(check_range_error),
+      .hold_i       (job_take && job_q.status == StatusOk),
+      .release_i    (job_take && job_q.status != StatusOk)
+  );
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       job_q <= '0;
     end else if (state_q == FetchDecode) begin
       job_q <= job_d;
+    end else if (check_done && job_q.status == StatusOk) begin
+      if (check_range_error) begin
+        job_q.status <= StatusDescError;
+      end else begin
+        job_q.serial <= check_overlap && smp_busy_i;
+      end
     end
   end
 

@@ -29,6 +29,7 @@
 #define HFPS_BUSERR_ADDR_HI    0x088u
 #define HFPS_JOB_TAG           0x090u
 #define HFPS_ITERATION         0x094u
+#define HFPS_BUILD_TAG         0x098u
 #define HFPS_DBG_CTRL          0x0A0u
 #define HFPS_DBG_ADDR          0x0A4u
 #define HFPS_DBG_STATUS        0x0A8u
@@ -40,7 +41,7 @@
 
 /* identification */
 #define HFPS_ID_VALUE          0x48465053u
-#define HFPS_VERSION_VALUE     0x00010000u
+#define HFPS_VERSION_VALUE     0x00010100u
 
 /* ring registers */
 #define HFPS_DRING_BASE_LO_MASK 0xFFFFFFC0u
@@ -64,6 +65,11 @@
 #define HFPS_STATUS_PHASE_SHIFT 4
 #define HFPS_STATUS_PHASE_MASK (0x7u << 4)
 #define HFPS_STATUS_DBG_BUSY   (1u << 8)
+#define HFPS_STATUS_BUILD_BUSY (1u << 9)
+#define HFPS_STATUS_SAMPLE_BUSY (1u << 10)
+#define HFPS_STATUS_REGION_WAIT (1u << 11)
+#define HFPS_STATUS_BUILD_PHASE_SHIFT 12
+#define HFPS_STATUS_BUILD_PHASE_MASK (0x7u << 12)
 
 /* job phases in STATUS */
 #define HFPS_PHASE_IDLE        0u
@@ -73,6 +79,7 @@
 #define HFPS_PHASE_GROUP       4u
 #define HFPS_PHASE_FINISH      5u
 #define HFPS_PHASE_DRAIN       6u
+#define HFPS_PHASE_WAIT        7u
 
 /* ABORT, CHECKPOINT and RESUME */
 #define HFPS_ABORT_GO          (1u << 0)
@@ -155,6 +162,7 @@
 #define HFPS_CLIENT_CACHE_FILL 3u
 #define HFPS_CLIENT_CACHE_WB   4u
 #define HFPS_CLIENT_OUT        5u
+#define HFPS_CLIENT_READBACK   6u
 
 /* descriptor, 64 bytes, little endian */
 #define HFPS_DESC_BYTES        64u
@@ -213,7 +221,7 @@ typedef struct {
   uint32_t nan_drops;
   uint32_t samples;
   uint32_t cycles;
-  uint32_t reserved7;
+  uint32_t err_addr;         /* failing burst address 31:0, bus error status */
 } hfps_cpl_t;
 
 #if defined(__STDC_VERSION__) && __STDC_VERSION__ >= 201112L

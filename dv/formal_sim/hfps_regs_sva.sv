@@ -11,7 +11,7 @@ module hfps_regs_sva (
     input logic [15:0] cring_prod,
     input logic [16:0] cring_size,
     input logic        halted,
-    input logic        job_open_q,
+    input logic        bld_busy,
     input logic        qacceptn,
     input logic        quiet,
     input logic        cring_full,
@@ -42,11 +42,12 @@ module hfps_regs_sva (
     !(fetch_req || fetch_open_q) ##1 fetch_req |-> $past(may_fetch))
   else fail("a_fetch_start");
   a_no_fetch_halted :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) halted |-> !fetch_req)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(fetch_req || fetch_open_q) ##1 fetch_req |-> !$past(halted))
   else fail("a_no_fetch_halted");
-  a_one_job :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) job_open_q |-> !fetch_req && !fetch_open_q)
-  else fail("a_one_job");
+  a_build_slot_busy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) bld_busy |-> !fetch_req && !fetch_open_q)
+  else fail("a_build_slot_busy");
   a_stopped_quiet :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !qacceptn |-> quiet)
   else fail("a_stopped_quiet");
@@ -67,7 +68,7 @@ module hfps_regs_sva (
       hits[0] <= hits[0] + int'(fetch_last_q && dring_cons == '0);
       hits[1] <= hits[1] + int'(cpl_okay_q && cring_prod == '0);
       hits[2] <= hits[2] + int'(halted && doorbell_pending);
-      hits[3] <= hits[3] + int'(cring_full && doorbell_pending && !job_open_q && !halted);
+      hits[3] <= hits[3] + int'(cring_full && doorbell_pending && !bld_busy && !halted);
       hits[4] <= hits[4] + int'(fetch_req && !busy_q);
       hits[5] <= hits[5] + int'(!qacceptn);
     end

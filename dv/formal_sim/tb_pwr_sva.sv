@@ -16,7 +16,7 @@ module tb_pwr_sva;
   logic             axil_pending = 1'b0;
   logic             regs_busy = 1'b0;
   logic             desc_pending = 1'b0;
-  logic             job_active = 1'b0;
+  logic             jobs_held = 1'b0;
   logic             wr_pending = 1'b0;
   logic             rd_pending = 1'b0;
   logic [Units-1:0] unit_busy = '0;
@@ -29,7 +29,7 @@ module tb_pwr_sva;
       .axil_pending_i(axil_pending),
       .regs_busy_i   (regs_busy),
       .desc_pending_i(desc_pending),
-      .job_active_i  (job_active),
+      .jobs_held_i   (jobs_held),
       .wr_pending_i  (wr_pending),
       .rd_pending_i  (rd_pending),
       .unit_busy_i   (unit_busy),
@@ -85,7 +85,7 @@ module tb_pwr_sva;
     axil_pending <= ($urandom_range(0, 99) >= quiet_bias) && ($urandom_range(0, 3) == 0);
     regs_busy    <= activity(stopped);
     desc_pending <= activity(stopped);
-    job_active   <= activity(stopped);
+    jobs_held    <= activity(stopped);
     wr_pending   <= activity(stopped);
     rd_pending   <= activity(stopped);
     unit_busy    <= Units'($urandom);

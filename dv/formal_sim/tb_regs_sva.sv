@@ -30,7 +30,7 @@ module tb_regs_sva;
   logic [  1:0] rd_rsp_resp = '0;
   logic [255:0] rd_rsp_data = '0;
   logic         job_ready = 1'b0;
-  logic         job_active = 1'b0;
+  logic         handoff = 1'b0;
   logic         cpl_done = 1'b0;
   logic         cpl_err = 1'b0;
   logic         rd_pending = 1'b0;
@@ -54,7 +54,7 @@ module tb_regs_sva;
       .rd_rsp_resp_i    (rd_rsp_resp),
       .rd_rsp_data_i    (rd_rsp_data),
       .job_ready_i      (job_ready),
-      .job_active_i     (job_active),
+      .handoff_i        (handoff),
       .cpl_done_i       (cpl_done),
       .cpl_err_i        (cpl_err),
       .rd_pending_i     (rd_pending),
@@ -69,14 +69,14 @@ module tb_regs_sva;
       .fetch_last      (fetch_last),
       .fetch_req       (fetch_req),
       .fetch_open_q    (fetch_open_q),
-      .may_fetch       (!halted && !cring_full && !fetch_block && !job_open_q && !job_active_i),
+      .may_fetch       (!halted && cring_room && !fetch_block && !bld_q),
       .cpl_okay        (cpl_done_i && !cpl_err_i),
       .dring_cons      (dring_cons),
       .dring_size      (dring_size),
       .cring_prod      (cring_prod),
       .cring_size      (cring_size),
       .halted          (halted),
-      .job_open_q      (job_open_q),
+      .bld_busy        (bld_q),
       .qacceptn        (qacceptn),
       .quiet           (!rd_req_valid && !job_valid && !desc_pending && !s_awready && !s_wready
                         && !s_arready),
@@ -139,16 +139,16 @@ module tb_regs_sva;
     logic open;
 
     stopped = !u_regs.qacceptn;
-    open = u_regs.job_open_q;
+    open = u_regs.smp_q;
     if (rst_ni) begin
       rd_req_ready <= !u_regs.slave_busy_q && ($urandom_range(0, 2) != 0);
       rd_rsp_valid <= u_regs.slave_busy_q && ($urandom_range(0, 2) != 0);
       rd_rsp_resp  <= ($urandom_range(0, 15) == 0) ? 2'b10 : 2'b00;
       rd_rsp_data  <= {8{$urandom}};
-      job_ready    <= ($urandom_range(0, 3) == 0);
-      job_active   <= open && !stopped && ($urandom_range(0, 3) != 0);
+      job_ready    <= !u_regs.bld_q && ($urandom_range(0, 3) == 0);
+      handoff      <= ($urandom_range(0, 5) == 0);
       job_age = open ? job_age + 1 : 0;
-      cpl_done     <= open && !u_regs.job_valid && job_age > 4 && ($urandom_range(0, 7) == 0);
+      cpl_done     <= open && !cpl_done && job_age > 4 && ($urandom_range(0, 7) == 0);
       cpl_err      <= ($urandom_range(0, 9) == 0);
       rd_pending   <= !stopped && ($urandom_range(0, 9) == 0);
       wr_pending   <= !stopped && ($urandom_range(0, 9) == 0);

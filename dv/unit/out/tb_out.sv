@@ -56,6 +56,7 @@ module tb_out;
   logic [AddrBits-1:0] cpl_addr;
   logic cpl_done;
   logic cpl_err;
+  logic [1:0] cpl_resp_out;
   logic wr_req_valid;
   logic wr_req_ready;
   wr_req_t wr_req;
@@ -94,6 +95,7 @@ module tb_out;
       .cpl_addr_i    (cpl_addr),
       .cpl_done_o    (cpl_done),
       .cpl_err_o     (cpl_err),
+      .cpl_resp_o    (cpl_resp_out),
       .wr_req_valid_o(wr_req_valid),
       .wr_req_ready_i(wr_req_ready),
       .wr_req_o      (wr_req),
@@ -300,10 +302,12 @@ module tb_out;
   // cpl_done count
   int done_count;
   bit done_err;
+  logic [1:0] done_resp;
   always @(posedge clk) begin
     if (rst_n && cpl_done) begin
       done_count++;
       done_err = cpl_err;
+      done_resp = cpl_resp_out;
       if (!cpl_rsp_sent && !(wr_rsp_valid && last_rsp_cpl))
         fail("cpl_done before the completion response");
     end
@@ -564,6 +568,8 @@ module tb_out;
     if (done_count != 1) fail($sformatf("cpl_done pulsed %0d times", done_count));
     if (done_err != cpl_resp[1])
       fail($sformatf("cpl_err %0d for response %0d", done_err, cpl_resp));
+    if (done_resp !== cpl_resp)
+      fail($sformatf("record response %0d, the port gave %0d", done_resp, cpl_resp));
     for (int b = 0; b < CplBytes; b++) begin
       if (!done_mem.exists(cpl_target + b)) begin
         fail("completion record incomplete");

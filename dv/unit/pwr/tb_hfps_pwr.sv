@@ -19,7 +19,7 @@ module tb_hfps_pwr;
   logic                axil_pending = 1'b0;
   logic                regs_busy = 1'b0;
   logic                desc_pending = 1'b0;
-  logic                job_active = 1'b0;
+  logic                jobs_held = 1'b0;
   logic                wr_pending = 1'b0;
   logic                rd_pending = 1'b0;
   logic                fetch_block;
@@ -27,10 +27,15 @@ module tb_hfps_pwr;
   logic [   Units-1:0] unit_busy = '0;
   logic [   Units-1:0] unit_wake = '0;
   logic [   Units-1:0] unit_en;
-  logic                job_start = 1'b0;
-  phase_e              phase = PhaseIdle;
-  logic                rd_beat = 1'b0;
-  logic [         5:0] wr_bytes = '0;
+  logic                bld_start = 1'b0;
+  phase_e              bld_phase = PhaseIdle;
+  logic                handoff = 1'b0;
+  phase_e              smp_phase = PhaseIdle;
+  logic                cpl_done = 1'b0;
+  logic                rd_beat_bld = 1'b0;
+  logic                rd_beat_smp = 1'b0;
+  logic [         5:0] wr_bytes_bld = '0;
+  logic [         5:0] wr_bytes_smp = '0;
   logic [EvalBits-1:0] dist_evals = '0;
   logic                cache_hit = 1'b0;
   logic                cache_miss = 1'b0;
@@ -49,7 +54,7 @@ module tb_hfps_pwr;
     .axil_pending_i(axil_pending),
     .regs_busy_i   (regs_busy),
     .desc_pending_i(desc_pending),
-    .job_active_i  (job_active),
+    .jobs_held_i   (jobs_held),
     .wr_pending_i  (wr_pending),
     .rd_pending_i  (rd_pending),
     .fetch_block_o (fetch_block),
@@ -57,10 +62,15 @@ module tb_hfps_pwr;
     .unit_busy_i   (unit_busy),
     .unit_wake_i   (unit_wake),
     .unit_en_o     (unit_en),
-    .job_start_i   (job_start),
-    .phase_i       (phase),
-    .rd_beat_i     (rd_beat),
-    .wr_bytes_i    (wr_bytes),
+    .bld_start_i   (bld_start),
+    .bld_phase_i   (bld_phase),
+    .handoff_i     (handoff),
+    .smp_phase_i   (smp_phase),
+    .cpl_done_i    (cpl_done),
+    .rd_beat_bld_i (rd_beat_bld),
+    .rd_beat_smp_i (rd_beat_smp),
+    .wr_bytes_bld_i(wr_bytes_bld),
+    .wr_bytes_smp_i(wr_bytes_smp),
     .dist_evals_i  (dist_evals),
     .cache_hit_i   (cache_hit),
     .cache_miss_i  (cache_miss),
@@ -111,7 +121,7 @@ module tb_hfps_pwr;
   int       busy_denies = 0;
 
   function automatic bit busy_now();
-    return axil_pending || regs_busy || desc_pending || job_active || wr_pending || rd_pending;
+    return axil_pending || regs_busy || desc_pending || jobs_held || wr_pending || rd_pending;
   endfunction
 
   always @(posedge clk_i or negedge rst_ni) begin
@@ -158,62 +168,82 @@ module tb_hfps_pwr;
     end
   end
 
-  // counter reference, written from the counter table; the unit registers its events before
-  // counting, so the counters show the reference of one cycle earlier
-  logic [31:0] m_perf[PerfCounters];
-  logic [31:0] m_perf_last[PerfCounters];
+  // counter reference, written from the counter table: one set per slot, the sample set taken
+  // from the build set at the handoff, and the visible set from the sample set at the record
+  typedef logic [31:0] counts_t[PerfCounters];
+
+  counts_t m_build;
+  counts_t m_sample;
+  counts_t m_visible;
   bit counted[PerfCounters];
+  int records = 0;
+
+  function automatic void add_events(ref counts_t counts, input phase_e phase, input logic rd_beat,
+                                     input logic [5:0] wr_bytes, input int evals, input bit hit,
+                                     input bit miss, input bit iteration);
+    if (phase == PhaseIdle) return;
+    counts[PerfCyclesJob] += 1;
+    counts[PerfDistEvals] += evals;
+    counts[PerfCacheHits] += hit;
+    counts[PerfCacheMisses] += miss;
+    counts[PerfIterations] += iteration;
+    case (phase)
+      PhaseClear, PhaseBuild, PhaseWait: begin
+        counts[PerfCyclesBuild] += 1;
+        counts[PerfReadBuild] += rd_beat ? 32 : 0;
+        counts[PerfWriteBuild] += wr_bytes;
+      end
+      PhaseSample: begin
+        counts[PerfCyclesSample] += 1;
+        counts[PerfReadSample] += rd_beat ? 32 : 0;
+        counts[PerfWriteSample] += wr_bytes;
+      end
+      PhaseGroup: begin
+        counts[PerfCyclesGroup] += 1;
+        counts[PerfReadGroup] += rd_beat ? 32 : 0;
+        counts[PerfWriteGroup] += wr_bytes;
+      end
+      default: begin
+        counts[PerfCyclesFinish] += 1;
+        counts[PerfWriteFinish] += wr_bytes;
+      end
+    endcase
+  endfunction
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int i = 0; i < PerfCounters; i++) begin
-        m_perf[i] = 0;
-        m_perf_last[i] = 0;
+        m_build[i] = 0;
+        m_sample[i] = 0;
+        m_visible[i] = 0;
       end
     end else begin
+      // the visible set changes only at the edge of a record
       for (int i = 0; i < PerfCounters; i++) begin
-        expect_eq($sformatf("perf %0d", i), perf[i], m_perf_last[i]);
-        if (m_perf_last[i] != 0) counted[i] = 1'b1;
-        m_perf_last[i] = m_perf[i];
+        expect_eq($sformatf("perf %0d", i), perf[i], m_visible[i]);
+        if (m_visible[i] != 0) counted[i] = 1'b1;
       end
-      if (job_start) begin
-        for (int i = 0; i < PerfCounters; i++) m_perf[i] = 0;
+
+      if (bld_start) begin
+        for (int i = 0; i < PerfCounters; i++) m_build[i] = 0;
       end
-      if (phase != PhaseIdle) begin
-        int slot;
-        m_perf[PerfCyclesJob] += 1;
-        m_perf[PerfDistEvals] += dist_evals;
-        m_perf[PerfCacheHits] += cache_hit;
-        m_perf[PerfCacheMisses] += cache_miss;
-        m_perf[PerfIterations] += iteration_done;
-        case (phase)
-          PhaseClear, PhaseBuild: begin
-            m_perf[PerfCyclesBuild] += 1;
-            m_perf[PerfReadBuild] += rd_beat ? 32 : 0;
-            m_perf[PerfWriteBuild] += wr_bytes;
-          end
-          PhaseSample: begin
-            m_perf[PerfCyclesSample] += 1;
-            m_perf[PerfReadSample] += rd_beat ? 32 : 0;
-            m_perf[PerfWriteSample] += wr_bytes;
-          end
-          PhaseGroup: begin
-            m_perf[PerfCyclesGroup] += 1;
-            m_perf[PerfReadGroup] += rd_beat ? 32 : 0;
-            m_perf[PerfWriteGroup] += wr_bytes;
-          end
-          default: begin
-            m_perf[PerfCyclesFinish] += 1;
-            m_perf[PerfWriteFinish] += wr_bytes;
-          end
-        endcase
+      add_events(m_build, bld_phase, rd_beat_bld, wr_bytes_bld, 0, 1'b0, 1'b0, 1'b0);
+      if (handoff) begin
+        m_sample = m_build;
+      end else begin
+        add_events(m_sample, smp_phase, rd_beat_smp, wr_bytes_smp, int'(dist_evals), cache_hit,
+                   cache_miss, iteration_done);
+      end
+      if (cpl_done) begin
+        m_visible = m_sample;
+        records++;
       end
     end
   end
 
   // stimulus
   task automatic set_busy(input logic [5:0] terms);
-    {axil_pending, regs_busy, desc_pending, job_active, wr_pending, rd_pending} = terms;
+    {axil_pending, regs_busy, desc_pending, jobs_held, wr_pending, rd_pending} = terms;
   endtask
 
   task automatic do_reset();
@@ -328,12 +358,12 @@ module tb_hfps_pwr;
     // a job that runs through the request is denied, never accepted
     for (int i = 0; i < 50; i++) begin
       @(negedge clk_i);
-      job_active = 1'b1;
+      jobs_held = 1'b1;
       desc_pending = chance(50);
       fork
         begin
           repeat ($urandom_range(0, 40)) @(negedge clk_i);
-          job_active = 1'b0;
+          jobs_held = 1'b0;
           repeat ($urandom_range(0, 3)) @(negedge clk_i);
           desc_pending = 1'b0;
         end
@@ -388,41 +418,249 @@ module tb_hfps_pwr;
     expect_eq("unit_en idle", unit_en, 0);
   endtask
 
+  // two slots: the build slot clears, builds, waits and hands off, or drains after a fault and
+  // hands off; the sample slot clears, samples, groups, finishes or drains, and ends on its record
+  phase_e bld_next_phase;
+  int overlaps = 0;
+  int quick_records = 0;
+  int held_denies = 0;
+
+  task automatic slot_step(input int start_pct, input int advance_pct);
+    bit smp_free;
+    @(negedge clk_i);
+    bld_start = 1'b0;
+    handoff = 1'b0;
+    cpl_done = 1'b0;
+
+    // sample slot, a record ends it and leaves it idle in the next cycle
+    smp_free = (smp_phase == PhaseIdle);
+    if (smp_phase == PhaseFinish && chance(advance_pct)) begin
+      cpl_done = 1'b1;
+    end else if (smp_phase != PhaseIdle && smp_phase != PhaseFinish && chance(advance_pct)) begin
+      case (smp_phase)
+        PhaseBuild: smp_phase = chance(90) ? PhaseSample : PhaseDrain;
+        PhaseSample: smp_phase = chance(80) ? PhaseGroup : PhaseFinish;
+        PhaseGroup: smp_phase = chance(80) ? PhaseFinish : PhaseDrain;
+        default: smp_phase = PhaseFinish;
+      endcase
+    end
+
+    // build slot
+    if (bld_phase == PhaseIdle) begin
+      if (chance(start_pct)) begin
+        bld_start = 1'b1;
+        bld_phase = PhaseClear;
+      end
+    end else if ((bld_phase == PhaseWait || bld_phase == PhaseDrain) && smp_free
+                 && chance(advance_pct)) begin
+      handoff = 1'b1;
+    end else if (chance(advance_pct)) begin
+      case (bld_phase)
+        PhaseClear: bld_phase = PhaseBuild;
+        PhaseBuild: bld_phase = chance(85) ? PhaseWait : PhaseDrain;
+        default: ;
+      endcase
+    end
+    if (bld_phase != PhaseIdle && smp_phase != PhaseIdle) overlaps++;
+    jobs_held = (bld_phase != PhaseIdle) || (smp_phase != PhaseIdle);
+
+    // events of either slot at any time, counted only in a phase that counts them
+    rd_beat_bld = chance(50);
+    rd_beat_smp = chance(50);
+    wr_bytes_bld = chance(50) ? 6'($urandom_range(0, 32)) : 6'd0;
+    wr_bytes_smp = chance(50) ? 6'($urandom_range(0, 32)) : 6'd0;
+    dist_evals = EvalBits'($urandom_range(0, 16));
+    cache_hit = chance(30);
+    cache_miss = chance(10);
+    iteration_done = chance(5);
+    // the record is the job's last write and no lane or cache event falls in its cycle
+    if (cpl_done) begin
+      wr_bytes_smp = '0;
+      dist_evals = '0;
+      cache_hit = chance(5);
+      cache_miss = 1'b0;
+    end
+  endtask
+
+  // the phase registers of the sequencer move a cycle after the pulses
+  task automatic slot_settle();
+    if (handoff) begin
+      @(negedge clk_i);
+      handoff = 1'b0;
+      bld_start = 1'b0;
+      cpl_done = 1'b0;
+      bld_phase = PhaseIdle;
+      smp_phase = PhaseBuild;
+      jobs_held = 1'b1;
+    end
+    if (cpl_done) begin
+      @(negedge clk_i);
+      cpl_done = 1'b0;
+      bld_start = 1'b0;
+      smp_phase = PhaseIdle;
+      jobs_held = (bld_phase != PhaseIdle);
+    end
+  endtask
+
   task automatic test_counters();
     int jobs;
     jobs = 0;
     for (int c = 0; c < 20000; c++) begin
-      @(negedge clk_i);
-      job_start = 1'b0;
-      if (phase == PhaseIdle && chance(5)) begin
-        job_start = 1'b1;
-        phase = PhaseClear;
-        jobs++;
-      end else if (phase != PhaseIdle && chance(3)) begin
-        phase = (phase == PhaseDrain) ? PhaseIdle : phase_e'(phase + 1);
-        if (chance(10)) phase = PhaseIdle;
-      end else if (phase != PhaseIdle && chance(1)) begin
-        // a start pulse while the phase still shows the old job
-        job_start = 1'b1;
-      end
-      rd_beat = chance(50);
-      wr_bytes = chance(50) ? 6'($urandom_range(0, 32)) : 6'd0;
-      dist_evals = EvalBits'($urandom_range(0, 16));
-      cache_hit = chance(30);
-      cache_miss = chance(10);
-      iteration_done = chance(5);
+      slot_step(5, 3);
+      if (bld_start) jobs++;
+      slot_settle();
+    end
+    repeat (3000) begin
+      if (bld_phase == PhaseIdle && smp_phase == PhaseIdle) break;
+      slot_step(0, 10);
+      slot_settle();
     end
     @(negedge clk_i);
-    job_start = 1'b0;
-    phase = PhaseIdle;
+    bld_start = 1'b0;
+    handoff = 1'b0;
+    cpl_done = 1'b0;
     repeat (50) @(negedge clk_i);
-    if (jobs < 10) fail("too few jobs");
+    if (jobs < 30 || records < 30) fail($sformatf("too few jobs: %0d, %0d records", jobs, records));
+    if (overlaps < 1000) fail($sformatf("two jobs overlapped in only %0d cycles", overlaps));
     for (int i = 0; i < PerfCounters; i++) begin
       if (!counted[i]) fail($sformatf("counter %0d never counted", i));
     end
     do_reset();
     @(negedge clk_i);
     for (int i = 0; i < PerfCounters; i++) expect_eq("counter after reset", perf[i], 0);
+  endtask
+
+  // records and handoffs at their closest: a record two cycles after a handoff, a start right
+  // after a handoff, and a handoff right after a record
+  task automatic test_handoff();
+    for (int round = 0; round < 300; round++) begin
+      // build a job while the sample slot runs another
+      @(negedge clk_i);
+      bld_start = 1'b1;
+      bld_phase = PhaseClear;
+      jobs_held = 1'b1;
+      rd_beat_bld = 1'b1;
+      wr_bytes_bld = 6'($urandom_range(1, 32));
+      @(negedge clk_i);
+      bld_start = 1'b0;
+      bld_phase = PhaseBuild;
+      repeat ($urandom_range(0, 6)) begin
+        @(negedge clk_i);
+        rd_beat_bld = chance(50);
+        wr_bytes_bld = 6'($urandom_range(0, 32));
+        rd_beat_smp = chance(50);
+        wr_bytes_smp = 6'($urandom_range(0, 32));
+      end
+      @(negedge clk_i);
+      bld_phase = PhaseWait;
+      // the earlier job's record, then the handoff in the next cycle or later
+      if (smp_phase != PhaseIdle) begin
+        smp_phase = PhaseFinish;
+        wr_bytes_smp = '0;
+        dist_evals = '0;
+        @(negedge clk_i);
+        cpl_done = 1'b1;
+        @(negedge clk_i);
+        cpl_done = 1'b0;
+        smp_phase = PhaseIdle;
+        repeat ($urandom_range(0, 2)) @(negedge clk_i);
+      end
+      handoff = 1'b1;
+      @(negedge clk_i);
+      handoff = 1'b0;
+      bld_phase = PhaseIdle;
+      smp_phase = PhaseBuild;
+      // a new job may start in the cycle after the handoff
+      if (chance(50)) begin
+        bld_start = 1'b1;
+        bld_phase = PhaseClear;
+        @(negedge clk_i);
+        bld_start = 1'b0;
+      end
+      // the sample slot's job may end at once
+      if (chance(30)) begin
+        smp_phase = PhaseFinish;
+        wr_bytes_smp = '0;
+        dist_evals = '0;
+        @(negedge clk_i);
+        cpl_done = 1'b1;
+        quick_records++;
+        @(negedge clk_i);
+        cpl_done = 1'b0;
+        smp_phase = PhaseIdle;
+      end else begin
+        smp_phase = PhaseSample;
+        repeat ($urandom_range(1, 5)) begin
+          @(negedge clk_i);
+          dist_evals = EvalBits'($urandom_range(0, 16));
+          rd_beat_smp = chance(50);
+          wr_bytes_smp = 6'($urandom_range(0, 32));
+          iteration_done = chance(30);
+        end
+      end
+      if (bld_phase != PhaseIdle) begin
+        // the job started after the handoff drains and leaves with no record in this round
+        @(negedge clk_i);
+        bld_phase = PhaseDrain;
+        @(negedge clk_i);
+        bld_phase = PhaseWait;
+      end
+    end
+    // finish the last sample job
+    if (smp_phase != PhaseIdle) begin
+      @(negedge clk_i);
+      smp_phase = PhaseFinish;
+      wr_bytes_smp = '0;
+      dist_evals = '0;
+      @(negedge clk_i);
+      cpl_done = 1'b1;
+      @(negedge clk_i);
+      cpl_done = 1'b0;
+      smp_phase = PhaseIdle;
+    end
+    @(negedge clk_i);
+    bld_phase = PhaseIdle;
+    jobs_held = 1'b0;
+    repeat (10) @(negedge clk_i);
+    if (records < 250 || quick_records < 30) begin
+      fail($sformatf("too few records: %0d, %0d right after the handoff", records, quick_records));
+    end
+  endtask
+
+  // quiescence requests while jobs move through the slots: denied while either slot holds one
+  task automatic test_slots();
+    for (int round = 0; round < 200; round++) begin
+      bit accepted;
+      repeat ($urandom_range(0, 40)) begin
+        slot_step(10, 10);
+        slot_settle();
+      end
+      // some requests find both slots empty
+      if (chance(30)) begin
+        repeat (2000) begin
+          if (!jobs_held) break;
+          slot_step(0, 30);
+          slot_settle();
+        end
+        @(negedge clk_i);
+        bld_start = 1'b0;
+        handoff = 1'b0;
+        cpl_done = 1'b0;
+      end
+      // the request is answered a few cycles after it falls, with the slots frozen meanwhile
+      qreq_drop();
+      repeat (3) @(negedge clk_i);
+      wait_answer(accepted);
+      if (!accepted) begin
+        if ((bld_phase != PhaseIdle) != (smp_phase != PhaseIdle)) held_denies++;
+      end else if (jobs_held) begin
+        fail("accepted while a slot holds a job");
+      end
+      qreq_raise();
+      wait_run();
+    end
+    if (held_denies < 20) fail($sformatf("only %0d denies with one slot busy", held_denies));
+    if (accepts < 10) fail($sformatf("only %0d accepts", accepts));
   endtask
 
   initial begin
@@ -441,6 +679,8 @@ module tb_hfps_pwr;
         test_units();
       end
       "counters": test_counters();
+      "handoff": test_handoff();
+      "slots": test_slots();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     repeat (10) @(negedge clk_i);

@@ -37,7 +37,14 @@ module tb_hfps_pwr_regs;
   logic                 job_valid;
   logic                 job_ready = 1'b0;
   job_t                 job;
-  logic                 job_active = 1'b0;
+  seq_status_t          status;
+  logic                 bld_full = 1'b0;
+  logic                 smp_full = 1'b0;
+  logic                 bld_start = 1'b0;
+  logic                 handoff = 1'b0;
+  phase_e               bld_phase = PhaseIdle;
+  phase_e               smp_phase = PhaseIdle;
+  logic                 halted;
   logic                 abort;
   logic                 checkpoint_valid;
   logic [CountBits-1:0] checkpoint;
@@ -100,19 +107,19 @@ module tb_hfps_pwr_regs;
     .job_valid_o       (job_valid),
     .job_ready_i       (job_ready),
     .job_o             (job),
-    .job_active_i      (job_active),
-    .paused_i          (1'b0),
-    .phase_i           (job_active ? PhaseBuild : PhaseIdle),
+    .status_i          (status),
     .iteration_i       ('0),
     .abort_o           (abort),
     .checkpoint_valid_o(checkpoint_valid),
     .checkpoint_o      (checkpoint),
     .resume_o          (resume),
+    .halted_o          (halted),
     .cpl_addr_o        (cpl_addr),
     .cpl_done_i        (cpl_done),
     .cpl_err_i         (1'b0),
+    .cpl_resp_i        (RespOkay),
     .cpl_i             ('0),
-    .bus_err_i         ('0),
+    .cpl_buserr_i      ('0),
     .dbg_req_valid_o   (dbg_req_valid),
     .dbg_req_o         (dbg_req),
     .dbg_build_valid_i (1'b0),
@@ -138,7 +145,7 @@ module tb_hfps_pwr_regs;
     .axil_pending_i(axil_pending),
     .regs_busy_i   (regs_busy),
     .desc_pending_i(desc_pending),
-    .job_active_i  (job_active),
+    .jobs_held_i   (bld_full || smp_full),
     .wr_pending_i  (1'b0),
     .rd_pending_i  (rd_req_valid || rd_rsp_valid || beats_left > 0),
     .fetch_block_o (fetch_block),
@@ -146,10 +153,15 @@ module tb_hfps_pwr_regs;
     .unit_busy_i   ('0),
     .unit_wake_i   ('0),
     .unit_en_o     (unit_en),
-    .job_start_i   (job_valid && job_ready),
-    .phase_i       (job_active ? PhaseBuild : PhaseIdle),
-    .rd_beat_i     (rd_rsp_valid),
-    .wr_bytes_i    ('0),
+    .bld_start_i   (bld_start),
+    .bld_phase_i   (bld_phase),
+    .handoff_i     (handoff),
+    .smp_phase_i   (smp_phase),
+    .cpl_done_i    (cpl_done),
+    .rd_beat_bld_i (1'b0),
+    .rd_beat_smp_i (1'b0),
+    .wr_bytes_bld_i('0),
+    .wr_bytes_smp_i('0),
     .dist_evals_i  (EvalBits'(0)),
     .cache_hit_i   (1'b0),
     .cache_miss_i  (1'b0),
@@ -205,32 +217,59 @@ module tb_hfps_pwr_regs;
     end
   end
 
-  // sequencer takes a job, keeps it a while and completes it
+  // sequencer: a job builds in the build slot, moves to a free sample slot and completes there
   int jobs = 0;
-  int hold = 0;
+  int bld_hold = 0;
+  int smp_hold = 0;
   bit taken = 1'b0;
 
   always @(posedge clk_i) begin
     taken <= job_valid && job_ready;
   end
 
+  always_comb begin
+    status = '0;
+    status.active = bld_full || smp_full;
+    status.phase = smp_full ? PhaseSample : bld_full ? PhaseBuild : PhaseIdle;
+    status.bld_busy = bld_full;
+    status.bld_phase = bld_phase;
+    status.smp_busy = smp_full;
+  end
+
   always @(negedge clk_i) begin
     cpl_done <= 1'b0;
+    bld_start <= 1'b0;
+    handoff <= 1'b0;
     if (!rst_ni) begin
       job_ready <= 1'b0;
-      job_active <= 1'b0;
-    end else if (taken) begin
-      job_ready <= 1'b0;
-      job_active <= 1'b1;
-      hold = $urandom_range(0, 30);
-      jobs++;
-    end else if (job_active && cpl_done) begin
-      job_active <= 1'b0;
-    end else if (job_active) begin
-      if (hold > 0) hold--;
-      else cpl_done <= 1'b1;
+      bld_full = 1'b0;
+      smp_full = 1'b0;
+      bld_phase <= PhaseIdle;
+      smp_phase <= PhaseIdle;
     end else begin
-      job_ready <= chance(70);
+      // the phases show the slots as they were in the cycle that ends here
+      bld_phase <= bld_full ? PhaseBuild : PhaseIdle;
+      smp_phase <= !smp_full ? PhaseIdle : (smp_hold == 0) ? PhaseFinish : PhaseSample;
+      if (cpl_done) begin
+        smp_full = 1'b0;
+      end else if (smp_full) begin
+        if (smp_hold > 0) smp_hold--;
+        else cpl_done <= 1'b1;
+      end
+      if (taken) begin
+        bld_full = 1'b1;
+        bld_start <= 1'b1;
+        bld_hold = $urandom_range(0, 12);
+        jobs++;
+      end else if (bld_full && bld_hold > 0) begin
+        bld_hold--;
+      end else if (bld_full && !smp_full && !cpl_done) begin
+        bld_full = 1'b0;
+        smp_full = 1'b1;
+        smp_hold = $urandom_range(2, 14);
+        handoff <= 1'b1;
+      end
+      job_ready <= !bld_full && !taken && chance(70);
     end
   end
 
@@ -305,7 +344,8 @@ module tb_hfps_pwr_regs;
     if (rst_ni) begin
       if (qstopped) begin
         stopped_cycles++;
-        if (job_active || desc_pending || rd_req_valid || job_valid || beats_left > 0) begin
+        if (bld_full || smp_full || desc_pending || rd_req_valid || job_valid
+            || beats_left > 0) begin
           fail("activity while stopped");
         end
         if (doorbells > jobs) fail("stopped with a doorbell not yet run");
@@ -316,7 +356,7 @@ module tb_hfps_pwr_regs;
           fail("waiting access without QACTIVE");
         end
       end
-      if (qactive !== (desc_pending || job_active || regs_busy || axil_pending
+      if (qactive !== (desc_pending || bld_full || smp_full || regs_busy || axil_pending
                        || rd_req_valid || rd_rsp_valid || beats_left > 0)) begin
         fail("QACTIVE differs from the activity terms");
       end
@@ -349,8 +389,8 @@ module tb_hfps_pwr_regs;
 
     // everything posted is consumed once the requests stop
     repeat (200) @(negedge clk_i);
-    for (int c = 0; c < 20000 && (desc_pending || job_active); c++) @(negedge clk_i);
-    if (desc_pending || job_active) fail("doorbell left unfetched");
+    for (int c = 0; c < 20000 && (desc_pending || bld_full || smp_full); c++) @(negedge clk_i);
+    if (desc_pending || bld_full || smp_full) fail("doorbell left unfetched");
     if (jobs != doorbells) fail($sformatf("%0d doorbells, %0d jobs", doorbells, jobs));
     if (accepts < 30 || denies < 30) begin
       fail($sformatf("too few answers of one kind: %0d accepted, %0d denied", accepts, denies));

@@ -17,7 +17,8 @@ static const uint32_t offsets[] = {
   HFPS_CHECKPOINT,    HFPS_RESUME,         HFPS_CPL_ERR_TAG,   HFPS_CPL_ERR_STATUS,
   HFPS_BUSERR_INFO,   HFPS_BUSERR_ADDR_LO, HFPS_BUSERR_ADDR_HI, HFPS_JOB_TAG,
   HFPS_ITERATION,     HFPS_DBG_CTRL,       HFPS_DBG_ADDR,      HFPS_DBG_STATUS,
-  HFPS_DBG_DATA0,     HFPS_DBG_DATA1,      HFPS_DBG_DATA2,     HFPS_PERF(0)
+  HFPS_DBG_DATA0,     HFPS_DBG_DATA1,      HFPS_DBG_DATA2,     HFPS_PERF(0),
+  HFPS_BUILD_TAG
 };
 
 static const uint32_t constants[] = {
@@ -38,7 +39,15 @@ static const uint32_t constants[] = {
   HFPS_PERF_READ_BUILD,   HFPS_PERF_READ_SAMPLE,  HFPS_PERF_READ_GROUP,   HFPS_PERF_WRITE_BUILD,
   HFPS_PERF_WRITE_SAMPLE, HFPS_PERF_WRITE_GROUP,  HFPS_PERF_DIST_EVALS,   HFPS_PERF_CACHE_HITS,
   HFPS_PERF_CACHE_MISSES, HFPS_PERF_ITERATIONS,   HFPS_PERF_CYCLES_JOB,   HFPS_PERF_WRITE_FINISH,
-  HFPS_DESC_BYTES,        HFPS_CPL_BYTES
+  HFPS_DESC_BYTES,        HFPS_CPL_BYTES,
+  HFPS_CLIENT_READBACK,   HFPS_PHASE_WAIT
+};
+
+static const uint32_t status_fields[] = {
+  HFPS_STATUS_ACTIVE,      HFPS_STATUS_PAUSED,      HFPS_STATUS_HALTED,
+  HFPS_STATUS_PHASE_MASK,  HFPS_STATUS_DBG_BUSY,    HFPS_STATUS_BUILD_BUSY,
+  HFPS_STATUS_SAMPLE_BUSY, HFPS_STATUS_REGION_WAIT, HFPS_STATUS_BUILD_PHASE_MASK,
+  HFPS_STATUS_PHASE_SHIFT, HFPS_STATUS_BUILD_PHASE_SHIFT
 };
 
 int hfps_header_offset(int index) {
@@ -53,6 +62,13 @@ int hfps_header_constant(int index) {
     return -1;
   }
   return (int)constants[index];
+}
+
+int hfps_header_status_field(int index) {
+  if (index < 0 || index >= (int)(sizeof(status_fields) / sizeof(status_fields[0]))) {
+    return -1;
+  }
+  return (int)status_fields[index];
 }
 
 /* a descriptor built with the header's struct and macros, returned word by word */
@@ -94,7 +110,7 @@ int hfps_header_cpl_offset(int field) {
     case 4: return (int)offsetof(hfps_cpl_t, nan_drops);
     case 5: return (int)offsetof(hfps_cpl_t, samples);
     case 6: return (int)offsetof(hfps_cpl_t, cycles);
-    case 7: return (int)offsetof(hfps_cpl_t, reserved7);
+    case 7: return (int)offsetof(hfps_cpl_t, err_addr);
     case 8: return HFPS_CPL_CLIENT_SHIFT;
     case 9: return (int)HFPS_CPL_STATUS_MASK;
     default: return -1;

@@ -44,9 +44,9 @@ module tb_hfps_regs;
   logic                 job_valid;
   logic                 job_ready = 1'b0;
   job_t                 job;
-  logic                 job_active = 1'b0;
+  seq_status_t          status = '0;
+  logic                 job_active;
   logic                 paused = 1'b0;
-  phase_e               phase = PhaseIdle;
   logic [CountBits-1:0] iteration = '0;
   logic                 abort;
   logic                 checkpoint_valid;
@@ -56,7 +56,9 @@ module tb_hfps_regs;
   logic                 cpl_done = 1'b0;
   logic                 cpl_err = 1'b0;
   cpl_t                 cpl = '0;
-  bus_err_t             bus_err = '0;
+  logic [1:0]           cpl_resp = RespOkay;
+  bus_err_t             cpl_buserr = '0;
+  logic                 halted;
 
   // debug and power
   logic      dbg_req_valid;
@@ -108,19 +110,19 @@ module tb_hfps_regs;
     .job_valid_o       (job_valid),
     .job_ready_i       (job_ready),
     .job_o             (job),
-    .job_active_i      (job_active),
-    .paused_i          (paused),
-    .phase_i           (phase),
+    .status_i          (status),
     .iteration_i       (iteration),
     .abort_o           (abort),
     .checkpoint_valid_o(checkpoint_valid),
     .checkpoint_o      (checkpoint),
     .resume_o          (resume),
+    .halted_o          (halted),
     .cpl_addr_o        (cpl_addr),
     .cpl_done_i        (cpl_done),
     .cpl_err_i         (cpl_err),
+    .cpl_resp_i        (cpl_resp),
     .cpl_i             (cpl),
-    .bus_err_i         (bus_err),
+    .cpl_buserr_i      (cpl_buserr),
     .dbg_req_valid_o   (dbg_req_valid),
     .dbg_req_o         (dbg_req),
     .dbg_build_valid_i (dbg_build_valid),
@@ -166,7 +168,7 @@ module tb_hfps_regs;
   int hold_max = 20;
   bit seq_hold = 1'b0;  // keeps the running job active
   bit job_hold = 1'b0;  // keeps job_ready low
-  int start_delay = 0;  // cycles from the handshake to job_active
+  int start_delay = 0;  // cycles from the take to the job's start
   bit mem_hold = 1'b0;  // holds every read response
   bit write_open = 1'b0;
   int dbg_delay_min = 0;
@@ -199,7 +201,7 @@ module tb_hfps_regs;
   logic [31:0] m_dbg_addr;
   logic [31:0] m_dbg_status;
   logic [95:0] m_dbg_data;
-  bit          m_job_open;
+  bus_err_t    m_bus_err;
   int          m_aborts;
   int          m_resumes;
   int          m_fetches;
@@ -228,7 +230,7 @@ module tb_hfps_regs;
     m_dbg_addr = 0;
     m_dbg_status = 0;
     m_dbg_data = 0;
-    m_job_open = 0;
+    m_bus_err = '0;
   endtask
 
   function automatic logic [31:0] ring_inc(logic [31:0] index, logic [31:0] size);
@@ -263,7 +265,7 @@ module tb_hfps_regs;
   endfunction
 
   function automatic logic [31:0] model_irq_status();
-    return {28'b0, m_fetch_error, paused, m_cpl_error, m_cring_prod != m_cring_cons};
+    return {28'b0, m_fetch_error, status.paused, m_cpl_error, m_cring_prod != m_cring_cons};
   endfunction
 
   function automatic logic [31:0] model_read(logic [11:0] addr);
@@ -274,7 +276,7 @@ module tb_hfps_regs;
     end
     case (a)
       RegId: return 32'h4846_5053;
-      RegVersion: return 32'h0001_0000;
+      RegVersion: return 32'h0001_0100;
       RegDringBaseLo: return m_dring_base_lo;
       RegDringBaseHi: return m_dring_base_hi;
       RegDringSize: return m_dring_size;
@@ -288,15 +290,18 @@ module tb_hfps_regs;
       RegIrqStatus: return model_irq_status();
       RegIrqEnable: return m_irq_enable;
       RegStatus:
-      return {23'b0, m_dbg_status[0], 1'b0, 3'(phase), 1'b0, m_cpl_error, paused, job_active};
+      return {17'b0, 3'(status.bld_phase), status.bld_serial, status.smp_busy, status.bld_busy,
+              m_dbg_status[0], 1'b0, 3'(status.phase), 1'b0, m_cpl_error, status.paused,
+              status.active};
       RegCheckpoint: return m_checkpoint;
       RegCplErrTag: return m_cpl_err_tag;
       RegCplErrStatus: return m_cpl_err_status;
-      RegBusErrInfo: return {26'b0, bus_err.resp, 3'(bus_err.client), bus_err.valid};
-      RegBusErrAddrLo: return bus_err.addr[31:0];
-      RegBusErrAddrHi: return {24'b0, bus_err.addr[39:32]};
-      RegJobTag: return m_job_tag;
+      RegBusErrInfo: return {26'b0, m_bus_err.resp, 3'(m_bus_err.client), m_bus_err.valid};
+      RegBusErrAddrLo: return m_bus_err.addr[31:0];
+      RegBusErrAddrHi: return {24'b0, m_bus_err.addr[39:32]};
+      RegJobTag: return status.tag;
       RegIteration: return {14'b0, iteration};
+      RegBuildTag: return status.bld_tag;
       RegDbgCtrl: return m_dbg_ctrl;
       RegDbgAddr: return m_dbg_addr;
       RegDbgStatus: return m_dbg_status;
@@ -551,6 +556,64 @@ module tb_hfps_regs;
     return words;
   endfunction
 
+  // regions of a descriptor at their largest extent, as half-open byte intervals
+  typedef struct {
+    longint unsigned start;
+    longint unsigned stop;
+  } span_t;
+
+  typedef span_t regions_t[6];
+
+  localparam int RegionInput = 0;
+  localparam int RegionPageCoord = 1;
+  localparam int RegionPageDist = 2;
+  localparam int RegionSample = 3;
+  localparam int RegionCoord = 4;
+  localparam int RegionGroup = 5;
+  localparam longint unsigned AddrTop = 64'd1 << 40;
+  localparam longint unsigned PageCount = 64'd1 << CFG.page_bits;
+
+  function automatic regions_t desc_regions(desc_words_t w);
+    regions_t r;
+    longint unsigned n;
+    longint unsigned m;
+    longint unsigned k;
+    n = w[1] & 32'h3FFFF;
+    m = w[2] & 32'h3FFFF;
+    k = w[4] & 32'h7F;
+    for (int i = 0; i < 6; i++) r[i].start = longint'(w[9+i]) << 8;
+    r[RegionInput].stop = r[RegionInput].start + (w[0][2] ? 8 * n : 16 * n);
+    r[RegionPageCoord].stop = r[RegionPageCoord].start + 128 * PageCount;
+    r[RegionPageDist].stop = r[RegionPageDist].start + 64 * PageCount;
+    r[RegionSample].stop = r[RegionSample].start + 4 * m;
+    r[RegionCoord].stop = r[RegionCoord].start + 8 * m;
+    r[RegionGroup].stop = r[RegionGroup].start + ((w[0][1:0] == 0) ? 0 : 4 * m * k);
+    return r;
+  endfunction
+
+  function automatic bit spans_overlap(span_t a, span_t b);
+    return (a.stop > a.start) && (b.stop > b.start) && (a.start < b.stop) && (b.start < a.stop);
+  endfunction
+
+  // the new job's input and page regions against the earlier job's page and output regions
+  function automatic bit regions_clash(regions_t fresh, regions_t earlier);
+    for (int a = RegionInput; a <= RegionPageDist; a++) begin
+      for (int b = RegionPageCoord; b <= RegionGroup; b++) begin
+        if (spans_overlap(fresh[a], earlier[b])) return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit regions_past_top(desc_words_t w);
+    regions_t r;
+    r = desc_regions(w);
+    foreach (r[i]) begin
+      if (r[i].stop > AddrTop) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   // expected status of a descriptor
   function automatic logic [7:0] desc_status(desc_words_t w);
     int mode;
@@ -587,6 +650,7 @@ module tb_hfps_regs;
     if (ox < -32768 || ox > 0 || oy < -32768 || oy > 0) ok = 0;
     if (oz < -32768 || oz > 30720) ok = 0;
     if ((w[10] & 15) != 0 || (w[11] & 15) != 0) ok = 0;
+    if (regions_past_top(w)) ok = 0;
     return ok ? StatusOk : StatusDescError;
   endfunction
 
@@ -594,6 +658,7 @@ module tb_hfps_regs;
     if (bus_error) begin
       expect_eq("job status", got.status, StatusBusError);
       expect_eq("job tag", got.tag, 0);
+      expect_eq("job serial", got.serial, 0);
       return;
     end
     expect_eq("job status", got.status, desc_status(w));
@@ -627,6 +692,13 @@ module tb_hfps_regs;
   } expected_job_t;
 
   expected_job_t expected_jobs[$];
+  regions_t held_regions;
+  bit held_valid = 1'b0;
+  bit smp_seen_busy = 1'b0;
+  bit smp_seen_free = 1'b0;
+  bit take_prev = 1'b0;
+  int serial_jobs = 0;
+  int clash_jobs = 0;
   bit fetch_ok_prev = 1'b0;
   bit req_seen_prev = 1'b0;
   bit fetch_inflight = 1'b0;
@@ -642,9 +714,11 @@ module tb_hfps_regs;
   bit dbg_answer_pending = 1'b0;
 
   function automatic bit fetch_allowed();
-    return !m_job_open && !job_active && !m_cpl_error && !fetch_block
+    return !status.bld_busy && !take_prev && !fetch_open && !m_cpl_error && !fetch_block
         && (m_dring_prod != m_dring_cons)
-        && (ring_inc(m_cring_prod, m_cring_size) != m_cring_cons);
+        && (ring_inc(m_cring_prod, m_cring_size) != m_cring_cons)
+        && (!status.smp_busy
+            || ring_inc(ring_inc(m_cring_prod, m_cring_size), m_cring_size) != m_cring_cons);
   endfunction
 
   always @(posedge clk_i or negedge rst_ni) begin
@@ -658,6 +732,8 @@ module tb_hfps_regs;
       ar_open = 1'b0;
       fetch_beats = 0;
       dbg_read_open = 1'b0;
+      held_valid = 1'b0;
+      take_prev = 1'b0;
       expected_jobs.delete();
     end else begin
       bit now_ok;
@@ -670,8 +746,8 @@ module tb_hfps_regs;
         if (fetch_seen) begin
           fail("debug read served while a descriptor fetch is open");
         end
-        if ((m_job_open || job_active) && !paused) begin
-          fail("debug read served while a job runs unpaused");
+        if ((status.bld_busy || status.smp_busy || take_prev) && !status.paused) begin
+          fail("debug read served while a slot holds a job and nothing is paused");
         end
       end
       if (rd_req_valid && !req_seen_prev && rd_req.len == LenBits'(FetchLen)
@@ -683,7 +759,8 @@ module tb_hfps_regs;
       if (!write_open) begin
         expect_eq("desc_pending", desc_pending,
                   (m_dring_prod != m_dring_cons) || (rd_req_valid && rd_req.len == LenBits'(FetchLen))
-                  || fetch_open || m_job_open);
+                  || fetch_open || take_prev);
+        expect_eq("halted", halted, m_cpl_error);
       end
       if ((aw_open || w_open || ar_open) && !regs_busy) begin
         fail("register access open without regs_busy");
@@ -717,6 +794,8 @@ module tb_hfps_regs;
           fetch_inflight = 1'b1;
           fetch_open = 1'b1;
           fetch_beats = 0;
+          smp_seen_busy = 1'b0;
+          smp_seen_free = 1'b0;
           m_fetches++;
         end else if (rd_req.len == 0) begin
           dbg_reads++;
@@ -747,24 +826,57 @@ module tb_hfps_regs;
         end
       end
 
-      // job handed over
+      // the sample slot as the region check may have seen it
+      if (fetch_open) begin
+        if (status.smp_busy) smp_seen_busy = 1'b1;
+        else smp_seen_free = 1'b1;
+      end
+
+      // job handed over, with the region rule against the last job handed
+      take_prev = job_valid && job_ready;
       if (job_valid && job_ready) begin
         if (expected_jobs.size() == 0) begin
           fail("job without a fetch");
         end else begin
           expected_job_t expected;
+          bit checked;
+          bit clash;
           expected = expected_jobs.pop_front();
           check_job(job, expected.words, expected.bus_error);
           m_job_tag = expected.bus_error ? 0 : expected.words[8];
+          checked = !expected.bus_error && desc_status(expected.words) == StatusOk;
+          clash = checked && held_valid
+               && regions_clash(desc_regions(expected.words), held_regions);
+          if (clash) clash_jobs++;
+          if (clash && smp_seen_busy && !smp_seen_free) begin
+            expect_eq("serial with a clash behind a busy sample slot", job.serial, 1);
+          end else if (!clash || !smp_seen_busy) begin
+            expect_eq("serial without a clash or with the sample slot free", job.serial, 0);
+          end
+          if (job.serial) serial_jobs++;
+          held_valid = checked;
+          if (checked) held_regions = desc_regions(expected.words);
         end
-        m_job_open = 1'b1;
         fetch_open = 1'b0;
         m_jobs++;
       end
 
-      // completion record
+      // completion record, and the bus error registers of a job that passed its checks
       if (cpl_done) begin
         expect_eq("completion address", cpl_addr, cring_base() + 40'(32 * m_cring_prod));
+        if (cpl.status != StatusDescError
+            && !(cpl.status == StatusBusError && cpl.client == ClientDesc)) begin
+          if (cpl_buserr.valid) begin
+            m_bus_err = cpl_buserr;
+          end else if (cpl_err) begin
+            m_bus_err.valid = 1'b1;
+            m_bus_err.client = ClientOut;
+            m_bus_err.resp = cpl_resp;
+            m_bus_err.addr = cring_base() + 40'(32 * m_cring_prod);
+          end else begin
+            m_bus_err = '0;
+          end
+        end
         m_cpls++;
         if (cpl_err) begin
           m_cpl_error = 1'b1;
@@ -773,20 +885,31 @@ module tb_hfps_regs;
         end else begin
           m_cring_prod = ring_inc(m_cring_prod, m_cring_size);
         end
-        m_job_open = 1'b0;
       end
 
       fetch_ok_prev = now_ok;
     end
   end
 
-  // sequencer model
-  job_t seq_job;
-  bit   seq_taken = 1'b0;
-  int   seq_count = 0;
-  bit   seq_starting = 1'b0;
-  int   seq_wait = 0;
-  logic seq_done_next = 1'b0;
+  // sequencer model: a build slot and a sample slot, records in order
+  job_t     seq_job;
+  job_t     bld_job;
+  job_t     smp_job;
+  bit       seq_taken = 1'b0;
+  bit       bld_full = 1'b0;
+  bit       bld_started = 1'b0;
+  bit       smp_full = 1'b0;
+  bit       smp_record = 1'b0;
+  int       bld_count = 0;
+  int       bld_wait = 0;
+  int       smp_count = 0;
+  int       buserr_pct = 0;     // records of checked jobs that carry a first bus error
+  bit       status_free = 1'b0; // the test drives the status record itself
+  bit       bld_hold = 1'b0;    // keeps the build slot's job from handing off
+  bit       seq_freeze = 1'b0;  // holds both slots and takes no job
+  bus_err_t buserr_queue[$];    // first bus error of the next checked records
+
+  assign job_active = status.active;
 
   always @(posedge clk_i) begin
     if (job_valid && job_ready) begin
@@ -797,46 +920,104 @@ module tb_hfps_regs;
     end
   end
 
+  task automatic send_record();
+    bit checked;
+    bit write_error;
+    bus_err_t first;
+    checked = (smp_job.status == StatusOk);
+    first = '0;
+    if (checked && buserr_queue.size() > 0) begin
+      first = buserr_queue.pop_front();
+    end else if (checked && chance(buserr_pct)) begin
+      first.valid = 1'b1;
+      first.client = client_e'($urandom_range(1, 6));
+      first.resp = chance(50) ? RespSlvErr : RespDecErr;
+      first.addr = {8'($urandom), $urandom};
+    end
+    write_error = (cpl_err_queue.size() > 0) ? cpl_err_queue.pop_front() : 1'b0;
+    cpl_done <= 1'b1;
+    cpl_err <= write_error;
+    cpl_resp <= !write_error ? RespOkay : chance(50) ? RespSlvErr : RespDecErr;
+    cpl_buserr <= first;
+    cpl.tag <= smp_job.tag;
+    cpl.status <= first.valid ? StatusBusError : smp_job.status;
+    cpl.client <= first.valid ? 3'(first.client)
+                : (smp_job.status == StatusBusError) ? 3'(ClientDesc) : 3'($urandom);
+    cpl.cycles <= $urandom;
+    cpl.err_addr <= first.valid ? first.addr[31:0] : '0;
+    smp_record = 1'b1;
+  endtask
+
   always @(negedge clk_i) begin
     if (!rst_ni) begin
       job_ready <= 1'b0;
-      job_active <= 1'b0;
       cpl_done <= 1'b0;
       cpl_err <= 1'b0;
-      seq_count = 0;
-      seq_starting = 1'b0;
+      bld_full = 1'b0;
+      bld_started = 1'b0;
+      smp_full = 1'b0;
+      smp_record = 1'b0;
+      if (!status_free) status = '0;
     end else begin
+      // the record of the last cycle ends the sample slot's job
+      if (cpl_done) begin
+        smp_full = 1'b0;
+        smp_record = 1'b0;
+      end
       cpl_done <= 1'b0;
       cpl_err <= 1'b0;
+      cpl_buserr <= '0;
+      cpl_resp <= 2'($urandom);
+
       if (seq_taken) begin
-        job_ready <= 1'b0;
-        seq_count = $urandom_range(hold_min, hold_max);
-        seq_wait = start_delay;
-        seq_starting = (start_delay > 0);
-        if (start_delay == 0) job_active <= 1'b1;
-      end else if (seq_starting) begin
-        seq_wait--;
-        if (seq_wait == 0) begin
-          seq_starting = 1'b0;
-          job_active <= 1'b1;
+        bld_full = 1'b1;
+        bld_started = 1'b0;
+        bld_job = seq_job;
+        bld_count = $urandom_range(hold_min, hold_max);
+        bld_wait = start_delay;
+      end
+
+      // build slot: start, build, then hand off to a free sample slot unless halted
+      if (bld_full && !seq_freeze) begin
+        if (bld_wait > 0) begin
+          bld_wait--;
+        end else if (!bld_started && !(bld_job.serial && smp_full)) begin
+          bld_started = 1'b1;
+        end else if (bld_started && bld_count > 0) begin
+          bld_count--;
+        end else if (bld_started && !smp_full && !halted && !bld_hold) begin
+          smp_full = 1'b1;
+          smp_job = bld_job;
+          smp_count = $urandom_range(hold_min, hold_max);
+          bld_full = 1'b0;
         end
-      end else if (job_active && cpl_done) begin
-        job_active <= 1'b0;
-      end else if (job_active && !seq_hold) begin
-        if (seq_count > 0) begin
-          seq_count--;
+      end
+
+      // sample slot
+      if (smp_full && !smp_record && !seq_hold && !seq_freeze) begin
+        if (smp_count > 0) begin
+          smp_count--;
         end else begin
-          cpl_done <= 1'b1;
-          cpl_err <= (cpl_err_queue.size() > 0) ? cpl_err_queue.pop_front() : 1'b0;
-          cpl.tag <= seq_job.tag;
-          cpl.status <= seq_job.status;
-          cpl.client <= (seq_job.status == StatusBusError) ? 3'(ClientDesc) : 3'($urandom);
-          cpl.cycles <= $urandom;
+          send_record();
         end
       end
-      if (!job_active && !seq_taken && !seq_starting) begin
-        job_ready <= chance(ready_pct) && !job_hold;
+
+      if (!status_free) begin
+        status.bld_busy = bld_full;
+        status.smp_busy = smp_full;
+        status.bld_serial = bld_full && !bld_started && bld_job.serial;
+        status.bld_phase = !bld_full ? PhaseIdle : (!bld_started || bld_count == 0) ? PhaseWait
+                         : PhaseBuild;
+        status.active = smp_full || (bld_full && bld_started);
+        status.phase = smp_full ? PhaseSample : status.active ? PhaseBuild : PhaseIdle;
+        status.paused = paused;
+        if (smp_full) status.tag = smp_job.tag;
+        else if (bld_full && bld_started) status.tag = bld_job.tag;
+        if (bld_full) status.bld_tag = bld_job.tag;
+        if (smp_full) status.dbg_dist_addr = smp_job.page_dist_addr;
       end
+
+      job_ready <= !bld_full && !seq_taken && chance(ready_pct) && !job_hold && !seq_freeze;
     end
   end
 
@@ -977,7 +1158,8 @@ module tb_hfps_regs;
   task automatic wait_quiet();
     int cycles;
     cycles = 0;
-    while (job_active || m_job_open || fetch_inflight || job_valid || rd_queue.size() > 0) begin
+    while (bld_full || smp_full || seq_taken || fetch_inflight || fetch_open || job_valid
+           || rd_queue.size() > 0) begin
       @(negedge clk_i);
       if (++cycles > 5000) begin
         fail("block did not go quiet");

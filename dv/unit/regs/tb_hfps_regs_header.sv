@@ -4,6 +4,7 @@ module tb_hfps_regs_header;
   import "DPI-C" function int hfps_header_offset(input int index);
   import "DPI-C" function int hfps_header_constant(input int index);
   import "DPI-C" function int hfps_header_cpl_offset(input int field);
+  import "DPI-C" function int hfps_header_status_field(input int index);
   import "DPI-C" function int hfps_header_desc_word(
     input int mode, input int format, input int sx, input int sy, input int sz, input int scale,
     input int n, input int m, input int start, input int k, input int radius_sq, input int ox,
@@ -21,12 +22,17 @@ module tb_hfps_regs_header;
   endtask
 
   // offsets in the order of the C table
-  localparam logic [11:0] Offsets[32] = '{
+  localparam logic [11:0] Offsets[33] = '{
     RegId, RegVersion, RegDringBaseLo, RegDringBaseHi, RegDringSize, RegDringProd, RegDringCons,
     RegCringBaseLo, RegCringBaseHi, RegCringSize, RegCringProd, RegCringCons, RegIrqStatus,
     RegIrqEnable, RegStatus, RegAbort, RegCheckpoint, RegResume, RegCplErrTag, RegCplErrStatus,
     RegBusErrInfo, RegBusErrAddrLo, RegBusErrAddrHi, RegJobTag, RegIteration, RegDbgCtrl,
-    RegDbgAddr, RegDbgStatus, RegDbgData0, RegDbgData1, RegDbgData2, RegPerfBase
+    RegDbgAddr, RegDbgStatus, RegDbgData0, RegDbgData1, RegDbgData2, RegPerfBase, RegBuildTag
+  };
+
+  // STATUS fields as the register table places them: bits 0, 1, 2, 6:4, 8, 9, 10, 11, 14:12
+  localparam int unsigned StatusFields[11] = '{
+    32'h1, 32'h2, 32'h4, 32'h70, 32'h100, 32'h200, 32'h400, 32'h800, 32'h7000, 4, 12
   };
 
   function automatic int unsigned design_constant(int index);
@@ -93,6 +99,8 @@ module tb_hfps_regs_header;
     table_values[i++] = PerfWriteFinish;
     table_values[i++] = DescBytes;
     table_values[i++] = CplBytes;
+    table_values[i++] = ClientReadback;
+    table_values[i++] = PhaseWait;
     if (index >= i) begin
       return 32'hFFFF_FFFF;
     end
@@ -106,10 +114,19 @@ module tb_hfps_regs_header;
     logic [511:0] desc_bits;
 
     // register offsets
-    for (index = 0; index < 32; index++) begin
+    for (index = 0; index < 33; index++) begin
       check($sformatf("offset %0d", index), hfps_header_offset(index), Offsets[index]);
     end
-    check("offset table end", hfps_header_offset(32), -1);
+    check("offset table end", hfps_header_offset(33), -1);
+
+    // STATUS fields, the phase fields also against the phase type's width
+    for (index = 0; index < 11; index++) begin
+      check($sformatf("status field %0d", index), hfps_header_status_field(index),
+            StatusFields[index]);
+    end
+    check("status field table end", hfps_header_status_field(11), -1);
+    check("phase field width", $countones(hfps_header_status_field(3)), $bits(phase_e));
+    check("build phase field width", $countones(hfps_header_status_field(8)), $bits(phase_e));
 
     // constants
     index = 0;
@@ -118,7 +135,7 @@ module tb_hfps_regs_header;
       index++;
     end
     check("constant table end", hfps_header_constant(index), -1);
-    if (index != 60) begin
+    if (index != 62) begin
       errors++;
       $error("only %0d constants compared", index);
     end
@@ -188,8 +205,8 @@ module tb_hfps_regs_header;
     cpl.cycles = '1;
     check("cpl cycles", hfps_header_cpl_offset(6) * 8, lowest_set(cpl));
     cpl = '0;
-    cpl.reserved7 = '1;
-    check("cpl reserved", hfps_header_cpl_offset(7) * 8, lowest_set(cpl));
+    cpl.err_addr = '1;
+    check("cpl error address", hfps_header_cpl_offset(7) * 8, lowest_set(cpl));
     check("cpl size", $bits(cpl_t), CplBytes * 8);
     check("desc size", $bits(desc_mem_t), DescBytes * 8);
 

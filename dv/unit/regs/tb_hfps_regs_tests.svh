@@ -205,31 +205,23 @@ task automatic test_access();
   end
   check_irq_line();
 
-  // registers that show the sequencer, the memory port and the counters
-  seq_hold = 1'b1;
+  // registers that show the sequencer and the counters
   for (int i = 0; i < 40; i++) begin
     @(negedge clk_i);
-    paused = 1'($urandom);
-    job_active = 1'($urandom);
-    phase = phase_e'($urandom_range(0, 6));
+    status_free = 1'b1;
+    randomize_status();
     iteration = CountBits'($urandom);
-    bus_err.valid = 1'($urandom);
-    bus_err.client = client_e'($urandom_range(0, 5));
-    bus_err.resp = 2'($urandom);
-    bus_err.addr = {8'($urandom), $urandom};
     for (int c = 0; c < PerfCounters; c++) perf[c] = $urandom;
     read_check(RegStatus);
     read_check(RegIteration);
-    read_check(RegBusErrInfo);
-    read_check(RegBusErrAddrLo);
-    read_check(RegBusErrAddrHi);
+    read_check(RegJobTag);
+    read_check(RegBuildTag);
     read_check(RegIrqStatus);
     read_check(RegPerfBase + 12'(4 * $urandom_range(0, 15)));
   end
   @(negedge clk_i);
-  job_active = 1'b0;
-  paused = 1'b0;
-  seq_hold = 1'b0;
+  status = '0;
+  status_free = 1'b0;
   for (int c = 0; c < PerfCounters; c++) read_check(RegPerfBase + 12'(4 * c));
   check_all_registers();
 
@@ -316,7 +308,7 @@ task automatic test_desc_checks();
   int cases;
   logic [7:0] expected;
   standard_rings(8, 8);
-  cases = 44;
+  cases = 45;
   for (int c = 0; c < cases; c++) begin
     w = base_desc();
     expected = StatusOk;
@@ -358,7 +350,7 @@ task automatic test_desc_checks();
       34: begin w[7] = 32'h7FFF; expected = StatusDescError; end
       35: begin w[10] = w[10] | 1; expected = StatusDescError; end
       36: begin w[11] = w[11] | 8; expected = StatusDescError; end
-      37: begin w[10] = 32'h10; w[11] = 32'hFFFF_FFF0; end
+      37: begin w[10] = 32'h10; w[11] = 32'(64'h100_0000_0000 - 64 * PageCount >> 8); end
       38: begin
         // reserved bits are ignored
         w[0] |= 32'h00F0_00F8;
@@ -374,6 +366,7 @@ task automatic test_desc_checks();
       41: begin w[1] = 5; w[2] = 5; w[3] = 4; w[0] = (w[0] & ~32'h3) | 2; w[4] = 64; end
       42: begin w[2] = 32'h3FFFF; expected = StatusDescError; end
       43: begin w[3] = 32'h1FFFF; expected = StatusDescError; end
+      44: begin w[10] = 32'h10; w[11] = 32'hFFFF_FFF0; expected = StatusDescError; end
       default: ;
     endcase
     if (desc_status(w) != expected) begin
@@ -524,7 +517,7 @@ task automatic dbg_dist_read(input int page, input int slot, input bit inject);
   logic [39:0] addr;
   logic [31:0] value;
   int prior;
-  addr = seq_job.page_dist_addr + 40'(64 * page + 4 * slot);
+  addr = smp_job.page_dist_addr + 40'(64 * page + 4 * slot);
   value = $urandom;
   mem_write_word(addr, value);
   if (inject) mem_err[addr >> 5] = RespDecErr;
@@ -610,6 +603,7 @@ task automatic test_debug();
   read_check(RegDbgStatus);
 
   // paused: served, including page distance records of the running job
+  wait (smp_full);
   paused = 1'b1;
   for (int sel = 0; sel <= DbgLeaf; sel++) dbg_unit_read(sel);
   for (int i = 0; i < 20; i++) begin
@@ -662,7 +656,7 @@ task automatic dbg_against_fetch(input int sel, input bit same_cycle);
   int fetches;
   int target;
 
-  entry = seq_job.page_dist_addr + 40'(64 * 5 + 4 * 9);
+  entry = smp_job.page_dist_addr + 40'(64 * 5 + 4 * 9);
   value = $urandom;
   mem_write_word(entry, value);
   axil_write(RegDbgAddr, 5 * 16 + 9);
@@ -757,7 +751,7 @@ task automatic test_debug_fetch();
   // taken, the sequencer late to report it active
   start_delay = 400;
   job_hold = 1'b0;
-  wait (m_job_open);
+  wait (bld_full);
   @(negedge clk_i);
   dbg_refused_all("job taken, not yet active");
   expect_eq("job not yet active", job_active, 0);
@@ -825,6 +819,407 @@ task automatic test_random();
   check_irq_line();
 endtask
 
+// random sequencer status, driven by the test
+task automatic randomize_status();
+  status.active = 1'($urandom);
+  status.paused = 1'($urandom);
+  status.phase = phase_e'($urandom_range(0, 6));
+  status.bld_busy = 1'($urandom);
+  status.bld_serial = 1'($urandom);
+  status.bld_phase = phase_e'($urandom);
+  status.smp_busy = 1'($urandom);
+  status.tag = $urandom;
+  status.bld_tag = $urandom;
+  status.dbg_dist_addr = {8'($urandom), $urandom};
+endtask
+
+// descriptor with given byte addresses, int16 ball query unless told otherwise
+function automatic desc_words_t region_desc(input longint unsigned addr[6], input int n,
+                                            input int m, input int k, input bit fps = 1'b0);
+  desc_words_t w;
+  w = base_desc();
+  w[0] = (w[0] & ~32'h7) | (fps ? 0 : 1) | (1 << 2);
+  w[1] = n;
+  w[2] = m;
+  w[3] = 0;
+  w[4] = k;
+  for (int i = 0; i < 6; i++) w[9+i] = 32'(addr[i] >> 8);
+  return w;
+endfunction
+
+function automatic longint unsigned align_down(longint unsigned value, longint unsigned align);
+  return value - (value % align);
+endfunction
+
+// posts a job and waits until it holds the sample slot, where seq_hold keeps it
+task automatic park_in_sample(input desc_words_t w);
+  logic [31:0] tag;
+  tag = w[8];
+  seq_hold = 1'b1;
+  post_desc(w);
+  wait (smp_full && smp_job.tag == tag);
+  @(negedge clk_i);
+endtask
+
+task automatic release_all();
+  seq_hold = 1'b0;
+  bld_hold = 1'b0;
+  wait_quiet();
+  consume_all();
+endtask
+
+// posts a job and returns it as taken, with its serial bit
+task automatic post_and_take(input desc_words_t w, output job_t taken);
+  int target;
+  target = m_jobs + 1;
+  post_desc(w);
+  wait_for("job taken", m_jobs, target);
+  @(negedge clk_i);
+  taken = seq_job;
+endtask
+
+// each of the fifteen pairs at both ends of the earlier region, overlapping by the smallest
+// step the alignment allows and meeting or just missing
+task automatic test_region();
+  longint unsigned a_addr[6];
+  longint unsigned b_addr[6];
+  longint unsigned fresh_size;
+  longint unsigned align;
+  longint unsigned place;
+  regions_t a_regions;
+  regions_t b_regions;
+  desc_words_t a;
+  desc_words_t b;
+  job_t taken;
+  bit expected;
+  int smallest;
+  int meets;
+  int serials;
+
+  standard_rings(4, 8);
+  hold_min = 2;
+  hold_max = 6;
+  smallest = 0;
+  meets = 0;
+  serials = 0;
+  for (int variant = 0; variant < 2; variant++) begin
+    // earlier job: sizes 4 past a multiple of 256 in variant 0, multiples of 256 in variant 1
+    for (int i = 0; i < 6; i++) a_addr[i] = 64'h10_0000_0000 * longint'(i + 1);
+    for (int pair = 0; pair < 15; pair++) begin
+      int fresh;
+      int held;
+      fresh = pair / 5;
+      held = RegionPageCoord + pair % 5;
+      for (int position = 0; position < 4; position++) begin
+        a = region_desc(a_addr, 1000, variant == 0 ? 65 : 64, variant == 0 ? 1 : 4);
+        a_regions = desc_regions(a);
+
+        // the new job reads the same input and writes the same sample list, which are never
+        // compared, and keeps its other compared regions far away
+        b_addr[RegionInput] = a_addr[RegionInput];
+        b_addr[RegionPageCoord] = 64'h90_0000_0000;
+        b_addr[RegionPageDist] = 64'hA0_0000_0000;
+        b_addr[RegionSample] = a_addr[RegionSample];
+        b_addr[RegionCoord] = 64'hC0_0000_0000;
+        b_addr[RegionGroup] = 64'hD0_0000_0000;
+        b = region_desc(b_addr, variant == 0 ? 33 : 32, 1, 1, 1'b1);
+        b_regions = desc_regions(b);
+        fresh_size = b_regions[fresh].stop - b_regions[fresh].start;
+        align = (fresh == RegionInput) ? 256 : 4096;
+        case (position)
+          0: place = align_down(a_regions[held].start - fresh_size, align) + align;
+          1: place = align_down(a_regions[held].start - fresh_size, align);
+          2: place = align_down(a_regions[held].stop - 1, align);
+          default: place = align_down(a_regions[held].stop + align - 1, align);
+        endcase
+        b_addr[fresh] = place;
+        b = region_desc(b_addr, variant == 0 ? 33 : 32, 1, 1, 1'b1);
+        b_regions = desc_regions(b);
+        expected = (position % 2 == 0);
+        if (regions_clash(b_regions, a_regions) != expected) begin
+          fail($sformatf("variant %0d pair %0d position %0d: reference disagrees", variant, pair,
+                         position));
+        end
+        if (position == 0 && b_regions[fresh].stop - a_regions[held].start == 4) smallest++;
+        if (position == 2 && a_regions[held].stop - b_regions[fresh].start == 4) smallest++;
+        if (position == 1 && b_regions[fresh].stop == a_regions[held].start) meets++;
+        if (position == 3 && b_regions[fresh].start == a_regions[held].stop) meets++;
+
+        park_in_sample(a);
+        post_and_take(b, taken);
+        expect_eq($sformatf("variant %0d pair %0d position %0d status", variant, pair, position),
+                  taken.status, StatusOk);
+        expect_eq($sformatf("variant %0d pair %0d position %0d serial", variant, pair, position),
+                  taken.serial, expected);
+        if (taken.serial) serials++;
+        release_all();
+      end
+    end
+  end
+  expect_eq("serial jobs", serials, 60);
+  // page regions are 4 KiB aligned and inputs a multiple of 8 bytes, so only the input against
+  // the sample list and the group table can overlap by 4 bytes
+  if (smallest < 2 || meets < 10) begin
+    fail($sformatf("too few edge cases: %0d at 4 bytes, %0d meeting", smallest, meets));
+  end
+
+  // the same clash with the earlier job already completed, and behind an FPS job, whose group
+  // table is empty
+  for (int i = 0; i < 6; i++) a_addr[i] = 64'h10_0000_0000 * longint'(i + 1);
+  a = region_desc(a_addr, 1000, 65, 1);
+  b_addr = a_addr;
+  b_addr[RegionInput] = a_addr[RegionGroup];
+  b_addr[RegionPageCoord] = 64'h90_0000_0000;
+  b_addr[RegionPageDist] = 64'hA0_0000_0000;
+  b = region_desc(b_addr, 33, 1, 1, 1'b1);
+  run_one(a);
+  wait_quiet();
+  post_and_take(b, taken);
+  expect_eq("serial after the earlier record", taken.serial, 0);
+  release_all();
+  a = region_desc(a_addr, 1000, 65, 1, 1'b1);
+  park_in_sample(a);
+  post_and_take(b, taken);
+  expect_eq("serial against an empty group table", taken.serial, 0);
+  release_all();
+  a = region_desc(a_addr, 1000, 65, 1);
+  park_in_sample(a);
+  post_and_take(b, taken);
+  expect_eq("serial against a group table", taken.serial, 1);
+  release_all();
+
+  // a region past the top of the address space by the smallest step, and exactly at it
+  for (int region = 0; region < 6; region++) begin
+    for (int past = 0; past < 2; past++) begin
+      longint unsigned size;
+      int n;
+      int m;
+      n = (region == RegionInput) ? 32 + past : 1000;
+      m = (region == RegionInput) ? 1 : 64 + past;
+      for (int i = 0; i < 6; i++) b_addr[i] = 64'h10_0000_0000 * longint'(i + 1);
+      b = region_desc(b_addr, n, m, 1);
+      b_regions = desc_regions(b);
+      size = b_regions[region].stop - b_regions[region].start;
+      align = (region == RegionPageCoord || region == RegionPageDist) ? 4096 : 256;
+      b_addr[region] = align_down(AddrTop - size, align) + (past ? align : 0);
+      b = region_desc(b_addr, n, m, 1);
+      b_regions = desc_regions(b);
+      if ((b_regions[region].stop > AddrTop) != past) begin
+        fail($sformatf("region %0d: placement misses the top", region));
+      end
+      if (past && b_regions[region].stop - AddrTop > align) begin
+        fail($sformatf("region %0d passes the top by more than the smallest step", region));
+      end
+      post_and_take(b, taken);
+      expect_eq($sformatf("region %0d past %0d status", region, past), taken.status,
+                past ? StatusDescError : StatusOk);
+      release_all();
+    end
+  end
+
+  // a job that failed its check holds no region, and one that fails is never serial
+  for (int i = 0; i < 6; i++) a_addr[i] = 64'h10_0000_0000 * longint'(i + 1);
+  a = region_desc(a_addr, 1000, 65, 1);
+  a[10] = a[10] | 1;
+  park_in_sample(a);
+  b = region_desc(a_addr, 33, 1, 1);
+  b[9] = a[10] & ~32'hF;
+  post_and_take(b, taken);
+  expect_eq("serial behind a failed descriptor", taken.serial, 0);
+  release_all();
+  a = region_desc(a_addr, 1000, 65, 1);
+  park_in_sample(a);
+  b = region_desc(a_addr, 33, 1, 1);
+  b[1] = 0;
+  post_and_take(b, taken);
+  expect_eq("failed descriptor status", taken.status, StatusDescError);
+  expect_eq("failed descriptor serial", taken.serial, 0);
+  release_all();
+  hold_min = 2;
+  hold_max = 20;
+  check_all_registers();
+endtask
+
+// fetches wait for an empty build slot and for completion slots of both jobs in flight
+task automatic test_fetch_slots();
+  desc_words_t w[3];
+  job_t taken;
+  int fetches;
+  logic [31:0] status_value;
+
+  // two unread records in a ring of four leave one slot, enough for a lone job only
+  standard_rings(8, 4);
+  run_one(base_desc());
+  run_one(base_desc());
+  wait_quiet();
+  expect_eq("unread records", m_cring_prod - m_cring_cons, 2);
+  park_in_sample(base_desc());
+  fetches = m_fetches;
+  post_desc(base_desc());
+  idle(300);
+  expect_eq("no fetch without a slot for the job in flight", m_fetches, fetches);
+  axil_write(RegCringCons, ring_inc(m_cring_cons, m_cring_size));
+  wait_for("fetch after a freed slot", m_fetches, fetches + 1);
+  release_all();
+
+  // a job samples, the next one builds, the third waits for the build slot
+  hold_min = 300;
+  hold_max = 300;
+  for (int i = 0; i < 3; i++) w[i] = base_desc();
+  park_in_sample(w[0]);
+  bld_hold = 1'b1;
+  post_and_take(w[1], taken);
+  expect_eq("second job beside the first", taken.serial, 0);
+  fetches = m_fetches;
+  post_desc(w[2]);
+  idle(400);
+  expect_eq("no fetch with the build slot busy", m_fetches, fetches);
+  expect_eq("pending", desc_pending, 1);
+  expect_eq("second job still building", bld_full, 1);
+  axil_read(RegStatus, status_value);
+  expect_eq("status, both slots", status_value[10:9], 2'b11);
+  read_check(RegStatus);
+  read_check(RegJobTag);
+  read_check(RegBuildTag);
+  expect_eq("job tag of the sample slot", status.tag, w[0][8]);
+  expect_eq("build tag", status.bld_tag, w[1][8]);
+
+  // a paused sample slot serves debug reads while the other job builds
+  paused = 1'b1;
+  dbg_unit_read(DbgLevel1);
+  dbg_dist_read(3, 4, 1'b0);
+  paused = 1'b0;
+  dbg_refused_all("build slot and sample slot busy");
+
+  // the first job ends, the second moves on and the third is fetched while it samples
+  @(negedge clk_i);
+  bld_hold = 1'b0;
+  seq_hold = 1'b0;
+  wait_for("first record", m_cpls, m_cpls + 1);
+  seq_hold = 1'b1;
+  wait_for("third fetch", m_fetches, fetches + 1, 2000);
+  wait (seq_taken);
+  @(negedge clk_i);
+  expect_eq("sample slot during the third take", smp_full, 1);
+  expect_eq("sample slot job", smp_job.tag, w[1][8]);
+  release_all();
+  hold_min = 2;
+  hold_max = 20;
+  check_all_registers();
+endtask
+
+// bus error registers after each record
+task automatic bus_error_record(input desc_words_t w, input bit first_error, input bit write_error,
+                                input bit fetch_error, input bit unchanged);
+  bus_err_t kept;
+  bus_err_t first;
+  logic [39:0] record_addr;
+  logic [31:0] value;
+  int target;
+
+  kept = m_bus_err;
+  first.valid = 1'b1;
+  first.client = client_e'($urandom_range(1, 6));
+  first.resp = chance(50) ? RespSlvErr : RespDecErr;
+  first.addr = {8'($urandom), $urandom};
+  // a job that fails its fetch or its check makes no memory access, so it has no first error
+  if (first_error && !unchanged) buserr_queue.push_back(first);
+  cpl_err_queue.push_back(write_error);
+  if (fetch_error) mem_err[(dring_base() + 40'(64 * h_prod)) >> 5] = RespSlvErr;
+  record_addr = cring_base() + 40'(32 * m_cring_prod);
+  target = m_cpls + 1;
+  post_desc(w);
+  wait_for("record", m_cpls, target);
+  mem_err.delete();
+  idle(2);
+  axil_read(RegBusErrInfo, value);
+  if (unchanged) begin
+    expect_eq("info unchanged", value, {26'b0, kept.resp, 3'(kept.client), kept.valid});
+  end else if (first_error) begin
+    expect_eq("info of the first error", value, {26'b0, first.resp, 3'(first.client), 1'b1});
+  end else if (write_error) begin
+    expect_eq("info of the record write", value[3:0], {3'(ClientOut), 1'b1});
+    if (value[5:4] != RespSlvErr && value[5:4] != RespDecErr) fail("record write response");
+  end else begin
+    expect_eq("info cleared", value, 0);
+  end
+  axil_read(RegBusErrAddrLo, value);
+  if (!unchanged && first_error) expect_eq("address of the first error", value, first.addr[31:0]);
+  else if (!unchanged && write_error) expect_eq("record address", value, record_addr[31:0]);
+  axil_read(RegBusErrAddrHi, value);
+  if (!unchanged && first_error) expect_eq("high address", value, first.addr[39:32]);
+  else if (!unchanged && write_error) expect_eq("high record address", value, record_addr[39:32]);
+  read_check(RegBusErrInfo);
+  read_check(RegBusErrAddrLo);
+  read_check(RegBusErrAddrHi);
+  if (write_error) axil_write(RegIrqStatus, 32'h2);
+  wait_quiet();
+  consume_all();
+endtask
+
+task automatic test_bus_error();
+  desc_words_t bad;
+  standard_rings(4, 4);
+  bad = base_desc();
+  bad[1] = 0;
+  bus_error_record(base_desc(), 1'b1, 1'b0, 1'b0, 1'b0);
+  bus_error_record(base_desc(), 1'b0, 1'b0, 1'b0, 1'b0);
+  bus_error_record(base_desc(), 1'b0, 1'b1, 1'b0, 1'b0);
+  bus_error_record(base_desc(), 1'b1, 1'b1, 1'b0, 1'b0);
+  bus_error_record(base_desc(), 1'b0, 1'b0, 1'b1, 1'b1);
+  bus_error_record(base_desc(), 1'b0, 1'b1, 1'b1, 1'b1);
+  bus_error_record(bad, 1'b0, 1'b0, 1'b0, 1'b1);
+  bus_error_record(bad, 1'b0, 1'b1, 1'b0, 1'b1);
+  bus_error_record(base_desc(), 1'b0, 1'b0, 1'b0, 1'b0);
+  bus_error_record(bad, 1'b0, 1'b1, 1'b0, 1'b1);
+  for (int i = 0; i < 30; i++) begin
+    bit fetch_error;
+    bit desc_error;
+    fetch_error = chance(20);
+    desc_error = chance(20);
+    bus_error_record(desc_error ? bad : base_desc(), chance(40), chance(30), fetch_error,
+                     fetch_error || desc_error);
+  end
+  check_all_registers();
+endtask
+
+// two jobs overlapping through the slots, with the status record and the bus errors of each
+task automatic test_two_jobs();
+  int total;
+  int posted;
+  total = 50;
+  posted = 0;
+  buserr_pct = 30;
+  standard_rings($urandom_range(3, 7), $urandom_range(3, 6));
+  while (m_cpls < total) begin
+    if (posted < total && dring_free() > 0 && chance(50)) begin
+      cpl_err_queue.push_back(chance(8));
+      post_desc(chance(50) ? random_desc() : base_desc());
+      posted++;
+    end else if (m_cpl_error && chance(50)) begin
+      axil_write(RegIrqStatus, 32'h2);
+    end else if (chance(40)) begin
+      consume_all();
+    end else if (chance(30)) begin
+      // the slots hold still while the status registers are read
+      seq_freeze = 1'b1;
+      idle(3);
+      read_check(RegStatus);
+      read_check(RegJobTag);
+      read_check(RegBuildTag);
+      read_check(RegBusErrInfo);
+      read_check(RegBusErrAddrLo);
+      seq_freeze = 1'b0;
+    end else begin
+      idle($urandom_range(1, 10));
+    end
+  end
+  wait_quiet();
+  buserr_pct = 0;
+  expect_eq("jobs", m_jobs, total);
+  check_all_registers();
+endtask
+
 task automatic run_test(input string name);
   case (name)
     "reset": test_reset();
@@ -839,6 +1234,10 @@ task automatic run_test(input string name);
     "debug": test_debug();
     "debug_fetch": test_debug_fetch();
     "random": test_random();
+    "region": test_region();
+    "fetch_slots": test_fetch_slots();
+    "bus_error": test_bus_error();
+    "two_jobs": test_two_jobs();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask

@@ -1,0 +1,238 @@
+module hfps_regs_region
+  import hfps_pkg::*;
+#(
+    // shadows the package default
+    /* verilator lint_off VARHIDDEN */
+    parameter cfg_t CFG = hfps_pkg::CFG,
+    /* verilator lint_on VARHIDDEN */
+    parameter type job_t = hfps_pkg::job_t
+) (
+    input logic clk_i,
+    // sampled by disable iff
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+
+    // check of the decoded job, held stable from start to done
+    input  logic start_i,
+    // decoded fields only
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  job_t job_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic done_o,
+    output logic overlap_o,
+    output logic range_error_o,
+
+    // job handed to the sequencer
+    input logic hold_i,
+    input logic release_i
+);
+
+  localparam int unsigned BusAddrBits = CFG.addr_bits;
+  localparam int unsigned EndBits = BusAddrBits + 1;
+  localparam int unsigned ProductBits = 32;
+  localparam int unsigned StepBits = 5;
+  localparam logic [EndBits-1:0] PageCoordSize = EndBits'(PageCoordBytes) << CFG.page_bits;
+  localparam logic [EndBits-1:0] PageDistSize = EndBits'(PageDistBytes) << CFG.page_bits;
+
+  // new job's regions against the held job's
+  localparam int unsigned NewRegions = 3;
+  localparam int unsigned HeldRegions = 5;
+  localparam int unsigned Pairs = NewRegions * HeldRegions;
+  localparam int unsigned NewInput = 0;
+  localparam int unsigned NewPageCoord = 1;
+  localparam int unsigned NewPageDist = 2;
+  localparam int unsigned HeldPageCoord = 0;
+  localparam int unsigned HeldPageDist = 1;
+  localparam int unsigned HeldSample = 2;
+  localparam int unsigned HeldCoord = 3;
+  localparam int unsigned HeldGroup = 4;
+
+  // step schedule: ends, then one pair per cycle behind a select register, with the group size
+  // built by shift and add meanwhile
+  localparam int unsigned StepEnds = 1;
+  localparam int unsigned StepFirstPair = 2;
+  localparam int unsigned StepLastShift = StepEnds + KBits;
+  localparam int unsigned StepGroupEnd = StepLastShift + 1;
+  localparam int unsigned StepLastCompare = StepFirstPair + Pairs;
+  localparam int unsigned StepDone = StepLastCompare + 1;
+
+  typedef struct packed {
+    logic [EndBits-1:0] start;
+    logic [EndBits-1:0] stop;
+  } region_t;
+
+  function automatic logic [EndBits-1:0] wide(logic [BusAddrBits-1:0] addr);
+    return EndBits'(addr);
+  endfunction
+
+  function automatic logic passes_top(logic [EndBits-1:0] stop);
+    return stop[BusAddrBits] && (stop[BusAddrBits-1:0] != '0);
+  endfunction
+
+  logic    [       StepBits-1:0] step_q;
+  region_t                       input_q;
+  region_t                       page_coord_q;
+  region_t                       page_dist_q;
+  region_t                       sample_q;
+  region_t                       coord_q;
+  region_t                       group_q;
+  logic                          group_used_q;
+  logic    [    ProductBits-1:0] product_q;
+  logic    [    ProductBits-1:0] addend_q;
+  logic    [          KBits-1:0] multiplier_q;
+
+  region_t [   HeldRegions-1:0]  held_q;
+  logic    [   HeldRegions-1:0]  held_used_q;
+  logic                          held_valid_q;
+
+  region_t                       pair_new_q;
+  region_t                       pair_held_q;
+  logic                          pair_valid_q;
+  logic                          overlap_q;
+
+  logic    [                1:0] new_index_q;
+  logic    [                2:0] held_index_q;
+  region_t [    NewRegions-1:0]  new_regions;
+
+  assign new_regions[NewInput] = input_q;
+  assign new_regions[NewPageCoord] = page_coord_q;
+  assign new_regions[NewPageDist] = page_dist_q;
+
+  // region ends and group size
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      step_q <= '0;
+    end else if (start_i) begin
+      step_q <= StepBits'(StepEnds);
+    end else if (step_q == StepBits'(StepDone)) begin
+      step_q <= '0;
+    end else if (step_q != '0) begin
+      step_q <= step_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (step_q == StepBits'(StepEnds)) begin
+      product_q <= '0;
+      addend_q <= ProductBits'(job_i.m) << 2;
+      multiplier_q <= job_i.k;
+      group_used_q <= (job_i.mode != ModeFps);
+    end else if (step_q > StepBits'(StepEnds) && step_q <= StepBits'(StepLastShift)) begin
+      if (multiplier_q[0]) begin
+        product_q <= product_q + addend_q;
+      end
+      addend_q <= addend_q << 1;
+      multiplier_q <= multiplier_q >> 1;
+    end
+
+    if (step_q == StepBits'(StepEnds)) begin
+      input_q.start <= wide(job_i.input_addr);
+      input_q.stop <= wide(job_i.input_addr) + ((job_i.format == FmtInt16) ? EndBits'(job_i.n) << 3
+                                                                      : EndBits'(job_i.n) << 4);
+      page_coord_q.start <= wide(job_i.page_coord_addr);
+      page_coord_q.stop <= wide(job_i.page_coord_addr) + PageCoordSize;
+      page_dist_q.start <= wide(job_i.page_dist_addr);
+      page_dist_q.stop <= wide(job_i.page_dist_addr) + PageDistSize;
+      sample_q.start <= wide(job_i.sample_addr);
+      sample_q.stop <= wide(job_i.sample_addr) + (EndBits'(job_i.m) << 2);
+      coord_q.start <= wide(job_i.coord_out_addr);
+      coord_q.stop <= wide(job_i.coord_out_addr) + (EndBits'(job_i.m) << 3);
+      group_q.start <= wide(job_i.group_addr);
+    end
+
+    // the group table of an FPS job is empty
+    if (step_q == StepBits'(StepGroupEnd)) begin
+      group_q.stop <= wide(job_i.group_addr) + (group_used_q ? EndBits'(product_q) : '0);
+    end
+  end
+
+  // one pair per cycle
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      new_index_q <= '0;
+      held_index_q <= '0;
+      pair_valid_q <= 1'b0;
+      pair_new_q <= '0;
+      pair_held_q <= '0;
+      overlap_q <= 1'b0;
+    end else begin
+      pair_valid_q <= 1'b0;
+      if (start_i) begin
+        new_index_q <= '0;
+        held_index_q <= '0;
+        overlap_q <= 1'b0;
+      end
+      if (step_q >= StepBits'(StepFirstPair) && step_q < StepBits'(StepLastCompare)) begin
+        pair_new_q <= new_regions[new_index_q];
+        pair_held_q <= held_q[held_index_q];
+        pair_valid_q <= held_valid_q && held_used_q[held_index_q];
+        if (held_index_q == 3'(HeldRegions - 1)) begin
+          held_index_q <= '0;
+          new_index_q <= new_index_q + 1'b1;
+        end else begin
+          held_index_q <= held_index_q + 1'b1;
+        end
+      end
+      // regions that only meet do not overlap
+      if (pair_valid_q && (pair_new_q.start < pair_held_q.stop)
+          && (pair_held_q.start < pair_new_q.stop)) begin
+        overlap_q <= 1'b1;
+      end
+    end
+  end
+
+  assign done_o = (step_q == StepBits'(StepDone));
+  assign overlap_o = overlap_q;
+  assign range_error_o = passes_top(input_q.stop) || passes_top(page_coord_q.stop)
+                      || passes_top(page_dist_q.stop) || passes_top(sample_q.stop)
+                      || passes_top(coord_q.stop) || passes_top(group_q.stop);
+
+  // regions of the last job handed
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_valid_q <= 1'b0;
+      held_used_q <= '0;
+      held_q <= '0;
+    end else if (hold_i) begin
+      held_valid_q <= 1'b1;
+      held_q[HeldPageCoord] <= page_coord_q;
+      held_q[HeldPageDist] <= page_dist_q;
+      held_q[HeldSample] <= sample_q;
+      held_q[HeldCoord] <= coord_q;
+      held_q[HeldGroup] <= group_q;
+      held_used_q <= '1;
+      held_used_q[HeldGroup] <= group_used_q;
+    end else if (release_i) begin
+      held_valid_q <= 1'b0;
+    end
+  end
+
+`ifndef SYNTHESIS
+  a_start_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> step_q == '0);
+  a_hold_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (hold_i || release_i) |-> step_q == '0 && !(hold_i && release_i));
+  a_hold_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) hold_i |-> !range_error_o);
+  a_job_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    step_q != '0 && !done_o |=> $stable(job_i));
+  a_group_product :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    step_q == StepBits'(StepGroupEnd) |->
+      product_q == ProductBits'(job_i.m) * ProductBits'(job_i.k) * 4);
+  a_pair_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    32'(held_index_q) < HeldRegions);
+  a_schedule :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    step_q <= StepBits'(StepDone));
+`endif
+
+  if (StepGroupEnd >= StepDone || StepDone >= 2 ** StepBits) begin : g_schedule_check
+    $error("region check schedule does not fit");
+  end
+
+endmodule
