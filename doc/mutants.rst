@@ -1,7 +1,7 @@
 Mutation testing
 ================
 
-Thirty one-line faults of the RTL are kept in ``dv/mutants/mutants.tsv``, one row each with the file, line, old text, new text and the test that must catch it. ``dv/mutants/mutate.py draw`` drew the lines once with ``shuf`` across the units, half of them in control logic (lines that name a state, a valid, ready, busy, done, pending, count or pointer, or a condition) and half in data paths, and took each line's fault from a fixed list of operators, the first that applies: ``==`` and ``!=`` swapped, ``&&`` and ``||`` swapped, ``<`` to ``<=``, ``>`` to ``>=``, ``+`` and ``-`` swapped, ``1'b1`` and ``1'b0`` swapped, a ``!`` or ``~`` removed, ``&`` and ``|`` swapped. The table was committed before any run. The draw names the first test of the unit's list. Rows 7 and 14 were later given another test of their unit that catches them (``out_discard_heavy`` and ``pcache_random_s7``, below), and row 33 was added with ``regs_controls``.
+Thirty one-line faults of the RTL are kept in ``dv/mutants/mutants.tsv``, one row each with the file, line, old text, new text and the test that must catch it. ``dv/mutants/mutate.py draw`` drew the lines once with ``shuf`` across the units, half of them in control logic (lines that name a state, a valid, ready, busy, done, pending, count or pointer, or a condition) and half in data paths, and took each line's fault from a fixed list of operators, the first that applies: ``==`` and ``!=`` swapped, ``&&`` and ``||`` swapped, ``<`` to ``<=``, ``>`` to ``>=``, ``+`` and ``-`` swapped, ``1'b1`` and ``1'b0`` swapped, a ``!`` or ``~`` removed, ``&`` and ``|`` swapped. The table was committed before any run. The draw names the first test of the unit's list. Rows 7 and 14 were later given another test of their unit that catches them (``out_discard_heavy`` and ``pcache_random_s7``, below), and row 33 was added with ``regs_controls``. Row 26 names the ingest unit's build-context discard, ``bld_discard_i``, since the unit's discard input was split per read context. The statement and its operator are unchanged.
 
 ``make mutants`` applies each row to a copy of ``rtl/`` and runs the row's test there. A row is found by its old text at the recorded line or the nearest line that holds it. A mutant is killed when the test fails: the testbench reports a failure or its cycle watchdog, or an assertion fails, which makes the simulator exit with an error even after ``TEST PASSED``. A build error is not a kill. The simulation has no wall-clock limit, so only the testbench's watchdog ends a hang.
 

@@ -4,21 +4,22 @@ package hfps_fv_pkg;
 
   // memory port reduced to 16-bit beats, 12-bit addresses, 4-bit ids and four bursts each way
   localparam cfg_t CFG_MPORT = '{
-    max_points:     1024,
-    cube_bits:      8,
-    cube_ptr_bits:  6,
-    page_bits:      6,
-    lanes:          16,
-    k_max:          4,
-    tag_bits:       1,
-    addr_bits:      12,
-    data_bits:      16,
-    id_bits:        4,
-    lid_bits:       1,
-    rd_outstanding: 4,
-    wr_outstanding: 4,
-    cache_lines:    4,
-    mshrs:          2
+      max_points: 1024,
+      cube_bits: 8,
+      cube_ptr_bits: 6,
+      page_bits: 6,
+      lanes: 16,
+      k_max: 4,
+      tag_bits: 1,
+      addr_bits: 12,
+      data_bits: 16,
+      id_bits: 4,
+      lid_bits: 1,
+      rd_outstanding: 4,
+      wr_outstanding: 4,
+      cache_lines: 4,
+      mshrs: 2,
+      banks: 2
   };
 
   localparam int unsigned FvAddrBits = CFG_MPORT.addr_bits;
@@ -61,9 +62,10 @@ package hfps_fv_pkg;
   // client codes of the memory port's read and write ports
   function automatic logic [FvClientBits-1:0] rd_client_of(int unsigned port);
     case (port)
-      RdPortDesc:   return FvClientBits'(ClientDesc);
-      RdPortIngest: return FvClientBits'(ClientIngest);
-      default:      return FvClientBits'(ClientCacheFill);
+      RdPortDesc:     return FvClientBits'(ClientDesc);
+      RdPortIngest:   return FvClientBits'(ClientIngest);
+      RdPortReadback: return FvClientBits'(ClientReadback);
+      default:        return FvClientBits'(ClientCacheFill);
     endcase
   endfunction
 

@@ -9,11 +9,11 @@ module hfps_mport_fv
     input logic                  m_awready_i,
     input logic                  m_wready_i,
     input logic                  m_bvalid_i,
-    input logic [FvIdBits-1:0]   m_bid_i,
+    input logic [  FvIdBits-1:0] m_bid_i,
     input logic [           1:0] m_bresp_i,
     input logic                  m_arready_i,
     input logic                  m_rvalid_i,
-    input logic [FvIdBits-1:0]   m_rid_i,
+    input logic [  FvIdBits-1:0] m_rid_i,
     input logic [FvDataBits-1:0] m_rdata_i,
     input logic [           1:0] m_rresp_i,
     input logic                  m_rlast_i,
@@ -27,7 +27,9 @@ module hfps_mport_fv
     input logic       [WrPorts-1:0]                 wr_dat_valid_i,
     input logic       [WrPorts-1:0][FvStrbBits-1:0] wr_strb_i,
     input logic       [WrPorts-1:0]                 wr_last_i,
-    input logic                                     err_clear_i,
+    input logic                                     smp_active_i,
+    input logic                                     bld_err_clear_i,
+    input logic                                     smp_err_clear_i,
 
     // choice of the tracked read beat and write burst
     input logic pick_r_i,
@@ -38,6 +40,10 @@ module hfps_mport_fv
   localparam int unsigned WrLimit = CFG_MPORT.wr_outstanding;
   localparam int unsigned PortBits = 2;
   localparam int unsigned SeqBits = 3;
+  localparam int unsigned Slots = 2;
+
+  // a cap below the read limit of this configuration, so that the cap can bind
+  localparam int unsigned IngestLimit = 2;
   localparam int unsigned MaxWrLen = 2;
 
   // a run that checks one direction ties the other one off
@@ -55,37 +61,57 @@ module hfps_mport_fv
   typedef logic [FvIdBits-1:0] id_t;
   typedef logic [FvClientBits-1:0] client_t;
 
+  // slot 0 is the build slot, slot 1 the sample slot, and client 0 is in neither
+  function automatic logic in_slot(int unsigned slot, client_t client);
+    case (client)
+      client_t'(ClientIngest), client_t'(ClientBuild): return slot == 0;
+      client_t'(ClientCacheFill), client_t'(ClientCacheWb), client_t'(ClientOut),
+      client_t'(ClientReadback):
+      return slot == 1;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  localparam logic [RdPorts-1:0] RdSample =
+      (RdPorts'(1) << RdPortCache) | (RdPorts'(1) << RdPortReadback);
+  localparam logic [WrPorts-1:0] WrSample =
+      (WrPorts'(1) << WrPortCache) | (WrPorts'(1) << WrPortOut);
+
   // bus
-  logic                  m_awvalid;
-  id_t                   m_awid;
-  logic [FvAddrBits-1:0] m_awaddr;
-  logic [           7:0] m_awlen;
-  logic                  m_wvalid;
-  logic [FvDataBits-1:0] m_wdata;
-  logic [FvStrbBits-1:0] m_wstrb;
-  logic                  m_wlast;
-  logic                  m_bready;
-  logic                  m_arvalid;
-  id_t                   m_arid;
-  logic [FvAddrBits-1:0] m_araddr;
-  logic [           7:0] m_arlen;
-  logic                  m_rready;
+  logic                             m_awvalid;
+  id_t                              m_awid;
+  logic       [FvAddrBits-1:0]      m_awaddr;
+  logic       [           7:0]      m_awlen;
+  logic                             m_wvalid;
+  logic       [FvDataBits-1:0]      m_wdata;
+  logic       [FvStrbBits-1:0]      m_wstrb;
+  logic                             m_wlast;
+  logic                             m_bready;
+  logic                             m_arvalid;
+  id_t                              m_arid;
+  logic       [FvAddrBits-1:0]      m_araddr;
+  logic       [           7:0]      m_arlen;
+  logic                             m_rready;
 
   // clients
-  logic       [RdPorts-1:0] rd_req_ready;
-  logic       [RdPorts-1:0] rd_rsp_valid;
-  fv_rd_rsp_t               rd_rsp;
-  logic       [WrPorts-1:0] wr_req_ready;
-  fv_wr_dat_t [WrPorts-1:0] wr_dat;
-  logic       [WrPorts-1:0] wr_dat_ready;
-  logic       [WrPorts-1:0] wr_rsp_valid;
-  fv_wr_rsp_t               wr_rsp;
-  bus_err_t                 bus_err;
-  logic                     rd_pending;
-  logic       [WrPorts-1:0] wr_pending;
-  logic                     rd_beat;
-  logic       [        1:0] wr_bytes;
-  logic                     busy;
+  logic       [   RdPorts-1:0]      rd_req_ready;
+  logic       [   RdPorts-1:0]      rd_rsp_valid;
+  fv_rd_rsp_t                       rd_rsp;
+  logic       [   WrPorts-1:0]      wr_req_ready;
+  fv_wr_dat_t [   WrPorts-1:0]      wr_dat;
+  logic       [   WrPorts-1:0]      wr_dat_ready;
+  logic       [   WrPorts-1:0]      wr_rsp_valid;
+  fv_wr_rsp_t                       wr_rsp;
+  bus_err_t   [     Slots-1:0]      bus_err;
+  logic       [     Slots-1:0]      err_clear;
+  logic                             rd_pending;
+  logic       [   WrPorts-1:0]      wr_pending;
+  logic       [     Slots-1:0]      rd_beat;
+  logic       [     Slots-1:0][1:0] wr_bytes;
+  logic       [     Slots-1:0]      slot_idle;
+  logic                             busy;
+
+  assign err_clear = {smp_err_clear_i, bld_err_clear_i};
 
   logic [RdPorts-1:0] rd_req_valid;
   logic               m_rvalid;
@@ -101,69 +127,78 @@ module hfps_mport_fv
 
   /* verilator lint_off PINCONNECTEMPTY */
   hfps_mport #(
-      .CFG     (CFG_MPORT),
-      .rd_req_t(fv_rd_req_t),
-      .rd_rsp_t(fv_rd_rsp_t),
-      .wr_req_t(fv_wr_req_t),
-      .wr_dat_t(fv_wr_dat_t),
-      .wr_rsp_t(fv_wr_rsp_t)
+      .CFG         (CFG_MPORT),
+      .rd_req_t    (fv_rd_req_t),
+      .rd_rsp_t    (fv_rd_rsp_t),
+      .wr_req_t    (fv_wr_req_t),
+      .wr_dat_t    (fv_wr_dat_t),
+      .wr_rsp_t    (fv_wr_rsp_t),
+      .INGEST_LIMIT(IngestLimit)
   ) dut (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .m_awvalid_o   (m_awvalid),
-      .m_awready_i   (m_awready_i),
-      .m_awid_o      (m_awid),
-      .m_awaddr_o    (m_awaddr),
-      .m_awlen_o     (m_awlen),
-      .m_awsize_o    (),
-      .m_awburst_o   (),
-      .m_awcache_o   (),
-      .m_awprot_o    (),
-      .m_wvalid_o    (m_wvalid),
-      .m_wready_i    (m_wready_i),
-      .m_wdata_o     (m_wdata),
-      .m_wstrb_o     (m_wstrb),
-      .m_wlast_o     (m_wlast),
-      .m_bvalid_i    (m_bvalid),
-      .m_bready_o    (m_bready),
-      .m_bid_i       (m_bid_i),
-      .m_bresp_i     (m_bresp_i),
-      .m_arvalid_o   (m_arvalid),
-      .m_arready_i   (m_arready_i),
-      .m_arid_o      (m_arid),
-      .m_araddr_o    (m_araddr),
-      .m_arlen_o     (m_arlen),
-      .m_arsize_o    (),
-      .m_arburst_o   (),
-      .m_arcache_o   (),
-      .m_arprot_o    (),
-      .m_rvalid_i    (m_rvalid),
-      .m_rready_o    (m_rready),
-      .m_rid_i       (m_rid_i),
-      .m_rdata_i     (m_rdata_i),
-      .m_rresp_i     (m_rresp_i),
-      .m_rlast_i     (m_rlast_i),
-      .rd_req_valid_i(rd_req_valid),
-      .rd_req_ready_o(rd_req_ready),
-      .rd_req_i      (rd_req_i),
-      .rd_rsp_valid_o(rd_rsp_valid),
-      .rd_rsp_ready_i(rd_rsp_ready_i),
-      .rd_rsp_o      (rd_rsp),
-      .wr_req_valid_i(wr_req_valid),
-      .wr_req_ready_o(wr_req_ready),
-      .wr_req_i      (wr_req_i),
-      .wr_dat_valid_i(wr_dat_valid),
-      .wr_dat_ready_o(wr_dat_ready),
-      .wr_dat_i      (wr_dat),
-      .wr_rsp_valid_o(wr_rsp_valid),
-      .wr_rsp_o      (wr_rsp),
-      .err_clear_i   (err_clear_i),
-      .bus_err_o     (bus_err),
-      .rd_pending_o  (rd_pending),
-      .wr_pending_o  (wr_pending),
-      .rd_beat_o     (rd_beat),
-      .wr_bytes_o    (wr_bytes),
-      .busy_o        (busy)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .m_awvalid_o    (m_awvalid),
+      .m_awready_i    (m_awready_i),
+      .m_awid_o       (m_awid),
+      .m_awaddr_o     (m_awaddr),
+      .m_awlen_o      (m_awlen),
+      .m_awsize_o     (),
+      .m_awburst_o    (),
+      .m_awcache_o    (),
+      .m_awprot_o     (),
+      .m_wvalid_o     (m_wvalid),
+      .m_wready_i     (m_wready_i),
+      .m_wdata_o      (m_wdata),
+      .m_wstrb_o      (m_wstrb),
+      .m_wlast_o      (m_wlast),
+      .m_bvalid_i     (m_bvalid),
+      .m_bready_o     (m_bready),
+      .m_bid_i        (m_bid_i),
+      .m_bresp_i      (m_bresp_i),
+      .m_arvalid_o    (m_arvalid),
+      .m_arready_i    (m_arready_i),
+      .m_arid_o       (m_arid),
+      .m_araddr_o     (m_araddr),
+      .m_arlen_o      (m_arlen),
+      .m_arsize_o     (),
+      .m_arburst_o    (),
+      .m_arcache_o    (),
+      .m_arprot_o     (),
+      .m_rvalid_i     (m_rvalid),
+      .m_rready_o     (m_rready),
+      .m_rid_i        (m_rid_i),
+      .m_rdata_i      (m_rdata_i),
+      .m_rresp_i      (m_rresp_i),
+      .m_rlast_i      (m_rlast_i),
+      .rd_req_valid_i (rd_req_valid),
+      .rd_req_ready_o (rd_req_ready),
+      .rd_req_i       (rd_req_i),
+      .rd_rsp_valid_o (rd_rsp_valid),
+      .rd_rsp_ready_i (rd_rsp_ready_i),
+      .rd_rsp_o       (rd_rsp),
+      .wr_req_valid_i (wr_req_valid),
+      .wr_req_ready_o (wr_req_ready),
+      .wr_req_i       (wr_req_i),
+      .wr_dat_valid_i (wr_dat_valid),
+      .wr_dat_ready_o (wr_dat_ready),
+      .wr_dat_i       (wr_dat),
+      .wr_rsp_valid_o (wr_rsp_valid),
+      .wr_rsp_o       (wr_rsp),
+      .smp_active_i   (smp_active_i),
+      .bld_err_clear_i(bld_err_clear_i),
+      .smp_err_clear_i(smp_err_clear_i),
+      .bld_bus_err_o  (bus_err[0]),
+      .smp_bus_err_o  (bus_err[1]),
+      .rd_pending_o   (rd_pending),
+      .wr_pending_o   (wr_pending),
+      .rd_beat_bld_o  (rd_beat[0]),
+      .rd_beat_smp_o  (rd_beat[1]),
+      .wr_bytes_bld_o (wr_bytes[0]),
+      .wr_bytes_smp_o (wr_bytes[1]),
+      .idle_o         (),
+      .bld_idle_o     (slot_idle[0]),
+      .smp_idle_o     (slot_idle[1]),
+      .busy_o         (busy)
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
@@ -240,38 +275,34 @@ module hfps_mport_fv
   end
 
   // previous cycle
-  logic       [RdPorts-1:0] rd_wait_q;
-  fv_rd_req_t [RdPorts-1:0] rd_req_q;
-  logic       [WrPorts-1:0] wr_wait_q;
-  fv_wr_req_t [WrPorts-1:0] wr_req_q;
-  logic       [WrPorts-1:0] wd_wait_q;
-  logic       [WrPorts-1:0][FvStrbBits-1:0] wr_strb_q;
-  logic                     r_wait_q;
-  logic                     b_wait_q;
-  logic [FvIdBits+1:0]      b_resp_q;
-  logic [FvIdBits+FvDataBits+2:0] r_beat_q;
-  logic                     b_q;
-  id_t                      bid_q;
-  logic [1:0]               bresp_q;
-  logic                     err_held_q;
-  bus_err_t                 bus_err_q;
+  logic       [            RdPorts-1:0]                 rd_wait_q;
+  fv_rd_req_t [            RdPorts-1:0]                 rd_req_q;
+  logic       [            WrPorts-1:0]                 wr_wait_q;
+  fv_wr_req_t [            WrPorts-1:0]                 wr_req_q;
+  logic       [            WrPorts-1:0]                 wd_wait_q;
+  logic       [            WrPorts-1:0][FvStrbBits-1:0] wr_strb_q;
+  logic                                                 r_wait_q;
+  logic                                                 b_wait_q;
+  logic       [           FvIdBits+1:0]                 b_resp_q;
+  logic       [FvIdBits+FvDataBits+2:0]                 r_beat_q;
+  logic                                                 b_q;
+  id_t                                                  bid_q;
+  logic       [                    1:0]                 bresp_q;
 
   always_ff @(posedge clk_i) begin
-    rd_wait_q  <= rd_req_valid & ~rd_req_ready;
-    rd_req_q   <= rd_req_i;
-    wr_wait_q  <= wr_req_valid & ~wr_req_ready;
-    wr_req_q   <= wr_req_i;
-    wd_wait_q  <= wr_dat_valid & ~wr_dat_ready;
-    wr_strb_q  <= wr_strb_i;
-    r_wait_q   <= m_rvalid && !m_rready;
-    r_beat_q   <= {m_rid_i, m_rdata_i, m_rresp_i, m_rlast_i};
-    b_wait_q   <= m_bvalid && !m_bready;
-    b_resp_q   <= {m_bid_i, m_bresp_i};
-    b_q        <= b_hs;
-    bid_q      <= m_bid_i;
-    bresp_q    <= m_bresp_i;
-    err_held_q <= bus_err.valid && !err_clear_i;
-    bus_err_q  <= bus_err;
+    rd_wait_q <= rd_req_valid & ~rd_req_ready;
+    rd_req_q  <= rd_req_i;
+    wr_wait_q <= wr_req_valid & ~wr_req_ready;
+    wr_req_q  <= wr_req_i;
+    wd_wait_q <= wr_dat_valid & ~wr_dat_ready;
+    wr_strb_q <= wr_strb_i;
+    r_wait_q  <= m_rvalid && !m_rready;
+    r_beat_q  <= {m_rid_i, m_rdata_i, m_rresp_i, m_rlast_i};
+    b_wait_q  <= m_bvalid && !m_bready;
+    b_resp_q  <= {m_bid_i, m_bresp_i};
+    b_q       <= b_hs;
+    bid_q     <= m_bid_i;
+    bresp_q   <= m_bresp_i;
   end
 
   // clients and slave hold a request until it is taken
@@ -333,9 +364,9 @@ module hfps_mport_fv
   logic                        b_open;
 
   assign ar_hit = rd_id_hit(m_arid);
-  assign r_hit = rd_id_hit(m_rid_i);
+  assign r_hit  = rd_id_hit(m_rid_i);
   assign aw_hit = wr_id_hit(m_awid);
-  assign b_hit = wr_id_hit(m_bid_i);
+  assign b_hit  = wr_id_hit(m_bid_i);
 
   always_comb begin
     r_open = 1'b0;
@@ -394,12 +425,12 @@ module hfps_mport_fv
   end
 
   // tracked read beat, from the bus to its client
-  logic [1:0]            r_level_q;
+  logic [           1:0] r_level_q;
   logic                  r_tracking_q;
-  logic [1:0]            r_ahead_q;
+  logic [           1:0] r_ahead_q;
   id_t                   r_id_q;
   logic [FvDataBits-1:0] r_data_q;
-  logic [1:0]            r_resp_q;
+  logic [           1:0] r_resp_q;
   logic                  r_last_q;
   logic                  r_tracked_fire;
 
@@ -437,24 +468,24 @@ module hfps_mport_fv
   end
 
   // tracked write burst, from its client's request to the bus
-  logic [3:0]            w_pending_q;
-  logic [3:0]            aw_pending_q;
-  logic                  w_tracking_q;
-  logic                  w_done_q;
-  logic                  aw_done_q;
-  logic [3:0]            w_ahead_q;
-  logic [3:0]            aw_ahead_q;
-  logic [PortBits-1:0]   w_port_q;
-  id_t                   w_id_q;
-  logic [FvAddrBits-1:0] w_addr_q;
-  logic [LenBits-1:0]    w_len_q;
-  logic [LenBits-1:0]    w_beat_q;
-  logic [PortBits-1:0]   take_port;
-  id_t                   take_id;
-  fv_wr_req_t            take_req;
-  logic                  w_current;
-  logic                  aw_current;
-  logic                  w_start;
+  logic       [           3:0] w_pending_q;
+  logic       [           3:0] aw_pending_q;
+  logic                        w_tracking_q;
+  logic                        w_done_q;
+  logic                        aw_done_q;
+  logic       [           3:0] w_ahead_q;
+  logic       [           3:0] aw_ahead_q;
+  logic       [  PortBits-1:0] w_port_q;
+  id_t                         w_id_q;
+  logic       [FvAddrBits-1:0] w_addr_q;
+  logic       [   LenBits-1:0] w_len_q;
+  logic       [   LenBits-1:0] w_beat_q;
+  logic       [  PortBits-1:0] take_port;
+  id_t                         take_id;
+  fv_wr_req_t                  take_req;
+  logic                        w_current;
+  logic                        aw_current;
+  logic                        w_start;
 
   always_comb begin
     take_port = '0;
@@ -528,12 +559,12 @@ module hfps_mport_fv
   end
 
   // write beats of each port reach the bus in order
-  logic [WrPorts-1:0][SeqBits-1:0] bus_seq_q;
-  logic [ PortBits-1:0]            w_port;
-  logic [  SeqBits-1:0]            w_seq;
+  logic [ WrPorts-1:0][SeqBits-1:0] bus_seq_q;
+  logic [PortBits-1:0]              w_port;
+  logic [ SeqBits-1:0]              w_seq;
 
   assign w_port = m_wdata[PortBits-1:0];
-  assign w_seq = m_wdata[PortBits+:SeqBits];
+  assign w_seq  = m_wdata[PortBits+:SeqBits];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -543,61 +574,11 @@ module hfps_mport_fv
     end
   end
 
-  // first error response on the bus since the last clear
-  logic          err_seen_q;
-  logic          err_r_q;
-  logic          err_b_q;
-  client_t       err_r_client_q;
-  logic    [1:0] err_r_resp_q;
-  client_t       err_b_client_q;
-  logic    [1:0] err_b_resp_q;
-  logic          r_err;
-  logic          b_err;
-  logic          err_match;
-
-  // descriptor fetch errors go to the register block instead
-  assign r_err = r_hs && m_rresp_i[1]
-              && m_rid_i[FvIdBits-1-:FvClientBits] != FvClientBits'(ClientDesc);
-  assign b_err = b_hs && m_bresp_i[1];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      err_seen_q <= 1'b0;
-      err_r_q    <= 1'b0;
-      err_b_q    <= 1'b0;
-    end else if (err_clear_i) begin
-      err_seen_q <= r_err || b_err;
-      err_r_q    <= r_err;
-      err_b_q    <= b_err;
-    end else if (!err_seen_q) begin
-      err_seen_q <= r_err || b_err;
-      err_r_q    <= r_err;
-      err_b_q    <= b_err;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (err_clear_i || !err_seen_q) begin
-      err_r_client_q <= m_rid_i[FvIdBits-1-:FvClientBits];
-      err_r_resp_q   <= m_rresp_i;
-      err_b_client_q <= m_bid_i[FvIdBits-1-:FvClientBits];
-      err_b_resp_q   <= m_bresp_i;
-    end
-  end
-
-  assign err_match = (err_r_q && client_t'(bus_err.client) == err_r_client_q
-                      && bus_err.resp == err_r_resp_q)
-                  || (err_b_q && client_t'(bus_err.client) == err_b_client_q
-                      && bus_err.resp == err_b_resp_q);
-
-  // error responses handed to a client since the last clear, by client and response
-  logic    [(1 << FvClientBits)-1:0][1:0] ret_seen_q;
-  logic                                   ret_write_seen_q;
-  logic                                   ret_r_err;
-  logic                                   ret_b_err;
-  client_t                                ret_r_client;
-  client_t                                ret_b_client;
-  logic                                   ret_match;
+  // returned error responses, by client
+  logic    ret_r_err;
+  logic    ret_b_err;
+  client_t ret_r_client;
+  client_t ret_b_client;
 
   always_comb begin
     ret_r_client = '0;
@@ -614,29 +595,147 @@ module hfps_mport_fv
     end
   end
 
-  assign ret_r_err = rd_fire && rd_rsp.resp[1] && !rd_rsp_valid[RdPortDesc];
+  assign ret_r_err = rd_fire && rd_rsp.resp[1];
   assign ret_b_err = wr_answer && wr_rsp.resp[1];
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ret_seen_q <= '0;
-      ret_write_seen_q <= 1'b0;
-    end else begin
-      if (err_clear_i) begin
-        ret_seen_q <= '0;
-        ret_write_seen_q <= 1'b0;
-      end
-      if (ret_r_err) begin
-        ret_seen_q[ret_r_client][rd_rsp.resp[0]] <= 1'b1;
-      end
-      if (ret_b_err) begin
-        ret_seen_q[ret_b_client][wr_rsp.resp[0]] <= 1'b1;
-        ret_write_seen_q <= 1'b1;
+  // per slot: the first error response of the slot's clients on the bus since the slot's last
+  // clear, and the error responses handed to the slot's clients since then
+  logic [Slots-1:0] err_r_q;
+  logic [Slots-1:0] err_b_q;
+  logic [Slots-1:0] err_held_q;
+  logic [Slots-1:0] err_match;
+  logic [Slots-1:0] ret_match;
+  logic [Slots-1:0] ret_write_seen_q;
+  logic [Slots-1:0] r_err;
+  logic [Slots-1:0] b_err;
+  logic [Slots-1:0] clear_held;
+  bus_err_t [Slots-1:0] bus_err_q;
+
+  for (genvar s = 0; s < Slots; s++) begin : g_slot
+    logic                                   err_seen_q;
+    client_t                                err_r_client_q;
+    logic    [                    1:0]      err_r_resp_q;
+    client_t                                err_b_client_q;
+    logic    [                    1:0]      err_b_resp_q;
+    logic    [(1 << FvClientBits)-1:0][1:0] ret_seen_q;
+
+    assign r_err[s] = r_hs && m_rresp_i[1] && in_slot(s, m_rid_i[FvIdBits-1-:FvClientBits]);
+    assign b_err[s] = b_hs && m_bresp_i[1] && in_slot(s, m_bid_i[FvIdBits-1-:FvClientBits]);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        err_seen_q <= 1'b0;
+        err_r_q[s] <= 1'b0;
+        err_b_q[s] <= 1'b0;
+      end else if (err_clear[s] || !err_seen_q) begin
+        err_seen_q <= r_err[s] || b_err[s];
+        err_r_q[s] <= r_err[s];
+        err_b_q[s] <= b_err[s];
       end
     end
+
+    always_ff @(posedge clk_i) begin
+      if (err_clear[s] || !err_seen_q) begin
+        err_r_client_q <= m_rid_i[FvIdBits-1-:FvClientBits];
+        err_r_resp_q   <= m_rresp_i;
+        err_b_client_q <= m_bid_i[FvIdBits-1-:FvClientBits];
+        err_b_resp_q   <= m_bresp_i;
+      end
+      err_held_q[s] <= bus_err[s].valid && !err_clear[s];
+      bus_err_q[s]  <= bus_err[s];
+    end
+
+    assign err_match[s] = (err_r_q[s] && client_t'(bus_err[s].client) == err_r_client_q
+                           && bus_err[s].resp == err_r_resp_q)
+                       || (err_b_q[s] && client_t'(bus_err[s].client) == err_b_client_q
+                           && bus_err[s].resp == err_b_resp_q);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        ret_seen_q <= '0;
+        ret_write_seen_q[s] <= 1'b0;
+      end else begin
+        if (err_clear[s]) begin
+          ret_seen_q <= '0;
+          ret_write_seen_q[s] <= 1'b0;
+        end
+        if (ret_r_err && in_slot(s, ret_r_client)) begin
+          ret_seen_q[ret_r_client][rd_rsp.resp[0]] <= 1'b1;
+        end
+        if (ret_b_err && in_slot(s, ret_b_client)) begin
+          ret_seen_q[ret_b_client][wr_rsp.resp[0]] <= 1'b1;
+          ret_write_seen_q[s] <= 1'b1;
+        end
+      end
+    end
+
+    assign ret_match[s] = ret_seen_q[client_t'(bus_err[s].client)][bus_err[s].resp[0]]
+                       && bus_err[s].resp[1];
+    assign clear_held[s] = err_clear[s] && dut.r_out_valid && dut.r_out.resp[1]
+                        && dut.r_out.first_err
+                        && in_slot(
+        s, dut.r_out.id[FvIdBits-1-:FvClientBits]
+    );
+
+`ifdef FV_ERROR_BUS
+    a_err_first :
+    assert property (@(posedge clk_i) !rst_ni || !bus_err[s].valid || err_match[s]);
+    a_err_slot :
+    assert property (@(posedge clk_i) !rst_ni || !bus_err[s].valid || in_slot(
+        s, client_t'(bus_err[s].client)
+    ));
+
+    c_err_first :
+    cover property (@(posedge clk_i) rst_ni && bus_err[s].valid && err_r_q[s] && !err_held_q[s]);
+    c_err_write :
+    cover property (@(posedge clk_i) rst_ni && bus_err[s].valid && err_b_q[s] && !err_held_q[s]);
+    c_err_clear_held :
+    cover property (@(posedge clk_i) rst_ni && clear_held[s]);
+`endif
+
+`ifdef FV_ERROR
+    a_err_hold :
+    assert property (@(posedge clk_i) !rst_ni || !live_q || !err_held_q[s]
+        || bus_err[s] == bus_err_q[s]);
+    a_err_retired :
+    assert property (@(posedge clk_i) !rst_ni || !bus_err[s].valid || ret_match[s]);
+
+    c_err_retired :
+    cover property (@(posedge clk_i) rst_ni && bus_err[s].valid && !err_held_q[s] && err_r_q[s]
+        && !err_b_q[s] && ret_write_seen_q[s]);
+    c_err_hold :
+    cover property (@(posedge clk_i) rst_ni && err_held_q[s] && (r_err[s] || b_err[s]));
+    c_err_other_clear :
+    cover property (@(posedge clk_i) rst_ni && bus_err[s].valid && err_clear[1-s]);
+`endif
   end
 
-  assign ret_match = ret_seen_q[client_t'(bus_err.client)][bus_err.resp[0]] && bus_err.resp[1];
+  // the sample slot's priority as the unit registers it, and the ingest port's own bursts
+  logic                         smp_q;
+  logic [$clog2(RdLimit+1)-1:0] ing_open_q;
+  logic [$clog2(RdLimit+1)-1:0] ing_open_next;
+  logic                         cap_armed_q;
+
+  assign ing_open_next = ing_open_q + ($clog2(
+      RdLimit + 1
+  ))'(rd_taken[RdPortIngest]) - ($clog2(
+      RdLimit + 1
+  ))'(rd_done && rd_rsp_valid[RdPortIngest]);
+
+  // armed once smp_active has stayed high with the ingest port at or below its cap
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      smp_q       <= 1'b0;
+      ing_open_q  <= '0;
+      cap_armed_q <= 1'b0;
+    end else begin
+      smp_q <= smp_active_i;
+      ing_open_q <= ing_open_next;
+      cap_armed_q <= smp_active_i && (cap_armed_q || ing_open_next <= ($clog2(
+          RdLimit + 1
+      ))'(IngestLimit));
+    end
+  end
 
   // cycles a read request has waited while the bus took addresses and at most half the
   // read bursts were outstanding
@@ -650,7 +749,7 @@ module hfps_mport_fv
       rd_wait_ready_q <= '0;
     end else begin
       for (int unsigned p = 0; p < RdPorts; p++) begin
-        if (!rd_req_valid[p] || rd_taken[p]) begin
+        if (!rd_req_valid[p] || rd_taken[p] || smp_q) begin
           rd_wait_ready_q[p] <= '0;
         end else if (bus_ready && rd_wait_ready_q[p] != '1) begin
           rd_wait_ready_q[p] <= rd_wait_ready_q[p] + 1'b1;
@@ -659,27 +758,42 @@ module hfps_mport_fv
     end
   end
 
-  // grants to other ports while a request waits
-  logic [RdPorts-1:0][1:0] rd_passed_q;
-  logic [WrPorts-1:0][1:0] wr_passed_q;
+  // grants to other ports while a request waits, counted while the sample slot has no priority,
+  // and grants to other sample ports while a sample port waits under the priority
+  logic [RdPorts-1:0][2:0] rd_passed_q;
+  logic [WrPorts-1:0][2:0] wr_passed_q;
+  logic [RdPorts-1:0][2:0] rd_class_passed_q;
+  logic [WrPorts-1:0][2:0] wr_class_passed_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rd_passed_q <= '0;
       wr_passed_q <= '0;
+      rd_class_passed_q <= '0;
+      wr_class_passed_q <= '0;
     end else begin
       for (int unsigned p = 0; p < RdPorts; p++) begin
-        if (!rd_req_valid[p] || rd_taken[p]) begin
+        if (!rd_req_valid[p] || rd_taken[p] || smp_q) begin
           rd_passed_q[p] <= '0;
         end else if (rd_take && rd_passed_q[p] != '1) begin
           rd_passed_q[p] <= rd_passed_q[p] + 1'b1;
         end
+        if (!rd_req_valid[p] || rd_taken[p] || !smp_q || !RdSample[p]) begin
+          rd_class_passed_q[p] <= '0;
+        end else if (rd_take && rd_class_passed_q[p] != '1) begin
+          rd_class_passed_q[p] <= rd_class_passed_q[p] + 1'b1;
+        end
       end
       for (int unsigned p = 0; p < WrPorts; p++) begin
-        if (!wr_req_valid[p] || wr_taken[p]) begin
+        if (!wr_req_valid[p] || wr_taken[p] || smp_q) begin
           wr_passed_q[p] <= '0;
         end else if (wr_take && wr_passed_q[p] != '1) begin
           wr_passed_q[p] <= wr_passed_q[p] + 1'b1;
+        end
+        if (!wr_req_valid[p] || wr_taken[p] || !smp_q || !WrSample[p]) begin
+          wr_class_passed_q[p] <= '0;
+        end else if (wr_take && wr_class_passed_q[p] != '1) begin
+          wr_class_passed_q[p] <= wr_class_passed_q[p] + 1'b1;
         end
       end
     end
@@ -688,10 +802,10 @@ module hfps_mport_fv
   // each run proves one group of properties, with the other direction tied off where it plays no part
 `ifdef FV_RD_ROUTE
   a_rd_route :
-  assert property (@(posedge clk_i) !rst_ni || !r_tracked_fire
-      || (rd_rsp_valid == rd_ports_of(r_id_q[FvIdBits-1-:FvClientBits])
-          && rd_rsp.id == r_id_q[FvLidBits-1:0] && rd_rsp.data == r_data_q
-          && rd_rsp.resp == r_resp_q && rd_rsp.last == r_last_q));
+  assert property (@(posedge clk_i) !rst_ni || !r_tracked_fire || (rd_rsp_valid == rd_ports_of(
+      r_id_q[FvIdBits-1-:FvClientBits]
+  ) && rd_rsp.id == r_id_q[FvLidBits-1:0] && rd_rsp.data == r_data_q && rd_rsp.resp == r_resp_q &&
+      rd_rsp.last == r_last_q));
   a_rd_tracked_inside :
   assert property (@(posedge clk_i) !rst_ni || !r_tracking_q || r_ahead_q < r_level_q);
   a_rd_onehot :
@@ -727,19 +841,23 @@ module hfps_mport_fv
 
 `ifdef FV_RD_FAIR
   c_rd_fair :
-  cover property (@(posedge clk_i) rst_ni && rd_passed_q[RdPortDesc] == 2'd2);
+  cover property (@(posedge clk_i) rst_ni && rd_passed_q[RdPortDesc] == 3'(RdPorts - 1));
+  c_rd_class_fair :
+  cover property (@(posedge clk_i) rst_ni && rd_class_passed_q[RdPortCache] == 3'd1);
   for (genvar p = 0; p < RdPorts; p++) begin : g_rd_fair
     a_rd_fair :
-    assert property (@(posedge clk_i) !rst_ni || rd_passed_q[p] <= 2'(RdPorts - 1));
+    assert property (@(posedge clk_i) !rst_ni || rd_passed_q[p] <= 3'(RdPorts - 1));
+    a_rd_class_fair :
+    assert property (@(posedge clk_i) !rst_ni || rd_class_passed_q[p] <= 3'd1);
   end
 `endif
 
 `ifdef FV_RD_PROGRESS
   c_rd_progress :
-  cover property (@(posedge clk_i) rst_ni && rd_wait_ready_q[RdPortCache] == 3'd2);
+  cover property (@(posedge clk_i) rst_ni && rd_wait_ready_q[RdPortCache] == 3'(RdPorts - 1));
   for (genvar p = 0; p < RdPorts; p++) begin : g_rd_progress
     a_rd_progress :
-    assert property (@(posedge clk_i) !rst_ni || rd_wait_ready_q[p] <= 3'd2);
+    assert property (@(posedge clk_i) !rst_ni || rd_wait_ready_q[p] <= 3'(RdPorts - 1));
   end
 `endif
 
@@ -747,8 +865,9 @@ module hfps_mport_fv
   a_wr_onehot :
   assert property (@(posedge clk_i) !rst_ni || (wr_rsp_valid & (wr_rsp_valid - 1'b1)) == '0);
   a_b_route :
-  assert property (@(posedge clk_i) !rst_ni || !live_q
-      || wr_rsp_valid == (b_q ? wr_ports_of(bid_q[FvIdBits-1-:FvClientBits]) : '0));
+  assert property (@(posedge clk_i) !rst_ni || !live_q || wr_rsp_valid == (b_q ? wr_ports_of(
+      bid_q[FvIdBits-1-:FvClientBits]
+  ) : '0));
   a_b_fields :
   assert property (@(posedge clk_i) !rst_ni || !live_q || !b_q
       || (wr_rsp.id == bid_q[FvLidBits-1:0] && wr_rsp.resp == bresp_q));
@@ -819,37 +938,49 @@ module hfps_mport_fv
 
 `ifdef FV_WR_FAIR
   c_wr_fair :
-  cover property (@(posedge clk_i) rst_ni && wr_passed_q[WrPortBuild] == 2'd2);
+  cover property (@(posedge clk_i) rst_ni && wr_passed_q[WrPortBuild] == 3'(WrPorts - 1));
+  c_wr_class_fair :
+  cover property (@(posedge clk_i) rst_ni && wr_class_passed_q[WrPortOut] == 3'd1);
   for (genvar p = 0; p < WrPorts; p++) begin : g_wr_fair
     a_wr_fair :
-    assert property (@(posedge clk_i) !rst_ni || wr_passed_q[p] <= 2'(WrPorts - 1));
+    assert property (@(posedge clk_i) !rst_ni || wr_passed_q[p] <= 3'(WrPorts - 1));
+    a_wr_class_fair :
+    assert property (@(posedge clk_i) !rst_ni || wr_class_passed_q[p] <= 3'd1);
   end
 `endif
 
-`ifdef FV_ERROR_BUS
-  a_err_first :
-  assert property (@(posedge clk_i) !rst_ni || !bus_err.valid || err_match);
-
-  c_err_first :
-  cover property (@(posedge clk_i) rst_ni && bus_err.valid && err_r_q && !err_held_q);
-  c_err_write :
-  cover property (@(posedge clk_i) rst_ni && bus_err.valid && err_b_q && !err_held_q);
-  c_err_clear_held :
-  cover property (@(posedge clk_i) rst_ni && err_clear_i && dut.r_out_valid && dut.r_out.resp[1]
-      && dut.r_out.first_err);
+`ifdef FV_RD_PRIO
+  a_rd_prio :
+  assert property (@(posedge clk_i) !rst_ni || !smp_q || (rd_req_valid & RdSample) == '0
+      || (rd_taken & ~RdSample) == '0);
+  c_rd_prio :
+  cover property (@(posedge clk_i) rst_ni && smp_q && rd_req_valid[RdPortIngest]
+      && rd_taken[RdPortReadback]);
 `endif
 
-`ifdef FV_ERROR
-  a_err_hold :
-  assert property (@(posedge clk_i) !rst_ni || !live_q || !err_held_q || bus_err == bus_err_q);
-  a_err_retired :
-  assert property (@(posedge clk_i) !rst_ni || !bus_err.valid || ret_match);
+`ifdef FV_WR_PRIO
+  a_wr_prio :
+  assert property (@(posedge clk_i) !rst_ni || !smp_q || (wr_req_valid & WrSample) == '0
+      || (wr_taken & ~WrSample) == '0);
+  c_wr_prio :
+  cover property (@(posedge clk_i) rst_ni && smp_q && wr_req_valid[WrPortBuild]
+      && wr_taken[WrPortOut]);
+`endif
 
-  c_err_retired :
-  cover property (@(posedge clk_i) rst_ni && bus_err.valid && !err_held_q && err_r_q && !err_b_q
-      && ret_write_seen_q);
-  c_err_hold :
-  cover property (@(posedge clk_i) rst_ni && err_held_q && (r_err || b_err));
+`ifdef FV_RD_CAP
+  a_ingest_cap :
+  assert property (@(posedge clk_i) !rst_ni || !cap_armed_q || ing_open_q <= ($clog2(
+      RdLimit + 1
+  ))'(IngestLimit));
+  a_ingest_take :
+  assert property (@(posedge clk_i) !rst_ni || !smp_q || !rd_taken[RdPortIngest]
+      || ing_open_q < ($clog2(
+      RdLimit + 1
+  ))'(IngestLimit));
+  c_ingest_cap :
+  cover property (@(posedge clk_i) rst_ni && cap_armed_q && ing_open_q == ($clog2(
+      RdLimit + 1
+  ))'(IngestLimit) && rd_req_valid[RdPortIngest] && rd_take);
 `endif
 
 endmodule

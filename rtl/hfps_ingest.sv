@@ -10,41 +10,53 @@ module hfps_ingest
     parameter type rd_req_t = hfps_pkg::rd_req_t,
     parameter type rd_rsp_t = hfps_pkg::rd_rsp_t
 ) (
-    input  logic                    clk_i,
-    input  logic                    rst_ni,
-    input  logic                    discard_i,
+    input logic clk_i,
+    input logic rst_ni,
+    input logic bld_discard_i,
+    input logic rbk_discard_i,
+
+    // build context
     input  logic                    cmd_valid_i,
     output logic                    cmd_ready_o,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // the readback flag is not used
     input  cmd_t                    cmd_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic                    rd_req_valid_o,
     input  logic                    rd_req_ready_i,
     output rd_req_t                 rd_req_o,
     input  logic                    rd_rsp_valid_i,
     output logic                    rd_rsp_ready_o,
-    input  rd_rsp_t                 rd_rsp_i,
     output logic                    pt_valid_o,
     input  logic                    pt_ready_i,
     output point_t                  pt_o,
-    output logic                    ctr_valid_o,
-    input  logic                    ctr_ready_i,
-    output point_t                  ctr_o,
     output logic                    done_o,
     output logic    [CountBits-1:0] admitted_o,
     output logic    [CountBits-1:0] crop_o,
     output logic    [CountBits-1:0] nan_o,
-    output logic                    busy_o
+
+    // readback context
+    input  logic    rbk_cmd_valid_i,
+    output logic    rbk_cmd_ready_o,
+    input  cmd_t    rbk_cmd_i,
+    output logic    rbk_rd_req_valid_o,
+    input  logic    rbk_rd_req_ready_i,
+    output rd_req_t rbk_rd_req_o,
+    input  logic    rbk_rd_rsp_valid_i,
+    output logic    rbk_rd_rsp_ready_o,
+    output logic    ctr_valid_o,
+    input  logic    ctr_ready_i,
+    output point_t  ctr_o,
+
+    // shared read data and status
+    input  rd_rsp_t rd_rsp_i,
+    output logic    bld_busy_o,
+    output logic    rbk_busy_o,
+    output logic    busy_o
 );
 
-  localparam int unsigned Addr = CFG.addr_bits;
   localparam int unsigned Data = CFG.data_bits;
-  localparam int unsigned Lid = CFG.lid_bits;
   localparam int unsigned BufBeats = 128;
-  localparam int unsigned BufPtrBits = $clog2(BufBeats);
-  localparam int unsigned CreditBits = BufPtrBits + 1;
-  localparam int unsigned BurstBeats = 16;
-  localparam int unsigned BeatBytesLog = 5;
-  localparam int unsigned PageLog = 12;
-  localparam int unsigned PageBeats = (1 << PageLog) >> BeatBytesLog;
   localparam int unsigned BeatCountBits = CountBits;
   localparam int unsigned OutDepth = 8;
   localparam int unsigned OutCountBits = $clog2(OutDepth + 1);
@@ -67,37 +79,16 @@ module hfps_ingest
   logic signed [             15:0] ox_q;
   logic signed [             15:0] oy_q;
   logic signed [             15:0] oz_q;
-  logic                            readback_q;
   logic                            cmd_fire;
   logic                            running;
 
-  // read requests
-  logic        [         Addr-1:0] next_addr_q;
-  logic        [BeatCountBits-1:0] beats_left_q;
-  logic        [              4:0] burst_q;
-  logic                            burst_valid_q;
-  logic        [              4:0] burst;
-  logic        [              7:0] to_boundary;
-  logic                            req_load;
-  logic                            req_fire;
-  logic        [         Addr-1:0] req_addr_q;
-  logic        [              3:0] req_len_q;
-  logic                            req_valid_q;
-  logic        [   CreditBits-1:0] credit_q;
-  logic        [     CreditBits:0] outstanding_q;
+  // read requests and beat buffer
   logic        [BeatCountBits-1:0] beats_total;
   logic                            started_q;
-  logic        [   Addr-1:PageLog] page_next_q;
-  logic        [        PageLog:0] offset_next;
-
-  // beat buffer
-  logic                            beat_take;
-  logic        [   BufPtrBits-1:0] buf_wr_ptr_q;
-  logic        [   BufPtrBits-1:0] buf_rd_ptr_q;
-  logic        [   CreditBits-1:0] buf_count_q;
-  logic                            buf_read;
+  logic                            fetch_busy;
   logic                            buf_read_q;
   logic        [         Data-1:0] buf_rdata;
+  logic                            beat_free;
 
   // record split
   logic                            hold_valid_q;
@@ -149,54 +140,51 @@ module hfps_ingest
 
   // output stage
   logic                   out_valid;
-  logic                   out_ready;
-  point_t                 out_point;
   logic                   done_q;
   logic                   finish;
   logic   [CountBits-1:0] admitted_q;
   logic   [CountBits-1:0] crop_q;
   logic   [CountBits-1:0] nan_q;
 
-  assign running = (state_q == StRun) && !discard_i;
-  assign pipe_flush = discard_i;
+  assign running = (state_q == StRun) && !bld_discard_i;
+  assign pipe_flush = bld_discard_i;
 
   // command handshake
-  assign cmd_ready_o = discard_i || ((state_q == StIdle) && !req_valid_q && (outstanding_q == '0)
-                                     && !done_q);
-  assign cmd_fire = cmd_valid_i && cmd_ready_o && !discard_i;
+  assign cmd_ready_o = bld_discard_i || ((state_q == StIdle) && !fetch_busy && !done_q);
+  assign cmd_fire = cmd_valid_i && cmd_ready_o && !bld_discard_i;
   assign beats_total = int16_q ? BeatCountBits'(({2'b0, count_q} + 20'd3) >> 2)
                                : BeatCountBits'(({1'b0, count_q} + 19'd1) >> 1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      count_q    <= '0;
-      int16_q    <= 1'b0;
-      bias_q     <= '0;
-      ox_q       <= '0;
-      oy_q       <= '0;
-      oz_q       <= '0;
-      readback_q <= 1'b0;
+      count_q <= '0;
+      int16_q <= 1'b0;
+      bias_q  <= '0;
+      ox_q    <= '0;
+      oy_q    <= '0;
+      oz_q    <= '0;
     end else if (cmd_fire) begin
-      count_q    <= cmd_i.count;
-      int16_q    <= (cmd_i.format == FmtInt16);
-      bias_q     <= 10'(BiasBase) - 10'(cmd_i.scale);
-      ox_q       <= cmd_i.ox;
-      oy_q       <= cmd_i.oy;
-      oz_q       <= cmd_i.oz;
-      readback_q <= cmd_i.readback;
+      count_q <= cmd_i.count;
+      int16_q <= (cmd_i.format == FmtInt16);
+      bias_q  <= 10'(BiasBase) - 10'(cmd_i.scale);
+      ox_q    <= cmd_i.ox;
+      oy_q    <= cmd_i.oy;
+      oz_q    <= cmd_i.oz;
     end
   end
 
   // done condition
-  assign finish = (state_q == StRun) && (retired_q == count_q) && !out_valid && !discard_i;
+  assign finish = (state_q == StRun) && (retired_q == count_q) && !out_valid && !bld_discard_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q <= StIdle;
-      done_q  <= 1'b0;
+      state_q   <= StIdle;
+      done_q    <= 1'b0;
+      started_q <= 1'b0;
     end else begin
-      done_q <= finish;
-      if (discard_i) begin
+      done_q    <= finish;
+      started_q <= cmd_fire;
+      if (bld_discard_i) begin
         state_q <= StIdle;
       end else if (cmd_fire) begin
         state_q <= StRun;
@@ -208,141 +196,31 @@ module hfps_ingest
 
   assign done_o = done_q;
 
-  // burst size
-  assign to_boundary = 8'(PageBeats) - {1'b0, next_addr_q[11:BeatBytesLog]};
-
-  always_comb begin
-    burst = 5'(BurstBeats);
-    if (beats_left_q < BeatCountBits'(BurstBeats)) begin
-      burst = 5'(beats_left_q);
-    end
-    if ({3'b0, burst} > to_boundary) begin
-      burst = to_boundary[4:0];
-    end
-  end
-
-  assign req_load = running && burst_valid_q && !req_valid_q && (credit_q >= CreditBits'(burst_q));
-  assign req_fire = req_valid_q && rd_req_ready_i;
-
-  // a burst ends at most on the next 4 KiB boundary, so only the page offset is added and
-  // the page number steps from a copy that is formed while the next burst is sized.
-  assign offset_next = (PageLog + 1)'(next_addr_q[PageLog-1:0]) + (PageLog + 1)'({burst_q, 5'b0});
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      page_next_q <= '0;
-      started_q   <= 1'b0;
-    end else begin
-      page_next_q <= next_addr_q[Addr-1:PageLog] + 1'b1;
-      started_q   <= cmd_fire;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      next_addr_q   <= '0;
-      beats_left_q  <= '0;
-      burst_q       <= '0;
-      burst_valid_q <= 1'b0;
-      req_valid_q   <= 1'b0;
-      req_addr_q    <= '0;
-      req_len_q     <= '0;
-    end else begin
-      if (cmd_fire) begin
-        next_addr_q   <= cmd_i.addr;
-        beats_left_q  <= '0;
-        burst_valid_q <= 1'b0;
-      end else if (discard_i) begin
-        beats_left_q  <= '0;
-        burst_valid_q <= 1'b0;
-      end else if (started_q) begin
-        beats_left_q <= beats_total;
-      end else if (req_load) begin
-        next_addr_q <= {
-          offset_next[PageLog] ? page_next_q : next_addr_q[Addr-1:PageLog], offset_next[PageLog-1:0]
-        };
-        beats_left_q <= beats_left_q - BeatCountBits'(burst_q);
-        burst_valid_q <= 1'b0;
-      end else if (running && !burst_valid_q && (beats_left_q != '0)) begin
-        burst_q       <= burst;
-        burst_valid_q <= 1'b1;
-      end
-
-      // a presented request stays until taken, also under discard
-      if (req_load) begin
-        req_valid_q <= 1'b1;
-        req_addr_q  <= next_addr_q;
-        req_len_q   <= 4'(burst_q - 5'd1);
-      end else if (req_fire) begin
-        req_valid_q <= 1'b0;
-      end
-    end
-  end
-
-  assign rd_req_valid_o = req_valid_q;
-
-  always_comb begin
-    rd_req_o      = '0;
-    rd_req_o.addr = req_addr_q;
-    rd_req_o.len  = req_len_q;
-    rd_req_o.id   = Lid'(0);
-  end
-
-  // beat credit
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      credit_q      <= CreditBits'(BufBeats);
-      outstanding_q <= '0;
-    end else begin
-      if (discard_i || cmd_fire) begin
-        credit_q <= CreditBits'(BufBeats);
-      end else begin
-        credit_q <= credit_q - (req_load ? CreditBits'(burst_q) : '0) + CreditBits'(buf_read);
-      end
-      outstanding_q <= outstanding_q + (req_fire ? (CreditBits + 1)'(req_len_q) + 1'b1 : '0)
-                       - (CreditBits + 1)'(rd_rsp_valid_i);
-    end
-  end
-
-  // beat buffer
-  assign rd_rsp_ready_o = 1'b1;
-  assign beat_take = rd_rsp_valid_i && running;
-  assign buf_read = running && (buf_count_q != '0) && (!beat_valid || (record_fire && hold_last));
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      buf_wr_ptr_q <= '0;
-      buf_rd_ptr_q <= '0;
-      buf_count_q  <= '0;
-      buf_read_q   <= 1'b0;
-    end else if (discard_i || cmd_fire) begin
-      buf_wr_ptr_q <= '0;
-      buf_rd_ptr_q <= '0;
-      buf_count_q  <= '0;
-      buf_read_q   <= 1'b0;
-    end else begin
-      buf_read_q <= buf_read;
-      if (beat_take) begin
-        buf_wr_ptr_q <= buf_wr_ptr_q + 1'b1;
-      end
-      if (buf_read) begin
-        buf_rd_ptr_q <= buf_rd_ptr_q + 1'b1;
-      end
-      buf_count_q <= buf_count_q + CreditBits'(beat_take) - CreditBits'(buf_read);
-    end
-  end
-
-  hfps_ram_1r1w #(
-      .DEPTH(BufBeats),
-      .WIDTH(Data)
-  ) u_beats (
-      .clk_i  (clk_i),
-      .re_i   (buf_read),
-      .raddr_i(buf_rd_ptr_q),
-      .rdata_o(buf_rdata),
-      .we_i   (beat_take),
-      .waddr_i(buf_wr_ptr_q),
-      .wdata_i(rd_rsp_i.data)
+  // requests and beat buffer
+  hfps_ingest_fetch #(
+      .CFG      (CFG),
+      .rd_req_t (rd_req_t),
+      .rd_rsp_t (rd_rsp_t),
+      .BUF_BEATS(BufBeats)
+  ) u_fetch (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .discard_i     (bld_discard_i),
+      .start_i       (cmd_fire),
+      .addr_i        (cmd_i.addr),
+      .beats_valid_i (started_q),
+      .beats_i       (beats_total),
+      .run_i         (running),
+      .rd_req_valid_o(rd_req_valid_o),
+      .rd_req_ready_i(rd_req_ready_i),
+      .rd_req_o      (rd_req_o),
+      .rd_rsp_valid_i(rd_rsp_valid_i),
+      .rd_rsp_ready_o(rd_rsp_ready_o),
+      .rd_rsp_i      (rd_rsp_i),
+      .take_i        (beat_free),
+      .beat_valid_o  (buf_read_q),
+      .beat_o        (buf_rdata),
+      .busy_o        (fetch_busy)
   );
 
   // record split
@@ -353,6 +231,7 @@ module hfps_ingest
   assign slot = buf_read_q ? 2'd0 : slot_q;
   assign hold_last = (int16_q ? (slot == 2'd3) : (slot == 2'd1)) || (issued_q == count_q - 1'b1);
   assign record_fire = running && beat_valid && credit_ok;
+  assign beat_free = !beat_valid || (record_fire && hold_last);
 
   always_comb begin
     if (int16_q) begin
@@ -372,7 +251,7 @@ module hfps_ingest
       slot_q       <= '0;
       issued_q     <= '0;
       rec_valid_q  <= 1'b0;
-    end else if (discard_i || cmd_fire) begin
+    end else if (bld_discard_i || cmd_fire) begin
       hold_valid_q <= 1'b0;
       slot_q       <= '0;
       issued_q     <= '0;
@@ -494,7 +373,7 @@ module hfps_ingest
       admitted_q <= '0;
       crop_q     <= '0;
       nan_q      <= '0;
-    end else if (discard_i) begin
+    end else if (bld_discard_i) begin
       in_pipe_q <= '0;
       retired_q <= '0;
     end else begin
@@ -519,45 +398,50 @@ module hfps_ingest
   ) u_out (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .flush_i    (discard_i),
-      .in_valid_i (admit && !discard_i),
+      .flush_i    (bld_discard_i),
+      .in_valid_i (admit && !bld_discard_i),
       .in_ready_o (out_room),
       .in_data_i  (converted),
       .out_valid_o(out_valid),
-      .out_ready_i(out_ready),
-      .out_data_o (out_point),
+      .out_ready_i(pt_ready_i),
+      .out_data_o (pt_o),
       .count_o    (out_count)
   );
 
-  assign out_ready = readback_q ? ctr_ready_i : pt_ready_i;
-  assign pt_valid_o = out_valid && !readback_q;
-  assign ctr_valid_o = out_valid && readback_q;
-  assign pt_o = out_point;
-  assign ctr_o = out_point;
+  assign pt_valid_o = out_valid;
+  assign bld_busy_o = (state_q != StIdle) || fetch_busy || done_q || out_valid;
 
-  assign busy_o = (state_q != StIdle) || req_valid_q || (outstanding_q != '0) || done_q || out_valid;
+  // readback context
+  hfps_ingest_rbk #(
+      .CFG     (CFG),
+      .cmd_t   (cmd_t),
+      .point_t (point_t),
+      .rd_req_t(rd_req_t),
+      .rd_rsp_t(rd_rsp_t)
+  ) u_rbk (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .discard_i     (rbk_discard_i),
+      .cmd_valid_i   (rbk_cmd_valid_i),
+      .cmd_ready_o   (rbk_cmd_ready_o),
+      .cmd_i         (rbk_cmd_i),
+      .rd_req_valid_o(rbk_rd_req_valid_o),
+      .rd_req_ready_i(rbk_rd_req_ready_i),
+      .rd_req_o      (rbk_rd_req_o),
+      .rd_rsp_valid_i(rbk_rd_rsp_valid_i),
+      .rd_rsp_ready_o(rbk_rd_rsp_ready_o),
+      .rd_rsp_i      (rd_rsp_i),
+      .ctr_valid_o   (ctr_valid_o),
+      .ctr_ready_i   (ctr_ready_i),
+      .ctr_o         (ctr_o),
+      .busy_o        (rbk_busy_o)
+  );
+
+  assign busy_o = bld_busy_o || rbk_busy_o;
 
 `ifndef SYNTHESIS
   // reset sampled by disable iff
   /* verilator lint_off SYNCASYNCNET */
-  a_rsp_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    beat_take |-> buf_count_q < CreditBits'(BufBeats));
-  a_rsp_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_rsp_valid_i |-> !$isunknown(rd_rsp_i));
-  a_rsp_id :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    rd_rsp_valid_i |-> rd_rsp_i.id == Lid'(0));
-  a_rsp_expected :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_rsp_valid_i |-> outstanding_q != '0);
-  a_req_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    rd_req_valid_o && !rd_req_ready_i |=> rd_req_valid_o && $stable(
-      rd_req_o
-  ));
-  a_req_no_4k_cross :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    rd_req_valid_o |-> ({1'b0, rd_req_o.addr[11:BeatBytesLog]} + 8'(rd_req_o.len)) < 8'(PageBeats));
   a_hold_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni) buf_read_q |-> !hold_valid_q);
   a_out_room :
@@ -569,23 +453,18 @@ module hfps_ingest
   assert property (@(posedge clk_i) disable iff (!rst_ni) retired_q <= issued_q);
   a_pt_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    pt_valid_o && !pt_ready_i && !discard_i |=> pt_valid_o && $stable(
+    pt_valid_o && !pt_ready_i && !bld_discard_i |=> pt_valid_o && $stable(
       pt_o
-  ));
-  a_ctr_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    ctr_valid_o && !ctr_ready_i && !discard_i |=> ctr_valid_o && $stable(
-      ctr_o
   ));
   a_pt_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pt_valid_o |-> !$isunknown(pt_o));
   a_done_pulse :
   assert property (@(posedge clk_i) disable iff (!rst_ni) done_o |=> !done_o);
-  a_page_next :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    req_load |-> page_next_q == next_addr_q[Addr-1:PageLog] + 1'b1);
+  a_rsp_one_context :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(rd_rsp_valid_i && rbk_rd_rsp_valid_i));
   a_drained_stays :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) discard_i && !busy_o |=> !rd_req_valid_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    bld_discard_i && !bld_busy_o |=> !rd_req_valid_o);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

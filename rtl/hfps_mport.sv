@@ -10,6 +10,7 @@ module hfps_mport
     parameter  type         wr_req_t      = hfps_pkg::wr_req_t,
     parameter  type         wr_dat_t      = hfps_pkg::wr_dat_t,
     parameter  type         wr_rsp_t      = hfps_pkg::wr_rsp_t,
+    parameter  int unsigned INGEST_LIMIT  = 4,
     localparam int unsigned ByteCountBits = $clog2(CFG.data_bits / 8 + 1)
 ) (
     input logic clk_i,
@@ -76,14 +77,23 @@ module hfps_mport
     output logic    [WrPorts-1:0] wr_rsp_valid_o,
     output wr_rsp_t               wr_rsp_o,
 
+    // slots
+    input logic smp_active_i,
+    input logic bld_err_clear_i,
+    input logic smp_err_clear_i,
+
     // error status
-    input  logic                         err_clear_i,
-    output bus_err_t                     bus_err_o,
+    output bus_err_t                     bld_bus_err_o,
+    output bus_err_t                     smp_bus_err_o,
     output logic                         rd_pending_o,
     output logic     [      WrPorts-1:0] wr_pending_o,
-    output logic                         rd_beat_o,
-    output logic     [ByteCountBits-1:0] wr_bytes_o,
+    output logic                         rd_beat_bld_o,
+    output logic                         rd_beat_smp_o,
+    output logic     [ByteCountBits-1:0] wr_bytes_bld_o,
+    output logic     [ByteCountBits-1:0] wr_bytes_smp_o,
     output logic                         idle_o,
+    output logic                         bld_idle_o,
+    output logic                         smp_idle_o,
     output logic                         busy_o
 );
 
@@ -93,6 +103,7 @@ module hfps_mport
   localparam int unsigned AxiStrbBits = CFG.data_bits / 8;
   localparam int unsigned LocalIdBits = CFG.lid_bits;
   localparam int unsigned ClientCodeBits = CFG.id_bits - CFG.lid_bits;
+  localparam int unsigned ClientCodes = 1 << ClientCodeBits;
   localparam int unsigned BeatOffsetBits = $clog2(AxiStrbBits);
   localparam int unsigned PageOffsetBits = 12;
   localparam int unsigned PageBeatBits = PageOffsetBits - BeatOffsetBits;
@@ -106,6 +117,12 @@ module hfps_mport
   localparam logic [1:0] AxiBurstIncr = 2'b01;
   localparam logic [3:0] AxiCacheModifiable = 4'b0011;
   localparam logic [2:0] AxiProtData = 3'b000;
+
+  localparam logic [ClientCodes-1:0] BuildClients =
+      (ClientCodes'(1) << ClientIngest) | (ClientCodes'(1) << ClientBuild);
+  localparam logic [ClientCodes-1:0] SampleClients =
+      (ClientCodes'(1) << ClientCacheFill) | (ClientCodes'(1) << ClientCacheWb)
+      | (ClientCodes'(1) << ClientOut) | (ClientCodes'(1) << ClientReadback);
 
   typedef logic [AxiIdBits-1:0] axi_id_t;
   typedef logic [ClientCodeBits-1:0] client_code_t;
@@ -143,9 +160,10 @@ module hfps_mport
   function automatic client_code_t rd_client(int unsigned port);
     client_e client;
     case (port)
-      RdPortDesc:   client = ClientDesc;
-      RdPortIngest: client = ClientIngest;
-      default:      client = ClientCacheFill;
+      RdPortDesc:     client = ClientDesc;
+      RdPortIngest:   client = ClientIngest;
+      RdPortReadback: client = ClientReadback;
+      default:        client = ClientCacheFill;
     endcase
     return client_code_t'(client);
   endfunction
@@ -192,6 +210,9 @@ module hfps_mport
   logic                     rd_track_ready;
   burst_t                   ar_out;
   logic   [RdCountBits-1:0] rd_count_q;
+  logic   [    RdPorts-1:0] rd_arb_req;
+  logic   [    RdPorts-1:0] rd_taken;
+  logic   [    RdPorts-1:0] rd_done;
 
   // read arbitration
   hfps_mport_arb #(
@@ -199,14 +220,15 @@ module hfps_mport
   ) u_rd_arb (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .req_i  (rd_req_valid_i),
+      .req_i  (rd_arb_req),
       .take_i (rd_take),
       .grant_o(rd_grant)
   );
 
   assign rd_room = (rd_count_q != RdCountBits'(RdLimit)) && (!ar_stage_valid_q || ar_move);
   assign rd_req_ready_o = rd_grant & {RdPorts{rd_room}};
-  assign rd_take = |(rd_req_valid_i & rd_req_ready_o);
+  assign rd_taken = rd_req_valid_i & rd_req_ready_o;
+  assign rd_take = |rd_taken;
 
   always_comb begin
     ar_next = '0;
@@ -271,7 +293,6 @@ module hfps_mport
   logic    rd_hit;
   logic    rd_track_empty;
   logic [AxiAddrBits-1:0] rd_err_addr;
-  logic    rd_beat_q;
   logic    r_bus_first;
 
   always_comb begin
@@ -315,6 +336,7 @@ module hfps_mport
   assign rd_rsp_valid_o = r_out.port & {RdPorts{r_out_valid}};
   assign r_fire = r_out_valid && ((|(r_out.port & rd_rsp_ready_i)) || (r_out.port == '0));
   assign r_done = r_fire && r_out.last;
+  assign rd_done = r_out.port & {RdPorts{r_done}};
 
   always_comb begin
     rd_rsp_o = '0;
@@ -325,6 +347,8 @@ module hfps_mport
   end
 
   logic err_inflight;
+  logic bld_err_inflight;
+  logic smp_err_inflight;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -340,10 +364,8 @@ module hfps_mport
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       r_ret_valid_q <= 1'b0;
-      rd_beat_q     <= 1'b0;
     end else begin
       r_ret_valid_q <= r_fire;
-      rd_beat_q     <= m_rvalid_i && m_rready_o;
     end
   end
 
@@ -376,26 +398,28 @@ module hfps_mport
   );
 
   assign rd_pending_o = (rd_count_q != '0) || err_inflight;
-  assign rd_beat_o = rd_beat_q;
 
   // write path
 
-  logic                     wr_room;
-  logic   [    WrPorts-1:0] wr_grant;
-  logic                     wr_take;
-  burst_t                   aw_next;
-  logic   [ WrPortBits-1:0] wr_grant_index;
-  logic                     aw_stage_valid_q;
-  burst_t                   aw_stage_q;
-  logic                     aw_skid_ready;
-  logic                     aw_push;
-  logic                     aw_move;
-  logic                     wr_track_ready;
-  burst_t                   aw_out;
-  logic   [WrCountBits-1:0] wr_count_q;
-  logic   [WrCountBits-1:0] wr_port_count_q  [WrPorts];
-  logic                     order_in_ready;
-  logic                     data_busy;
+  logic                                        wr_room;
+  logic   [    WrPorts-1:0]                    wr_grant;
+  logic                                        wr_take;
+  burst_t                                      aw_next;
+  logic   [ WrPortBits-1:0]                    wr_grant_index;
+  logic                                        aw_stage_valid_q;
+  burst_t                                      aw_stage_q;
+  logic                                        aw_skid_ready;
+  logic                                        aw_push;
+  logic                                        aw_move;
+  logic                                        wr_track_ready;
+  burst_t                                      aw_out;
+  logic   [WrCountBits-1:0]                    wr_count_q;
+  logic   [WrCountBits-1:0]                    wr_port_count_q  [WrPorts];
+  logic                                        order_in_ready;
+  logic                                        data_busy;
+  logic   [    WrPorts-1:0]                    wr_arb_req;
+  logic   [    WrPorts-1:0]                    wr_open;
+  logic   [    WrPorts-1:0][ByteCountBits-1:0] wr_port_bytes;
 
   // write arbitration
   hfps_mport_arb #(
@@ -403,7 +427,7 @@ module hfps_mport
   ) u_wr_arb (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .req_i  (wr_req_valid_i),
+      .req_i  (wr_arb_req),
       .take_i (wr_take),
       .grant_o(wr_grant)
   );
@@ -487,7 +511,7 @@ module hfps_mport
       .m_wdata_o     (m_wdata_o),
       .m_wstrb_o     (m_wstrb_o),
       .m_wlast_o     (m_wlast_o),
-      .wr_bytes_o    (wr_bytes_o),
+      .wr_bytes_o    (wr_port_bytes),
       .busy_o        (data_busy)
   );
 
@@ -573,23 +597,35 @@ module hfps_mport
       end
     end
 
-    assign wr_pending_o[p] = (wr_port_count_q[p] != '0) || err_inflight;
+    assign wr_open[p] = (wr_port_count_q[p] != '0);
+    assign wr_pending_o[p] = wr_open[p] || err_inflight;
   end
 
-  // error capture
-  logic err_busy;
+  // error capture, one per slot
+  logic r_bld_first;
+  logic r_smp_first;
+  logic b_bld_first;
+  logic b_smp_first;
+  logic bld_err_busy;
+  logic smp_err_busy;
+
+  // a beat or response belongs to one slot, so one flag carries the first error of either
+  assign r_bus_first = r_bld_first || r_smp_first;
+  assign b_bus_first = b_bld_first || b_smp_first;
 
   hfps_mport_error #(
-      .CFG(CFG)
-  ) u_error (
+      .CFG    (CFG),
+      .CLIENTS(BuildClients)
+  ) u_bld_error (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .clear_i       (err_clear_i),
+      .clear_i       (bld_err_clear_i),
       .r_bus_valid_i (m_rvalid_i && m_rready_o),
       .r_bus_fail_i  (m_rresp_i[1]),
       .r_bus_client_i(m_rid_i[AxiIdBits-1-:ClientCodeBits]),
       .b_bus_valid_i (m_bvalid_i && m_bready_o),
       .b_bus_fail_i  (m_bresp_i[1]),
+      .b_bus_client_i(m_bid_i[AxiIdBits-1-:ClientCodeBits]),
       .r_ret_valid_i (r_ret_valid_q),
       .r_ret_client_i(r_ret_q.id[AxiIdBits-1-:ClientCodeBits]),
       .r_ret_resp_i  (r_ret_q.resp),
@@ -600,11 +636,75 @@ module hfps_mport
       .b_first_i     (b_q.first_err),
       .rd_err_addr_i (rd_err_addr),
       .wr_err_addr_i (wr_err_addr),
-      .r_bus_first_o (r_bus_first),
-      .b_bus_first_o (b_bus_first),
-      .inflight_o    (err_inflight),
-      .busy_o        (err_busy),
-      .bus_err_o     (bus_err_o)
+      .r_bus_first_o (r_bld_first),
+      .b_bus_first_o (b_bld_first),
+      .inflight_o    (bld_err_inflight),
+      .busy_o        (bld_err_busy),
+      .bus_err_o     (bld_bus_err_o)
+  );
+
+  hfps_mport_error #(
+      .CFG    (CFG),
+      .CLIENTS(SampleClients)
+  ) u_smp_error (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .clear_i       (smp_err_clear_i),
+      .r_bus_valid_i (m_rvalid_i && m_rready_o),
+      .r_bus_fail_i  (m_rresp_i[1]),
+      .r_bus_client_i(m_rid_i[AxiIdBits-1-:ClientCodeBits]),
+      .b_bus_valid_i (m_bvalid_i && m_bready_o),
+      .b_bus_fail_i  (m_bresp_i[1]),
+      .b_bus_client_i(m_bid_i[AxiIdBits-1-:ClientCodeBits]),
+      .r_ret_valid_i (r_ret_valid_q),
+      .r_ret_client_i(r_ret_q.id[AxiIdBits-1-:ClientCodeBits]),
+      .r_ret_resp_i  (r_ret_q.resp),
+      .r_ret_first_i (r_ret_q.first_err),
+      .b_valid_i     (b_valid_q),
+      .b_client_i    (b_q.id[AxiIdBits-1-:ClientCodeBits]),
+      .b_resp_i      (b_q.resp),
+      .b_first_i     (b_q.first_err),
+      .rd_err_addr_i (rd_err_addr),
+      .wr_err_addr_i (wr_err_addr),
+      .r_bus_first_o (r_smp_first),
+      .b_bus_first_o (b_smp_first),
+      .inflight_o    (smp_err_inflight),
+      .busy_o        (smp_err_busy),
+      .bus_err_o     (smp_bus_err_o)
+  );
+
+  assign err_inflight = bld_err_inflight || smp_err_inflight;
+
+  // slot priority, ingest cap, per-slot idle and counts
+  logic slot_busy;
+
+  hfps_mport_slot #(
+      .CFG         (CFG),
+      .INGEST_LIMIT(INGEST_LIMIT)
+  ) u_slot (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .smp_active_i      (smp_active_i),
+      .rd_req_valid_i    (rd_req_valid_i),
+      .wr_req_valid_i    (wr_req_valid_i),
+      .rd_arb_req_o      (rd_arb_req),
+      .wr_arb_req_o      (wr_arb_req),
+      .rd_taken_i        (rd_taken),
+      .rd_done_i         (rd_done),
+      .wr_taken_i        (wr_req_valid_i & wr_req_ready_o),
+      .wr_open_i         (wr_open),
+      .bld_err_inflight_i(bld_err_inflight),
+      .smp_err_inflight_i(smp_err_inflight),
+      .bld_idle_o        (bld_idle_o),
+      .smp_idle_o        (smp_idle_o),
+      .r_bus_valid_i     (m_rvalid_i && m_rready_o),
+      .r_bus_client_i    (m_rid_i[AxiIdBits-1-:ClientCodeBits]),
+      .wr_bytes_i        (wr_port_bytes),
+      .rd_beat_bld_o     (rd_beat_bld_o),
+      .rd_beat_smp_o     (rd_beat_smp_o),
+      .wr_bytes_bld_o    (wr_bytes_bld_o),
+      .wr_bytes_smp_o    (wr_bytes_smp_o),
+      .busy_o            (slot_busy)
   );
 
   // idle for fatal drain
@@ -622,8 +722,9 @@ module hfps_mport
                || r_out_valid
                || r_ret_valid_q
                || b_valid_q
-               || err_busy
-               || rd_beat_q
+               || bld_err_busy
+               || smp_err_busy
+               || slot_busy
                || data_busy
                || !rd_track_empty
                || !wr_track_empty;
@@ -699,7 +800,8 @@ module hfps_mport
 
   a_client_inputs_known :
   assert property (@(posedge clk_i) disable iff (!$sampled(rst_ni)) !$isunknown(
-      {rd_req_valid_i, rd_rsp_ready_i, wr_req_valid_i, wr_dat_valid_i, err_clear_i}
+      {rd_req_valid_i, rd_rsp_ready_i, wr_req_valid_i, wr_dat_valid_i, bld_err_clear_i,
+       smp_err_clear_i, smp_active_i}
   ));
 
   /* verilator lint_on SYNCASYNCNET */

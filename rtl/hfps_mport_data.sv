@@ -29,9 +29,9 @@ module hfps_mport_data
     output logic [CFG.data_bits/8-1:0] m_wstrb_o,
     output logic                       m_wlast_o,
 
-    // byte count and busy
-    output logic [ByteCountBits-1:0] wr_bytes_o,
-    output logic                     busy_o
+    // byte count per port and busy
+    output logic [WrPorts-1:0][ByteCountBits-1:0] wr_bytes_o,
+    output logic                                  busy_o
 );
 
   localparam int unsigned AxiDataBits = CFG.data_bits;
@@ -40,6 +40,7 @@ module hfps_mport_data
   localparam int unsigned OrderCountBits = $clog2(OrderDepth + 1);
 
   typedef struct packed {
+    logic [WrPortBits-1:0]  port;
     logic [AxiDataBits-1:0] data;
     logic [AxiStrbBits-1:0] strb;
     logic                   last;
@@ -88,15 +89,15 @@ module hfps_mport_data
   );
 
   // write data
-  logic   [      LenBits-1:0] w_beat_q;
-  logic                       w_last;
-  logic                       w_sel_valid;
-  logic                       w_sel_last;
-  logic                       w_skid_ready;
-  logic                       w_fire;
-  wbeat_t                     w_in;
-  wbeat_t                     w_out;
-  logic   [ByteCountBits-1:0] wr_bytes_q;
+  logic   [LenBits-1:0]                    w_beat_q;
+  logic                                    w_last;
+  logic                                    w_sel_valid;
+  logic                                    w_sel_last;
+  logic                                    w_skid_ready;
+  logic                                    w_fire;
+  wbeat_t                                  w_in;
+  wbeat_t                                  w_out;
+  logic   [WrPorts-1:0][ByteCountBits-1:0] wr_bytes_q;
 
   assign w_last = (w_beat_q == order_head.len);
 
@@ -114,6 +115,7 @@ module hfps_mport_data
       end
     end
     w_in.last = w_last;
+    w_in.port = order_head.port;
   end
 
   assign w_fire = order_valid && w_sel_valid && w_skid_ready;
@@ -151,10 +153,14 @@ module hfps_mport_data
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wr_bytes_q <= '0;
-    end else if (m_wvalid_o && m_wready_i) begin
-      wr_bytes_q <= popcount(w_out.strb);
     end else begin
-      wr_bytes_q <= '0;
+      for (int unsigned p = 0; p < WrPorts; p++) begin
+        if (m_wvalid_o && m_wready_i && (w_out.port == WrPortBits'(p))) begin
+          wr_bytes_q[p] <= popcount(w_out.strb);
+        end else begin
+          wr_bytes_q[p] <= '0;
+        end
+      end
     end
   end
 

@@ -2,9 +2,11 @@ module hfps_mport_error
   import hfps_pkg::*;
 #(
     /* verilator lint_off VARHIDDEN */
-    parameter  cfg_t        CFG            = hfps_pkg::CFG,
+    parameter  cfg_t                          CFG            = hfps_pkg::CFG,
     /* verilator lint_on VARHIDDEN */
-    localparam int unsigned ClientCodeBits = CFG.id_bits - CFG.lid_bits
+    localparam int unsigned                   ClientCodeBits = CFG.id_bits - CFG.lid_bits,
+    localparam int unsigned                   ClientCodes    = 1 << ClientCodeBits,
+    parameter  logic        [ClientCodes-1:0] CLIENTS        = '1
 ) (
     input  logic                          clk_i,
     input  logic                          rst_ni,
@@ -14,6 +16,7 @@ module hfps_mport_error
     input  logic     [ClientCodeBits-1:0] r_bus_client_i,
     input  logic                          b_bus_valid_i,
     input  logic                          b_bus_fail_i,
+    input  logic     [ClientCodeBits-1:0] b_bus_client_i,
     input  logic                          r_ret_valid_i,
     input  logic     [ClientCodeBits-1:0] r_ret_client_i,
     input  logic     [               1:0] r_ret_resp_i,
@@ -56,9 +59,9 @@ module hfps_mport_error
   logic         [1:0] err_stage_resp_q;
   bus_err_t           bus_err_q;
 
-  // descriptor fetch and debug read errors are reported by the register block, not as job faults
-  assign r_bus_err = r_bus_valid_i && r_bus_fail_i && (r_bus_client_i != ClientCodeBits'(ClientDesc));
-  assign b_bus_err = b_bus_valid_i && b_bus_fail_i;
+  // only the clients of the capture's own slot count
+  assign r_bus_err = r_bus_valid_i && r_bus_fail_i && CLIENTS[r_bus_client_i];
+  assign b_bus_err = b_bus_valid_i && b_bus_fail_i && CLIENTS[b_bus_client_i];
   assign err_unclaimed = clear_i || !err_claimed_q;
 
   // a read and a write error in the same cycle count as the read first
@@ -78,10 +81,10 @@ module hfps_mport_error
     end
   end
 
-  assign r_err = r_ret_valid_i && r_ret_resp_i[1] && (r_ret_client_i != ClientCodeBits'(ClientDesc));
-  assign b_err = b_valid_i && b_resp_i[1];
-  assign r_first = r_ret_valid_i && r_ret_first_i;
-  assign b_first = b_valid_i && b_first_i;
+  assign r_err   = r_ret_valid_i && r_ret_resp_i[1] && CLIENTS[r_ret_client_i];
+  assign b_err   = b_valid_i && b_resp_i[1] && CLIENTS[b_client_i];
+  assign r_first = r_ret_valid_i && r_ret_first_i && CLIENTS[r_ret_client_i];
+  assign b_first = b_valid_i && b_first_i && CLIENTS[b_client_i];
 
   // a first error taken from the bus before a clear can still wait in the read skid buffer
   // after it, and it must not be captured there. Read beats retire in bus order, so the
@@ -145,13 +148,18 @@ module hfps_mport_error
   assign busy_o = err_stage_valid_q;
 
 `ifndef SYNTHESIS
+  // verilog_format: off
   // reset sampled at clock
   /* verilator lint_off SYNCASYNCNET */
 
   a_stale_flags :
   assert property (@(posedge clk_i) disable iff (!$sampled(rst_ni)) r_stale_q <= r_flags_q);
+  a_slot_client :
+  assert property (@(posedge clk_i) disable iff (!$sampled(rst_ni))
+    bus_err_q.valid |-> CLIENTS[bus_err_q.client]);
 
   /* verilator lint_on SYNCASYNCNET */
+  // verilog_format: on
 `endif
 
 endmodule

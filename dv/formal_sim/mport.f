@@ -4,6 +4,8 @@
 +define+FV_RD_TRACKER
 +define+FV_RD_FAIR
 +define+FV_RD_PROGRESS
++define+FV_RD_PRIO
++define+FV_RD_CAP
 +define+FV_WR_ROUTE
 +define+FV_WR_COUNT
 +define+FV_WR_UNDERFLOW
@@ -11,6 +13,7 @@
 +define+FV_WR_ORDER
 +define+FV_WR_SEQ
 +define+FV_WR_FAIR
++define+FV_WR_PRIO
 +define+FV_ERROR
 +define+FV_ERROR_BUS
 rtl/hfps_pkg.sv
@@ -20,6 +23,7 @@ rtl/hfps_mport_skid.sv
 rtl/hfps_mport_track.sv
 rtl/hfps_mport_data.sv
 rtl/hfps_mport_error.sv
+rtl/hfps_mport_slot.sv
 rtl/hfps_mport.sv
 formal/hfps_fv_pkg.sv
 formal/hfps_mport_fv.sv

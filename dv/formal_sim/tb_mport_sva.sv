@@ -15,137 +15,149 @@ module tb_mport_sva;
   // a falling edge before the first clock, so flops that start at random values are reset
   initial #1 rst_ni = 1'b0;
 
-  logic                                   awready = 1'b0;
-  logic                                   wready = 1'b0;
-  logic                                   bvalid = 1'b0;
-  logic       [FvIdBits-1:0]              bid = '0;
-  logic       [           1:0]            bresp = '0;
-  logic                                   arready = 1'b0;
-  logic                                   rvalid = 1'b0;
-  logic       [FvIdBits-1:0]              rid = '0;
-  logic       [FvDataBits-1:0]            rdata = '0;
-  logic       [           1:0]            rresp = '0;
-  logic                                   rlast = 1'b0;
-  logic       [RdPorts-1:0]               rd_req_valid = '0;
-  fv_rd_req_t [RdPorts-1:0]               rd_req = '0;
-  logic       [RdPorts-1:0]               rd_rsp_ready = '0;
-  logic       [WrPorts-1:0]               wr_req_valid = '0;
-  fv_wr_req_t [WrPorts-1:0]               wr_req = '0;
-  logic       [WrPorts-1:0]               wr_dat_valid = '0;
-  logic       [WrPorts-1:0][FvStrbBits-1:0] wr_strb = '0;
-  logic       [WrPorts-1:0]               wr_last = '0;
-  logic                                   err_clear = 1'b0;
-  logic                                   pick_r = 1'b0;
-  logic                                   pick_w = 1'b0;
+  logic                                        awready = 1'b0;
+  logic                                        wready = 1'b0;
+  logic                                        bvalid = 1'b0;
+  logic       [  FvIdBits-1:0]                 bid = '0;
+  logic       [           1:0]                 bresp = '0;
+  logic                                        arready = 1'b0;
+  logic                                        rvalid = 1'b0;
+  logic       [  FvIdBits-1:0]                 rid = '0;
+  logic       [FvDataBits-1:0]                 rdata = '0;
+  logic       [           1:0]                 rresp = '0;
+  logic                                        rlast = 1'b0;
+  logic       [   RdPorts-1:0]                 rd_req_valid = '0;
+  fv_rd_req_t [   RdPorts-1:0]                 rd_req = '0;
+  logic       [   RdPorts-1:0]                 rd_rsp_ready = '0;
+  logic       [   WrPorts-1:0]                 wr_req_valid = '0;
+  fv_wr_req_t [   WrPorts-1:0]                 wr_req = '0;
+  logic       [   WrPorts-1:0]                 wr_dat_valid = '0;
+  logic       [   WrPorts-1:0][FvStrbBits-1:0] wr_strb = '0;
+  logic       [   WrPorts-1:0]                 wr_last = '0;
+  logic                                        smp_active = 1'b0;
+  logic       [           1:0]                 err_clear = '0;
+  logic                                        pick_r = 1'b0;
+  logic                                        pick_w = 1'b0;
 
   hfps_mport_fv u_mport (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .m_awready_i   (awready),
-      .m_wready_i    (wready),
-      .m_bvalid_i    (bvalid),
-      .m_bid_i       (bid),
-      .m_bresp_i     (bresp),
-      .m_arready_i   (arready),
-      .m_rvalid_i    (rvalid),
-      .m_rid_i       (rid),
-      .m_rdata_i     (rdata),
-      .m_rresp_i     (rresp),
-      .m_rlast_i     (rlast),
-      .rd_req_valid_i(rd_req_valid),
-      .rd_req_i      (rd_req),
-      .rd_rsp_ready_i(rd_rsp_ready),
-      .wr_req_valid_i(wr_req_valid),
-      .wr_req_i      (wr_req),
-      .wr_dat_valid_i(wr_dat_valid),
-      .wr_strb_i     (wr_strb),
-      .wr_last_i     (wr_last),
-      .err_clear_i   (err_clear),
-      .pick_r_i      (pick_r),
-      .pick_w_i      (pick_w)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .m_awready_i    (awready),
+      .m_wready_i     (wready),
+      .m_bvalid_i     (bvalid),
+      .m_bid_i        (bid),
+      .m_bresp_i      (bresp),
+      .m_arready_i    (arready),
+      .m_rvalid_i     (rvalid),
+      .m_rid_i        (rid),
+      .m_rdata_i      (rdata),
+      .m_rresp_i      (rresp),
+      .m_rlast_i      (rlast),
+      .rd_req_valid_i (rd_req_valid),
+      .rd_req_i       (rd_req),
+      .rd_rsp_ready_i (rd_rsp_ready),
+      .wr_req_valid_i (wr_req_valid),
+      .wr_req_i       (wr_req),
+      .wr_dat_valid_i (wr_dat_valid),
+      .wr_strb_i      (wr_strb),
+      .wr_last_i      (wr_last),
+      .smp_active_i   (smp_active),
+      .bld_err_clear_i(err_clear[0]),
+      .smp_err_clear_i(err_clear[1]),
+      .pick_r_i       (pick_r),
+      .pick_w_i       (pick_w)
   );
 
   bind hfps_mport_fv hfps_mport_sva u_sva (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .r_tracked_fire(r_tracked_fire),
-      .r_tracking_q  (r_tracking_q),
-      .r_ahead_q     (r_ahead_q),
-      .r_level_q     (r_level_q),
-      .r_id_q        (r_id_q),
-      .r_data_q      (r_data_q),
-      .r_resp_q      (r_resp_q),
-      .r_last_q      (r_last_q),
-      .rd_rsp_valid  (rd_rsp_valid),
-      .rd_rsp        (rd_rsp),
-      .rd_count      (3'(dut.rd_count_q)),
-      .rd_open_q     (rd_open_q),
-      .rd_done       (rd_done),
-      .rd_take       (rd_take),
-      .rd_pending    (rd_pending),
-      .err_inflight  (dut.err_inflight),
-      .r_ret_valid   (dut.r_ret_valid_q),
-      .rd_hit        (dut.rd_hit),
-      .rd_passed_q   (rd_passed_q),
-      .rd_wait_ready_q(rd_wait_ready_q),
-      .wr_rsp_valid  (wr_rsp_valid),
-      .wr_rsp        (wr_rsp),
-      .b_hs          (b_hs),
-      .m_bid         (m_bid_i),
-      .m_bresp       (m_bresp_i),
-      .wr_count      (3'(dut.wr_count_q)),
-      .wr_open_q     (wr_open_q),
-      .wr_answer     (wr_answer),
-      .wr_port_count (wr_port_count),
-      .wr_port_open_q(wr_port_open_q),
-      .wr_taken      (wr_taken),
-      .wr_pending    (wr_pending),
-      .b_valid       (dut.b_valid_q),
-      .wr_hit        (dut.wr_hit),
-      .aw_current    (aw_current),
-      .aw_hs         (aw_hs),
-      .m_awid        (m_awid),
-      .m_awaddr      (m_awaddr),
-      .m_awlen       (m_awlen),
-      .w_id_q        (w_id_q),
-      .w_addr_q      (w_addr_q),
-      .w_len_q       (w_len_q),
-      .w_current     (w_current),
-      .w_hs          (w_hs),
-      .m_wlast       (m_wlast),
-      .w_port        (w_port),
-      .w_port_q      (w_port_q),
-      .w_beat_q      (w_beat_q),
-      .w_seq         (w_seq),
-      .bus_seq_q     (bus_seq_q),
-      .w_tracking_q  (w_tracking_q),
-      .w_done_q      (w_done_q),
-      .w_ahead_q     (w_ahead_q),
-      .w_pending_q   (w_pending_q),
-      .wr_passed_q   (wr_passed_q),
-      .bus_err       (bus_err),
-      .err_clear_i   (err_clear_i),
-      .err_match     (err_match),
-      .ret_match     (ret_match),
-      .clear_held    (err_clear_i && dut.r_out_valid && dut.r_out.resp[1] && dut.r_out.first_err)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .r_tracked_fire   (r_tracked_fire),
+      .r_tracking_q     (r_tracking_q),
+      .r_ahead_q        (r_ahead_q),
+      .r_level_q        (r_level_q),
+      .r_id_q           (r_id_q),
+      .r_data_q         (r_data_q),
+      .r_resp_q         (r_resp_q),
+      .r_last_q         (r_last_q),
+      .rd_rsp_valid     (rd_rsp_valid),
+      .rd_rsp           (rd_rsp),
+      .rd_count         (3'(dut.rd_count_q)),
+      .rd_open_q        (rd_open_q),
+      .rd_done          (rd_done),
+      .rd_take          (rd_take),
+      .rd_pending       (rd_pending),
+      .err_inflight     (dut.err_inflight),
+      .r_ret_valid      (dut.r_ret_valid_q),
+      .rd_hit           (dut.rd_hit),
+      .rd_passed_q      (rd_passed_q),
+      .rd_class_passed_q(rd_class_passed_q),
+      .rd_wait_ready_q  (rd_wait_ready_q),
+      .rd_req_valid     (rd_req_valid),
+      .rd_taken         (rd_taken),
+      .wr_rsp_valid     (wr_rsp_valid),
+      .wr_rsp           (wr_rsp),
+      .b_hs             (b_hs),
+      .m_bid            (m_bid_i),
+      .m_bresp          (m_bresp_i),
+      .wr_count         (3'(dut.wr_count_q)),
+      .wr_open_q        (wr_open_q),
+      .wr_answer        (wr_answer),
+      .wr_port_count    (wr_port_count),
+      .wr_port_open_q   (wr_port_open_q),
+      .wr_taken         (wr_taken),
+      .wr_pending       (wr_pending),
+      .b_valid          (dut.b_valid_q),
+      .wr_hit           (dut.wr_hit),
+      .aw_current       (aw_current),
+      .aw_hs            (aw_hs),
+      .m_awid           (m_awid),
+      .m_awaddr         (m_awaddr),
+      .m_awlen          (m_awlen),
+      .w_id_q           (w_id_q),
+      .w_addr_q         (w_addr_q),
+      .w_len_q          (w_len_q),
+      .w_current        (w_current),
+      .w_hs             (w_hs),
+      .m_wlast          (m_wlast),
+      .w_port           (w_port),
+      .w_port_q         (w_port_q),
+      .w_beat_q         (w_beat_q),
+      .w_seq            (w_seq),
+      .bus_seq_q        (bus_seq_q),
+      .w_tracking_q     (w_tracking_q),
+      .w_done_q         (w_done_q),
+      .w_ahead_q        (w_ahead_q),
+      .w_pending_q      (w_pending_q),
+      .wr_passed_q      (wr_passed_q),
+      .wr_class_passed_q(wr_class_passed_q),
+      .wr_req_valid     (wr_req_valid),
+      .smp_active_i     (smp_active_i),
+      .smp_q            (smp_q),
+      .cap_armed_q      (cap_armed_q),
+      .ing_open_q       (3'(ing_open_q)),
+      .bus_err          (bus_err),
+      .err_clear        (err_clear),
+      .err_match        (err_match),
+      .ret_match        (ret_match),
+      .clear_held       (clear_held)
   );
 
   // slave state: beats left of each open read burst per id, open write bursts in address
   // order with their ids, and the count of write bursts whose data has passed
-  int unsigned rd_left[Ids][$];
-  int unsigned wr_open_id[$];
-  int unsigned wr_open_index[$];
-  int unsigned aw_count;
-  int unsigned w_count;
+  int unsigned               rd_left       [    Ids] [$];
+  int unsigned               wr_open_id    [      $];
+  int unsigned               wr_open_index [      $];
+  int unsigned               aw_count;
+  int unsigned               w_count;
 
   // handshakes seen at the last edge, and each write client's own bursts
-  logic [RdPorts-1:0] rd_taken_seen;
-  logic [WrPorts-1:0] wr_taken_seen;
-  logic [WrPorts-1:0] wd_seen;
-  logic               r_taken_seen;
-  logic               b_taken_seen;
-  int unsigned        client_len[WrPorts][$];
-  int unsigned        client_beat[WrPorts];
+  logic        [RdPorts-1:0] rd_taken_seen;
+  logic        [WrPorts-1:0] wr_taken_seen;
+  logic        [WrPorts-1:0] wd_seen;
+  logic                      r_taken_seen;
+  logic                      b_taken_seen;
+  int unsigned               client_len    [WrPorts] [$];
+  int unsigned               client_beat   [WrPorts];
 
   // handshakes of the edge, taken before the flops move
   always @(posedge clk_i) begin
@@ -165,7 +177,7 @@ module tb_mport_sva;
       wr_open_id.delete();
       wr_open_index.delete();
       aw_count = 0;
-      w_count = 0;
+      w_count  = 0;
     end else begin
       for (int p = 0; p < WrPorts; p++) begin
         if (wr_taken_seen[p]) begin
@@ -219,7 +231,7 @@ module tb_mport_sva;
   assign b_held = bvalid && !b_taken_seen;
 
   task automatic drive_slave();
-    int unsigned ready_ids[$];
+    int unsigned ready_ids [$];
     int unsigned answerable[$];
 
     arready <= ($urandom_range(0, 99) >= busy_bias);
@@ -234,7 +246,7 @@ module tb_mport_sva;
       end
       if (ready_ids.size() != 0 && $urandom_range(0, 99) >= busy_bias / 2) begin
         int unsigned id;
-        id = ready_ids[$urandom_range(0, ready_ids.size() - 1)];
+        id = ready_ids[$urandom_range(0, ready_ids.size()-1)];
         rvalid <= 1'b1;
         rid    <= FvIdBits'(id);
         rdata  <= FvDataBits'($urandom);
@@ -296,7 +308,11 @@ module tb_mport_sva;
       end
       wr_last[p] <= client_len[p].size() != 0 && client_beat[p] == client_len[p][0];
     end
-    err_clear <= ($urandom_range(0, 49) == 0);
+    err_clear <= {($urandom_range(0, 49) == 0), ($urandom_range(0, 49) == 0)};
+    // the sample slot holds a job for long stretches, and the ingest port asks often
+    if ($urandom_range(0, 99) == 0) begin
+      smp_active <= !smp_active;
+    end
     pick_r <= ($urandom_range(0, 3) == 0);
     pick_w <= ($urandom_range(0, 3) == 0);
   endtask
@@ -312,7 +328,8 @@ module tb_mport_sva;
       rd_req_valid <= '0;
       wr_req_valid <= '0;
       wr_dat_valid <= '0;
-      err_clear    <= 1'b0;
+      err_clear    <= '0;
+      smp_active   <= 1'b0;
       repeat (2) @(negedge clk_i);
       rst_ni <= 1'b1;
       for (int unsigned cycle = 0; cycle < Cycles / Resets; cycle++) begin

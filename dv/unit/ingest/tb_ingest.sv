@@ -19,31 +19,32 @@ module tb_ingest;
   localparam int AxisIn = 0;
   localparam int AxisOut = 1;
   localparam int AxisNan = 2;
-  localparam int BufBeats = 128;
-  localparam longint WatchdogCycles = 400_000;
+  localparam int Bld = 0;
+  localparam int Rbk = 1;
+  localparam int Contexts = 2;
+  localparam int BufBeats[Contexts] = '{128, 64};
+  localparam longint WatchdogCycles = 600_000;
 
   logic clk;
   logic rst_n;
-  logic discard;
-  logic cmd_valid;
-  logic cmd_ready;
-  ingest_cmd_t cmd;
-  logic rd_req_valid;
-  logic rd_req_ready;
-  rd_req_t rd_req;
-  logic rd_rsp_valid;
-  logic rd_rsp_ready;
+  logic [Contexts-1:0] discard;
+  logic [Contexts-1:0] cmd_valid;
+  logic [Contexts-1:0] cmd_ready;
+  ingest_cmd_t cmd[Contexts];
+  logic [Contexts-1:0] rd_req_valid;
+  logic [Contexts-1:0] rd_req_ready;
+  rd_req_t rd_req[Contexts];
+  logic [Contexts-1:0] rd_rsp_valid;
+  logic [Contexts-1:0] rd_rsp_ready;
   rd_rsp_t rd_rsp;
-  logic pt_valid;
-  logic pt_ready;
-  point_t pt;
-  logic ctr_valid;
-  logic ctr_ready;
-  point_t ctr;
+  logic [Contexts-1:0] out_valid;
+  logic [Contexts-1:0] out_ready;
+  point_t out_point[Contexts];
   logic done;
   logic [CountBits-1:0] admitted;
   logic [CountBits-1:0] crop;
   logic [CountBits-1:0] nan;
+  logic [Contexts-1:0] ctx_busy;
   logic busy;
 
   hfps_ingest #(
@@ -53,29 +54,40 @@ module tb_ingest;
       .rd_req_t(rd_req_t),
       .rd_rsp_t(rd_rsp_t)
   ) dut (
-      .clk_i         (clk),
-      .rst_ni        (rst_n),
-      .discard_i     (discard),
-      .cmd_valid_i   (cmd_valid),
-      .cmd_ready_o   (cmd_ready),
-      .cmd_i         (cmd),
-      .rd_req_valid_o(rd_req_valid),
-      .rd_req_ready_i(rd_req_ready),
-      .rd_req_o      (rd_req),
-      .rd_rsp_valid_i(rd_rsp_valid),
-      .rd_rsp_ready_o(rd_rsp_ready),
-      .rd_rsp_i      (rd_rsp),
-      .pt_valid_o    (pt_valid),
-      .pt_ready_i    (pt_ready),
-      .pt_o          (pt),
-      .ctr_valid_o   (ctr_valid),
-      .ctr_ready_i   (ctr_ready),
-      .ctr_o         (ctr),
-      .done_o        (done),
-      .admitted_o    (admitted),
-      .crop_o        (crop),
-      .nan_o         (nan),
-      .busy_o        (busy)
+      .clk_i             (clk),
+      .rst_ni            (rst_n),
+      .bld_discard_i     (discard[Bld]),
+      .rbk_discard_i     (discard[Rbk]),
+      .cmd_valid_i       (cmd_valid[Bld]),
+      .cmd_ready_o       (cmd_ready[Bld]),
+      .cmd_i             (cmd[Bld]),
+      .rd_req_valid_o    (rd_req_valid[Bld]),
+      .rd_req_ready_i    (rd_req_ready[Bld]),
+      .rd_req_o          (rd_req[Bld]),
+      .rd_rsp_valid_i    (rd_rsp_valid[Bld]),
+      .rd_rsp_ready_o    (rd_rsp_ready[Bld]),
+      .pt_valid_o        (out_valid[Bld]),
+      .pt_ready_i        (out_ready[Bld]),
+      .pt_o              (out_point[Bld]),
+      .done_o            (done),
+      .admitted_o        (admitted),
+      .crop_o            (crop),
+      .nan_o             (nan),
+      .rbk_cmd_valid_i   (cmd_valid[Rbk]),
+      .rbk_cmd_ready_o   (cmd_ready[Rbk]),
+      .rbk_cmd_i         (cmd[Rbk]),
+      .rbk_rd_req_valid_o(rd_req_valid[Rbk]),
+      .rbk_rd_req_ready_i(rd_req_ready[Rbk]),
+      .rbk_rd_req_o      (rd_req[Rbk]),
+      .rbk_rd_rsp_valid_i(rd_rsp_valid[Rbk]),
+      .rbk_rd_rsp_ready_o(rd_rsp_ready[Rbk]),
+      .ctr_valid_o       (out_valid[Rbk]),
+      .ctr_ready_i       (out_ready[Rbk]),
+      .ctr_o             (out_point[Rbk]),
+      .rd_rsp_i          (rd_rsp),
+      .bld_busy_o        (ctx_busy[Bld]),
+      .rbk_busy_o        (ctx_busy[Rbk]),
+      .busy_o            (busy)
   );
 
   initial begin
@@ -91,6 +103,10 @@ module tb_ingest;
     $error("%0t: %s", $time, msg);
   endtask
 
+  function automatic string ctx_name(input int ctx);
+    return (ctx == Bld) ? "build" : "readback";
+  endfunction
+
   // memory, by 32-bit word address
   logic [31:0] mem_words[longint];
 
@@ -99,7 +115,7 @@ module tb_ingest;
   int rsp_valid_pct;
   int latency_min;
   int latency_max;
-  int sink_ready_pct;
+  int sink_ready_pct[Contexts];
   int error_pct;
 
   typedef struct {
@@ -108,16 +124,17 @@ module tb_ingest;
     longint due;
   } burst_t;
 
-  burst_t bursts[$];
-  int beat_in_burst;
-  longint beats_requested;
-  longint beats_returned;
-  longint expect_addr;
-  longint expect_beats;
-  bit in_discard;
-  bit count_rises;
-  int req_rises_in_discard;
-  logic req_valid_prev;
+  // per context: bursts owed, and what the requests must look like
+  burst_t bursts[Contexts][$];
+  int beat_in_burst[Contexts];
+  longint beats_requested[Contexts];
+  longint beats_returned[Contexts];
+  longint expect_addr[Contexts];
+  longint expect_beats[Contexts];
+  bit in_discard[Contexts];
+  bit count_rises[Contexts];
+  int req_rises_in_discard[Contexts];
+  logic req_valid_prev[Contexts];
 
   function automatic logic [DataBits-1:0] beat_data(input longint addr);
     logic [DataBits-1:0] data;
@@ -128,120 +145,134 @@ module tb_ingest;
     return data;
   endfunction
 
+  task automatic take_request(input int ctx);
+    burst_t b;
+    longint addr;
+    int beats;
+    addr  = longint'(rd_req[ctx].addr);
+    beats = int'(rd_req[ctx].len) + 1;
+    if (rd_req[ctx].id != '0) fail($sformatf("%s read id %0d", ctx_name(ctx), rd_req[ctx].id));
+    if (addr[4:0] != 0) fail($sformatf("%s unaligned read %h", ctx_name(ctx), addr));
+    if ((addr >> 12) != ((addr + 32 * beats - 1) >> 12)) begin
+      fail($sformatf("%s burst at %h of %0d beats crosses 4 KiB", ctx_name(ctx), addr, beats));
+    end
+    if (!in_discard[ctx] && addr != expect_addr[ctx]) begin
+      fail($sformatf("%s read at %h, expected %h", ctx_name(ctx), addr, expect_addr[ctx]));
+    end
+    expect_addr[ctx] = addr + 32 * beats;
+    beats_requested[ctx] += beats;
+    if (!in_discard[ctx] && beats_requested[ctx] > expect_beats[ctx]) begin
+      fail($sformatf(
+           "%s: %0d beats requested, only %0d needed",
+           ctx_name(
+               ctx
+           ),
+           beats_requested[ctx],
+           expect_beats[ctx]
+           ));
+    end
+    if (beats_requested[ctx] - beats_returned[ctx] > BufBeats[ctx]) begin
+      fail($sformatf("%s: more beats outstanding than the buffer holds", ctx_name(ctx)));
+    end
+    b.addr  = addr;
+    b.beats = beats;
+    b.due   = cycle + latency_min + $urandom_range(latency_max - latency_min);
+    if (bursts[ctx].size() != 0 && b.due < bursts[ctx][$].due) b.due = bursts[ctx][$].due;
+    bursts[ctx].push_back(b);
+  endtask
+
+  // one response channel shared by both contexts, one beat a cycle, beats of the two
+  // contexts interleaved at random
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rd_req_ready <= 1'b0;
-      rd_rsp_valid <= 1'b0;
+      rd_req_ready <= '0;
+      rd_rsp_valid <= '0;
       rd_rsp <= '0;
-      beat_in_burst  = 0;
-      req_valid_prev = 1'b0;
-      bursts.delete();
+      for (int ctx = 0; ctx < Contexts; ctx++) begin
+        beat_in_burst[ctx]  = 0;
+        req_valid_prev[ctx] = 1'b0;
+        bursts[ctx].delete();
+      end
     end else begin
-      // request channel
-      if (rd_req_valid && !req_valid_prev && count_rises) begin
-        req_rises_in_discard++;
-      end
-      req_valid_prev = rd_req_valid && !rd_req_ready;
-      if (rd_req_valid && rd_req_ready) begin
-        burst_t b;
-        longint addr;
-        int beats;
-        addr  = longint'(rd_req.addr);
-        beats = int'(rd_req.len) + 1;
-        if (rd_req.id != '0) fail($sformatf("read id %0d", rd_req.id));
-        if (addr[4:0] != 0) fail($sformatf("unaligned read %h", addr));
-        if ((addr >> 12) != ((addr + 32 * beats - 1) >> 12)) begin
-          fail($sformatf("burst at %h of %0d beats crosses 4 KiB", addr, beats));
+      int ready_ctx[$];
+      ready_ctx.delete();
+      for (int ctx = 0; ctx < Contexts; ctx++) begin
+        if (rd_req_valid[ctx] && !req_valid_prev[ctx] && count_rises[ctx]) begin
+          req_rises_in_discard[ctx]++;
         end
-        if (!in_discard && addr != expect_addr) begin
-          fail($sformatf("read at %h, expected %h", addr, expect_addr));
-        end
-        expect_addr = addr + 32 * beats;
-        beats_requested += beats;
-        if (!in_discard && beats_requested > expect_beats) begin
-          fail($sformatf("%0d beats requested, only %0d needed", beats_requested, expect_beats));
-        end
-        if (beats_requested - beats_returned > BufBeats) begin
-          fail("more beats outstanding than the buffer holds");
-        end
-        b.addr  = addr;
-        b.beats = beats;
-        b.due   = cycle + latency_min + $urandom_range(latency_max - latency_min);
-        if (bursts.size() != 0 && b.due < bursts[$].due) b.due = bursts[$].due;
-        bursts.push_back(b);
-      end
-      rd_req_ready <= ($urandom_range(99) < req_ready_pct);
+        req_valid_prev[ctx] = rd_req_valid[ctx] && !rd_req_ready[ctx];
+        if (rd_req_valid[ctx] && rd_req_ready[ctx]) take_request(ctx);
+        rd_req_ready[ctx] <= ($urandom_range(99) < req_ready_pct);
 
-      // response channel
-      if (rd_rsp_valid) begin
-        if (!rd_rsp_ready) fail("read beat not taken at once");
-        beats_returned++;
+        if (rd_rsp_valid[ctx]) begin
+          if (!rd_rsp_ready[ctx]) fail($sformatf("%s read beat not taken at once", ctx_name(ctx)));
+          beats_returned[ctx]++;
+        end
+        if (bursts[ctx].size() != 0 && bursts[ctx][0].due <= cycle) ready_ctx.push_back(ctx);
       end
-      if (bursts.size() != 0 && bursts[0].due <= cycle && $urandom_range(99) < rsp_valid_pct) begin
-        rd_rsp_valid <= 1'b1;
-        rd_rsp.data <= beat_data(bursts[0].addr + 32 * beat_in_burst);
+
+      if (ready_ctx.size() != 0 && $urandom_range(99) < rsp_valid_pct) begin
+        int ctx;
+        ctx = ready_ctx[$urandom_range(ready_ctx.size()-1)];
+        rd_rsp_valid <= Contexts'(1) << ctx;
+        rd_rsp.data <= beat_data(bursts[ctx][0].addr + 32 * beat_in_burst[ctx]);
         rd_rsp.id <= '0;
         // an error beat still carries data, and the unit keeps consuming
         rd_rsp.resp <= ($urandom_range(99) < error_pct) ? RespSlvErr : RespOkay;
-        rd_rsp.last <= (beat_in_burst == bursts[0].beats - 1);
-        beat_in_burst++;
-        if (beat_in_burst == bursts[0].beats) begin
-          beat_in_burst = 0;
-          void'(bursts.pop_front());
+        rd_rsp.last <= (beat_in_burst[ctx] == bursts[ctx][0].beats - 1);
+        beat_in_burst[ctx]++;
+        if (beat_in_burst[ctx] == bursts[ctx][0].beats) begin
+          beat_in_burst[ctx] = 0;
+          void'(bursts[ctx].pop_front());
         end
       end else begin
-        rd_rsp_valid <= 1'b0;
+        rd_rsp_valid <= '0;
         rd_rsp <= '0;
       end
     end
   end
 
-  // expected output
-  point_t exp_q[$];
+  // expected output of each context
+  point_t exp_q[Contexts][$];
   int exp_admitted;
   int exp_crop;
   int exp_nan;
-  bit exp_readback;
   int done_count;
-  longint last_take_cycle;
+  longint taken[Contexts];
+  longint stalled[Contexts];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pt_ready  <= 1'b0;
-      ctr_ready <= 1'b0;
+      out_ready <= '0;
       done_count = 0;
     end else begin
-      if (pt_valid && pt_ready && !in_discard) begin
-        if (exp_readback) fail("point on pt during readback");
-        else if (exp_q.size() == 0) fail($sformatf("unexpected point %p", pt));
-        else begin
-          point_t want;
-          want = exp_q.pop_front();
-          if (pt !== want) fail($sformatf("point %p, expected %p", pt, want));
+      for (int ctx = 0; ctx < Contexts; ctx++) begin
+        if (out_valid[ctx] && out_ready[ctx] && !in_discard[ctx]) begin
+          if (exp_q[ctx].size() == 0) begin
+            fail($sformatf("unexpected %s point %p", ctx_name(ctx), out_point[ctx]));
+          end else begin
+            point_t want;
+            want = exp_q[ctx].pop_front();
+            if (out_point[ctx] !== want) begin
+              fail($sformatf("%s point %p, expected %p", ctx_name(ctx), out_point[ctx], want));
+            end
+          end
+          taken[ctx]++;
         end
-        last_take_cycle = cycle;
-      end
-      if (ctr_valid && ctr_ready && !in_discard) begin
-        if (!exp_readback) fail("point on ctr outside readback");
-        else if (exp_q.size() == 0) fail($sformatf("unexpected point %p", ctr));
-        else begin
-          point_t want;
-          want = exp_q.pop_front();
-          if (ctr !== want) fail($sformatf("point %p, expected %p", ctr, want));
-        end
-        last_take_cycle = cycle;
+        if (out_valid[ctx] && !out_ready[ctx]) stalled[ctx]++;
+        out_ready[ctx] <= ($urandom_range(99) < sink_ready_pct[ctx]);
       end
       if (done) begin
         done_count++;
-        if (exp_q.size() != 0) fail($sformatf("done with %0d points missing", exp_q.size()));
+        if (exp_q[Bld].size() != 0) begin
+          fail($sformatf("done with %0d points missing", exp_q[Bld].size()));
+        end
         if (admitted != CountBits'(exp_admitted)) begin
           fail($sformatf("admitted %0d, expected %0d", admitted, exp_admitted));
         end
         if (crop != CountBits'(exp_crop)) fail($sformatf("crop %0d, expected %0d", crop, exp_crop));
         if (nan != CountBits'(exp_nan)) fail($sformatf("nan %0d, expected %0d", nan, exp_nan));
       end
-      pt_ready  <= ($urandom_range(99) < sink_ready_pct);
-      ctr_ready <= ($urandom_range(99) < sink_ready_pct);
     end
   end
 
@@ -261,7 +292,7 @@ module tb_ingest;
     int z;
   } record_t;
 
-  record_t records[$];
+  record_t records[Contexts][$];
 
   function automatic int origin_of(input ingest_cmd_t c, input int axis);
     case (axis)
@@ -358,8 +389,8 @@ module tb_ingest;
     return value & 16'hFFFF;
   endfunction
 
-  function automatic void make_records(input ingest_cmd_t c, input int mix);
-    records.delete();
+  function automatic void make_records(input int ctx, input ingest_cmd_t c, input int mix);
+    records[ctx].delete();
     for (int i = 0; i < int'(c.count); i++) begin
       record_t r;
       int v[3];
@@ -378,42 +409,43 @@ module tb_ingest;
       r.x = v[0];
       r.y = v[1];
       r.z = v[2];
-      records.push_back(r);
+      records[ctx].push_back(r);
     end
   endfunction
 
-  function automatic void load_memory(input ingest_cmd_t c);
+  function automatic void load_memory(input int ctx, input ingest_cmd_t c);
     longint base = longint'(c.addr);
-    mem_words.delete();
-    for (int i = 0; i < records.size(); i++) begin
+    for (int i = 0; i < records[ctx].size(); i++) begin
       if (c.format == FmtInt16) begin
         longint word = (base >> 2) + 2 * i;
-        mem_words[word]   = {records[i].y[15:0], records[i].x[15:0]};
-        mem_words[word+1] = {16'hABCD, records[i].z[15:0]};
+        mem_words[word]   = {records[ctx][i].y[15:0], records[ctx][i].x[15:0]};
+        mem_words[word+1] = {16'hABCD, records[ctx][i].z[15:0]};
       end else begin
         longint word = (base >> 2) + 4 * i;
-        mem_words[word]   = records[i].x;
-        mem_words[word+1] = records[i].y;
-        mem_words[word+2] = records[i].z;
+        mem_words[word]   = records[ctx][i].x;
+        mem_words[word+1] = records[ctx][i].y;
+        mem_words[word+2] = records[ctx][i].z;
         mem_words[word+3] = $urandom();
       end
     end
   endfunction
 
-  function automatic void make_expected(input ingest_cmd_t c);
-    exp_q.delete();
-    exp_admitted = 0;
-    exp_crop = 0;
-    exp_nan = 0;
-    exp_readback = c.readback;
-    for (int i = 0; i < records.size(); i++) begin
+  // the readback context admits like the build context and keeps no counts
+  function automatic void make_expected(input int ctx, input ingest_cmd_t c);
+    exp_q[ctx].delete();
+    if (ctx == Bld) begin
+      exp_admitted = 0;
+      exp_crop = 0;
+      exp_nan = 0;
+    end
+    for (int i = 0; i < records[ctx].size(); i++) begin
       int v[3];
       int q[3];
       int cls[3];
       point_t p;
-      v[0] = records[i].x;
-      v[1] = records[i].y;
-      v[2] = records[i].z;
+      v[0] = records[ctx][i].x;
+      v[1] = records[ctx][i].y;
+      v[2] = records[ctx][i].z;
       for (int axis = 0; axis < 3; axis++) begin
         if (c.format == FmtInt16) begin
           cls[axis] = ref_int16(v[axis], origin_of(c, axis), width_of(axis), q[axis]);
@@ -422,16 +454,16 @@ module tb_ingest;
         end
       end
       if (cls[0] == AxisNan || cls[1] == AxisNan || cls[2] == AxisNan) begin
-        exp_nan++;
+        if (ctx == Bld) exp_nan++;
       end else if (cls[0] == AxisOut || cls[1] == AxisOut || cls[2] == AxisOut) begin
-        exp_crop++;
+        if (ctx == Bld) exp_crop++;
       end else begin
         p.index = IdxBits'(i);
         p.pos.x = XBits'(q[0]);
         p.pos.y = YBits'(q[1]);
         p.pos.z = ZBits'(q[2]);
-        exp_q.push_back(p);
-        exp_admitted++;
+        exp_q[ctx].push_back(p);
+        if (ctx == Bld) exp_admitted++;
       end
     end
   endfunction
@@ -451,109 +483,239 @@ module tb_ingest;
     return c;
   endfunction
 
-  task automatic send_cmd(input ingest_cmd_t c);
+  // readback commands are int16 at scale 0
+  function automatic ingest_cmd_t new_rbk(input longint addr, input int count, input int ox,
+                                          input int oy, input int oz);
+    return new_cmd(addr, count, FmtInt16, 0, ox, oy, oz, 1'b1);
+  endfunction
+
+  function automatic int ctx_of(input ingest_cmd_t c);
+    return c.readback ? Rbk : Bld;
+  endfunction
+
+  function automatic void prepare(input int ctx, input ingest_cmd_t c, input int mix);
+    make_records(ctx, c, mix);
+    load_memory(ctx, c);
+    make_expected(ctx, c);
+  endfunction
+
+  task automatic send_cmd(input int ctx, input ingest_cmd_t c);
     int per_beat = (c.format == FmtInt16) ? 4 : 2;
-    expect_addr = longint'(c.addr);
-    expect_beats = (int'(c.count) + per_beat - 1) / per_beat;
-    beats_requested = 0;
-    beats_returned = 0;
+    expect_addr[ctx] = longint'(c.addr);
+    expect_beats[ctx] = (int'(c.count) + per_beat - 1) / per_beat;
+    beats_requested[ctx] = 0;
+    beats_returned[ctx] = 0;
     @(posedge clk);
-    cmd_valid <= 1'b1;
-    cmd <= c;
-    do @(posedge clk); while (!cmd_ready);
-    cmd_valid <= 1'b0;
-    cmd <= '0;
+    cmd_valid[ctx] <= 1'b1;
+    cmd[ctx] <= c;
+    do @(posedge clk); while (!cmd_ready[ctx]);
+    cmd_valid[ctx] <= 1'b0;
+    cmd[ctx] <= '0;
+  endtask
+
+  // a command ends with done on the build context and with busy low on the readback context
+  task automatic wait_end(input int ctx, input int done_before);
+    if (ctx == Bld) begin
+      while (done_count == done_before) @(posedge clk);
+    end else begin
+      @(posedge clk);
+      while (ctx_busy[Rbk] || exp_q[Rbk].size() != 0) @(posedge clk);
+    end
+    repeat (3) @(posedge clk);
+    if (ctx == Bld && done_count != done_before + 1) fail("done pulsed more than once");
+    if (beats_requested[ctx] != expect_beats[ctx]) begin
+      fail($sformatf(
+           "%s: %0d beats requested, expected %0d",
+           ctx_name(
+               ctx
+           ),
+           beats_requested[ctx],
+           expect_beats[ctx]
+           ));
+    end
+    if (exp_q[ctx].size() != 0) begin
+      fail($sformatf("%s: %0d points never delivered", ctx_name(ctx), exp_q[ctx].size()));
+    end
+    if (ctx_busy[ctx]) fail($sformatf("%s busy after its end", ctx_name(ctx)));
   endtask
 
   task automatic run_cmd(input ingest_cmd_t c, input int mix);
+    int ctx = ctx_of(c);
     int done_before = done_count;
     longint start = cycle;
-    make_records(c, mix);
-    load_memory(c);
-    make_expected(c);
-    send_cmd(c);
-    while (done_count == done_before) @(posedge clk);
-    repeat (3) @(posedge clk);
-    if (done_count != done_before + 1) fail("done pulsed more than once");
-    if (beats_requested != expect_beats) begin
-      fail($sformatf("%0d beats requested, expected %0d", beats_requested, expect_beats));
-    end
-    if (busy) fail("busy after done");
-    $display(
-        "%0t: %s N=%0d scale=%0d origin=(%0d,%0d,%0d): %0d admitted, %0d crop, %0d nan, %0d cycles",
-        $time, (c.format == FmtInt16) ? "int16" : "fp32", c.count, c.scale, c.ox, c.oy, c.oz,
-        exp_admitted, exp_crop, exp_nan, cycle - start);
+    int admitted_count;
+    prepare(ctx, c, mix);
+    admitted_count = exp_q[ctx].size();
+    send_cmd(ctx, c);
+    wait_end(ctx, done_before);
+    if (busy) fail("busy after the end of a command");
+    $display("%0t: %s %s N=%0d scale=%0d origin=(%0d,%0d,%0d): %0d admitted, %0d cycles", $time,
+             ctx_name(ctx), (c.format == FmtInt16) ? "int16" : "fp32", c.count, c.scale, c.ox,
+             c.oy, c.oz, admitted_count, cycle - start);
   endtask
 
   // reset with bursts in flight; the memory side is reset with the unit
   task automatic run_reset(input ingest_cmd_t c, input int after_points);
-    make_records(c, 0);
-    load_memory(c);
-    make_expected(c);
-    send_cmd(c);
-    while (exp_q.size() > exp_admitted - after_points) @(posedge clk);
-    in_discard = 1;
+    prepare(Bld, c, 0);
+    send_cmd(Bld, c);
+    while (exp_q[Bld].size() > exp_admitted - after_points) @(posedge clk);
+    in_discard = '{1, 1};
     rst_n <= 1'b0;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
     repeat (2) @(posedge clk);
-    in_discard = 0;
-    exp_q.delete();
-    if (busy || pt_valid || rd_req_valid || done) fail("state left after reset");
-    if (!cmd_ready) fail("command not ready after reset");
+    in_discard = '{0, 0};
+    exp_q[Bld].delete();
+    if (busy || out_valid != '0 || rd_req_valid != '0 || done) fail("state left after reset");
+    if (cmd_ready != '1) fail("command not ready after reset");
     $display("%0t: reset after %0d points", $time, after_points);
   endtask
 
-  task automatic run_discard(input ingest_cmd_t c, input int after_points);
+  // discard one context after some of its points; the other context keeps running
+  task automatic discard_ctx(input int ctx, input int after_points);
     int hold;
-    make_records(c, 0);
-    load_memory(c);
-    make_expected(c);
-    send_cmd(c);
-    while (exp_q.size() > exp_admitted - after_points) @(posedge clk);
-    discard <= 1'b1;
-    in_discard = 1;
+    int left = exp_q[ctx].size() - after_points;
+    while (exp_q[ctx].size() > left) @(posedge clk);
+    discard[ctx] <= 1'b1;
+    in_discard[ctx] = 1;
     repeat (2) @(posedge clk);
-    req_rises_in_discard = 0;
-    count_rises = 1;
+    req_rises_in_discard[ctx] = 0;
+    count_rises[ctx] = 1;
     hold = 0;
-    while (busy || bursts.size() != 0 || hold < 20) begin
-      if (pt_valid || ctr_valid) fail("point offered under discard");
-      if (!busy) hold++;
-      if (!busy && bursts.size() != 0) fail("busy fell with beats outstanding");
+    while (ctx_busy[ctx] || bursts[ctx].size() != 0 || hold < 20) begin
+      if (out_valid[ctx]) fail($sformatf("%s point offered under discard", ctx_name(ctx)));
+      if (!ctx_busy[ctx]) hold++;
+      if (!ctx_busy[ctx] && bursts[ctx].size() != 0) begin
+        fail($sformatf("%s busy fell with beats outstanding", ctx_name(ctx)));
+      end
       @(posedge clk);
     end
-    count_rises = 0;
-    if (req_rises_in_discard != 0) fail("new read request under discard");
-    if (beats_requested != beats_returned) fail("beats lost under discard");
-    discard <= 1'b0;
+    count_rises[ctx] = 0;
+    if (req_rises_in_discard[ctx] != 0)
+      fail($sformatf("new %s request under discard", ctx_name(ctx)));
+    if (beats_requested[ctx] != beats_returned[ctx]) fail("beats lost under discard");
+    discard[ctx] <= 1'b0;
     @(posedge clk);
-    in_discard = 0;
-    exp_q.delete();
+    in_discard[ctx] = 0;
+    exp_q[ctx].delete();
     repeat (5) @(posedge clk);
-    if (busy || pt_valid || done) fail("activity after discard");
-    $display("%0t: discard after %0d points, %0d of %0d beats requested", $time, after_points,
-             beats_requested, expect_beats);
+    if (ctx_busy[ctx] || out_valid[ctx] || (ctx == Bld && done)) begin
+      fail($sformatf("%s activity after discard", ctx_name(ctx)));
+    end
+    $display("%0t: %s discard after %0d points, %0d of %0d beats requested", $time, ctx_name(ctx),
+             after_points, beats_requested[ctx], expect_beats[ctx]);
+  endtask
+
+  task automatic run_discard(input ingest_cmd_t c, input int after_points);
+    int ctx = ctx_of(c);
+    prepare(ctx, c, 0);
+    send_cmd(ctx, c);
+    discard_ctx(ctx, after_points);
+    if (busy) fail("busy after discard");
+  endtask
+
+  // both contexts at once, each checked against the model
+  task automatic run_dual(input ingest_cmd_t b, input ingest_cmd_t r, input int mix);
+    int done_before = done_count;
+    longint start = cycle;
+    prepare(Bld, b, mix);
+    prepare(Rbk, r, mix);
+    fork
+      begin
+        send_cmd(Bld, b);
+        wait_end(Bld, done_before);
+      end
+      begin
+        repeat ($urandom_range(200)) @(posedge clk);
+        send_cmd(Rbk, r);
+        wait_end(Rbk, 0);
+      end
+    join
+    $display("%0t: build N=%0d and readback N=%0d together, %0d cycles", $time, b.count, r.count,
+             cycle - start);
+  endtask
+
+  // one context discarded while the other completes
+  task automatic run_dual_discard(input ingest_cmd_t b, input ingest_cmd_t r, input int victim);
+    int done_before = done_count;
+    prepare(Bld, b, 0);
+    prepare(Rbk, r, 0);
+    fork
+      begin
+        send_cmd(Bld, b);
+        if (victim == Bld) discard_ctx(Bld, 50);
+        else wait_end(Bld, done_before);
+      end
+      begin
+        send_cmd(Rbk, r);
+        if (victim == Rbk) discard_ctx(Rbk, 50);
+        else wait_end(Rbk, 0);
+      end
+    join
+    if (busy) fail("busy after discard");
+  endtask
+
+  // the build context keeps one point a cycle at full memory speed while the readback
+  // consumer holds ctr_ready low
+  task automatic run_dual_rate();
+    ingest_cmd_t b;
+    ingest_cmd_t r;
+    longint start;
+    longint cycles;
+    longint stalled_before;
+    int done_before;
+    req_ready_pct = 100;
+    rsp_valid_pct = 100;
+    latency_min = 100;
+    latency_max = 100;
+    sink_ready_pct = '{100, 0};
+    r = new_rbk(40'h30_0000_0000, 4000, 0, 0, 0);
+    b = new_cmd(40'h31_0000_0000, 8192, FmtFp32, 0, 0, 0, 0, 1'b0);
+    prepare(Rbk, r, 0);
+    prepare(Bld, b, 0);
+    send_cmd(Rbk, r);
+    repeat (300) @(posedge clk);
+    if (!out_valid[Rbk]) fail("readback stream not waiting on its consumer");
+    done_before = done_count;
+    stalled_before = stalled[Rbk];
+    start = cycle;
+    send_cmd(Bld, b);
+    wait_end(Bld, done_before);
+    cycles = cycle - start;
+    if (cycles > 8192 + 300) begin
+      fail($sformatf("8192 fp32 records took %0d cycles beside a stalled readback", cycles));
+    end
+    if (stalled[Rbk] - stalled_before < cycles - 10) begin
+      fail($sformatf(
+           "readback consumer stalled for %0d of %0d cycles only",
+           stalled[Rbk] - stalled_before,
+           cycles
+           ));
+    end
+    $display("%0t: 8192 fp32 records in %0d cycles beside a stalled readback", $time, cycles);
+    sink_ready_pct = '{75, 60};
+    wait_end(Rbk, 0);
   endtask
 
   initial begin
-    int seed;
     bit perf;
+    bit dual;
     errors = 0;
     cycle = 0;
     rst_n = 1'b0;
-    discard = 1'b0;
-    cmd_valid = 1'b0;
-    cmd = '0;
-    in_discard = 0;
-    count_rises = 0;
+    discard = '0;
+    cmd_valid = '0;
+    cmd = '{default: '0};
+    in_discard = '{0, 0};
+    count_rises = '{0, 0};
     req_ready_pct = 70;
     rsp_valid_pct = 80;
     latency_min = 5;
     latency_max = 60;
-    sink_ready_pct = 75;
+    sink_ready_pct = '{75, 75};
     error_pct = 0;
     perf = $test$plusargs("perf");
+    dual = $test$plusargs("dual");
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     repeat (2) @(posedge clk);
@@ -566,7 +728,7 @@ module tb_ingest;
       rsp_valid_pct = 100;
       latency_min = 100;
       latency_max = 100;
-      sink_ready_pct = 100;
+      sink_ready_pct = '{100, 100};
       c = new_cmd(40'h10_0000_0000, 8192, FmtFp32, 0, 0, 0, 0, 1'b0);
       start = cycle;
       run_cmd(c, 0);
@@ -577,6 +739,72 @@ module tb_ingest;
       run_cmd(c, 0);
       cycles = cycle - start;
       if (cycles > 8192 + 300) fail($sformatf("8192 int16 records took %0d cycles", cycles));
+    end else if (dual) begin
+      // independent random ready on pt and ctr
+      for (int n = 0; n < 8; n++) begin
+        ingest_cmd_t b;
+        ingest_cmd_t r;
+        sink_ready_pct = '{$urandom_range(100, 10), $urandom_range(100, 5)};
+        rsp_valid_pct = $urandom_range(100, 40);
+        req_ready_pct = $urandom_range(100, 30);
+        b = new_cmd(
+            (longint'(n) << 32) | (longint'($urandom_range(
+                16'hFFFF
+            )) << 8),
+            $urandom_range(
+                1, 2500
+            ),
+            ($urandom_range(
+                1
+            ) == 0) ? FmtFp32 : FmtInt16,
+            $urandom_range(
+                16
+            ) - 8,
+            -int'($urandom_range(
+                32768
+            )),
+            -int'($urandom_range(
+                32768
+            )),
+            int'($urandom_range(
+                63488
+            )) - 32768,
+            1'b0
+        );
+        r = new_rbk(
+            (longint'(n + 64) << 32) | (longint'($urandom_range(
+                16'hFFFF
+            )) << 8),
+            $urandom_range(
+                1, 2500
+            ),
+            -int'($urandom_range(
+                1000
+            )),
+            -int'($urandom_range(
+                1000
+            )),
+            -int'($urandom_range(
+                1000))
+        );
+        $display("dual %0d: pt ready %0d%%, ctr ready %0d%%", n, sink_ready_pct[Bld],
+                 sink_ready_pct[Rbk]);
+        run_dual(b, r, n % 2);
+      end
+      sink_ready_pct = '{75, 75};
+      req_ready_pct  = 70;
+      rsp_valid_pct  = 80;
+
+      // a discard of one context leaves the other intact
+      run_dual_discard(new_cmd(40'h40_0000_0000, 1500, FmtFp32, 0, 0, 0, 0, 1'b0), new_rbk(
+                       40'h41_0000_0000, 1500, 0, 0, 0), Rbk);
+      run_dual_discard(new_cmd(40'h42_0000_0000, 1500, FmtInt16, 0, 0, 0, 0, 1'b0), new_rbk(
+                       40'h43_0000_0000, 1500, -7, -7, -7), Bld);
+      run_dual(new_cmd(40'h44_0000_0100, 700, FmtFp32, 2, -100, -100, -100, 1'b0), new_rbk(
+               40'h45_0000_0200, 900, 0, 0, 0), 1);
+
+      // build rate beside a stalled readback consumer
+      run_dual_rate();
     end else begin
       // directed corners first
       run_cmd(new_cmd(40'h00_0000_0000, 0, FmtFp32, 0, 0, 0, 0, 1'b0), 0);
@@ -593,23 +821,25 @@ module tb_ingest;
       run_cmd(new_cmd(40'h00_0007_1000, 2, FmtInt16, 0, 0, 0, 0, 1'b0), 1);
       run_cmd(new_cmd(40'h00_0007_2000, 3, FmtInt16, 0, -5, 7, -11, 1'b0), 1);
       run_cmd(new_cmd(40'h00_0008_0F00, 1001, FmtInt16, 0, -32768, 32767, -32768, 1'b0), 1);
-      run_cmd(new_cmd(40'h00_0009_0000, 130, FmtInt16, 0, -300, -400, 1000, 1'b1), 0);
+      run_cmd(new_rbk(40'h00_0009_0000, 130, -300, -400, 1000), 0);
 
       // slow sink and bursty memory
-      sink_ready_pct = 20;
+      sink_ready_pct = '{20, 20};
       rsp_valid_pct  = 40;
       run_cmd(new_cmd(40'h00_000A_0000, 600, FmtFp32, 2, -100, -100, -100, 1'b0), 0);
-      run_cmd(new_cmd(40'h00_000B_0700, 603, FmtInt16, 0, 0, 0, 0, 1'b1), 0);
-      sink_ready_pct = 75;
+      run_cmd(new_rbk(40'h00_000B_0700, 603, 0, 0, 0), 0);
+      sink_ready_pct = '{75, 75};
       rsp_valid_pct  = 80;
 
       // discard mid-stream, then a clean command
       run_discard(new_cmd(40'h00_000C_0000, 3000, FmtFp32, 0, 0, 0, 0, 1'b0), 100);
       run_cmd(new_cmd(40'h00_000D_0000, 500, FmtFp32, 1, -10, -10, -10, 1'b0), 0);
-      sink_ready_pct = 5;
+      sink_ready_pct = '{5, 5};
       run_discard(new_cmd(40'h00_000E_0000, 2000, FmtInt16, 0, 0, 0, 0, 1'b0), 3);
-      sink_ready_pct = 75;
+      sink_ready_pct = '{75, 75};
       run_cmd(new_cmd(40'h00_000F_0000, 257, FmtInt16, 0, 0, 0, 0, 1'b0), 1);
+      run_discard(new_rbk(40'h00_000F_8000, 1200, 0, 0, 0), 20);
+      run_cmd(new_rbk(40'h00_000F_C000, 99, -1, -2, -3), 1);
 
       // error responses and a reset under traffic
       error_pct = 5;
@@ -618,16 +848,18 @@ module tb_ingest;
       run_reset(new_cmd(40'h00_0011_0000, 2000, FmtFp32, 0, 0, 0, 0, 1'b0), 40);
       run_cmd(new_cmd(40'h00_0012_0000, 333, FmtFp32, -2, 0, 0, 0, 1'b0), 0);
 
-      // random commands
+      // random commands, a quarter of them readbacks
       for (int n = 0; n < 6; n++) begin
         fmt_e format;
         longint addr;
         int count;
         int scale;
-        format = ($urandom_range(1) == 0) ? FmtFp32 : FmtInt16;
-        addr   = (longint'($urandom_range(16'hFFFF)) << 8) | (longint'($urandom_range(255)) << 32);
-        count  = $urandom_range(1, 1500);
-        scale  = $urandom_range(24) - 12;
+        bit readback;
+        readback = ($urandom_range(3) == 0);
+        format = (readback || $urandom_range(1) == 1) ? FmtInt16 : FmtFp32;
+        addr = (longint'($urandom_range(16'hFFFF)) << 8) | (longint'($urandom_range(255)) << 32);
+        count = $urandom_range(1, 1500);
+        scale = readback ? 0 : $urandom_range(24) - 12;
         run_cmd(new_cmd(
                 addr,
                 count,
@@ -642,8 +874,7 @@ module tb_ingest;
                 int'($urandom_range(
                     63488
                 )) - 32768,
-                1'(($urandom_range(
-                    3) == 0))
+                readback
                 ), $urandom_range(1));
       end
     end

@@ -7,6 +7,10 @@ module tb_mport;
   localparam longint CycleLimit = 600000;
   localparam longint StallLimit = 4000;
   localparam int unsigned ErrorPrintLimit = 30;
+  localparam int unsigned Slots = 2;
+  localparam int SlotBld = 0;
+  localparam int SlotSmp = 1;
+  localparam int unsigned IngestLimit = 4;
 
   typedef struct packed {
     addr_t              addr;
@@ -51,67 +55,69 @@ module tb_mport;
   );
 
   // dut
-  logic                         m_awvalid;
-  logic                         m_awready;
-  logic     [       IdBits-1:0] m_awid;
-  addr_t                        m_awaddr;
-  logic     [              7:0] m_awlen;
-  logic     [              2:0] m_awsize;
-  logic     [              1:0] m_awburst;
-  logic     [              3:0] m_awcache;
-  logic     [              2:0] m_awprot;
-  logic                         m_wvalid;
-  logic                         m_wready;
-  beat_t                        m_wdata;
-  strb_t                        m_wstrb;
-  logic                         m_wlast;
-  logic                         m_bvalid;
-  logic                         m_bready;
-  logic     [       IdBits-1:0] m_bid;
-  logic     [              1:0] m_bresp;
-  logic                         m_arvalid;
-  logic                         m_arready;
-  logic     [       IdBits-1:0] m_arid;
-  addr_t                        m_araddr;
-  logic     [              7:0] m_arlen;
-  logic     [              2:0] m_arsize;
-  logic     [              1:0] m_arburst;
-  logic     [              3:0] m_arcache;
-  logic     [              2:0] m_arprot;
-  logic                         m_rvalid;
-  logic                         m_rready;
-  logic     [       IdBits-1:0] m_rid;
-  beat_t                        m_rdata;
-  logic     [              1:0] m_rresp;
-  logic                         m_rlast;
+  logic                                      m_awvalid;
+  logic                                      m_awready;
+  logic     [ IdBits-1:0]                    m_awid;
+  addr_t                                     m_awaddr;
+  logic     [        7:0]                    m_awlen;
+  logic     [        2:0]                    m_awsize;
+  logic     [        1:0]                    m_awburst;
+  logic     [        3:0]                    m_awcache;
+  logic     [        2:0]                    m_awprot;
+  logic                                      m_wvalid;
+  logic                                      m_wready;
+  beat_t                                     m_wdata;
+  strb_t                                     m_wstrb;
+  logic                                      m_wlast;
+  logic                                      m_bvalid;
+  logic                                      m_bready;
+  logic     [ IdBits-1:0]                    m_bid;
+  logic     [        1:0]                    m_bresp;
+  logic                                      m_arvalid;
+  logic                                      m_arready;
+  logic     [ IdBits-1:0]                    m_arid;
+  addr_t                                     m_araddr;
+  logic     [        7:0]                    m_arlen;
+  logic     [        2:0]                    m_arsize;
+  logic     [        1:0]                    m_arburst;
+  logic     [        3:0]                    m_arcache;
+  logic     [        2:0]                    m_arprot;
+  logic                                      m_rvalid;
+  logic                                      m_rready;
+  logic     [ IdBits-1:0]                    m_rid;
+  beat_t                                     m_rdata;
+  logic     [        1:0]                    m_rresp;
+  logic                                      m_rlast;
 
-  logic     [      RdPorts-1:0] rd_req_valid;
-  logic     [      RdPorts-1:0] rd_req_ready;
-  rd_req_t  [      RdPorts-1:0] rd_req;
-  logic     [      RdPorts-1:0] rd_rsp_valid;
-  logic     [      RdPorts-1:0] rd_rsp_ready;
-  rd_rsp_t                      rd_rsp;
-  logic     [      WrPorts-1:0] wr_req_valid;
-  logic     [      WrPorts-1:0] wr_req_ready;
-  wr_req_t  [      WrPorts-1:0] wr_req;
-  logic     [      WrPorts-1:0] wr_dat_valid;
-  logic     [      WrPorts-1:0] wr_dat_ready;
-  wr_dat_t  [      WrPorts-1:0] wr_dat;
-  logic     [      WrPorts-1:0] wr_rsp_valid;
-  wr_rsp_t                      wr_rsp;
-  logic                         err_clear;
-  bus_err_t                     bus_err;
-  logic                         rd_pending;
-  logic     [      WrPorts-1:0] wr_pending;
-  logic                         rd_beat;
-  logic     [ByteCountBits-1:0] wr_bytes;
-  logic                         idle;
-  logic                         busy;
+  logic     [RdPorts-1:0]                    rd_req_valid;
+  logic     [RdPorts-1:0]                    rd_req_ready;
+  rd_req_t  [RdPorts-1:0]                    rd_req;
+  logic     [RdPorts-1:0]                    rd_rsp_valid;
+  logic     [RdPorts-1:0]                    rd_rsp_ready;
+  rd_rsp_t                                   rd_rsp;
+  logic     [WrPorts-1:0]                    wr_req_valid;
+  logic     [WrPorts-1:0]                    wr_req_ready;
+  wr_req_t  [WrPorts-1:0]                    wr_req;
+  logic     [WrPorts-1:0]                    wr_dat_valid;
+  logic     [WrPorts-1:0]                    wr_dat_ready;
+  wr_dat_t  [WrPorts-1:0]                    wr_dat;
+  logic     [WrPorts-1:0]                    wr_rsp_valid;
+  wr_rsp_t                                   wr_rsp;
+  logic                                      smp_active;
+  logic     [  Slots-1:0]                    err_clear;
+  bus_err_t                                  bus_err      [Slots];
+  logic                                      rd_pending;
+  logic     [WrPorts-1:0]                    wr_pending;
+  logic     [  Slots-1:0]                    rd_beat;
+  logic     [  Slots-1:0][ByteCountBits-1:0] wr_bytes;
+  logic                                      idle;
+  logic     [  Slots-1:0]                    slot_idle;
+  logic                                      busy;
 
   // the clock also runs in reset, because a two-state simulator sees no
   // reset edge at time zero
   assign dut_wake = !rst_n || busy || (rd_req_valid != '0) || (wr_req_valid != '0) || (wr_dat_valid != '0)
-      || m_rvalid || m_bvalid || err_clear;
+      || m_rvalid || m_bvalid || (err_clear != '0);
 
   hfps_mport #(
       .CFG     (CFG),
@@ -121,63 +127,70 @@ module tb_mport;
       .wr_dat_t(wr_dat_t),
       .wr_rsp_t(wr_rsp_t)
   ) dut (
-      .clk_i         (dut_clk),
-      .rst_ni        (rst_n),
-      .m_awvalid_o   (m_awvalid),
-      .m_awready_i   (m_awready),
-      .m_awid_o      (m_awid),
-      .m_awaddr_o    (m_awaddr),
-      .m_awlen_o     (m_awlen),
-      .m_awsize_o    (m_awsize),
-      .m_awburst_o   (m_awburst),
-      .m_awcache_o   (m_awcache),
-      .m_awprot_o    (m_awprot),
-      .m_wvalid_o    (m_wvalid),
-      .m_wready_i    (m_wready),
-      .m_wdata_o     (m_wdata),
-      .m_wstrb_o     (m_wstrb),
-      .m_wlast_o     (m_wlast),
-      .m_bvalid_i    (m_bvalid),
-      .m_bready_o    (m_bready),
-      .m_bid_i       (m_bid),
-      .m_bresp_i     (m_bresp),
-      .m_arvalid_o   (m_arvalid),
-      .m_arready_i   (m_arready),
-      .m_arid_o      (m_arid),
-      .m_araddr_o    (m_araddr),
-      .m_arlen_o     (m_arlen),
-      .m_arsize_o    (m_arsize),
-      .m_arburst_o   (m_arburst),
-      .m_arcache_o   (m_arcache),
-      .m_arprot_o    (m_arprot),
-      .m_rvalid_i    (m_rvalid),
-      .m_rready_o    (m_rready),
-      .m_rid_i       (m_rid),
-      .m_rdata_i     (m_rdata),
-      .m_rresp_i     (m_rresp),
-      .m_rlast_i     (m_rlast),
-      .rd_req_valid_i(rd_req_valid),
-      .rd_req_ready_o(rd_req_ready),
-      .rd_req_i      (rd_req),
-      .rd_rsp_valid_o(rd_rsp_valid),
-      .rd_rsp_ready_i(rd_rsp_ready),
-      .rd_rsp_o      (rd_rsp),
-      .wr_req_valid_i(wr_req_valid),
-      .wr_req_ready_o(wr_req_ready),
-      .wr_req_i      (wr_req),
-      .wr_dat_valid_i(wr_dat_valid),
-      .wr_dat_ready_o(wr_dat_ready),
-      .wr_dat_i      (wr_dat),
-      .wr_rsp_valid_o(wr_rsp_valid),
-      .wr_rsp_o      (wr_rsp),
-      .err_clear_i   (err_clear),
-      .bus_err_o     (bus_err),
-      .rd_pending_o  (rd_pending),
-      .wr_pending_o  (wr_pending),
-      .rd_beat_o     (rd_beat),
-      .wr_bytes_o    (wr_bytes),
-      .idle_o        (idle),
-      .busy_o        (busy)
+      .clk_i          (dut_clk),
+      .rst_ni         (rst_n),
+      .m_awvalid_o    (m_awvalid),
+      .m_awready_i    (m_awready),
+      .m_awid_o       (m_awid),
+      .m_awaddr_o     (m_awaddr),
+      .m_awlen_o      (m_awlen),
+      .m_awsize_o     (m_awsize),
+      .m_awburst_o    (m_awburst),
+      .m_awcache_o    (m_awcache),
+      .m_awprot_o     (m_awprot),
+      .m_wvalid_o     (m_wvalid),
+      .m_wready_i     (m_wready),
+      .m_wdata_o      (m_wdata),
+      .m_wstrb_o      (m_wstrb),
+      .m_wlast_o      (m_wlast),
+      .m_bvalid_i     (m_bvalid),
+      .m_bready_o     (m_bready),
+      .m_bid_i        (m_bid),
+      .m_bresp_i      (m_bresp),
+      .m_arvalid_o    (m_arvalid),
+      .m_arready_i    (m_arready),
+      .m_arid_o       (m_arid),
+      .m_araddr_o     (m_araddr),
+      .m_arlen_o      (m_arlen),
+      .m_arsize_o     (m_arsize),
+      .m_arburst_o    (m_arburst),
+      .m_arcache_o    (m_arcache),
+      .m_arprot_o     (m_arprot),
+      .m_rvalid_i     (m_rvalid),
+      .m_rready_o     (m_rready),
+      .m_rid_i        (m_rid),
+      .m_rdata_i      (m_rdata),
+      .m_rresp_i      (m_rresp),
+      .m_rlast_i      (m_rlast),
+      .rd_req_valid_i (rd_req_valid),
+      .rd_req_ready_o (rd_req_ready),
+      .rd_req_i       (rd_req),
+      .rd_rsp_valid_o (rd_rsp_valid),
+      .rd_rsp_ready_i (rd_rsp_ready),
+      .rd_rsp_o       (rd_rsp),
+      .wr_req_valid_i (wr_req_valid),
+      .wr_req_ready_o (wr_req_ready),
+      .wr_req_i       (wr_req),
+      .wr_dat_valid_i (wr_dat_valid),
+      .wr_dat_ready_o (wr_dat_ready),
+      .wr_dat_i       (wr_dat),
+      .wr_rsp_valid_o (wr_rsp_valid),
+      .wr_rsp_o       (wr_rsp),
+      .smp_active_i   (smp_active),
+      .bld_err_clear_i(err_clear[SlotBld]),
+      .smp_err_clear_i(err_clear[SlotSmp]),
+      .bld_bus_err_o  (bus_err[SlotBld]),
+      .smp_bus_err_o  (bus_err[SlotSmp]),
+      .rd_pending_o   (rd_pending),
+      .wr_pending_o   (wr_pending),
+      .rd_beat_bld_o  (rd_beat[SlotBld]),
+      .rd_beat_smp_o  (rd_beat[SlotSmp]),
+      .wr_bytes_bld_o (wr_bytes[SlotBld]),
+      .wr_bytes_smp_o (wr_bytes[SlotSmp]),
+      .idle_o         (idle),
+      .bld_idle_o     (slot_idle[SlotBld]),
+      .smp_idle_o     (slot_idle[SlotSmp]),
+      .busy_o         (busy)
   );
 
   // slave knobs
@@ -263,15 +276,23 @@ module tb_mport;
   longint                    r_bus_cycles       [                 $];
   longint                    b_bus_cycles       [                 $];
   longint                    all_err_events     [                 $];
-  bit                        first_taken;
-  bit                        first_read;
-  longint                    first_bus_cycle;
-  bit                        first_delivered;
-  longint                    first_deliver_cycle;
-  err_event_t                first_event;
-  longint                    clear_cycle;
-  bus_err_t                  bus_err_prev;
-  logic                      err_clear_prev;
+  longint                    slot_err_events    [             Slots] [$];
+  bit                        first_taken        [             Slots];
+  bit                        first_read         [             Slots];
+  longint                    first_bus_cycle    [             Slots];
+  bit                        first_delivered    [             Slots];
+  longint                    first_deliver_cycle[             Slots];
+  err_event_t                first_event        [             Slots];
+  longint                    clear_cycle        [             Slots];
+  bus_err_t                  bus_err_prev       [             Slots];
+  logic        [  Slots-1:0] err_clear_prev;
+
+  // per-port read bursts, and the slot priority as the unit sees it (registered)
+  int                        rd_port_model      [           RdPorts];
+  logic                      smp_active_prev;
+  longint                    priority_checks;
+  longint                    cap_checks;
+  int                        ingest_peak;
 
   // pending model, value after the previous cycle and the one prior
   int                        rd_model;
@@ -295,11 +316,13 @@ module tb_mport;
   int unsigned               wr_err_rsps;
   int unsigned               bus_err_captures;
   int unsigned               err_clears;
-  longint                    rd_beat_pulses;
+  longint                    rd_beat_pulses     [             Slots];
+  longint                    r_slot_beats       [             Slots];
   longint                    r_handshakes;
-  longint                    wr_bytes_sum;
+  longint                    wr_bytes_sum       [             Slots];
   longint                    w_handshake_bytes;
   longint                    client_bytes;
+  longint                    client_slot_bytes  [             Slots];
   longint                    mem_beats_compared;
   longint                    gated_cycles;
 
@@ -321,8 +344,26 @@ module tb_mport;
     case (port)
       RdPortDesc: return 3'(ClientDesc);
       RdPortIngest: return 3'(ClientIngest);
+      RdPortReadback: return 3'(ClientReadback);
       default: return 3'(ClientCacheFill);
     endcase
+  endfunction
+
+  // slot of a client code, -1 for the descriptor client and unknown codes
+  function automatic int slot_of(logic [2:0] client);
+    case (client)
+      3'(ClientIngest), 3'(ClientBuild): return SlotBld;
+      3'(ClientCacheFill), 3'(ClientCacheWb), 3'(ClientOut), 3'(ClientReadback): return SlotSmp;
+      default: return -1;
+    endcase
+  endfunction
+
+  function automatic bit rd_sample_port(int unsigned port);
+    return slot_of(rd_client_of(port)) == SlotSmp;
+  endfunction
+
+  function automatic bit wr_sample_port(int unsigned port);
+    return slot_of(wr_client_of(port)) == SlotSmp;
   endfunction
 
   function automatic logic [2:0] wr_client_of(int unsigned port);
@@ -429,9 +470,15 @@ module tb_mport;
            ));
     end
     if (rd_rsp.resp[1] === 1'b1) begin
+      int s;
       all_err_events.push_back(cycle);
-      if (first_taken && !first_delivered && first_read && bus_cycle == first_bus_cycle) begin
-        deliver_first('{rd_client_of(port), rd_rsp.resp, cmd.addr});
+      s = slot_of(rd_client_of(port));
+      if (s >= 0) begin
+        slot_err_events[s].push_back(cycle);
+        if (first_taken[s] && !first_delivered[s] && first_read[s]
+            && bus_cycle == first_bus_cycle[s]) begin
+          deliver_first(s, '{rd_client_of(port), rd_rsp.resp, cmd.addr});
+        end
       end
       rd_err_beats++;
     end
@@ -440,6 +487,7 @@ module tb_mport;
       void'(rd_expect[slot].pop_front());
       rd_beat_index[slot] = 0;
       rd_model--;
+      rd_port_model[port]--;
     end else begin
       rd_beat_index[slot] = beat + 1;
     end
@@ -467,9 +515,13 @@ module tb_mport;
            ));
     end
     if (wr_rsp.resp[1] === 1'b1) begin
+      int s;
       all_err_events.push_back(cycle);
-      if (first_taken && !first_delivered && !first_read && bus_cycle == first_bus_cycle) begin
-        deliver_first('{wr_client_of(port), wr_rsp.resp, expected.cmd.addr});
+      s = slot_of(wr_client_of(port));
+      slot_err_events[s].push_back(cycle);
+      if (first_taken[s] && !first_delivered[s] && !first_read[s]
+          && bus_cycle == first_bus_cycle[s]) begin
+        deliver_first(s, '{wr_client_of(port), wr_rsp.resp, expected.cmd.addr});
       end
       wr_err_rsps++;
     end
@@ -501,61 +553,80 @@ module tb_mport;
     end
   endfunction
 
-  // bus error: the first error response taken from the bus in or after the cycle of the
-  // last clear, valid two to three cycles after it reaches its client
-  function automatic void deliver_first(err_event_t event_value);
-    first_delivered     = 1'b1;
-    first_deliver_cycle = cycle;
-    first_event         = event_value;
+  // bus error of each slot: the first error response of the slot's clients taken from the bus
+  // in or after the cycle of the slot's last clear, valid two to three cycles after it reaches
+  // its client
+  function automatic void deliver_first(int slot, err_event_t event_value);
+    first_delivered[slot]     = 1'b1;
+    first_deliver_cycle[slot] = cycle;
+    first_event[slot]         = event_value;
   endfunction
 
-  function automatic void check_bus_err();
+  function automatic void check_bus_err(int slot);
     err_event_t seen;
-    seen = '{3'(bus_err.client), bus_err.resp, addr_t'(bus_err.addr)};
-    if (err_clear_prev) begin
-      if (bus_err.valid !== 1'b0) begin
-        fail("bus error still valid after the clear");
+    string      name;
+    name = (slot == SlotBld) ? "build" : "sample";
+    seen = '{3'(bus_err[slot].client), bus_err[slot].resp, addr_t'(bus_err[slot].addr)};
+    if (err_clear_prev[slot]) begin
+      if (bus_err[slot].valid !== 1'b0) begin
+        fail($sformatf("%s bus error still valid after the clear", name));
       end
-    end else if (bus_err_prev.valid === 1'b1) begin
-      if (bus_err !== bus_err_prev) begin
-        fail($sformatf("bus error changed from %p to %p without a clear", bus_err_prev, bus_err));
+    end else if (bus_err_prev[slot].valid === 1'b1) begin
+      if (bus_err[slot] !== bus_err_prev[slot]) begin
+        fail($sformatf(
+             "%s bus error changed from %p to %p without a clear",
+             name,
+             bus_err_prev[slot],
+             bus_err[slot]
+             ));
       end
-    end else if (bus_err.valid === 1'b1) begin
-      if (!first_delivered || cycle < first_deliver_cycle + 2 || seen !== first_event) begin
-        fail($sformatf("bus error %p is not the first error since the clear of cycle %0d", bus_err,
-                       clear_cycle));
-        if (first_taken) begin
-          $display("  first error taken in cycle %0d, %s", first_bus_cycle,
-                   first_delivered ? $sformatf("delivered in cycle %0d: %p", first_deliver_cycle,
-                                               first_event) : "not delivered");
+    end else if (bus_err[slot].valid === 1'b1) begin
+      if (!first_delivered[slot] || cycle < first_deliver_cycle[slot] + 2
+          || seen !== first_event[slot]) begin
+        fail($sformatf(
+             "%s bus error %p is not the first error since the clear of cycle %0d",
+             name,
+             bus_err[slot],
+             clear_cycle[slot]
+             ));
+        if (first_taken[slot]) begin
+          $display("  first error taken in cycle %0d, %s", first_bus_cycle[slot],
+                   first_delivered[slot] ? $sformatf("delivered in cycle %0d: %p",
+                                                     first_deliver_cycle[slot], first_event[slot])
+                   : "not delivered");
         end
       end
       bus_err_captures++;
     end
-    if (bus_err.valid !== 1'b1 && first_delivered && cycle >= first_deliver_cycle + 3) begin
-      fail($sformatf("error taken in cycle %0d and delivered in cycle %0d not captured",
-                     first_bus_cycle, first_deliver_cycle));
+    if (bus_err[slot].valid !== 1'b1 && first_delivered[slot]
+        && cycle >= first_deliver_cycle[slot] + 3) begin
+      fail($sformatf(
+           "%s error taken in cycle %0d and delivered in cycle %0d not captured",
+           name,
+           first_bus_cycle[slot],
+           first_deliver_cycle[slot]
+           ));
     end
   endfunction
 
   // runs after the clear of the same cycle, because an error taken with the clear is kept
-  function automatic void note_bus_errors();
+  function automatic void note_bus_errors(int slot);
     bit r_err;
     bit b_err;
-    r_err = m_rvalid && m_rready && m_rresp[1] === 1'b1 && m_rid[IdBits-1-:3] != 3'(ClientDesc);
-    b_err = m_bvalid && m_bready && m_bresp[1] === 1'b1;
-    if (!first_taken && (r_err || b_err)) begin
-      first_taken     = 1'b1;
-      first_read      = r_err;
-      first_bus_cycle = cycle;
-      first_delivered = 1'b0;
+    r_err = m_rvalid && m_rready && m_rresp[1] === 1'b1 && slot_of(m_rid[IdBits-1-:3]) == slot;
+    b_err = m_bvalid && m_bready && m_bresp[1] === 1'b1 && slot_of(m_bid[IdBits-1-:3]) == slot;
+    if (!first_taken[slot] && (r_err || b_err)) begin
+      first_taken[slot]     = 1'b1;
+      first_read[slot]      = r_err;
+      first_bus_cycle[slot] = cycle;
+      first_delivered[slot] = 1'b0;
     end
   endfunction
 
-  function automatic void note_clear();
-    first_taken     = 1'b0;
-    first_delivered = 1'b0;
-    clear_cycle     = cycle;
+  function automatic void note_clear(int slot);
+    first_taken[slot]     = 1'b0;
+    first_delivered[slot] = 1'b0;
+    clear_cycle[slot]     = cycle;
     err_clears++;
   endfunction
 
@@ -590,8 +661,19 @@ module tb_mport;
   endfunction
 
   // idle must be low from the cycle a burst is taken until its last beat or response
-  // is handed over, and high otherwise once no error response is on its way to capture
+  // is handed over, and high otherwise once no error response is on its way to capture.
+  // Each slot's idle follows the same rule for the slot's own ports and errors.
   longint idle_checks;
+  longint slot_idle_checks[Slots];
+
+  function automatic bit error_recent(longint events[$]);
+    foreach (events[i]) begin
+      if (events[i] >= cycle - 3) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
 
   function automatic void check_idle();
     bit taking;
@@ -603,12 +685,7 @@ module tb_mport;
       open |= wr_model[p] > 0;
     end
     error_near = ((rd_rsp_valid & rd_rsp_ready) != '0 && rd_rsp.resp[1] === 1'b1)
-              || (wr_rsp_valid != '0 && wr_rsp.resp[1] === 1'b1);
-    foreach (all_err_events[i]) begin
-      if (all_err_events[i] >= cycle - 3) begin
-        error_near = 1'b1;
-      end
-    end
+              || (wr_rsp_valid != '0 && wr_rsp.resp[1] === 1'b1) || error_recent(all_err_events);
     if ((open || taking) && idle !== 1'b0) begin
       fail($sformatf("idle high with %0s", taking ? "a burst being taken" : "bursts outstanding"));
     end
@@ -618,12 +695,43 @@ module tb_mport;
     if (taking) begin
       idle_checks++;
     end
+
+    for (int s = 0; s < Slots; s++) begin
+      taking = 1'b0;
+      open = 1'b0;
+      error_near = error_recent(slot_err_events[s]);
+      for (int unsigned p = 0; p < RdPorts; p++) begin
+        if (slot_of(rd_client_of(p)) == s) begin
+          taking |= rd_req_valid[p] && rd_req_ready[p];
+          open |= rd_port_model[p] > 0;
+          error_near |= rd_rsp_valid[p] && rd_rsp_ready[p] && rd_rsp.resp[1] === 1'b1;
+        end
+      end
+      for (int unsigned p = 0; p < WrPorts; p++) begin
+        if (slot_of(wr_client_of(p)) == s) begin
+          taking |= wr_req_valid[p] && wr_req_ready[p];
+          open |= wr_model[p] > 0;
+          error_near |= wr_rsp_valid[p] && wr_rsp.resp[1] === 1'b1;
+        end
+      end
+      if ((open || taking) && slot_idle[s] !== 1'b0) begin
+        fail($sformatf(
+             "slot %0d idle high with %0s", s, taking ? "a burst being taken" : "bursts outstanding"
+             ));
+      end
+      if (!open && !taking && !error_near && slot_idle[s] !== 1'b1) begin
+        fail($sformatf("slot %0d idle low with nothing outstanding", s));
+      end
+      if (open && !slot_idle[s]) begin
+        slot_idle_checks[s]++;
+      end
+    end
   endfunction
 
   function automatic void check_busy();
     bit active;
     active = rd_pending || (wr_pending != '0) || m_arvalid || m_awvalid || m_wvalid
-          || (rd_rsp_valid != '0) || (wr_rsp_valid != '0) || rd_beat || (wr_bytes != '0)
+          || (rd_rsp_valid != '0) || (wr_rsp_valid != '0) || (rd_beat != '0) || (wr_bytes != '0)
           || rd_model_prev1 > 0;
     for (int unsigned p = 0; p < WrPorts; p++) begin
       active |= wr_model_prev1[p] > 0;
@@ -633,20 +741,45 @@ module tb_mport;
     end
   endfunction
 
-  int rd_waits[RdPorts];
-  int wr_waits[WrPorts];
+  int   rd_waits  [RdPorts];
+  int   wr_waits  [WrPorts];
+  logic prio_prev;
 
-  function automatic void check_fair(bit reads, logic [2:0] valid, logic [2:0] ready);
-    logic [2:0] taken;
-    taken = valid & ready;
-    for (int unsigned p = 0; p < 3; p++) begin
+  // round robin: a waiting port sees at most one grant to each other port. While the sample
+  // slot has priority the rule holds within the sample ports, and a sample port that requests
+  // leaves the others no grant. The counts restart whenever the priority changes.
+  function automatic void check_fair(bit reads, int unsigned ports, logic [3:0] valid,
+                                     logic [3:0] ready, bit prio);
+    logic [3:0] taken;
+    logic [3:0] sample;
+    int unsigned class_size;
+    taken  = valid & ready;
+    sample = '0;
+    for (int unsigned p = 0; p < ports; p++) begin
+      sample[p] = reads ? rd_sample_port(p) : wr_sample_port(p);
+    end
+    class_size = prio ? $countones(sample) : ports;
+    if (prio && (valid & sample) != '0) begin
+      if ((taken & ~sample) != '0) begin
+        fail($sformatf(
+             "%s port %b taken while sample port %b waits",
+             reads ? "read" : "write",
+             taken & ~sample,
+             valid & sample
+             ));
+      end
+      if ((taken & sample) != '0) begin
+        priority_checks++;
+      end
+    end
+    for (int unsigned p = 0; p < ports; p++) begin
       int waits;
       waits = reads ? rd_waits[p] : wr_waits[p];
-      if (!valid[p] || taken[p]) begin
+      if (prio != prio_prev || !valid[p] || taken[p] || (prio && !sample[p])) begin
         waits = 0;
       end else if (taken != '0) begin
         waits++;
-        if (waits > 2) begin
+        if (waits > int'(class_size) - 1) begin
           fail($sformatf("%s port %0d passed over %0d times", reads ? "read" : "write", p, waits));
         end
       end
@@ -667,9 +800,23 @@ module tb_mport;
     check_idle();
     check_busy();
 
-    // round robin: a waiting port sees at most one grant to each other port
-    check_fair(1'b1, rd_req_valid, rd_req_ready);
-    check_fair(1'b0, wr_req_valid, wr_req_ready);
+    // arbitration, with the priority the unit registered from the previous cycle
+    check_fair(1'b1, RdPorts, 4'(rd_req_valid), 4'(rd_req_ready), smp_active_prev);
+    check_fair(1'b0, WrPorts, 4'(wr_req_valid), 4'(wr_req_ready), smp_active_prev);
+    prio_prev = smp_active_prev;
+
+    // ingest cap, from the testbench's own count of the port's bursts
+    if (smp_active_prev && rd_req_valid[RdPortIngest]) begin
+      if (rd_req_ready[RdPortIngest] && rd_port_model[RdPortIngest] >= int'(IngestLimit)) begin
+        fail($sformatf(
+             "ingest burst taken with %0d outstanding under the sample slot",
+             rd_port_model[RdPortIngest]
+             ));
+      end
+      if (rd_port_model[RdPortIngest] >= int'(IngestLimit)) begin
+        cap_checks++;
+      end
+    end
 
     // read requests
     for (int unsigned p = 0; p < RdPorts; p++) begin
@@ -679,8 +826,12 @@ module tb_mport;
         rd_on_bus[p].push_back(cmd);
         rd_expect[p*LidCount+int'(cmd.lid)].push_back(cmd);
         rd_model++;
+        rd_port_model[p]++;
         progress = 1'b1;
       end
+    end
+    if (smp_active_prev && rd_port_model[RdPortIngest] > ingest_peak) begin
+      ingest_peak = rd_port_model[RdPortIngest];
     end
 
     // read data
@@ -720,6 +871,7 @@ module tb_mport;
         end
         beat = wr_dat_todo[p].pop_front();
         client_bytes += longint'(popcount(beat.strb));
+        client_slot_bytes[slot_of(wr_client_of(p))] += longint'(popcount(beat.strb));
         progress = 1'b1;
       end
     end
@@ -787,8 +939,13 @@ module tb_mport;
       progress = 1'b1;
     end
     if (m_rvalid && m_rready) begin
+      int s;
       r_bus_cycles.push_back(cycle);
       r_handshakes++;
+      s = slot_of(m_rid[IdBits-1-:3]);
+      if (s >= 0) begin
+        r_slot_beats[s]++;
+      end
       progress = 1'b1;
     end
     if (m_wvalid && m_wready) begin
@@ -805,28 +962,52 @@ module tb_mport;
     if (!dut_wake) begin
       gated_cycles++;
     end
-    rd_beat_pulses += longint'(rd_beat);
-    wr_bytes_sum += longint'(wr_bytes);
-    if (rd_beat_pulses > r_handshakes || r_handshakes - rd_beat_pulses > 1) begin
-      fail($sformatf("rd_beat count %0d against %0d R handshakes", rd_beat_pulses, r_handshakes));
+    // counting outputs per slot: beats of the slot's clients on R, and bytes the slot's clients
+    // handed over, which reach the bus no earlier
+    for (int s = 0; s < Slots; s++) begin
+      rd_beat_pulses[s] += longint'(rd_beat[s]);
+      wr_bytes_sum[s] += longint'(wr_bytes[s]);
+      if (rd_beat_pulses[s] > r_slot_beats[s] || r_slot_beats[s] - rd_beat_pulses[s] > 1) begin
+        fail($sformatf(
+             "slot %0d: rd_beat count %0d against %0d R handshakes",
+             s,
+             rd_beat_pulses[s],
+             r_slot_beats[s]
+             ));
+      end
+      if (wr_bytes_sum[s] > client_slot_bytes[s]) begin
+        fail($sformatf(
+             "slot %0d: wr_bytes sum %0d against %0d bytes from its clients",
+             s,
+             wr_bytes_sum[s],
+             client_slot_bytes[s]
+             ));
+      end
     end
-    if (wr_bytes_sum > w_handshake_bytes || w_handshake_bytes - wr_bytes_sum > StrbBits) begin
-      fail($sformatf("wr_bytes sum %0d against %0d bytes strobed", wr_bytes_sum, w_handshake_bytes
+    if (wr_bytes_sum[SlotBld] + wr_bytes_sum[SlotSmp] > w_handshake_bytes
+        || w_handshake_bytes - wr_bytes_sum[SlotBld] - wr_bytes_sum[SlotSmp] > StrbBits) begin
+      fail($sformatf(
+           "wr_bytes sum %0d against %0d bytes strobed",
+           wr_bytes_sum[SlotBld] + wr_bytes_sum[SlotSmp],
+           w_handshake_bytes
            ));
     end
 
-    // error capture
-    check_bus_err();
-    if (err_clear) begin
-      note_clear();
+    // error capture of each slot
+    for (int s = 0; s < Slots; s++) begin
+      check_bus_err(s);
+      if (err_clear[s]) begin
+        note_clear(s);
+      end
+      note_bus_errors(s);
+      bus_err_prev[s] = bus_err[s];
     end
-    note_bus_errors();
-    bus_err_prev   = bus_err;
-    err_clear_prev = err_clear;
+    err_clear_prev  = err_clear;
+    smp_active_prev = smp_active;
 
     // pending history
-    rd_model_prev2 = rd_model_prev1;
-    rd_model_prev1 = rd_model;
+    rd_model_prev2  = rd_model_prev1;
+    rd_model_prev1  = rd_model;
     for (int unsigned p = 0; p < WrPorts; p++) begin
       wr_model_prev2[p] = wr_model_prev1[p];
       wr_model_prev1[p] = wr_model[p];
@@ -838,7 +1019,8 @@ module tb_mport;
   endfunction
 
   // drive the client inputs for the next cycle
-  logic err_clear_request;
+  logic [Slots-1:0] err_clear_request;
+  logic smp_active_request;
 
   function automatic void drive();
     for (int unsigned p = 0; p < RdPorts; p++) begin
@@ -880,7 +1062,8 @@ module tb_mport;
       end
     end
     err_clear <= err_clear_request;
-    err_clear_request = 1'b0;
+    err_clear_request = '0;
+    smp_active <= smp_active_request;
   endfunction
 
   always @(posedge clk) begin
@@ -889,11 +1072,13 @@ module tb_mport;
       rd_rsp_ready <= '0;
       wr_req_valid <= '0;
       wr_dat_valid <= '0;
-      err_clear    <= 1'b0;
+      err_clear    <= '0;
+      smp_active   <= 1'b0;
       rd_rsp_wait = '0;
-      err_clear_request = 1'b0;
-      err_clear_prev = 1'b0;
-      bus_err_prev = '0;
+      err_clear_request = '0;
+      err_clear_prev = '0;
+      bus_err_prev = '{default: '0};
+      smp_active_prev = 1'b0;
     end else begin
       sample ();
       drive();
@@ -1040,14 +1225,31 @@ module tb_mport;
     $display("%s: drained after %0d cycles", what, cycle - start);
   endtask
 
+  task automatic clear_slot(int slot);
+    @(negedge clk);
+    err_clear_request[slot] = 1'b1;
+    repeat (3) @(negedge clk);
+    if (bus_err[slot].valid !== 1'b0) begin
+      fail($sformatf("slot %0d bus error valid after its clear", slot));
+    end
+  endtask
+
   task automatic clear_errors();
     @(negedge clk);
-    err_clear_request = 1'b1;
+    err_clear_request = '1;
     repeat (3) @(negedge clk);
-    if (bus_err.valid !== 1'b0) begin
+    if (bus_err[SlotBld].valid !== 1'b0 || bus_err[SlotSmp].valid !== 1'b0) begin
       fail("bus error valid after err_clear");
     end
   endtask
+
+  function automatic void expect_no_bus_err(string what);
+    for (int s = 0; s < Slots; s++) begin
+      if (bus_err[s].valid !== 1'b0) begin
+        fail($sformatf("%s: slot %0d captured %p", what, s, bus_err[s]));
+      end
+    end
+  endfunction
 
   task automatic wait_held_read(int unsigned port);
     while (rd_rsp_valid[port] !== 1'b1) begin
@@ -1060,10 +1262,18 @@ module tb_mport;
   endtask
 
   task automatic expect_bus_err(logic [2:0] client, logic [1:0] resp, addr_t addr);
-    if (bus_err.valid !== 1'b1 || 3'(bus_err.client) !== client || bus_err.resp !== resp
-        || addr_t'(bus_err.addr) !== addr) begin
+    int slot;
+    slot = slot_of(client);
+    if (bus_err[slot].valid !== 1'b1 || 3'(bus_err[slot].client) !== client
+        || bus_err[slot].resp !== resp || addr_t'(bus_err[slot].addr) !== addr) begin
       fail($sformatf(
-           "bus error %p, expected client %0d resp %0d address %h", bus_err, client, resp, addr));
+           "slot %0d bus error %p, expected client %0d resp %0d address %h",
+           slot,
+           bus_err[slot],
+           client,
+           resp,
+           addr
+           ));
     end
   endtask
 
@@ -1093,6 +1303,7 @@ module tb_mport;
     push_read(RdPortDesc, make_cmd(ReadBase, 0, 0, 1));
     push_read(RdPortIngest, make_cmd(ReadBase, 1, 3, 2));
     push_read(RdPortCache, make_cmd(ReadBase, 2, 15, 3));
+    push_read(RdPortReadback, make_cmd(ReadBase, 3, 7, 4));
     drain("one read per port");
     push_write(WrPortBuild, make_cmd(WriteBase, 0, 0, 1));
     push_write(WrPortCache, make_cmd(WriteBase + RegionBytes, 0, 5, 2));
@@ -1209,7 +1420,11 @@ module tb_mport;
           bursts++;
         end
         if (err_pct != 0 && chance(1)) begin
-          err_clear_request = 1'b1;
+          err_clear_request[$urandom_range(Slots-1)] = 1'b1;
+        end
+        // the sample slot's priority comes and goes within the phase
+        if (chance(1)) begin
+          smp_active_request = (phase % 3 != 0) && chance(60);
         end
         // hold responses until the limit is reached or half the phase is issued
         if (u_slave.rd_outstanding == CFG.rd_outstanding || (phase != 2 && bursts >= 250)) begin
@@ -1294,9 +1509,7 @@ module tb_mport;
     cmd = '{page_addr(ReadBase, int'(PageDecErr), 32), LenBits'(0), 0};
     push_read(RdPortDesc, cmd);
     drain("descriptor error");
-    if (bus_err.valid !== 1'b0) begin
-      fail($sformatf("descriptor client error captured as a job fault: %p", bus_err));
-    end
+    expect_no_bus_err("descriptor error");
     clear_errors();
     cmd = '{page_addr(WriteBase + RegionBytes, int'(PageMidSlvErr), 0), LenBits'(15), 9};
     push_write(WrPortCache, cmd);
@@ -1318,9 +1531,7 @@ module tb_mport;
     clear_errors();
     rsp_ready_pct = 100;
     drain("first error held across a clear");
-    if (bus_err.valid !== 1'b0) begin
-      fail($sformatf("error taken from the bus before the clear captured after it: %p", bus_err));
-    end
+    expect_no_bus_err("error taken from the bus before the clear");
     cmd = '{page_addr(WriteBase + 2 * RegionBytes, int'(PageDecErr), 8), LenBits'(1), 5};
     push_write(WrPortOut, cmd);
     drain("write error after a held read error");
@@ -1333,9 +1544,7 @@ module tb_mport;
     clear_errors();
     rsp_ready_pct = 100;
     drain("second error held across a clear");
-    if (bus_err.valid !== 1'b0) begin
-      fail($sformatf("error taken from the bus before the clear captured after it: %p", bus_err));
-    end
+    expect_no_bus_err("error taken from the bus before the clear");
 
     // clear while errors keep arriving
     for (int unsigned phase = 0; phase < 3; phase++) begin
@@ -1353,7 +1562,10 @@ module tb_mport;
           bursts++;
         end
         if (chance(2)) begin
-          err_clear_request = 1'b1;
+          err_clear_request[$urandom_range(Slots-1)] = 1'b1;
+        end
+        if (chance(1)) begin
+          smp_active_request = !smp_active_request;
         end
       end
       drain($sformatf("error phase %0d", phase));
@@ -1364,10 +1576,235 @@ module tb_mport;
     end
   endtask
 
+  // the sample slot's priority and the ingest cap
+  task automatic run_priority();
+    // the ingest port alone stops at its cap while the sample slot holds a job
+    set_knobs(100, 100, 0, 30);
+    smp_active_request = 1'b1;
+    repeat (3) @(negedge clk);
+    r_hold = 1'b1;
+    for (int unsigned i = 0; i < 12; i++) begin
+      push_read(RdPortIngest, make_cmd(ReadBase, i % 16, i % 4, i % 8));
+    end
+    repeat (100) @(negedge clk);
+    if (rd_port_model[RdPortIngest] != int'(IngestLimit)) begin
+      fail($sformatf(
+           "%0d ingest bursts outstanding, expected the cap of %0d",
+           rd_port_model[RdPortIngest],
+           IngestLimit
+           ));
+    end
+
+    // the other ports still reach the read limit
+    for (int unsigned i = 0; i < 36; i++) begin
+      push_read((i % 3 == 0) ? RdPortDesc : (i % 3 == 1) ? RdPortCache : RdPortReadback, make_cmd(
+                ReadBase, i % 16, i % 8, i % 4));
+    end
+    repeat (200) @(negedge clk);
+    if (rd_model != int'(CFG.rd_outstanding) || rd_port_model[RdPortIngest] != int'(IngestLimit))
+    begin
+      fail($sformatf(
+           "%0d reads and %0d ingest reads outstanding at the limit",
+           rd_model,
+           rd_port_model[RdPortIngest]
+           ));
+    end
+    r_hold = 1'b0;
+    drain("ingest cap");
+
+    // without the sample slot the ingest port goes past four
+    smp_active_request = 1'b0;
+    r_hold = 1'b1;
+    for (int unsigned i = 0; i < 10; i++) begin
+      push_read(RdPortIngest, make_cmd(ReadBase, i % 16, 1, i % 8));
+    end
+    repeat (100) @(negedge clk);
+    if (rd_port_model[RdPortIngest] != 10) begin
+      fail($sformatf(
+           "%0d ingest bursts outstanding without the sample slot, expected 10",
+           rd_port_model[RdPortIngest]
+           ));
+    end
+
+    // over the cap when the sample slot starts, so no new ingest burst until it drops below
+    smp_active_request = 1'b1;
+    repeat (3) @(negedge clk);
+    for (int unsigned i = 0; i < 6; i++) begin
+      push_read(RdPortIngest, make_cmd(ReadBase, i % 16, 1, i % 8));
+    end
+    repeat (100) @(negedge clk);
+    if (rd_port_model[RdPortIngest] != 10) begin
+      fail(
+          $sformatf(
+          "%0d ingest bursts outstanding, the cap let new ones through", rd_port_model[RdPortIngest]
+          ));
+    end
+    r_hold = 1'b0;
+    drain("ingest over the cap");
+
+    // every port requests while the bus is slow, and the sample ports go first
+    set_knobs(100, 25, 10, 50);
+    for (int unsigned i = 0; i < 50; i++) begin
+      for (int unsigned p = 0; p < RdPorts; p++) begin
+        random_read(p, 4, 0);
+      end
+      for (int unsigned p = 0; p < WrPorts; p++) begin
+        random_write(p, 3, 0);
+      end
+    end
+    drain("sample slot first");
+
+    // priority switched on and off under random traffic
+    for (int unsigned phase = 0; phase < 4; phase++) begin
+      int unsigned bursts;
+      randomize_knobs();
+      bursts = 0;
+      while (bursts < 300) begin
+        @(negedge clk);
+        if (chance(50)) begin
+          if (chance(50)) begin
+            random_read($urandom_range(RdPorts - 1), 8, 0);
+          end else begin
+            random_write($urandom_range(WrPorts - 1), 8, 0);
+          end
+          bursts++;
+        end
+        if (chance(2)) begin
+          smp_active_request = !smp_active_request;
+        end
+      end
+      drain($sformatf("priority phase %0d", phase));
+    end
+    smp_active_request = 1'b0;
+    compare_memory();
+    if (priority_checks == 0 || cap_checks == 0) begin
+      fail($sformatf("priority met %0d times and the cap %0d times", priority_checks, cap_checks));
+    end
+  endtask
+
+  // error capture and idle of each slot
+  task automatic run_slots();
+    cmd_t bld_cmd;
+    cmd_t smp_cmd;
+    cmd_t cmd;
+
+    set_knobs(100, 100, 3, 50);
+    clear_errors();
+
+    // an error of each slot lands in its own capture
+    bld_cmd = '{page_addr(ReadBase, int'(PageSlvErr), 4), LenBits'(2), 1};
+    push_read(RdPortIngest, bld_cmd);
+    drain("build read error");
+    expect_bus_err(3'(ClientIngest), SlvErr, bld_cmd.addr);
+    if (bus_err[SlotSmp].valid !== 1'b0) begin
+      fail($sformatf("ingest error captured by the sample slot: %p", bus_err[SlotSmp]));
+    end
+    smp_cmd = '{page_addr(WriteBase + 2 * RegionBytes, int'(PageDecErr), 0), LenBits'(1), 2};
+    push_write(WrPortOut, smp_cmd);
+    drain("sample write error");
+    expect_bus_err(3'(ClientOut), DecErr, smp_cmd.addr);
+    expect_bus_err(3'(ClientIngest), SlvErr, bld_cmd.addr);
+
+    // the clear of one slot leaves the other's capture
+    clear_slot(SlotSmp);
+    expect_bus_err(3'(ClientIngest), SlvErr, bld_cmd.addr);
+    cmd = '{page_addr(ReadBase, int'(PageMidDecErr), 0), LenBits'(15), 3};
+    push_read(RdPortReadback, cmd);
+    drain("readback error");
+    expect_bus_err(3'(ClientReadback), DecErr, cmd.addr);
+    clear_slot(SlotBld);
+    expect_bus_err(3'(ClientReadback), DecErr, cmd.addr);
+    bld_cmd = '{page_addr(WriteBase, int'(PageSlvErr), 8), LenBits'(3), 0};
+    push_write(WrPortBuild, bld_cmd);
+    drain("build write error");
+    expect_bus_err(3'(ClientBuild), SlvErr, bld_cmd.addr);
+    expect_bus_err(3'(ClientReadback), DecErr, cmd.addr);
+
+    // errors of both slots in flight together, each slot keeps its own first
+    clear_errors();
+    set_knobs(100, 100, 20, 80);
+    bld_cmd = '{page_addr(ReadBase, int'(PageMidSlvErr), 0), LenBits'(7), 2};
+    smp_cmd = '{page_addr(ReadBase, int'(PageDecErr), 16), LenBits'(5), 7};
+    push_read(RdPortIngest, bld_cmd);
+    push_read(RdPortCache, smp_cmd);
+    push_write(WrPortCache, '{page_addr(WriteBase + RegionBytes, 9, 0), LenBits'(4), 1});
+    drain("errors of both slots");
+    expect_bus_err(3'(ClientIngest), SlvErr, bld_cmd.addr);
+    expect_bus_err(3'(ClientCacheFill), DecErr, smp_cmd.addr);
+
+    // client 0 in neither
+    clear_errors();
+    push_read(RdPortDesc, '{page_addr(ReadBase, int'(PageDecErr), 0), LenBits'(0), 0});
+    drain("descriptor error");
+    expect_no_bus_err("descriptor error");
+
+    // idle of each slot
+    set_knobs(100, 100, 0, 0);
+    r_hold = 1'b1;
+    push_read(RdPortIngest, make_cmd(ReadBase, 3, 2, 0));
+    repeat (20) @(negedge clk);
+    if (slot_idle !== 2'b10 || idle !== 1'b0) begin
+      fail($sformatf("idle %b/%b with an ingest read outstanding", idle, slot_idle));
+    end
+    push_read(RdPortReadback, make_cmd(ReadBase, 4, 2, 0));
+    repeat (20) @(negedge clk);
+    if (slot_idle !== 2'b00) begin
+      fail($sformatf("slot idle %b with reads of both slots outstanding", slot_idle));
+    end
+    r_hold = 1'b0;
+    drain("reads of both slots");
+    b_hold = 1'b1;
+    push_write(WrPortCache, make_cmd(WriteBase + RegionBytes, 5, 3, 0));
+    repeat (30) @(negedge clk);
+    if (slot_idle !== 2'b01) begin
+      fail($sformatf("slot idle %b with a write-back outstanding", slot_idle));
+    end
+    b_hold = 1'b0;
+    drain("write-back");
+    r_hold = 1'b1;
+    push_read(RdPortDesc, make_cmd(ReadBase, 6, 0, 0));
+    repeat (20) @(negedge clk);
+    if (slot_idle !== 2'b11 || idle !== 1'b0) begin
+      fail($sformatf("idle %b/%b with a descriptor read outstanding", idle, slot_idle));
+    end
+    r_hold = 1'b0;
+    drain("descriptor read");
+
+    // random traffic with errors and clears of either slot
+    for (int unsigned phase = 0; phase < 4; phase++) begin
+      int unsigned bursts;
+      randomize_knobs();
+      bursts = 0;
+      while (bursts < 250) begin
+        @(negedge clk);
+        if (chance(50)) begin
+          if (chance(50)) begin
+            random_read($urandom_range(RdPorts - 1), 4, 20);
+          end else begin
+            random_write($urandom_range(WrPorts - 1), 4, 20);
+          end
+          bursts++;
+        end
+        if (chance(3)) begin
+          err_clear_request[$urandom_range(Slots-1)] = 1'b1;
+        end
+        if (chance(1)) begin
+          smp_active_request = !smp_active_request;
+        end
+      end
+      drain($sformatf("slot phase %0d", phase));
+    end
+    compare_memory();
+    if (slot_idle_checks[SlotBld] == 0 || slot_idle_checks[SlotSmp] == 0) begin
+      fail("the idle of a slot was never checked with bursts outstanding");
+    end
+  endtask
+
   initial begin
-    rst_n  = 1'b0;
+    rst_n = 1'b0;
     r_hold = 1'b0;
     b_hold = 1'b0;
+    smp_active_request = 1'b0;
     set_knobs(100, 100, 0, 0);
     if (!$value$plusargs("TEST=%s", test_name)) begin
       test_name = "basic";
@@ -1377,18 +1814,32 @@ module tb_mport;
     repeat (2) @(negedge clk);
 
     case (test_name)
-      "basic":  run_basic();
+      "basic": run_basic();
       "random": run_random();
       "errors": run_errors();
-      default:  fail($sformatf("unknown test %s", test_name));
+      "priority": run_priority();
+      "slots": run_slots();
+      default: fail($sformatf("unknown test %s", test_name));
     endcase
 
-    if (rd_beat_pulses != r_handshakes) begin
-      fail($sformatf("%0d rd_beat pulses for %0d R beats", rd_beat_pulses, r_handshakes));
+    for (int s = 0; s < Slots; s++) begin
+      if (rd_beat_pulses[s] != r_slot_beats[s]) begin
+        fail($sformatf(
+             "slot %0d: %0d rd_beat pulses for %0d R beats", s, rd_beat_pulses[s], r_slot_beats[s]
+             ));
+      end
+      if (wr_bytes_sum[s] != client_slot_bytes[s]) begin
+        fail($sformatf(
+             "slot %0d: wr_bytes sum %0d, clients %0d", s, wr_bytes_sum[s], client_slot_bytes[s]));
+      end
     end
-    if (wr_bytes_sum != w_handshake_bytes || wr_bytes_sum != client_bytes) begin
+    if (wr_bytes_sum[SlotBld] + wr_bytes_sum[SlotSmp] != w_handshake_bytes
+        || w_handshake_bytes != client_bytes) begin
       fail($sformatf(
-           "wr_bytes sum %0d, bus %0d, clients %0d", wr_bytes_sum, w_handshake_bytes, client_bytes
+           "wr_bytes sum %0d, bus %0d, clients %0d",
+           wr_bytes_sum[SlotBld] + wr_bytes_sum[SlotSmp],
+           w_handshake_bytes,
+           client_bytes
            ));
     end
     if (rd_beats_checked == 0 || wr_rsps_checked == 0 || mem_beats_compared == 0) begin
@@ -1404,6 +1855,8 @@ module tb_mport;
     $display("peak outstanding: %0d reads, %0d writes, %0d interleaved beats",
              u_slave.rd_outstanding_max, u_slave.wr_outstanding_max, u_slave.r_interleaves);
     $display("clock gated in %0d of %0d cycles", gated_cycles, cycle);
+    $display("priority held in %0d grants, ingest cap met in %0d cycles, peak %0d",
+             priority_checks, cap_checks, ingest_peak);
     if (gated_cycles == 0) begin
       fail("the unit's clock was never gated");
     end
