@@ -3,7 +3,7 @@ Haslemere-FPS formal proofs
 
 The formal checks prove, at small sizes, the properties that random simulation misses most easily: order kept, nothing lost or duplicated, exclusive use of a port or slot, counters within their limits, and progress within a bound. Each checked unit has a harness in ``formal/`` that instantiates the unit with reduced parameters, leaves its inputs free under the assumptions listed below, keeps small shadow models at the ports and states every property as a clocked assertion of one expression. SymbiYosys runs the harnesses with Yosys and its SystemVerilog front end. The RTL's own concurrent assertions are compiled out of the proofs, because the front end does not take sequences or implications.
 
-``formal/run.sh BUILD_DIR [NAME...]`` runs the default tasks of every ``formal/*.sby`` file, or of the named ones, and prints one line per task and a closing count. A task passes only when SymbiYosys reports PASS, so a failure, an unknown induction result, a tool error or a missing tool all fail the run. A task named in the known-issues list on a line ``formal TASK reason`` is reported as a known failure and does not fail the run. Under ``make formal`` in the continuous-integration run of the release the whole run took 28 seconds on eight cores and about two and a half minutes of processor time. ``formal/split_equiv.sh`` is not run by ``make formal``. It proves two copies of ``rtl/`` equal at the ports of a unit after a split of its files, and the design's implementation manual describes its use (``implementation.rst``, section Equivalence).
+``formal/run.sh BUILD_DIR [NAME...]`` runs the default tasks of every ``formal/*.sby`` file, or of the named ones, and prints one line per task and a closing count. A task passes only when SymbiYosys reports PASS, so a failure, an unknown induction result, a tool error or a missing tool all fail the run. A task named in the known-issues list on a line ``formal TASK reason`` is reported as a known failure and does not fail the run. Under ``make formal`` in the continuous-integration run of release 1.0 the whole run took 28 seconds on eight cores and about two and a half minutes of processor time. The register block's file alone now takes about five minutes (section Properties and results). ``formal/split_equiv.sh`` is not run by ``make formal``. It proves two copies of ``rtl/`` equal at the ports of a unit after a split of its files, and the design's implementation manual describes its use (``implementation.rst``, section Equivalence).
 
 Methods
 -------
@@ -53,10 +53,10 @@ Reduced sizes
      - ``hfps_pwr``
      - the design's configuration, performance counter inputs tied to zero
    * - ``hfps_mport_fv``
-     - ``hfps_mport`` with its arbiters, skid buffers, trackers and write-order FIFO
-     - 16-bit beats, 12-bit addresses, 4-bit IDs (3 client bits, 1 local bit), 4 reads and 4 writes outstanding, write bursts of 1 to 3 beats (``CFG_MPORT`` in ``hfps_fv_pkg``)
+     - ``hfps_mport`` with its arbiters, skid buffers, trackers, write-order FIFO, slot logic and one error capture per slot
+     - 16-bit beats, 12-bit addresses, 4-bit IDs (3 client bits, 1 local bit), 4 reads and 4 writes outstanding, write bursts of 1 to 3 beats (``CFG_MPORT`` in ``hfps_fv_pkg``), an ingest cap of 2 bursts (``INGEST_LIMIT``), and the design's 4 read and 3 write ports
    * - ``hfps_regs_fv``
-     - ``hfps_regs`` with ``hfps_pwr``, connected as in ``hfps_top``
+     - ``hfps_regs`` with ``hfps_pwr``, connected as in ``hfps_top``, and a model of the sequencer's two slots
      - the design's configuration
 
 Assumptions
@@ -76,11 +76,11 @@ Assumptions
    * - ``hfps_pwr_fv``
      - the controller lowers ``QREQn`` only after a cycle in the run state (accept high, deny low) and raises it only after a cycle with accept low or deny high
    * - ``hfps_mport_fv``
-     - clients and slave hold a request or beat until it is taken, and the slave answers only bursts it has accepted, per ID. ``err_clear_i`` is free, so it can also come while an error response waits in the read skid buffer
+     - clients and slave hold a request or beat until it is taken, and the slave answers only bursts it has accepted, per ID. ``smp_active_i`` and both error clears (``bld_err_clear_i``, ``smp_err_clear_i``) are free, so a clear can also come while an error response waits in the read skid buffer
    * - ``hfps_regs_fv``
-     - the host holds an AXI4-Lite access until it is taken, the read slave serves one burst at a time with its ID, a completion comes only for a job taken by the sequencer, and the Q-Channel controller follows the rules above
+     - the host holds an AXI4-Lite access until it is taken, the read slave serves one burst at a time with its ID, the sequencer takes a job only while its build slot is empty, a completion comes only for a job in the sample slot, and the Q-Channel controller follows the rules above. The slot model moves a job to an empty sample slot on a free ``handoff_i`` while the queue is not halted
 
-The memory port is proved in groups, one task each. The read groups tie the write clients and write responses to zero, the write groups tie off the reads, and the error groups run both directions. A task with one group of properties is several times faster than one task with all of them.
+The memory port is proved in groups, one task each. The read groups tie the write clients and write responses to zero, the write groups tie off the reads, and the error groups run both directions. A task with one group of properties is several times faster than one task with all of them. The sample slot's priority and the ingest cap take effect one cycle after ``smp_active_i`` rises, so the harness checks them against a registered copy of it. The fairness and progress counters restart whenever that copy is high, and the class fairness counters count only then.
 
 Proof files
 -----------
@@ -154,12 +154,22 @@ Proof files
      - ``rd_fair``
      - ``abc bmc3``
      - 12
-     - ``a_rd_fair``
+     - ``a_rd_fair``, ``a_rd_class_fair``
    * - ``mport.sby``
      - ``rd_progress``
      - ``abc bmc3``
      - 12
      - ``a_rd_progress``
+   * - ``mport.sby``
+     - ``rd_prio``
+     - ``abc bmc3``
+     - 12
+     - ``a_rd_prio``
+   * - ``mport.sby``
+     - ``rd_cap``
+     - ``abc bmc3``
+     - 12
+     - ``a_ingest_cap``, ``a_ingest_take``
    * - ``mport.sby``
      - ``wr_route``
      - ``abc bmc3``
@@ -194,32 +204,37 @@ Proof files
      - ``wr_fair``
      - ``abc bmc3``
      - 12
-     - ``a_wr_fair``
+     - ``a_wr_fair``, ``a_wr_class_fair``
+   * - ``mport.sby``
+     - ``wr_prio``
+     - ``abc bmc3``
+     - 12
+     - ``a_wr_prio``
    * - ``mport.sby``
      - ``error``
      - ``abc bmc3``
      - 12
-     - ``a_err_hold``, ``a_err_retired``
+     - ``a_err_hold``, ``a_err_retired``, for each slot
    * - ``mport.sby``
      - ``error_bus``
      - ``abc bmc3``
      - 12
-     - ``a_err_first``
+     - ``a_err_first``, ``a_err_slot``, for each slot
    * - ``mport.sby``
      - ``read_cover``
      - ``smtbmc`` cover
      - 16
-     - ``c_rd_route``, ``c_rd_full``, ``c_r_tracked``, ``c_rd_fair``, ``c_rd_progress``
+     - ``c_rd_route``, ``c_rd_full``, ``c_r_tracked``, ``c_rd_fair``, ``c_rd_class_fair``, ``c_rd_progress``, ``c_rd_prio``, ``c_ingest_cap``
    * - ``mport.sby``
      - ``write_cover``
      - ``smtbmc`` cover
      - 16
-     - ``c_b_route``, ``c_wr_full``, ``c_wr_port_answer``, ``c_b_tracked``, ``c_aw_order``, ``c_w_port``, ``c_w_seq``, ``c_wr_fair``
+     - ``c_b_route``, ``c_wr_full``, ``c_wr_port_answer``, ``c_b_tracked``, ``c_aw_order``, ``c_w_port``, ``c_w_seq``, ``c_wr_fair``, ``c_wr_class_fair``, ``c_wr_prio``
    * - ``mport.sby``
      - ``error_cover``
      - ``smtbmc`` cover
      - 16
-     - ``c_err_first``, ``c_err_write``, ``c_err_clear_held``, ``c_err_retired``, ``c_err_hold``
+     - ``c_err_first``, ``c_err_write``, ``c_err_clear_held``, ``c_err_retired``, ``c_err_hold``, ``c_err_other_clear``, for each slot
    * - ``pwr.sby``
      - ``prove``
      - ``abc pdr``
@@ -238,8 +253,8 @@ Proof files
    * - ``regs.sby``
      - ``cover``
      - ``smtbmc`` cover
-     - 32
-     - ``c_fetch``, ``c_prod_okay``, ``c_prod_error``, ``c_full_waits``, ``c_fetch_start``, ``c_stopped``, ``c_job_doorbell``, ``c_denied_fetch``
+     - 48
+     - ``c_fetch``, ``c_prod_okay``, ``c_prod_error``, ``c_full_waits``, ``c_fetch_start``, ``c_stopped``, ``c_job_doorbell``, ``c_fetch_behind``, ``c_second_slot_waits``, ``c_denied_fetch``
    * - ``topk.sby``
      - ``prove_c4``, ``prove_c6``
      - ``smtbmc`` induction
@@ -254,7 +269,29 @@ Proof files
 Properties and results
 ----------------------
 
-Results are those of ``formal/run.sh``, the script behind ``make formal``, run file by file with two jobs on the RTL of this revision. Every default task passed.
+The memory port, register block and power manager rows are from one run of ``formal/run.sh``, the script behind ``make formal``, on the release 1.1 RTL of those units, first ``regs.sby`` and ``pwr.sby`` with one job each and then ``mport.sby`` with two. All 25 tasks passed. The other rows are from release 1.0 and were not rerun, because their units and harnesses have not changed.
+
+.. list-table:: Release 1.1 run
+   :header-rows: 1
+
+   * - file
+     - tasks
+     - result
+     - wall time
+   * - ``mport.sby``
+     - 21
+     - 21 passed
+     - 233 s with two jobs
+   * - ``regs.sby``
+     - 2
+     - 2 passed
+     - 321 s, of which the solver took 25 s in ``bmc`` and 286 s in ``cover``
+   * - ``pwr.sby``
+     - 2
+     - 2 passed
+     - 6 s
+
+The run of the register block's change itself reported 295 s for ``regs.sby``.
 
 .. list-table::
    :header-rows: 1
@@ -417,31 +454,55 @@ Results are those of ``formal/run.sh``, the script behind ``make formal``, run f
      - pass
    * - ``a_rd_fair``, ``a_wr_fair``
      - ``hfps_mport``
-     - a request held valid is granted before any other port is granted twice (at most 2 grants to others)
+     - without the sample slot's priority, a request held valid is granted before any other port is granted twice (at most 3 grants to others among the read ports and 2 among the write ports)
+     - bmc3
+     - 12
+     - pass
+   * - ``a_rd_class_fair``, ``a_wr_class_fair``
+     - ``hfps_mport``
+     - under the priority, a sample port's request held valid sees at most one grant to the other sample port
      - bmc3
      - 12
      - pass
    * - ``a_rd_progress``
      - ``hfps_mport``
-     - a read request held valid is granted by its third cycle in which the bus takes addresses and at most 2 reads are outstanding
+     - without the priority, a read request held valid is granted by its fourth cycle in which the bus takes addresses and at most 2 reads are outstanding
+     - bmc3
+     - 12
+     - pass
+   * - ``a_rd_prio``, ``a_wr_prio``
+     - ``hfps_mport``
+     - under the priority, no port outside the sample slot is granted while a sample port (cache fill and readback, write-back and output) requests
+     - bmc3
+     - 12
+     - pass
+   * - ``a_ingest_cap``, ``a_ingest_take``
+     - ``hfps_mport``
+     - under the priority, the ingest port is granted only with fewer than 2 of its bursts outstanding, and once its count is at or below 2 it stays there while ``smp_active_i`` stays high
      - bmc3
      - 12
      - pass
    * - ``a_err_hold``
      - ``hfps_mport``
-     - the captured error holds until ``err_clear_i``
+     - each slot's captured error holds until that slot's clear
      - bmc3
      - 12
      - pass
    * - ``a_err_retired``
      - ``hfps_mport``
-     - the captured client and response are those of an error response already handed to a client since the clear
+     - each slot's captured client and response are those of an error response already handed to one of the slot's clients since the slot's clear
      - bmc3
      - 12
      - pass
    * - ``a_err_first``
      - ``hfps_mport``
-     - the captured client and response are those of the first error response taken from the bus in or after the cycle of the clear, and never those of one taken before it and still inside the port
+     - each slot's captured client and response are those of the slot's first error response taken from the bus in or after the cycle of its clear, and never those of one taken before it and still inside the port
+     - bmc3
+     - 12
+     - pass
+   * - ``a_err_slot``
+     - ``hfps_mport``
+     - a slot captures only its own clients (ingest and build in the build slot, cache fill, write-back, output and readback in the sample slot), and neither captures client 0
      - bmc3
      - 12
      - pass
@@ -457,9 +518,21 @@ Results are those of ``formal/run.sh``, the script behind ``make formal``, run f
      - bmc
      - 40
      - pass
-   * - ``a_fetch_start``, ``a_no_fetch_halted``, ``a_one_job``
+   * - ``a_fetch_start``
      - ``hfps_regs``
-     - a fetch request starts only if, in the cycle before, the queue was not halted, the completion ring had a free slot, no quiescence request was pending and no job was open, and no fetch request is made while the queue is halted or a job is open
+     - a fetch request starts only if, in the cycle before, the queue was not halted, the completion ring had a free slot for the new job and for a job in the sample slot, no quiescence request was pending and the build slot was empty
+     - bmc
+     - 40
+     - pass
+   * - ``a_no_fetch_halted``
+     - ``hfps_regs``
+     - no fetch request starts in the cycle after the queue was halted. A fetch already under way when a record write fails is completed
+     - bmc
+     - 40
+     - pass
+   * - ``a_build_slot_busy``, ``a_halted_out``
+     - ``hfps_regs``
+     - no fetch request, open fetch or job offer while the build slot holds a job, and ``halted_o`` equals the queue's halted flag
      - bmc
      - 40
      - pass
@@ -470,7 +543,16 @@ Results are those of ``formal/run.sh``, the script behind ``make formal``, run f
      - 40
      - pass
 
-Every harness also holds cover statements for the triggers of its properties, such as a retired read beat with three reads outstanding, a full queue popped, a tracked entry leaving a full queue, a drop at the chain's tail, a deny while busy, four reads outstanding or an error captured from each direction. All of them are reached, within 3 to 11 cycles.
+Several properties of release 1.0 were changed for release 1.1, each for the reason given:
+
+- ``a_rd_progress`` allows 3 counted cycles of waiting instead of 2. With four read ports in round robin the bound of 2 fails, and a counterexample was found, so the bound follows the port count.
+- The counters of ``a_rd_fair`` were widened. With four read ports its 2-bit counter could never exceed the bound, so the property was vacuous.
+- The ingest cap is proved with a limit of 2 in the reduced harness, because with 4 reads outstanding there a cap of 4 would be trivially true. The cap of 4 of 32 bursts in the design is checked only by the unit testbench (``mport_priority``).
+- ``a_no_fetch_halted`` said that no fetch request is made while the queue is halted. A fetch already under way when a completion write fails is completed, and only new fetch starts are blocked while halted, so the property now checks the start.
+- ``a_one_job`` became ``a_build_slot_busy``, because a fetch now waits only for the build slot.
+- The cover depth of ``regs.sby`` went from 32 to 48, because the descriptor fetch is now about 17 cycles longer with the region check. In the run above every cover statement of the file was reached by cycle 30.
+
+Every harness also holds cover statements for the triggers of its properties, such as a retired read beat with three reads outstanding, a full queue popped, a tracked entry leaving a full queue, a drop at the chain's tail, a deny while busy, four reads outstanding or an error captured from each direction. All of them are reached. In the release 1.1 run the memory port's were reached within 3 to 9 cycles, the power manager's within 5 to 9, and the register block's within 5 to 30 (a second job fetched behind a sampling job in 30 and a fetch that waits for the second completion slot in 29). In release 1.0 the others were reached within 3 to 11 cycles.
 
 ``hfps_max_level`` also has a full proof, task ``level_prove`` of ``formal/max.sby``. It is not a default task because its run time varies widely (1.5 and 10 minutes in two runs). It passed.
 
@@ -483,7 +565,9 @@ The RTL's own assertions run in these tests as well. ``a_out_stable`` of ``hfps_
 
 The topk testbench also runs the chain at its full size, 64 cells with 49-bit keys, and the max testbench checks the four-word level with the design's key banks.
 
-The tests are listed in ``dv/formal_sim/tests.list``, which ``make test`` runs. The results below are those of that list run by ``dv/run_tests.sh`` with two jobs on the RTL of this revision.
+The memory port's checker also holds the priority, cap and class fairness properties. ``a_err_slot`` of the memory port and ``a_halted_out`` of the register block have no counterpart.
+
+The tests are listed in ``dv/formal_sim/tests.list``, which ``make test`` runs. The results below are those of that list run by ``dv/run_tests.sh`` with two jobs. The memory port, register block and power manager tests passed on the release 1.1 RTL in the runs made with those changes and were not repeated for this document. The others are from release 1.0 and were not rerun.
 
 .. list-table::
    :header-rows: 1
@@ -510,12 +594,54 @@ The tests are listed in ``dv/formal_sim/tests.list``, which ``make test`` runs. 
      - ``hfps_mport_fv``
      - pass
 
+Sequencer
+---------
+
+``hfps_seq_fv`` holds ``hfps_seq`` in the design's configuration and checks the two-slot rules of the sequencer. Jobs are kept short (M of 1 or 2, N up to 3, K up to 2), so a job can reach its completion record within a dozen cycles. The harness is reset only at the start, and every input not named below is free, including every input of the sample slot.
+
+.. list-table:: Environment
+   :header-rows: 1
+
+   * - side
+     - assumption
+   * - register block
+     - an offered job is held until it is taken, its tag is its number in descriptor order modulo 16, and only a job without a fetch or descriptor error is marked serial
+   * - completion
+     - one response per record handed to the output unit, ``cpl_err_i`` only with a response, and ``halted_i`` high in the cycle after an error response and rising at no other time
+   * - build slot
+     - ``ing_done_i`` only for an input read that has been accepted, ``bld_done_i`` and ``bld_fault_i`` only for an accepted build command, and ``bld_done_i`` only after the end of the input. A clear of the build slot ends both commands
+
+.. list-table:: Properties
+   :header-rows: 1
+
+   * - property
+     - statement
+     - task
+   * - ``a_two_jobs``
+     - jobs taken minus record responses never exceed two
+     - ``count``
+   * - ``a_bank_apart``
+     - while the sample slot holds a job, from the cycle after its handoff to its record's response, the build bank differs from the sample bank from any clear of the build slot until the next handoff
+     - ``bank``
+   * - ``a_record_order``, ``a_record_once``
+     - the n-th record handed to the output unit carries the tag of the n-th job taken, and no record is handed while an earlier one waits for its response
+     - ``order``
+   * - ``a_region_quiet``
+     - a serial job taken while an earlier record has no response presents no build-slot clear, error clear, start, build command or ingest command up to and including the cycle of that response
+     - ``region``
+
+All four tasks of ``formal/seq.sby`` are bounded proofs with ``abc bmc3`` to depth 25, and each passed. The ``cover`` task (``smtbmc``, depth 20) reaches two jobs in flight and a build started beside a sampling job in 6 cycles, a serial job held and then started in 7 and 9, a handoff after a halt in 10, and a second completed record whose build ran beside the first job in 12. Under ``formal/run.sh`` with two jobs the file took about two minutes, most of it in ``order``.
+
+``formal_sim_seq`` and ``formal_sim_seq_b`` run the same harness with the properties rewritten as concurrent assertions in ``hfps_seq_sva``. ``tb_seq_sva`` drives 100,000 cycles of free traffic that keeps to the assumptions above, with rates that change every 400 cycles. The sequencer's own assertions are switched off in these two tests, because the free sample-slot traffic breaks their input rules (a sample with no walk request, a ``qdone`` for an idle tag, for example). They run in the unit tests of ``dv/unit/seq``. Both tests passed, with every trigger seen.
+
 What is left out
 ----------------
 
 - The memory port is proved to depth 12 only. Property-directed reachability did not finish a read group within ten minutes. The captured burst address is not checked, beats with an ID of no client are never sent, and the 4 KiB rule and the AXI burst lengths are left to the simulation assertions.
+- The ingest cap is proved at 2 bursts in the reduced harness. The design's cap of 4 is left to the unit test ``mport_priority``, and the per-slot byte counts and idle outputs to the memory port's unit tests.
 - Progress of the memory port's writes is proved as a bound on grants to other ports only, not in cycles, because a write grant also waits for the write-order FIFO and so for the clients' data and the bus.
 - Only the insertion chain of the top-K selector is proved. The selectors, the published K-th key and the row emission of ``hfps_topk`` are not.
 - In ``hfps_max_level`` only the change queue and its dedup bits are proved. The refresh maxima and the argmax walk are left to the unit test of ``hfps_max``. The harness still assumes that no level write comes in the first cycle after reset, although ``ahead_queued_q`` is reset now, and ``level_bmc`` on a copy of the harness without that assumption passed to depth 15 as well.
-- The register-block harness leaves out the debug window, the interrupt, descriptor decoding and resets after the first.
+- The register-block harness leaves out the debug window, the interrupt, descriptor decoding with the region check, the bus error copy at each record and resets after the first. Its sequencer is a model of the two slots.
 - The performance counters of ``hfps_pwr`` and the data paths (distance lanes, builder, cube enumeration, page cache) are not proved.
+- The sequencer's properties are bounded at depth 25, and its harness has one reset. Completion statuses, the abort and halt rules, checkpoints and the sample slot's protocol are left to the unit tests of ``dv/unit/seq``.

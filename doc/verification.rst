@@ -274,7 +274,7 @@ The long list runs outside continuous integration under ``make long``:
    * - ``long_tiny_jobs_knn``
      - the jobs of ``tiny_jobs`` with kNN included, so K is often above the point count
 
-The tests of ``dv/formal_sim/tests.list`` (``formal_sim_fifo``, ``formal_sim_max``, ``formal_sim_max_b``, ``formal_sim_topk``, ``formal_sim_pwr``, ``formal_sim_regs``, ``formal_sim_regs_b``, ``formal_sim_mport``, ``formal_sim_mport_b`` and ``formal_sim_mport_c``) are described in ``formal.rst`` (section Simulation counterpart) and those of ``dv/gate/tests.list`` in the section Gate-level simulation below.
+The tests of ``dv/formal_sim/tests.list`` (``formal_sim_fifo``, ``formal_sim_max``, ``formal_sim_max_b``, ``formal_sim_topk``, ``formal_sim_pwr``, ``formal_sim_regs``, ``formal_sim_regs_b``, ``formal_sim_mport``, ``formal_sim_mport_b``, ``formal_sim_mport_c``, ``formal_sim_seq`` and ``formal_sim_seq_b``) are described in ``formal.rst`` (sections Simulation counterpart and Sequencer) and those of ``dv/gate/tests.list`` in the section Gate-level simulation below.
 
 Unit tests
 ----------
@@ -296,6 +296,8 @@ Each unit has its own testbench in ``dv/unit``, which drives the unit's ports an
      - the cube table and the page table filled exactly, then one entry past each (and three cubes past with two points each): overflow status
    * - ``build_rate``
      - 120,000 points at full rate in at most 300,000 cycles
+   * - ``build_banks``, ``build_banks_16k``
+     - the two table banks, at random rates, at full rate and with a slow memory (the second with the 16K-point tables). Job A builds into one bank, then job B into the other while the cube ports and the debug window read A's bank, every read checked against A's model. Both banks are then read back in full, and job C clears and rebuilds A's bank while B's bank is read. The test fails unless each reader reads the sample bank during the clears and the cube ports read it at least 200 times and the debug window 20 times during the builds. Copies of the RTL with the reads pointed at the build bank or with a clear that wipes both banks, and a copy of the testbench that builds into the sample bank, each failed it
    * - ``cube_773``, ``cube_881``, ``cube_665``, ``cube_773_seed4``
      - 60 random ball, kNN and FPS queries on clusters, a dense cube in scan order, uniform points, duplicates and the coordinate limits, with backpressure. The pages requested and their masks are compared with a brute-force page list. Directed queries cover the whole frame, radius zero, a cube at exactly r², kNN with the center on a cube face, and a discard in mid-query followed by a clear
    * - ``cube_one_cube_773``, ``cube_one_cube_881``
@@ -309,9 +311,11 @@ Each unit has its own testbench in ``dv/unit``, which drives the unit's ports an
    * - ``dist_random_state``, ``dist_gated``
      - the same sequence with other seeds, from a random state and on a gated clock
    * - ``ingest_mix_s1``, ``ingest_mix_s2``, ``ingest_mix_s3``
-     - directed record counts, scales from -128 to 127 and origins at the limits in both formats, a slow sink with bursty memory, a discard in mid-stream, error responses, a reset under traffic and six random commands, every output point and count against the C model
+     - directed record counts, scales from -128 to 127 and origins at the limits in both formats, a slow sink with bursty memory, a discard in mid-stream, error responses, a reset under traffic and six random commands, every output point and count against the C model. Readback commands (int16 at scale 0) go to the readback context, with its own command, read and output ports, and keep no counts
    * - ``ingest_rate``
      - 8,192 fp32 and 8,192 int16 records, each within 8,492 cycles with a 100-cycle memory
+   * - ``ingest_dual_s1``, ``ingest_dual_s2``
+     - the build and readback contexts at once: eight random pairs of commands with independent random ready on ``pt`` and ``ctr`` and random memory rates, both streams against the C model, and one context discarded after 50 points while the other completes, each way round. Then 8,192 fp32 records on the build context with a 100-cycle memory while the readback consumer holds ``ctr`` low, which must take at most 8,492 cycles with ``ctr`` stalled in all but 10 of them
    * - ``max_fifo_seed1``, ``max_fifo_seed2``
      - the change queue in flops and in macros against a model, through phases of filling, draining and streaming, with the empty flag and the head latency checked
    * - ``max_seed1``, ``max_seed2``, ``max_16k_seed3``
@@ -321,11 +325,15 @@ Each unit has its own testbench in ``dv/unit``, which drives the unit's ports an
    * - ``max_refresh_budget``, ``max_refresh_budget_16k``
      - the refresh and walk budget of the max hierarchy, with every page written and sample ready high: 8 walks with nothing to refresh, 40 single updates (a new top key, a lowered top, a change below the top, an update in the walk's cycle) each followed at once by a walk and then by a walk alone, and 10 trains of 3 to 41 updates on consecutive pages, one every 7 cycles. Every sample is compared with the reference argmax, and a walk alone over 12 cycles or a refresh over 30 fails the test (16K-point tables in the second)
    * - ``mport_basic``
-     - one burst per port, the last beats of a page, several local IDs under backpressure, 32 reads and 64 writes outstanding, all three write ports with reads alongside, and write data long after its address
+     - one burst per port (four read ports with the readback), the last beats of a page, several local IDs under backpressure, 32 reads and 64 writes outstanding, all three write ports with reads alongside, and write data long after its address
    * - ``mport_random_s1``, ``mport_random_s2``, ``mport_random_s3``
-     - random traffic with responses held until the limits: every beat routed to its port in order, write order, the pending and idle flags
+     - random traffic with responses held until the limits, with the sample slot's priority switched on and off within a phase: every beat routed to its port in order, write order, the pending and idle flags
    * - ``mport_errors``
-     - an error in mid-burst, a second error that leaves the first captured, a clear and the next error, a failing burst among several of one ID, every client code, and a clear while errors arrive
+     - an error in mid-burst, a second error that leaves the first captured, a clear and the next error, a failing burst among several of one ID, every client code, and clears of either slot while errors arrive. Each error is expected in the capture of its client's slot
+   * - ``mport_priority``
+     - with ``smp_active_i`` high, the ingest port stops at its cap of 4 bursts while the other read ports still reach the limit of 32, and takes no new burst while it is over the cap after the sample slot starts. Without the sample slot it reaches 10. Every port then requests on a slow bus, and the priority is switched on and off under random traffic. The test fails unless both the priority and the cap were met
+   * - ``mport_slots``
+     - an error of each slot in its own capture, the clear of one slot leaving the other's, errors of both slots in flight together, a descriptor error in neither, the idle output of each slot with reads and writes of either slot and a descriptor read outstanding, and random traffic with errors and clears of either slot
    * - ``out_basic``
      - 30 jobs of sample, coordinate and group streams and their completion records, every byte in memory against the expected bytes, and one ``cpl_done`` per job
    * - ``out_discard_cplerr``, ``out_discard_heavy``
@@ -362,16 +370,20 @@ Each unit has its own testbench in ``dv/unit``, which drives the unit's ports an
      - the Q-Channel handshake against a reference: every busy term alone, requests at random points, a job that is denied, a reset while stopped, no fetch from the cycle the synchronized request is low, and a register access while stopped raising ``QACTIVE``
    * - ``pwr_qactive``, ``pwr_units``
      - ``QACTIVE`` follows every activity term without a clock edge, and each unit enable is its busy or wake input, high in reset
-   * - ``pwr_counters``
-     - every performance counter against a reference over at least 10 jobs, and zero after reset
+   * - ``pwr_counters``, ``pwr_counters_b``
+     - every performance counter against a reference of the three counter sets, over at least 30 jobs and 30 records through both slots with two jobs held together in at least 1,000 cycles, and zero after reset
+   * - ``pwr_handoff``
+     - 300 rounds of handoffs and records at their closest: a handoff one to three cycles after a record, a job started in the cycle after a handoff, and a record two cycles after a handoff. The test fails with fewer than 250 records or fewer than 30 of them two cycles after a handoff
+   * - ``pwr_slots``
+     - 200 quiescence requests while jobs move through the slots: denied while either slot holds a job, accepted only with both empty, and at least 20 denies with one slot busy and 10 accepts
    * - ``pwr_regs_doorbell``, ``pwr_regs_doorbell_b``
-     - the power unit with the register block: doorbells at any time, bursts of them meeting quiescence requests, no fetch from the cycle the synchronized request is low, and every posted descriptor consumed
+     - the power unit with the register block and a two-slot sequencer: doorbells at any time, bursts of them meeting quiescence requests, no fetch from the cycle the synchronized request is low, and every posted descriptor consumed
    * - ``regs_header``
-     - the register offsets against the C header
+     - the register offsets, constants, ``STATUS`` fields, descriptor and completion record against the C header ``sw/hfps_regs.h``
    * - ``regs_reset``
      - a write and a read presented during reset, and a reset with an address taken and its data missing, with a read response waiting, with a descriptor fetch in flight and with a job and a debug read open, each followed by normal accesses
    * - ``regs_access``
-     - random strobes on the writable registers, the registers that show the sequencer, the memory port and the counters, and an access held while the block is stopped
+     - random strobes on the writable registers, the registers that show the sequencer and the counters, from a random status record, and an access held while the block is stopped
    * - ``regs_ring``, ``regs_ring_b``, ``regs_ring_full``
      - 40 jobs through rings of random sizes, and a full completion ring that stops the fetch until the host frees a slot
    * - ``regs_desc_checks``
@@ -386,6 +398,14 @@ Each unit has its own testbench in ``dv/unit``, which drives the unit's ports an
      - debug reads refused while a descriptor fetch waits for its data, while the fetched job waits for the sequencer and between the handshake and a late ``job_active``, then a read one cycle after a fetch starts (refused) and in the cycle a fetch would start (served, the fetch after it), for a unit table and a page distance record. A monitor fails any served read that overlaps a fetch or an unpaused job
    * - ``regs_random``, ``regs_random_b``
      - random descriptors, fetch and record errors and blocked fetches
+   * - ``regs_region``
+     - each of the fifteen region pairs at both ends of the earlier job's region, overlapping by the smallest step the alignment allows and meeting or just missing, with region sizes a multiple of 256 and 4 bytes past one: exactly the 60 overlapping cases serial. Then the same pair after the earlier job's record (not serial), behind an FPS job with an empty group table (not serial) and behind a group table (serial), each of the six regions ending exactly at 2^40 (accepted) and passing it by one alignment step (descriptor error), and jobs behind a failed descriptor and failing their own check, neither serial. The smallest overlap is 4 bytes only for the input array against the sample list and the group table, because the alignment of the other regions makes it 8 to 260 bytes
+   * - ``regs_fetch_slots``
+     - no fetch while two unread records in a ring of four leave a completion slot for one job only and another job samples, and a fetch once the host frees a slot. No fetch while the build slot is busy, ``STATUS`` bits 9 and 10, ``JOB_TAG`` and ``BUILD_TAG`` with both slots held, debug reads served while the sample slot's job is paused and another builds and refused once it resumes, and the third job fetched while the second samples
+   * - ``regs_bus_error``
+     - ``BUSERR_*`` after each of 40 records: the first error of a checked job, zero for a job without one, the failed record write (client 5 and the record's address) when the job had no earlier error, and the registers unchanged after a fetch error or a descriptor error, also when their record write fails
+   * - ``regs_two_jobs``, ``regs_two_jobs_b``
+     - 50 random jobs through rings of 3 to 7 and 3 to 6 slots with both sequencer slots in use, a first bus error in 30 % of the checked records and failed record writes in 8 %, and ``STATUS``, ``JOB_TAG``, ``BUILD_TAG`` and ``BUSERR_*`` read while the slots hold still
    * - ``seq_fps``, ``seq_group``, ``seq_long``, ``seq_large``
      - FPS and grouping jobs against a model of the sequencer's environment: phase order, commands, query centers and bounds, samples, rows and the completion record, with checkpoints (up to 3,000 samples in ``seq_large``)
    * - ``seq_fatal``, ``seq_drain``
@@ -400,6 +420,70 @@ Each unit has its own testbench in ``dv/unit``, which drives the unit's ports an
      - all of these mixed over 150 jobs, with more jobs of too few points and of failed descriptors
    * - ``topk_random``, ``topk_random_s2``
      - directed rows (K of 1 and 64, short rows, more candidates than 64 entries, duplicates), 40 random rounds over several selectors with interleaved tags, a clear in mid-stream and a discard in mid-row. Every row is compared with a sorted model, and each published K-th key is checked to be no lower than the true one and exact once the chain has settled
+
+The builder's testbench selects the build bank with each clear, as the bank after the sample bank. ``build_mixed_s2``, ``build_cube_limit``, ``build_rate`` and ``build_spacing_16k`` start in the second bank (``+first_bank=1``), so the cases of release 1.0 run in both banks. Every memory port test checks the read beat pulses and written bytes of each slot against the beats and strobed bytes of that slot's clients, and the idle output of each slot, in every cycle. The monitor of ``tb_hfps_regs`` checks the serial bit of every job handed to the sequencer against its own comparison of the fifteen region pairs with the job before it. It accepts either value only for an overlapping job whose sample slot emptied during its descriptor fetch.
+
+Release 1.1 changed the expected values of the unit tests below. The named section of the interface specification decides each of them.
+
+.. list-table:: Expectations changed in release 1.1
+   :header-rows: 1
+
+   * - tests
+     - expectation
+     - interface section
+   * - every test of ``tb_hfps_regs``, ``regs_header``
+     - ``VERSION`` reads 0x00010100. The header adds ``BUILD_TAG`` at 0x098, ``STATUS`` bits 9 to 14, phase 7, client 6 and record word 7
+     - Registers, Completion ring
+   * - ``regs_desc_checks``
+     - case 37 places the page distance region so that it ends exactly at 2^40, and the job is accepted. The release 1.0 form of the case, whose region passes 2^40, is kept as case 44 and expects the descriptor error status
+     - Descriptor ring, Two jobs in flight
+   * - every test of ``tb_hfps_regs``
+     - ``BUSERR_*`` are loaded at each record's write response, with the job's first error, the failed record write or zero, and are left unchanged by a job that fails its fetch or its descriptor check. They no longer follow the memory port's capture
+     - Memory master
+   * - ``regs_ring``, ``regs_ring_b``, ``regs_ring_full``, ``regs_random``, ``regs_random_b``
+     - a fetch starts once the build slot is empty and the completion ring has a slot for the new job and for the job in the sample slot, no longer only while no job runs
+     - Descriptor ring
+   * - ``regs_debug``, ``regs_debug_fetch``
+     - a debug read is served while both slots are empty or the sample slot's job is paused, also while another job builds, and a page distance read uses the region of the sample slot's job
+     - Abort, checkpoints and debug reads
+   * - ``pwr_regs_doorbell``, ``pwr_regs_doorbell_b``
+     - ``desc_pending_o`` of the register block no longer includes a running job. A job in either slot reaches ``QACTIVE`` and the deny through ``jobs_held_i`` of the power manager
+     - Quiescence and power
+   * - ``pwr_counters``, ``pwr_counters_b``
+     - the counters show the counts of the job whose record was written last, taken at the edge of that record and held until the next. In release 1.0 they restarted at each job's start and counted while it ran
+     - Performance counters
+   * - ``mport_errors``, ``mport_random_s1``, ``mport_random_s2``, ``mport_random_s3``
+     - an error response is captured in the register of its client's slot and cleared by that slot's clear. Errors of descriptor fetches and debug reads are captured in neither
+     - Memory master
+   * - ``out_basic``, ``out_discard_cplerr``, ``out_discard_heavy``, ``out_backpressure``, ``out_long_streams``
+     - ``cpl_resp_o`` must carry the response to the completion record's write, which the register block keeps in ``BUSERR_*`` when that write fails
+     - Memory master
+   * - every test of ``tb_build``
+     - the cube ports and the debug reads see the sample bank, and a clear clears the bitmap of the build bank only
+     - Abort, checkpoints and debug reads, Two jobs in flight
+   * - ``ingest_mix_s1``, ``ingest_mix_s2``, ``ingest_mix_s3``
+     - a readback command runs on the readback context under client 6, ends when that context's busy output falls and reports no counts
+     - Memory master
+
+The unit lists of the changed units passed on the release 1.1 RTL in the runs made with each change, which were not repeated for this document. In those runs the 8,192 records of the dual tests beside the stalled readback took 8,313 cycles, against the limit of 8,492.
+
+.. list-table:: Unit lists, release 1.1 RTL
+   :header-rows: 1
+
+   * - list
+     - passed
+   * - ``dv/unit/build/tests.list``
+     - 10 of 10
+   * - ``dv/unit/ingest/tests.list``
+     - 6 of 6
+   * - ``dv/unit/mport/tests.list``
+     - 7 of 7
+   * - ``dv/unit/regs/tests.list``
+     - 20 of 20
+   * - ``dv/unit/out/tests.list``
+     - 5 of 5
+   * - ``dv/unit/pwr/tests.list``
+     - 10 of 10
 
 Cover points
 ------------
