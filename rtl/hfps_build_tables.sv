@@ -379,7 +379,9 @@ module hfps_build_tables
 
   assign dbg_rsp_valid_o = dbg_rsp_valid_q;
   assign dbg_rsp_o = dbg_rsp_q;
-  assign busy_o = clear_q || dbg_in_valid_q || dbg_pending_q || dbg_read_q || dbg_rsp_valid_q;
+  // a new select must reach its register before the next read, so a change keeps the clock running
+  assign busy_o = clear_q || dbg_in_valid_q || dbg_pending_q || dbg_read_q || dbg_rsp_valid_q
+               || (bld_bank_i != bld_bank_q) || (smp_bank_i != smp_bank_q);
 
 `ifndef SYNTHESIS
   // reset sampled by disable iff
