@@ -111,6 +111,8 @@ module hfps_cube_block #(
   logic cl_empty_q;
   axis_t cl_cube_lo_q[3];
   axis_t cl_cube_hi_q[3];
+  axis_t cl_block_lo_q[3];
+  axis_t cl_block_hi_q[3];
   cube_span_t cl_inner_lo_q[3];
   cube_span_t cl_inner_hi_q[3];
   cube_span_t cl_inner_first_q[3];
@@ -145,6 +147,8 @@ module hfps_cube_block #(
   logic st_load;
   axis_t load_cube_lo[3];
   axis_t load_cube_hi[3];
+  axis_t load_block_lo[3];
+  axis_t load_block_hi[3];
   logic [CubeSpanBits-1:0] load_jump;
   logic [CubeSpanBits-1:0] load_jump_y;
   logic load_row_interior;
@@ -282,6 +286,10 @@ module hfps_cube_block #(
       axis_t ball_hi;
       axis_t ring_lo;
       axis_t ring_hi;
+      axis_t ball_block_lo;
+      axis_t ball_block_hi;
+      axis_t ring_block_lo;
+      axis_t ring_block_hi;
       point_top = (a == 2) ? SpanBits'((1 << ZBits) - 1) : SpanBits'((1 << XBits) - 1);
       point_lo  = (bx_point_lo_q[a] < 0) ? '0 : SpanBits'(bx_point_lo_q[a]);
       point_hi  = (bx_point_hi_q[a] > span_t'(point_top)) ? point_top : SpanBits'(bx_point_hi_q[a]);
@@ -289,15 +297,26 @@ module hfps_cube_block #(
       ball_hi   = AxisBits'(point_hi >> shift_i[a]);
       ring_lo   = (bx_lo_q[a] < 0) ? '0 : AxisBits'(bx_lo_q[a]);
       ring_hi   = (bx_hi_q[a] > span_t'(grid_max_i[a])) ? grid_max_i[a] : AxisBits'(bx_hi_q[a]);
+      // the same range in blocks, clamped beside it rather than shifted after it
+      ball_block_lo = AxisBits'(point_lo >> block_shift_i[a]);
+      ball_block_hi = AxisBits'(point_hi >> block_shift_i[a]);
+      ring_block_lo = ring_lo >> block_bits_i[a];
+      ring_block_hi = ring_hi >> block_bits_i[a];
       if (!bx_job_q.ring_scan) begin
-        load_cube_lo[a] = ball_lo;
-        load_cube_hi[a] = ball_hi;
+        load_cube_lo[a]  = ball_lo;
+        load_cube_hi[a]  = ball_hi;
+        load_block_lo[a] = ball_block_lo;
+        load_block_hi[a] = ball_block_hi;
       end else if (bx_clamp_q) begin
-        load_cube_lo[a] = (ball_lo > ring_lo) ? ball_lo : ring_lo;
-        load_cube_hi[a] = (ball_hi < ring_hi) ? ball_hi : ring_hi;
+        load_cube_lo[a]  = (ball_lo > ring_lo) ? ball_lo : ring_lo;
+        load_cube_hi[a]  = (ball_hi < ring_hi) ? ball_hi : ring_hi;
+        load_block_lo[a] = (ball_block_lo > ring_block_lo) ? ball_block_lo : ring_block_lo;
+        load_block_hi[a] = (ball_block_hi < ring_block_hi) ? ball_block_hi : ring_block_hi;
       end else begin
-        load_cube_lo[a] = ring_lo;
-        load_cube_hi[a] = ring_hi;
+        load_cube_lo[a]  = ring_lo;
+        load_cube_hi[a]  = ring_hi;
+        load_block_lo[a] = ring_block_lo;
+        load_block_hi[a] = ring_block_hi;
       end
     end
     load_jump   = CubeSpanBits'(bx_hi_q[0]) >> block_bits_i[0];
@@ -323,6 +342,8 @@ module hfps_cube_block #(
       for (int a = 0; a < 3; a++) begin
         cl_cube_lo_q[a]  <= load_cube_lo[a];
         cl_cube_hi_q[a]  <= load_cube_hi[a];
+        cl_block_lo_q[a] <= load_block_lo[a];
+        cl_block_hi_q[a] <= load_block_hi[a];
         cl_inner_lo_q[a] <= bx_inner_lo_q[a];
         cl_inner_hi_q[a] <= bx_inner_hi_q[a];
         cl_inner_first_q[a] <= (bx_inner_lo_q[a] + cube_span_t'((1 << block_bits_i[a]) - 1))
@@ -333,25 +354,19 @@ module hfps_cube_block #(
     end
   end
 
+  // the range is also held in blocks, which keeps the split off the bypass choice
   always_comb begin
     for (int a = 0; a < 3; a++) begin
-      load_narrow[a] = ((cl_cube_hi_q[a] >> block_bits_i[a]) - (cl_cube_lo_q[a] >> block_bits_i[a]))
-          <= axis_t'(1);
+      load_narrow[a] = (cl_block_hi_q[a] - cl_block_lo_q[a]) <= axis_t'(1);
     end
   end
 
   // every block of a row lies inside the previous rings, and the jumps leave the row or plane
   always_comb begin
-    axis_t first_block;
-    axis_t last_block;
-    axis_t last_block_y;
-    first_block = cl_cube_lo_q[0] >> block_bits_i[0];
-    last_block = cl_cube_hi_q[0] >> block_bits_i[0];
-    last_block_y = cl_cube_hi_q[1] >> block_bits_i[1];
-    load_row_interior = (cube_span_t'(first_block) >= cl_inner_first_q[0])
-        && (cube_span_t'(last_block) <= cl_inner_last_q[0]);
-    load_jump_end = cl_jump_q > CubeSpanBits'(last_block);
-    load_jump_y_end = cl_jump_y_q > CubeSpanBits'(last_block_y);
+    load_row_interior = (cube_span_t'(cl_block_lo_q[0]) >= cl_inner_first_q[0])
+        && (cube_span_t'(cl_block_hi_q[0]) <= cl_inner_last_q[0]);
+    load_jump_end = cl_jump_q > CubeSpanBits'(cl_block_hi_q[0]);
+    load_jump_y_end = cl_jump_y_q > CubeSpanBits'(cl_block_hi_q[1]);
   end
 
   // stepper, one block a cycle
@@ -420,16 +435,16 @@ module hfps_cube_block #(
       st_jump_cube_q <= AxisBits'(cl_jump_q) << block_bits_i[0];
       st_jump_y_cube_q <= AxisBits'(cl_jump_y_q) << block_bits_i[1];
       for (int a = 0; a < 2; a++) begin
-        st_lo_cube_q[a] <= (cl_cube_lo_q[a] >> block_bits_i[a]) << block_bits_i[a];
+        st_lo_cube_q[a] <= cl_block_lo_q[a] << block_bits_i[a];
       end
       st_jump_end_q <= load_jump_end;
       st_jump_y_end_q <= load_jump_y_end;
       st_row_interior_q <= cl_job_q.ring_scan && load_row_interior;
       for (int a = 0; a < 3; a++) begin
-        st_lo_q[a]       <= cl_cube_lo_q[a] >> block_bits_i[a];
-        st_hi_q[a]       <= cl_cube_hi_q[a] >> block_bits_i[a];
-        st_cur_q[a]      <= cl_cube_lo_q[a] >> block_bits_i[a];
-        st_cube_q[a]     <= (cl_cube_lo_q[a] >> block_bits_i[a]) << block_bits_i[a];
+        st_lo_q[a]       <= cl_block_lo_q[a];
+        st_hi_q[a]       <= cl_block_hi_q[a];
+        st_cur_q[a]      <= cl_block_lo_q[a];
+        st_cube_q[a]     <= cl_block_lo_q[a] << block_bits_i[a];
         st_cube_lo_q[a]  <= cl_cube_lo_q[a];
         st_cube_hi_q[a]  <= cl_cube_hi_q[a];
         st_inner_lo_q[a] <= cl_inner_lo_q[a];
@@ -671,6 +686,12 @@ module hfps_cube_block #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     st_state_q == StBlocks && !flush_i |-> st_cur_q[1] <= st_hi_q[1] && st_cur_q[2] <= st_hi_q[2]
       && st_cur_q[0] <= st_hi_q[0]);
+  for (genvar a = 0; a < 3; a++) begin : g_block_range
+    a_block_range :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cl_valid_q |-> cl_block_lo_q[a] == cl_cube_lo_q[a] >> block_bits_i[a]
+          && cl_block_hi_q[a] == cl_cube_hi_q[a] >> block_bits_i[a]);
+  end
 `endif
 
 endmodule

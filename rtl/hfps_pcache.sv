@@ -70,6 +70,23 @@ module hfps_pcache
     mask_t                 mask;
   } pending_t;
 
+  // clear and discard are registered on entry to keep the ports off the wide logic, so the cache
+  // clears a cycle after the pulse and raises clear_busy_o for that cycle, in which it takes and
+  // offers nothing. The discard port itself reaches only the request ready and the two memory
+  // request registers, so that no burst starts in the second cycle of a discard.
+  logic clear_q;
+  logic discard_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      clear_q   <= 1'b0;
+      discard_q <= 1'b0;
+    end else begin
+      clear_q   <= clear_i;
+      discard_q <= discard_i;
+    end
+  end
+
   // command registers
   mode_e                mode_q;
   logic  [AddrBits-1:0] coord_base_q;
@@ -114,6 +131,7 @@ module hfps_pcache
   logic      [     Lines-1:0] victim_onehot;
   logic                       victim_dirty;
   logic      [     Lines-1:0] alloc_onehot;
+  logic                       look_req_ready;
 
   // miss handlers
   logic                       mshr_free;
@@ -131,10 +149,10 @@ module hfps_pcache
   ) u_lookup (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .clear_i        (clear_i),
-      .discard_i      (discard_i),
+      .clear_i        (clear_q),
+      .discard_i      (discard_q),
       .req_valid_i    (req_valid_i),
-      .req_ready_o    (req_ready_o),
+      .req_ready_o    (look_req_ready),
       .req_i          (req_i),
       .head_valid_o   (head_valid),
       .line_valid_i   (line_valid_q),
@@ -163,6 +181,7 @@ module hfps_pcache
       .alloc_o        (miss_alloc)
   );
 
+  assign req_ready_o  = (look_req_ready || discard_i) && !clear_q;
   assign victim_dirty = (victim_onehot & line_valid_q & line_dirty_q) != '0;
   assign miss_wb      = miss_alloc && victim_dirty;
 
@@ -171,8 +190,8 @@ module hfps_pcache
       hit_o  <= 1'b0;
       miss_o <= 1'b0;
     end else begin
-      hit_o  <= look_done && look_hit;
-      miss_o <= look_done && !look_hit;
+      hit_o  <= look_done && look_hit && !clear_q;
+      miss_o <= look_done && !look_hit && !clear_q;
     end
   end
 
@@ -187,8 +206,8 @@ module hfps_pcache
   ) u_flush (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
-      .clear_i   (clear_i),
-      .discard_i (discard_i),
+      .clear_i   (clear_q),
+      .discard_i (discard_q),
       .start_i   (flush_i),
       .valid_i   (line_valid_q),
       .dirty_i   (line_dirty_q),
@@ -205,7 +224,7 @@ module hfps_pcache
   // victim_dirty, to keep the wide reduction off the paths into the 64 lines
   logic miss_ready;
 
-  assign miss_ready = act_valid_q && !discard_i && look_miss && mshr_free && waiter_free;
+  assign miss_ready = act_valid_q && !discard_q && look_miss && mshr_free && waiter_free;
   assign wb_free    = wb_ready && !flush_q;
 
   always_comb begin
@@ -270,7 +289,7 @@ module hfps_pcache
   ) u_mshr (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
-      .clear_i          (clear_i),
+      .clear_i          (clear_q),
       .discard_i        (discard_i),
       .coord_base_i     (coord_base_q),
       .dist_base_i      (dist_base_q),
@@ -323,7 +342,7 @@ module hfps_pcache
   ) u_wb (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .clear_i       (clear_i),
+      .clear_i       (clear_q),
       .discard_i     (discard_i),
       .dist_base_i   (dist_base_q),
       .alloc_ready_o (wb_ready),
@@ -353,23 +372,26 @@ module hfps_pcache
   page_ret_t ret_q;
   logic      ret_apply;
   logic      ret_write;
+  logic      ret_open;
 
+  // the port is refused in the cycle of the registered clear, which also empties the stage
   assign ret_apply   = ret_valid_q && !(fill_we && fill_dist);
-  assign ret_write   = ret_apply && ret_q.write && !discard_i;
-  assign ret_ready_o = !ret_valid_q || ret_apply;
+  assign ret_write   = ret_apply && ret_q.write && !discard_q;
+  assign ret_open    = !ret_valid_q || ret_apply;
+  assign ret_ready_o = ret_open && !clear_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ret_valid_q <= 1'b0;
-    end else if (clear_i) begin
+    end else if (clear_q) begin
       ret_valid_q <= 1'b0;
-    end else if (ret_ready_o) begin
+    end else if (ret_open) begin
       ret_valid_q <= ret_valid_i;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (ret_ready_o && ret_valid_i) begin
+    if (ret_open && ret_valid_i) begin
       ret_q <= ret_i;
     end
   end
@@ -403,12 +425,14 @@ module hfps_pcache
   point_t [     Lanes-1:0] read_slot_data;
   dist_t  [     Lanes-1:0] read_dval;
   logic                    ret_pending;
+  logic                    ret_pending_next;
   logic                    ret_load;
   logic                    deliver_busy;
   logic                    deliver_bus_busy;
 
-  assign ret_pending = ret_valid_q && ret_q.write;
-  assign ret_load    = ret_ready_o && ret_valid_i;
+  assign ret_pending      = ret_valid_q && ret_q.write;
+  assign ret_load         = ret_open && ret_valid_i;
+  assign ret_pending_next = ret_open ? (ret_valid_i && ret_i.write) : ret_pending;
 
   hfps_pcache_deliver #(
       .CFG       (CFG),
@@ -416,34 +440,35 @@ module hfps_pcache
       .pending_t (pending_t),
       .WAITERS   (Waiters)
   ) u_deliver (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .clear_i        (clear_i),
-      .discard_i      (discard_i),
-      .hit_push_i     (hit_push),
-      .hit_entry_i    (hit_entry),
-      .hit_ready_o    (hit_fifo_ready),
-      .waiter_push_i  (waiter_push),
-      .waiter_entry_i (waiter_entry),
-      .waiter_ready_i (waiter_ready),
-      .waiter_free_o  (waiter_free),
-      .done_valid_i   (done_valid),
-      .done_line_i    (done_line),
-      .ret_load_i     (ret_load),
-      .ret_next_line_i(ret_i.line),
-      .ret_pending_i  (ret_pending),
-      .ret_line_i     (ret_q.line),
-      .copy_i         (copy_valid),
-      .read_o         (read),
-      .read_line_o    (read_line),
-      .read_page_o    (read_page),
-      .slot_i         (read_slot_data),
-      .dval_i         (read_dval),
-      .dlv_valid_o    (dlv_valid_o),
-      .dlv_ready_i    (dlv_ready_i),
-      .dlv_o          (dlv_o),
-      .busy_o         (deliver_busy),
-      .bus_busy_o     (deliver_bus_busy)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .clear_i           (clear_q),
+      .discard_i         (discard_q),
+      .hit_push_i        (hit_push),
+      .hit_entry_i       (hit_entry),
+      .hit_ready_o       (hit_fifo_ready),
+      .waiter_push_i     (waiter_push),
+      .waiter_entry_i    (waiter_entry),
+      .waiter_ready_i    (waiter_ready),
+      .waiter_free_o     (waiter_free),
+      .done_valid_i      (done_valid),
+      .done_line_i       (done_line),
+      .ret_load_i        (ret_load),
+      .ret_next_line_i   (ret_i.line),
+      .ret_pending_i     (ret_pending),
+      .ret_pending_next_i(ret_pending_next),
+      .ret_line_i        (ret_q.line),
+      .copy_i            (copy_valid),
+      .read_o            (read),
+      .read_line_o       (read_line),
+      .read_page_o       (read_page),
+      .slot_i            (read_slot_data),
+      .dval_i            (read_dval),
+      .dlv_valid_o       (dlv_valid_o),
+      .dlv_ready_i       (dlv_ready_i),
+      .dlv_o             (dlv_o),
+      .busy_o            (deliver_busy),
+      .bus_busy_o        (deliver_bus_busy)
   );
 
   // line banks
@@ -474,11 +499,11 @@ module hfps_pcache
   ) u_lines (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .clear_i       (clear_i),
+      .clear_i       (clear_q),
       .drop_i        (drop_i),
       .alloc_i       (alloc_onehot),
       .alloc_page_i  (act_q.page),
-      .claim_i       (act_valid_q && !discard_i && act_found_q),
+      .claim_i       (act_valid_q && !discard_q && act_found_q),
       .claim_onehot_i(act_onehot_q),
       .hit_room_i    (hit_fifo_ready),
       .join_room_i   (waiter_free),
@@ -510,15 +535,17 @@ module hfps_pcache
   assign bus_work = mshr_bus_busy || wb_bus_busy || deliver_bus_busy || ret_valid_q || hit_o
       || miss_o;
 
-  assign idle_o = !work && (pinned == '0);
-  assign busy_o = discard_i ? bus_work : work;
-  assign clear_busy_o = 1'b0;
+  // the clock runs through the cycle of the registered clear and for the edge that loads a
+  // change of discard_i
+  assign idle_o = !work && (pinned == '0) && !clear_q;
+  assign busy_o = clear_q || (discard_q != discard_i) || (discard_q ? bus_work : work);
+  assign clear_busy_o = clear_q;
 
 `ifndef SYNTHESIS
   // the checks take the clear as sampled before the edge, as the flops do. Simulators differ on
   // whether a disable reads a register loaded at this edge before or after its update.
   let sampled_clear = $sampled(
-      clear_i
+      clear_q
   ); a_victim_unpinned :
   assert property (@(posedge clk_i) disable iff (!rst_ni || sampled_clear)
     victim_valid |-> !pinned[victim] && !line_filling_q[victim] && !line_copying_q[victim]);

@@ -30,6 +30,7 @@ module hfps_pcache_deliver
     input logic                  ret_load_i,
     input logic [LineIdBits-1:0] ret_next_line_i,
     input logic                  ret_pending_i,
+    input logic                  ret_pending_next_i,
     input logic [LineIdBits-1:0] ret_line_i,
 
     // line bank read
@@ -83,51 +84,57 @@ module hfps_pcache_deliver
   );
 
   // requests waiting for a fill
-  logic                   take_waiter;
-  logic                   waiter_sel_valid;
-  pending_t               waiter_head;
-  logic     [WAITERS-1:0] waiter_valid;
+  logic                      take_waiter;
+  logic                      waiter_sel_valid;
+  logic     [LineIdBits-1:0] waiter_line;
+  page_t                     waiter_page;
+  pending_t                  waiter_last;
+  logic     [   WAITERS-1:0] waiter_valid;
 
   hfps_pcache_waiters #(
       .CFG      (CFG),
       .pending_t(pending_t),
       .WAITERS  (WAITERS)
   ) u_waiters (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .clear_i        (clear_i),
-      .push_i         (waiter_push_i),
-      .entry_i        (waiter_entry_i),
-      .ready_i        (waiter_ready_i),
-      .free_o         (waiter_free_o),
-      .done_valid_i   (done_valid_i),
-      .done_line_i    (done_line_i),
-      .ret_load_i     (ret_load_i),
-      .ret_next_line_i(ret_next_line_i),
-      .ret_pending_i  (ret_pending_i),
-      .ret_line_i     (ret_line_i),
-      .take_i         (take_waiter),
-      .sel_valid_o    (waiter_sel_valid),
-      .sel_o          (waiter_head),
-      .valid_o        (waiter_valid)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .clear_i           (clear_i),
+      .push_i            (waiter_push_i),
+      .entry_i           (waiter_entry_i),
+      .ready_i           (waiter_ready_i),
+      .free_o            (waiter_free_o),
+      .done_valid_i      (done_valid_i),
+      .done_line_i       (done_line_i),
+      .ret_load_i        (ret_load_i),
+      .ret_next_line_i   (ret_next_line_i),
+      .ret_pending_i     (ret_pending_i),
+      .ret_pending_next_i(ret_pending_next_i),
+      .ret_line_i        (ret_line_i),
+      .take_i            (take_waiter),
+      .sel_valid_o       (waiter_sel_valid),
+      .sel_line_o        (waiter_line),
+      .sel_page_o        (waiter_page),
+      .last_o            (waiter_last),
+      .valid_o           (waiter_valid)
   );
 
   // delivery choice
-  logic                        hit_ok;
-  logic                        prefer_waiter_q;
-  logic                        pick_waiter;
-  logic                        take_hit;
-  logic                        read_slot;
-  logic                        d_valid_q;
-  meta_t                       d_meta_q;
-  logic     [OutCountBits-1:0] out_count;
-  logic                        out_ready;
-  logic                        out_pop;
-  pending_t                    sel;
+  logic                     hit_ok;
+  logic                     out_valid;
+  logic                     prefer_waiter_q;
+  logic                     pick_waiter;
+  logic                     take_hit;
+  logic                     read_slot;
+  logic                     d_valid_q;
+  logic                     d_waiter_q;
+  meta_t                    d_meta_q;
+  logic  [OutCountBits-1:0] out_count;
+  logic                     out_ready;
+  logic                     out_pop;
 
   assign hit_ok = hit_valid && !(ret_pending_i && ret_line_i == hit_head.line);
 
-  assign out_pop = dlv_valid_o && dlv_ready_i;
+  assign out_pop = out_valid && dlv_ready_i;
   assign read_slot = !copy_i && !discard_i
       && (32'(out_count) + 32'(d_valid_q) < OutDepth || out_pop);
   // a hit held back by a ret of its line does not hand its turn to a waiter, to keep the ret
@@ -136,7 +143,6 @@ module hfps_pcache_deliver
   assign take_waiter = read_slot && pick_waiter;
   assign take_hit = read_slot && hit_ok && !pick_waiter;
   assign hit_pop = take_hit;
-  assign sel = pick_waiter ? waiter_head : hit_head;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -153,26 +159,36 @@ module hfps_pcache_deliver
     end
   end
 
-  // loaded every cycle, because d_valid_q marks the one cycle in which it is used
+  // loaded every cycle, because d_valid_q marks the one cycle in which it is used. A waiter's
+  // entry is read from its slot in the next cycle, so that only the line is selected in time for
+  // the read address.
   always_ff @(posedge clk_i) begin
-    d_meta_q.tag  <= sel.tag;
-    d_meta_q.line <= sel.line;
-    d_meta_q.page <= sel.page;
-    d_meta_q.mask <= sel.mask;
+    d_waiter_q    <= pick_waiter;
+    d_meta_q.tag  <= hit_head.tag;
+    d_meta_q.line <= hit_head.line;
+    d_meta_q.page <= hit_head.page;
+    d_meta_q.mask <= hit_head.mask;
   end
 
   assign read_o      = take_waiter || take_hit;
-  assign read_line_o = sel.line;
-  assign read_page_o = sel.page;
+  assign read_line_o = pick_waiter ? waiter_line : hit_head.line;
+  assign read_page_o = pick_waiter ? waiter_page : hit_head.page;
 
   // delivery output
   page_dlv_t out_entry;
 
   always_comb begin
-    out_entry.tag  = d_meta_q.tag;
-    out_entry.line = d_meta_q.line;
-    out_entry.page = d_meta_q.page;
-    out_entry.mask = d_meta_q.mask;
+    if (d_waiter_q) begin
+      out_entry.tag  = waiter_last.tag;
+      out_entry.line = waiter_last.line;
+      out_entry.page = waiter_last.page;
+      out_entry.mask = waiter_last.mask;
+    end else begin
+      out_entry.tag  = d_meta_q.tag;
+      out_entry.line = d_meta_q.line;
+      out_entry.page = d_meta_q.page;
+      out_entry.mask = d_meta_q.mask;
+    end
     out_entry.slot = slot_i;
     out_entry.dval = dval_i;
   end
@@ -187,14 +203,17 @@ module hfps_pcache_deliver
       .in_valid_i (d_valid_q),
       .in_ready_o (out_ready),
       .in_data_i  (out_entry),
-      .out_valid_o(dlv_valid_o),
+      .out_valid_o(out_valid),
       .out_ready_i(dlv_ready_i),
       .out_data_o (dlv_o),
       .count_o    (out_count)
   );
 
-  assign busy_o     = hit_valid || (waiter_valid != '0) || d_valid_q || dlv_valid_o;
-  assign bus_busy_o = d_valid_q || dlv_valid_o;
+  // nothing is offered in the cycle that clears the queue
+  assign dlv_valid_o = out_valid && !clear_i;
+
+  assign busy_o      = hit_valid || (waiter_valid != '0) || d_valid_q || out_valid;
+  assign bus_busy_o  = d_valid_q || out_valid;
 
 `ifndef SYNTHESIS
   // the checks take the clear as sampled before the edge, as the flops do. Simulators differ on

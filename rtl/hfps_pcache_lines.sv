@@ -52,12 +52,11 @@ module hfps_pcache_lines
   logic  [Lines-1:0][PinBits-1:0] line_pin_q;
   page_t [Lines-1:0]              line_page_q;
   logic  [Lines-1:0]              pinned;
-  logic  [Lines-1:0]              pin_full;
+  logic  [Lines-1:0]              pin_full_q;
 
   always_comb begin
     for (int l = 0; l < Lines; l++) begin
-      pinned[l]   = (line_pin_q[l] != '0);
-      pin_full[l] = (line_pin_q[l] == PinMax);
+      pinned[l] = (line_pin_q[l] != '0);
     end
   end
 
@@ -68,25 +67,31 @@ module hfps_pcache_lines
       line_dirty_q   <= '0;
       line_copying_q <= '0;
       line_pin_q     <= '0;
+      pin_full_q     <= '0;
     end else if (clear_i) begin
       line_valid_q   <= '0;
       line_filling_q <= '0;
       line_dirty_q   <= '0;
       line_copying_q <= '0;
       line_pin_q     <= '0;
+      pin_full_q     <= '0;
     end else begin
+      // a full pin count is registered beside the count, to keep the compare off the action stage
       for (int l = 0; l < Lines; l++) begin
         logic inc;
         logic dec;
-        inc = claim_i && claim_onehot_i[l] && !pin_full[l]
+        inc = claim_i && claim_onehot_i[l] && !pin_full_q[l]
             && (line_filling_q[l] ? join_room_i : hit_room_i);
         dec = ret_apply_i && ret_line_i == LineIdBits'(l);
         if (alloc_i[l]) begin
           line_pin_q[l] <= PinBits'(1);
+          pin_full_q[l] <= 1'b0;
         end else if (inc && !dec) begin
           line_pin_q[l] <= line_pin_q[l] + 1'b1;
+          pin_full_q[l] <= line_pin_q[l] == PinMax - 1'b1;
         end else if (dec && !inc) begin
           line_pin_q[l] <= line_pin_q[l] - 1'b1;
+          pin_full_q[l] <= 1'b0;
         end
       end
 
@@ -138,9 +143,17 @@ module hfps_pcache_lines
   assign copying_o  = line_copying_q;
   assign page_o     = line_page_q;
   assign pinned_o   = pinned;
-  assign pin_full_o = pin_full;
+  assign pin_full_o = pin_full_q;
 
 `ifndef SYNTHESIS
+  logic [Lines-1:0] pin_full_now;
+
+  always_comb begin
+    for (int l = 0; l < Lines; l++) begin
+      pin_full_now[l] = line_pin_q[l] == PinMax;
+    end
+  end
+
   // the checks take the clear as sampled before the edge, as the flops do. Simulators differ on
   // whether a disable reads a register loaded at this edge before or after its update.
   let sampled_clear = $sampled(
@@ -158,6 +171,8 @@ module hfps_pcache_lines
   a_filling_valid :
   assert property (@(posedge clk_i) disable iff (!rst_ni || sampled_clear)
     (line_filling_q & ~line_valid_q) == '0);
+  a_pin_full :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pin_full_q == pin_full_now);
   a_dirty_valid :
   assert property (@(posedge clk_i) disable iff (!rst_ni || sampled_clear)
     (line_dirty_q & ~line_valid_q) == '0 && (line_dirty_q & line_filling_q) == '0);

@@ -51,32 +51,42 @@ module hfps_pcache_lookup
     output logic                       alloc_o
 );
 
-  // request queue
-  logic      req_fifo_ready;
-  logic      head_valid;
-  page_req_t head;
-  logic      head_pop;
+  // request queue of two entries whose head always sits in the first one, so that the tag match
+  // reads the page straight from a register rather than through a read pointer's select.
+  logic      [1:0] req_count_q;
+  page_req_t       req_slot_q     [2];
+  logic            req_fifo_ready;
+  logic            req_push;
+  logic            head_valid;
+  page_req_t       head;
+  logic            head_pop;
 
-  assign req_ready_o = req_fifo_ready || discard_i;
+  assign req_ready_o    = req_fifo_ready || discard_i;
+  assign req_fifo_ready = req_count_q != 2'd2;
+  assign req_push       = req_valid_i && !discard_i && req_fifo_ready;
+  assign head_valid     = req_count_q != '0;
+  assign head           = req_slot_q[0];
 
-  hfps_fifo #(
-      .T    (page_req_t),
-      .DEPTH(2)
-  ) u_req_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (clear_i || discard_i),
-      .in_valid_i (req_valid_i && !discard_i),
-      .in_ready_o (req_fifo_ready),
-      .in_data_i  (req_i),
-      .out_valid_o(head_valid),
-      .out_ready_i(head_pop),
-      .out_data_o (head),
-      /* verilator lint_off PINCONNECTEMPTY */
-      // fill level unused
-      .count_o    ()
-      /* verilator lint_on PINCONNECTEMPTY */
-  );
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_count_q <= '0;
+    end else if (clear_i || discard_i) begin
+      req_count_q <= '0;
+    end else begin
+      req_count_q <= req_count_q + 2'(req_push) - 2'(head_pop);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (head_pop) begin
+      req_slot_q[0] <= (req_count_q == 2'd2) ? req_slot_q[1] : req_i;
+    end else if (!head_valid) begin
+      req_slot_q[0] <= req_i;
+    end
+    if (req_count_q == 2'd1 && !head_pop) begin
+      req_slot_q[1] <= req_i;
+    end
+  end
 
   assign head_valid_o = head_valid;
 
@@ -221,6 +231,13 @@ module hfps_pcache_lookup
     end
   end
 
+  a_req_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) req_count_q <= 2'd2);
+  a_head_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    head_valid && !head_pop && !clear_i && !discard_i |=> head_valid && $stable(
+      head
+  ));
   a_page_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni || sampled_clear) head_valid |-> $onehot0(
       match

@@ -89,11 +89,9 @@ module hfps_pcache_mshr
   logic  [MshrIdBits-1:0]                 free_id;
 
   always_comb begin
-    free_o  = 1'b0;
     free_id = '0;
     for (int m = Mshrs - 1; m >= 0; m--) begin
       if (!busy_q[m]) begin
-        free_o  = 1'b1;
         free_id = MshrIdBits'(m);
       end
     end
@@ -140,6 +138,7 @@ module hfps_pcache_mshr
   logic                     sel_open;
   logic                     pick_load;
   logic                     alloc_issue;
+  logic                     discard_q;
   logic                     sel_load;
   logic                     load_dist;
   page_t                    load_page;
@@ -148,7 +147,7 @@ module hfps_pcache_mshr
   // eligible, which keeps the lookup's extra stage out of the miss latency.
   assign req_take = req_valid_q && rd_req_ready_i;
   assign req_load = sel_valid_q && !discard_i && (!req_valid_q || req_take);
-  assign sel_free = !discard_i && (!sel_valid_q || req_load);
+  assign sel_free = !discard_q && (!sel_valid_q || req_load);
   assign sel_open = !sel_valid_q || !req_valid_q || rd_req_ready_i;
   assign pick_load = pick_valid && sel_free;
   assign alloc_issue = alloc_valid_i && !pick_valid && sel_free && !alloc_wait_copy_i
@@ -184,7 +183,7 @@ module hfps_pcache_mshr
     end else begin
       if (sel_load) begin
         sel_valid_q <= 1'b1;
-      end else if (req_load || discard_i) begin
+      end else if (req_load || discard_q) begin
         sel_valid_q <= 1'b0;
       end
       if (req_load) begin
@@ -209,8 +208,18 @@ module hfps_pcache_mshr
     end
   end
 
-  assign rd_req_valid_o = req_valid_q;
+  assign rd_req_valid_o = req_valid_q && !clear_i;
   assign rd_req_o       = req_q;
+
+  // only the request register obeys the discard port at once, so that no read starts in the
+  // discard's second cycle. The select stage and the fill beats take it a cycle late.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      discard_q <= 1'b0;
+    end else begin
+      discard_q <= discard_i;
+    end
+  end
 
   // fill beats
   logic       beat_valid_q;
@@ -241,7 +250,7 @@ module hfps_pcache_mshr
     end
   end
 
-  assign beat_write = beat_valid_q && !discard_i;
+  assign beat_write = beat_valid_q && !discard_q;
   assign beat_last_coord = beat_write && !beat_q.distance && beat_q.last;
   assign beat_last_dist = beat_write && beat_q.distance && beat_q.last;
   // a grouping fill has its distance record marked done at allocation
@@ -277,6 +286,34 @@ module hfps_pcache_mshr
 
   assign done_valid_o = done_valid_q;
   assign done_line_o  = done_line_q;
+
+  // whether an entry is free is registered a cycle ahead, from the count of free entries, to keep
+  // the busy bits off the lookup's action stage. An allocation takes an entry and the end of a
+  // fill frees one.
+  logic free_q;
+  logic free_two;
+
+  always_comb begin
+    logic free_one;
+    free_one = 1'b0;
+    free_two = 1'b0;
+    for (int m = 0; m < Mshrs; m++) begin
+      free_two = free_two || (free_one && !busy_q[m]);
+      free_one = free_one || !busy_q[m];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_q <= 1'b1;
+    end else if (clear_i) begin
+      free_q <= 1'b1;
+    end else begin
+      free_q <= free_two || beat_done || (free_q && !alloc_valid_i);
+    end
+  end
+
+  assign free_o = free_q;
 
   // table updates
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -387,11 +424,13 @@ module hfps_pcache_mshr
 `ifndef SYNTHESIS
   a_req_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !clear_i && rd_req_valid_o && !rd_req_ready_i |=> rd_req_valid_o && $stable(
+    rd_req_valid_o && !rd_req_ready_i |=> clear_i || rd_req_valid_o && $stable(
       rd_req_o
   ));
   a_alloc_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !clear_i && alloc_valid_i |-> free_o);
+  a_free_ahead :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !clear_i |-> free_q == (busy_q != '1));
   a_beat_owner :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !clear_i && beat_write |-> busy_q[beat_q.mshr]);

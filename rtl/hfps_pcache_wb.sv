@@ -67,16 +67,21 @@ module hfps_pcache_wb
   logic  [     WBS-1:0]          valid_q;
   page_t [     WBS-1:0]          page_q;
   logic  [     WBS-1:0][WBS-1:0] wait_q;
-  logic                          free_valid;
+  logic  [     WBS-1:0]          wait_busy_q;
+  logic                          free_valid_q;
+  logic                          free_two;
   logic  [WbIdBits-1:0]          free_id;
 
   always_comb begin
-    free_valid = 1'b0;
-    free_id    = '0;
+    logic free_one;
+    free_one = 1'b0;
+    free_two = 1'b0;
+    free_id  = '0;
     for (int w = WBS - 1; w >= 0; w--) begin
       if (!valid_q[w]) begin
-        free_valid = 1'b1;
-        free_id    = WbIdBits'(w);
+        free_two = free_two || free_one;
+        free_one = 1'b1;
+        free_id  = WbIdBits'(w);
       end
     end
   end
@@ -96,7 +101,7 @@ module hfps_pcache_wb
     end
   end
 
-  assign alloc_ready_o = free_valid;
+  assign alloc_ready_o = free_valid_q;
 
   // the copy obeys the discard from its second cycle, to keep the input off the distance banks'
   // read select. A record copied in the first cycle is not presented to the bus.
@@ -172,7 +177,7 @@ module hfps_pcache_wb
 
   assign aw_id = buf_id_q[aw_slot_q];
   assign aw_take = aw_valid_q && wr_req_ready_i;
-  assign aw_load = !discard_i && (aw_loaded_q < buf_count_q) && (wait_q[aw_id] == '0)
+  assign aw_load = !discard_i && (aw_loaded_q < buf_count_q) && !wait_busy_q[aw_id]
       && (!aw_valid_q || aw_take);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -195,18 +200,18 @@ module hfps_pcache_wb
     end
   end
 
-  assign wr_req_valid_o = aw_valid_q;
+  assign wr_req_valid_o = aw_valid_q && !clear_i;
   assign wr_req_o       = aw_q;
 
   // data channel
   logic w_take;
 
-  assign wr_dat_valid_o = (aw_accepted_q != '0);
+  assign wr_dat_valid_o = (aw_accepted_q != '0) && !clear_i;
   assign wr_dat_o.data  = beat_q ? buf_data_q[buf_head_q][RecordBits-1:DataBits]
                                  : buf_data_q[buf_head_q][DataBits-1:0];
   assign wr_dat_o.strb = '1;
   assign wr_dat_o.last = beat_q;
-  assign w_take = wr_dat_valid_o && wr_dat_ready_i;
+  assign w_take = (aw_accepted_q != '0) && wr_dat_ready_i;
   assign buf_pop = w_take && beat_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -284,10 +289,14 @@ module hfps_pcache_wb
     if (!rst_ni) begin
       valid_q       <= '0;
       alloc_valid_q <= 1'b0;
+      free_valid_q  <= 1'b1;
     end else if (clear_i) begin
       valid_q       <= '0;
       alloc_valid_q <= 1'b0;
+      free_valid_q  <= 1'b1;
     end else begin
+      // a free entry is known a cycle ahead, to keep the valid bits off the lookup's action
+      free_valid_q <= free_two || wr_rsp_valid_i || (free_valid_q && !alloc_valid_i);
       valid_q <= valid_q & ~done_o;
       alloc_valid_q <= alloc_valid_i;
       if (alloc_valid_i) begin
@@ -297,16 +306,27 @@ module hfps_pcache_wb
   end
 
   // every new entry's mask is written before it is read, so the clear leaves the masks alone,
-  // which keeps it off their inputs.
+  // which keeps it off their inputs. Whether a mask still holds a bit is registered beside it, to
+  // keep the reduction off the address load.
+  logic [WBS-1:0][WBS-1:0] wait_next;
+
+  always_comb begin
+    for (int w = 0; w < WBS; w++) begin
+      wait_next[w] = wait_q[w] & ~done_o;
+    end
+    if (alloc_valid_q) begin
+      wait_next[alloc_id_q] = alloc_wait & ~done_o;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      wait_q <= '0;
+      wait_q      <= '0;
+      wait_busy_q <= '0;
     end else begin
+      wait_q <= wait_next;
       for (int w = 0; w < WBS; w++) begin
-        wait_q[w] <= wait_q[w] & ~done_o;
-      end
-      if (alloc_valid_q) begin
-        wait_q[alloc_id_q] <= alloc_wait & ~done_o;
+        wait_busy_q[w] <= wait_next[w] != '0;
       end
     end
   end
@@ -344,18 +364,21 @@ module hfps_pcache_wb
 `ifndef SYNTHESIS
   a_alloc_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !clear_i && alloc_valid_i |-> free_valid && copy_in_ready);
+    !clear_i && alloc_valid_i |-> free_valid_q && copy_in_ready);
+  a_free_ahead :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !clear_i |-> free_valid_q == (valid_q != '1));
   a_rsp_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !clear_i && wr_rsp_valid_i |-> valid_q[wr_rsp_i.id[WbIdBits-1:0]]);
   a_aw_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !clear_i && wr_req_valid_o && !wr_req_ready_i |=> wr_req_valid_o && $stable(
+    wr_req_valid_o && !wr_req_ready_i |=> clear_i || wr_req_valid_o && $stable(
       wr_req_o
   ));
   a_w_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !clear_i && wr_dat_valid_o && !wr_dat_ready_i |=> wr_dat_valid_o && $stable(
+    wr_dat_valid_o && !wr_dat_ready_i |=> clear_i || wr_dat_valid_o && $stable(
       wr_dat_o
   ));
   a_buf_bound :
@@ -372,6 +395,16 @@ module hfps_pcache_wb
   a_one_per_page :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !clear_i && aw_load |-> wait_q[aw_id] == '0);
+  logic [WBS-1:0] wait_held;
+
+  always_comb begin
+    for (int w = 0; w < WBS; w++) begin
+      wait_held[w] = wait_q[w] != '0;
+    end
+  end
+
+  a_wait_busy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wait_busy_q == wait_held);
   a_rsp_owed :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !clear_i && wr_rsp_valid_i |-> issued_q[wr_rsp_i.id[WbIdBits-1:0]] && bus_busy_o);

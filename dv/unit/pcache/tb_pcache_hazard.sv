@@ -1338,6 +1338,36 @@ module tb_pcache_hazard;
     check(held > 0, "no round raised discard with a write-back address held");
   endtask
 
+  // A line holds at most 63 pins, so with the rets held back the 64th delivery of one page
+  // waits for a ret. The deliveries of the page held by the lanes are counted every cycle.
+  localparam int PinLimit = 63;
+  int pin_page = -1;
+  int pin_held_max = 0;
+
+  always @(posedge clk) begin
+    if (pin_page >= 0) begin
+      int held;
+      held = 0;
+      foreach (lanes[i]) if (lanes[i].page == pin_page) held++;
+      if (held > pin_held_max) pin_held_max = held;
+    end
+  end
+
+  task automatic case_pin_full();
+    start_phase(ModeFps);
+    send(90);
+    settle("first fill");
+    pin_page = 90;
+    ret_delay = 300;
+    for (int i = 0; i < PinLimit + 8; i++) send(90, tag_t'(i));
+    ret_delay = 4;
+    settle("a full pin count");
+    pin_page = -1;
+    check(pin_held_max == PinLimit, $sformatf(
+          "%0d deliveries of one page held at once, expected %0d", pin_held_max, PinLimit));
+    flush_and_compare("pin full");
+  endtask
+
   // one page pinned by many requests at once
   task automatic case_pin_count();
     start_phase(ModeFps);
@@ -1456,6 +1486,7 @@ module tb_pcache_hazard;
       "drop": case_drop();
       "discard": case_discard();
       "pin_count": case_pin_count();
+      "pin_full": case_pin_full();
       "random": case_random();
       "phases": case_phases();
       "discard_stalled": case_discard_stalled();
