@@ -68,7 +68,7 @@ The memory clients belong to a slot by port. The build slot owns the input read 
    * - ``rd_beat_bld_o``, ``rd_beat_smp_o``, ``wr_bytes_bld_o``, ``wr_bytes_smp_o``
      - the counting outputs of release 1.0 split by slot. Client 0 counts in neither
    * - ``smp_active_i``
-     - high while the sample slot holds a job. The sample slot's ports then win every read and write arbitration over the build slot's ports and the descriptor port, and the input read of ``hfps_ingest`` holds at most 4 read bursts outstanding
+     - high while the sample slot holds a job. From the next cycle on, the sample slot's ports win every read and write arbitration over the build slot's ports and the descriptor port, and the input read of ``hfps_ingest`` holds at most 4 read bursts outstanding. The cycle of delay costs nothing, because the sample slot opens with its clear and requests nothing in that cycle
 
 ``hfps_ingest`` has two contexts, build (``cmd``, ``rd_req``, ``pt``) and readback (``rbk_cmd``, ``rbk_rd_req``, ``ctr``), each with its own request generator, record decoder and output buffer. A context requests a burst only when its buffer has room for every record of the burst, so a stalled consumer never holds read data on the bus and neither context stalls the other. ``done_o`` and the three counts belong to the build context. ``bld_busy_o`` and ``rbk_busy_o`` follow the rule of ``busy_o`` in release 1.0 for their own context, and ``busy_o`` is their OR.
 
@@ -99,7 +99,7 @@ On a completion record write error ``hfps_seq`` discards and drains a job that i
 Memory port (hfps_mport)
 ------------------------
 
-The memory port serves three read ports (descriptor fetch and debug, ingest, cache fill) and three write ports (build, cache write-back, output). The AXI ID of a burst is the port's client code (``client_e``) in the upper bits and the port's local ID in the lower ``lid_bits``.
+The memory port serves four read ports (descriptor fetch and debug, ingest, cache fill, readback) and three write ports (build, cache write-back, output). The AXI ID of a burst is the port's client code (``client_e``) in the upper bits and the port's local ID in the lower ``lid_bits``.
 
 .. list-table::
    :header-rows: 1
@@ -120,14 +120,20 @@ The memory port serves three read ports (descriptor fetch and debug, ingest, cac
      - high while any read burst has not returned its last beat.
    * - ``idle_o``
      - high when no read or write burst is outstanding, none is being taken in this cycle and no error response is on its way to capture.
-   * - ``bus_err_o``
-     - the first SLVERR or DECERR on the bus since ``err_clear_i``, with client code, response and burst address.
+   * - ``bld_bus_err_o``, ``smp_bus_err_o``
+     - the first SLVERR or DECERR of the slot's clients since the slot's error clear (``bld_err_clear_i``, ``smp_err_clear_i``), with client code, response and burst address.
+
+The slot of each port, the per-slot idle and counting outputs and the effect of ``smp_active_i`` are listed under "Two jobs in flight".
 
 At most 32 read bursts and 64 write bursts are outstanding. Write data follow the order of the write addresses across all ports, as AXI4 requires, so a port whose data arrive slowly holds up the others' data, and at most 8 accepted bursts may wait for their data before new write addresses stall. A burst's data may reach the bus before its address. The port generates ``WLAST`` from the burst length and asserts that the client's ``last`` agrees.
 
-The counting outputs ``rd_beat_o`` and ``wr_bytes_o`` follow the handshake they count by one cycle. ``rd_pending_o`` falls in the cycle after the last beat is delivered and ``wr_pending_o`` in the cycle after the write response. The first error is chosen in the cycle its response is taken from the bus, because a read beat may wait in the skid buffer while its client holds ready low, and a later write response can reach its client first. Its burst address is looked up when it retires, and ``bus_err_o`` becomes valid two to three cycles after the failing response reaches the client. An error taken from the bus in the cycle of ``err_clear_i`` is kept as the new first error, and of a read and a write error taken in the same cycle the read is kept.
+Each direction has one round-robin pointer, which moves past every granted port. While ``smp_active_i`` is low every requesting port takes part. While it is high and a sample-slot port requests, only the sample-slot ports take part, so the round robin holds within the sample slot's ports and the other ports wait until none of them requests. The ingest port's read bursts are counted from the request handshake to the delivery of the last beat. While ``smp_active_i`` is high the port is left out of the read arbitration whenever it already has 4 bursts outstanding. Both rules act on registers loaded from ``smp_active_i`` and from the count, so they take effect one cycle after ``smp_active_i`` rises and the arbiters see only one AND and one select more than in release 1.0. A port that holds more than 4 bursts when ``smp_active_i`` rises keeps them, and it gets no new one until it is below 4. ``busy_o`` is high while ``smp_active_i`` differs from its register, because the gated clock must load a change even when no port requests.
 
-A burst counts as outstanding for ``idle_o`` from the cycle its request is taken. ``rd_pending_o`` and ``wr_pending_o`` rise one cycle later. A response whose ID names no client is dropped so that the bus keeps moving, and an assertion reports it.
+The counting outputs (``rd_beat_bld_o``, ``rd_beat_smp_o``, ``wr_bytes_bld_o``, ``wr_bytes_smp_o``) follow the handshake they count by one cycle. A read beat is counted by the client code of its ID and a write beat by the port that the write data order names. ``rd_pending_o`` falls in the cycle after the last beat is delivered and ``wr_pending_o`` in the cycle after the write response.
+
+Each slot has its own error capture, which takes only its slot's client codes. The first error is chosen in the cycle its response is taken from the bus, because a read beat may wait in the skid buffer while its client holds ready low, and a later write response can reach its client first. Its burst address is looked up when it retires, and the slot's error output becomes valid two to three cycles after the failing response reaches the client. An error taken from the bus in the cycle of the slot's clear is kept as the new first error, and of a read and a write error of one slot taken in the same cycle the read is kept. A beat or response belongs to one slot, so it carries a single first-error flag for both captures.
+
+A burst counts as outstanding for ``idle_o``, ``bld_idle_o`` and ``smp_idle_o`` from the cycle its request is taken. ``rd_pending_o`` and ``wr_pending_o`` rise one cycle later. A response whose ID names no client is dropped so that the bus keeps moving, and an assertion reports it.
 
 ``hfps_mport`` holds the request stages, the outstanding counts and the response routing of both directions, and connects these modules:
 
@@ -143,20 +149,26 @@ A burst counts as outstanding for ``idle_o`` from the cycle its request is taken
    * - ``hfps_mport_track``
      - outstanding bursts with their IDs and addresses, chained per ID, which give the address of an error
    * - ``hfps_mport_data``
-     - write data order, selection of the client's beats, ``WLAST`` and the byte count
+     - write data order, selection of the client's beats, ``WLAST`` and the byte count of each port
    * - ``hfps_mport_error``
-     - choice of the first error, stale flags after a clear and ``bus_err_o``
+     - choice of the first error among the clients of one slot, stale flags after a clear and the slot's error output
+   * - ``hfps_mport_slot``
+     - sample-slot priority, the ingest cap, read bursts per port, per-slot idle and counting outputs
 
 Ingest (hfps_ingest)
 --------------------
 
-A command names the input array, the record count N, the format, the scale exponent s and the origin. Records are read in bursts of up to 16 beats, with enough outstanding bursts to keep one beat per cycle, and only as far as the output buffer has room.
+The unit has two contexts that share only the read data payload ``rd_rsp_i``. The build context takes ``cmd`` and reads the input array on its own port (``rd_req``, client 1) for ``pt``. The readback context takes ``rbk_cmd`` and reads the sample coordinates back for grouping on the readback port (``rbk_rd_req``, client 6) for ``ctr``. Each context has its own request generator and beat buffer (``hfps_ingest_fetch``), record decoder and output queue of 8 points. ``done_o`` and the three counts belong to the build context, and the ``readback`` bit of the command is not used.
+
+A command names the input array, the record count N, the format, the scale exponent s and the origin. Records are read in bursts of up to 16 beats, with enough outstanding bursts to keep one beat per cycle. A context requests a burst only when its beat buffer has room for every beat of it (128 beats in the build context, 64 in the readback context), so read data never wait on the bus for a consumer and a stalled ``ctr`` cannot slow ``pt``.
 
 An fp32 coordinate v becomes ``q = round(v * 2^s) - o``, rounded to the nearest integer with ties to even, computed exactly. An int16 coordinate becomes ``q = v - o``. The intensity field is ignored. A record with a NaN or infinite coordinate is a NaN drop. Any other record with x or y outside ``[0, 2^15)`` or z outside ``[0, 2^11)`` is a crop drop. A record's index is its position in the array, dropped records included.
 
-Admitted points leave on ``pt`` at up to one per cycle (``readback`` = 0) or on ``ctr`` (``readback`` = 1, used to read the sample coordinates back for grouping). ``done_o`` pulses once the last point of the command has been taken downstream, and the three counts are valid from then until the next command.
+The readback context decodes int16 records at scale 0 only, in two stages, and an assertion checks the format and scale of its command. It drops a record outside the coordinate range without counting it. It has no ``done``, because ``hfps_seq`` counts the points it takes from ``ctr``.
 
-Under discard no new burst is sized or requested, and a request already presented is held until the memory port takes it. ``busy_o`` is high while the unit runs, while a request is presented, while a requested beat has yet to arrive and while a point waits at the output. Once it is low under discard, no read is presented or owed, and an assertion checks that none follows in the next cycle.
+Admitted points leave on ``pt`` at up to one per cycle. ``done_o`` pulses once the last point of the build command has been taken downstream, and the three counts are valid from then until the next command.
+
+Each context obeys its own discard (``bld_discard_i``, ``rbk_discard_i``). Under discard no new burst is sized or requested, and a request already presented is held until the memory port takes it. ``bld_busy_o`` and ``rbk_busy_o`` are high while their context runs, while it presents a request, while a requested beat has yet to arrive and while a point waits at its output, and ``busy_o`` is their OR. Once a context's busy is low under its discard, no read of it is presented or owed, and an assertion checks that none follows in the next cycle.
 
 Build (hfps_build)
 ------------------
@@ -167,11 +179,13 @@ The cube coordinate of an axis is the coordinate shifted right by the axis width
 
 The page table entry holds the head page, the tail page, the tail fill (1 to 16) and the box of the tail page. The box of a page holds, per axis, the smallest and largest in-cube offset of its points, each shifted right by ``max(0, w - s - 8)`` where ``w`` is the axis width and ``s`` its split. A box entry ``(lo, hi)`` with shift ``h`` covers offsets ``lo << h`` to ``((hi + 1) << h) - 1``.
 
-Each point is written to its slot of the page coordinate record, and each new page's distance record is written with all ones. ``done_o`` pulses when every point has been processed and every write has been issued. ``fault_o`` rises as soon as the 8,193rd cube or the 16,385th page is seen, with ``status_o`` naming which. ``start_found_o`` and ``start_o`` give the start point once ``done_o`` has pulsed.
+Each point is written to its slot of the page coordinate record, and each new page's distance record is written with all ones. ``done_o`` pulses when every point has been processed and every write has been issued. ``fault_o`` rises as soon as the 8,193rd cube or the 16,385th page is seen, with ``status_o`` naming which. ``start_found_o`` and ``start_o`` give the start point of the current command once ``done_o`` has pulsed. Both are reset when a command is accepted, and ``start_o`` stays zero for a job whose start point never arrives.
 
 Under discard no new write address is issued and beats whose address has not gone out are dropped. An address already presented is held until the memory port takes it, and every data beat of a burst whose address was taken is still sent. ``busy_o`` is high while a job runs, while an address or a data beat is pending, while a write response is owed, and while the tables are being cleared or serve a debug read. Once it is low under discard, no write address or data beat is pending, and an assertion checks that none follows in the next cycle.
 
-The five tables are read by ``hfps_cube`` through ports with one cycle of latency: data appear in the cycle after the read enable and are valid for that cycle only. These ports are used only while no build runs. Debug reads are served while no job runs or while the job is paused, one response per request.
+The five tables are read by ``hfps_cube`` through ports with one cycle of latency: data appear in the cycle after the read enable and are valid for that cycle only. Debug reads are served one response per request, and a cube port read of the same table in the same cycle goes first.
+
+Each table has one set of RAM instances per bank. The pipeline and the bitmap clear use the bank named by ``bld_bank_i``, and the cube ports and debug reads use the bank named by ``smp_bank_i``, so the cube ports can read one job's tables while the next job clears and builds the other bank. ``clear_i`` clears the bitmap of the build bank only (2,048 cycles, 256 in the 16K configuration). Both selects are registered on entry and the read data of each side are chosen by the registered select. A select must therefore be stable from the cycle before the reads or the clear that use it, and ``bld_bank_i`` from the clear pulse until ``done_o``. Assertions check that no cube port or debug read names the build bank while a build or clear runs. When both selects name one bank, a debug read waits until the build and the clear are over, and the cube ports must stay idle, as in release 1.0.
 
 Cube enumeration (hfps_cube)
 ----------------------------
@@ -184,7 +198,7 @@ Tags in flight are distinct, and a tag is used again only after its ``qdone`` an
 
 The next-page table addresses its own next read, so the chain walk takes one hop per cycle. When every page of a cube passes the box test and ``req_ready`` stays high, the pages of the cube are requested on consecutive cycles, and a cube of 76 pages takes 76 cycles from its first request to its last.
 
-A page request is held with its contents until the cache takes it, with two exceptions. No request is presented while ``discard_i`` is high, so a held request is withdrawn in the cycle in which discard arrives. The cache is ready in that cycle and drops what arrives, so the request counts as taken and leaves the walk. A clear withdraws a held request in the cycle after ``clear_i``, by which time the cache has emptied its request queue.
+A page request is held with its contents until the cache takes it, with two exceptions. No request is presented while ``discard_i`` is high, so a held request is withdrawn in the cycle in which discard arrives. The cache is ready in that cycle and drops what arrives, so the request counts as taken and leaves the walk. A clear withdraws a held request in the cycle after ``clear_i``. The cache takes no request in that cycle, and it drops a request taken in the cycle of ``clear_i`` when its own clear lands at the end of the next cycle.
 
 In kNN mode the cubes are visited in rings of growing Chebyshev distance around the center cube. After a ring's pages have retired, enumeration stops when the selector of the tag holds K entries and its K-th distance is strictly below the smallest squared distance from the center to any cube outside the visited rings, or when the rings cover the grid. The test of ring r is made once the tag has counted as many retires as it had page requests when the marker of ring r left the walk, then K + 5 cycles later so that the selector has settled, or at once if the ring requested no page. Pages retire out of order, so a counted retire may belong to the next ring. This only changes which K entries the selector holds at the test, and the K-th distance of any K candidates is no smaller than the final one, so a stop never drops a neighbor.
 
@@ -228,15 +242,17 @@ Page cache (hfps_pcache)
 
 The cache holds 64 pages, fully associative by page number, with 16 miss status holding registers. A command at the start of each phase gives the mode and the two page regions. In FPS a miss reads the coordinate record (4 beats) and the distance record (2 beats); in grouping only the coordinate record.
 
-Every request is delivered exactly once on ``dlv``. Hits are delivered in arrival order while misses wait, so the delivery order differs from the request order. A delivered line stays pinned until its ``ret`` arrives. ``ret`` comes back for every delivered page, in delivery order, with ``write`` set when the distance record has changed, in which case the line becomes dirty.
+Every request is delivered exactly once on ``dlv``. Hits are delivered in arrival order while misses wait, so the delivery order differs from the request order. A delivered line stays pinned until its ``ret`` arrives. A line holds at most 63 pins, and a hit or join to a line with 63 pins waits in the action stage until a ``ret`` of that line arrives. ``ret`` comes back for every delivered page, in delivery order, with ``write`` set when the distance record has changed, in which case the line becomes dirty. Requests that wait for a fill are kept in a table of 32 slots, and the ready slot with the lowest number is delivered first. Whether a slot may be delivered is registered a cycle ahead for every slot.
 
 A dirty victim is written back before its line is refilled, and a miss to a page whose write-back has no response yet waits for it. ``flush_i`` writes back every dirty line and keeps the lines valid and clean. ``drop_i`` invalidates every line and discards dirty records. ``idle_o`` is high when no request, fill, write-back or flush is in progress and no line is pinned.
 
-The lookup takes two stages. The match stage compares the page at the head of the request FIFO with all 64 tags and registers the result with the request. The action stage then hits, joins a pending fill or allocates on that registered result, and it is the only stage that changes the line table, so a request waiting there keeps a valid match. A request matched in the cycle in which the action stage allocates is corrected as it is registered: if it asks for the page being allocated it joins that fill, and if it matched the victim's line it becomes a miss. A request that joins a pending fill counts as a miss. ``hit_o`` and ``miss_o`` are registered and pulse one cycle after the action.
+The lookup takes two stages. The match stage compares the page at the head of the request FIFO with all 64 tags and registers the result with the request. The action stage then hits, joins a pending fill or allocates on that registered result, and it is the only stage that changes the line table, so a request waiting there keeps a valid match. A request matched in the cycle in which the action stage allocates is corrected as it is registered: if it asks for the page being allocated it joins that fill, and if it matched the victim's line it becomes a miss. A request that joins a pending fill counts as a miss. ``hit_o`` and ``miss_o`` are registered and pulse one cycle after the action. Whether an MSHR, a waiter slot and a write-back entry are free is registered a cycle ahead, from the number of free entries, so the action stage sees no table's valid bits.
 
 The victim is chosen a cycle ahead from the registered line state (``hfps_pcache_victim``) among lines that are not filling, pinned or copying. The victim is kept until a miss takes it or a hit, join or flush claims its line. The next one is searched meanwhile among the other lines, leaving out the line of a hit or join in the action stage and every line that a running flush may write back, so a victim is never taken twice. While a flush runs, a miss takes no dirty victim. The flush line is also chosen a cycle ahead and checked again when it is used. Invalid lines are taken first, then clean lines, then dirty lines, and within that order the choice goes round from the line after the last one allocated. A miss whose victim is clean and whose page has no write-back in flight is sent straight to the read issue stage when no older MSHR is waiting to issue, so a miss reaches the memory port four cycles after the request is accepted. A fill beat is written in the cycle after it arrives, and the fill is marked done one cycle after its last beat is written, so the requests that wait for it can be chosen for delivery from the third cycle after that beat arrives.
 
-A dirty victim's record is copied to the write-back buffer before its line is refilled, a line with a copy pending is neither chosen as a victim nor flushed again, and two write-backs of one page are never on the bus together. A delivery waits for an accepted ``ret`` of its line to be written. ``drop_i`` is legal only when no request, pin or miss is outstanding, which an assertion checks. Lines filled in a grouping phase hold no distance record, so the cache is dropped before any later FPS use. The clear takes one cycle, so ``clear_busy_o`` stays low. ``busy_o`` does not cover pinned lines, because every ``ret`` wakes the unit's clock. The protocol rules above were found by the Murphi models described in ``protocol_models.rst``.
+A dirty victim's record is copied to the write-back buffer before its line is refilled, a line with a copy pending is neither chosen as a victim nor flushed again, and two write-backs of one page are never on the bus together. A delivery waits for an accepted ``ret`` of its line to be written. ``drop_i`` is legal only when no request, pin or miss is outstanding, which an assertion checks. Lines filled in a grouping phase hold no distance record, so the cache is dropped before any later FPS use. ``busy_o`` does not cover pinned lines, because every ``ret`` wakes the unit's clock. The protocol rules above were found by the Murphi models described in ``protocol_models.rst``.
+
+``clear_i`` and ``discard_i`` are registered on entry. The clear therefore empties the cache at the end of the cycle after the pulse, one cycle later than a clear taken directly, and ``clear_busy_o`` is high for that cycle. In it the cache takes no request or ``ret``, presents no delivery, read or write-back, and ``idle_o`` is low. The discard is obeyed from its second cycle. Only ``req_ready_o`` and the loads of the read request and write-back address registers see ``discard_i`` itself, so the cache is ready from the first cycle of a discard and starts no burst from the second.
 
 ``hfps_pcache`` keeps the command registers, the ret stage, the allocation of a line to a miss, the lines offered to the victim search and the choice of the write-back source, and connects these modules:
 
@@ -327,25 +343,65 @@ A fatal cause (bus error, overflow, abort) raises ``discard``. From the second c
 Output (hfps_out)
 -----------------
 
-The output unit writes the sample list (32-bit indices), the sample coordinates (int16 records ``{x + ox, y + oy, z + oz, 0}``) and the group table (K 32-bit indices per row), each coalesced into full beats and bursts. Bursts end at a 512-byte boundary or at the end of a stream. The completion record goes to the slot address given by ``hfps_regs`` once every earlier write of the unit has its response, and ``cpl_ready_o`` is high only in that state (every opened stream complete and answered, no discard). ``cpl_done_o`` pulses on the record's write response, with ``cpl_err_o`` set if the response was an error.
+The output unit writes the sample list (32-bit indices), the sample coordinates (int16 records ``{x + ox, y + oy, z + oz, 0}``) and the group table (K 32-bit indices per row), each coalesced into full beats and bursts. Bursts end at a 512-byte boundary or at the end of a stream. The completion record goes to the slot address given by ``hfps_regs`` once every earlier write of the unit has its response, and ``cpl_ready_o`` is high only in that state (every opened stream complete and answered, no discard). The record is written as ``hfps_seq`` gives it, word 7 included. ``cpl_done_o`` pulses on the record's write response, with ``cpl_err_o`` set if the response was an error and ``cpl_resp_o`` carrying the response code. ``discard_i`` is the sample slot's discard.
+
+Whether the burst queue has room for the burst that a beat closes is kept in a register, loaded from the queue's count in the next cycle. The grant and the burst address therefore do not depend on the count in the same cycle.
 
 Register block (hfps_regs)
 --------------------------
 
 The register block holds the registers of ``interface.rst``, fetches descriptors, keeps the pointers of both rings and drives the interrupt. ``hfps_regs_axil`` takes one write and one read at a time. A write is performed once both its address and its data have been taken, and each response is registered. The readies stay low until ``live_o`` of the reset synchronizer rises and while the Q-Channel is stopped, so an access waits instead of being lost.
 
-A descriptor fetch starts when the descriptor ring is not empty, the completion ring has a free slot, no job is open or running, the queue is not halted, no debug read is busy or starting and ``hfps_pwr`` does not block fetches. ``hfps_regs_fetch`` reads the descriptor in one two-beat burst, checks every field and hands the decoded job to the sequencer, or ends it with a descriptor or fetch error. The consumer index advances when the fetch completes, whatever its outcome. The completion ring's producer index advances on a record's OKAY response. An error response leaves it in place and halts the queue until the host clears the flag.
+A descriptor fetch starts when the descriptor ring is not empty, the build slot is empty (``status_i.bld_busy`` low, no fetched job waiting for ``job_ready_i`` and none taken in the cycle before), the queue is not halted, no debug read is busy or starting and ``hfps_pwr`` does not block fetches. The completion ring must also have a free slot for the new job and, while ``status_i.smp_busy`` is high, one more for the job in the sample slot. Both next producer indices are registered, so no fetch starts in the cycle after the producer index or the ring size changes. The sequencer must show a taken job in ``status_i.bld_busy`` from the cycle after the take, and must move a job from the build slot to the sample slot in one cycle, with ``bld_busy`` falling and ``smp_busy`` rising at the same edge.
 
-``hfps_regs_dbg`` serves the debug window one read at a time. Table reads go to ``hfps_build`` or ``hfps_max`` on ``dbg_req``, and page distance reads use the descriptor read port with a local ID of their own, one beat from the job's page distance region. A debug read is refused while a fetch is busy, between a fetch and the start of its job, and while a job runs unpaused. The interrupt is registered from the four status bits (completion pending, completion error, paused and fetch error) and their enables.
+``hfps_regs_fetch`` reads the descriptor in one two-beat burst, checks every field and then runs the region check of ``hfps_regs_region`` before it offers the decoded job to the sequencer. A fetch error or a descriptor error ends the job at once with its status. The consumer index advances when the fetch completes, whatever its outcome. The completion ring's producer index advances on a record's OKAY response. An error response leaves it in place and halts the queue (``halted_o``) until the host clears the flag.
+
+``hfps_regs_region`` takes 18 cycles. It first forms the end of each of the new job's six regions with one 41-bit add each, and builds the group table size 4 M K by shift and add over the next seven cycles. The fifteen pairs of the new job's input and page regions with the page and output regions of the last job handed are then compared one per cycle, each pair taken into a register before its two compares. A region of a job with a descriptor or fetch error is not kept, and an FPS job's group table is empty. At the end of the check a region whose end passes 2^40 changes the status to the descriptor error, and otherwise ``serial`` is set when a pair overlapped and ``status_i.smp_busy`` is high. The last job handed is the only one the new job can meet, because the build slot is empty when the fetch starts.
+
+.. list-table:: Region check schedule
+   :header-rows: 1
+
+   * - cycle
+     - work
+   * - 1
+     - region ends of input, page coordinates, page distances, samples and coordinates
+   * - 2 to 8
+     - group table size, one multiplier bit per cycle
+   * - 2 to 16
+     - pair select, new region and last job's region
+   * - 3 to 17
+     - overlap compare of the selected pair
+   * - 9
+     - group table end
+   * - 18
+     - address range result and ``serial``
+
+``STATUS`` takes bits 0, 1, 6:4 and 9 to 14 from ``status_i``, and ``JOB_TAG``, ``BUILD_TAG`` and the page distance base of the debug window come from ``status_i`` as well. The bus error registers are loaded on ``cpl_done_i``. They take ``cpl_buserr_i`` when it is valid, otherwise the record's own write error (client 5, ``cpl_resp_i`` and the record address) when ``cpl_err_i`` is set, and otherwise zero. A record of a job that failed its fetch (bus error status with client 0) or its descriptor check leaves them unchanged.
+
+``hfps_regs_dbg`` serves the debug window one read at a time. Table reads go to ``hfps_build`` or ``hfps_max`` on ``dbg_req``, and page distance reads use the descriptor read port with a local ID of their own, one beat from the page distance region of ``status_i.dbg_dist_addr``. A debug read is served while no fetch is busy or handing its job over and either both slots are empty or ``status_i.paused`` is set. It is refused otherwise. The interrupt is registered from the four status bits (completion pending, completion error, paused and fetch error) and their enables.
 
 Power manager (hfps_pwr)
 ------------------------
 
-``QREQn`` is synchronized by two flops, and the Q-Channel answers from the synchronized value with three states (run, stopped, denied). The request is accepted when no job is active, no descriptor is pending, no memory read or write is pending and no register access or debug read is open, and it is denied otherwise. ``QACTIVE`` is the OR of the same terms, with the AXI4-Lite valids among them, so it rises without a clock edge. ``fetch_block_o`` is high from the cycle the synchronized request is low until the channel is back in run.
+``QREQn`` is synchronized by two flops, and the Q-Channel answers from the synchronized value with three states (run, stopped, denied). The request is accepted when neither slot holds a job (``jobs_held_i``), no descriptor is pending, no memory read or write is pending and no register access or debug read is open, and it is denied otherwise. ``QACTIVE`` is the OR of the same terms, with the AXI4-Lite valids among them, so it rises without a clock edge. ``fetch_block_o`` is high from the cycle the synchronized request is low until the channel is back in run.
 
 The enable of each unit's clock gate is the unit's ``busy_o``, its wake term from ``hfps_top`` (a valid, clear or discard at its inputs) or the reset. Every unit clock therefore runs during reset, so that a flop whose asynchronous reset saw no edge at power-up still takes its reset value at a clock edge.
 
-The 16 performance counters count only while the phase is not idle, with the clear phase counted as build and the drain as finish. Each counter's step is registered first, so the counters run one cycle behind their events, and the job start loads the first step in place of the old value. The upper 24 bits of a counter are incremented apart from the 8-bit step add, whose carry only selects between the two results.
+The performance counters are kept in three sets of 16. The build set counts the build slot's events by ``bld_phase_i`` and the build slot's byte counts, and ``bld_start_i`` loads it with its first step. The sample set counts the sample slot's events by ``smp_phase_i``, the sample slot's byte counts and the lane, cache and iteration events. ``handoff_i`` loads it with the build set, the build set's step in flight included. ``cpl_done_i`` loads the visible set (``perf_o``) with the sample set, its step in flight included, so the values are final at the edge that advances ``CRING_PROD``. Clear, build and wait count as build, and finish and drain as finish, in either slot. A counter counts while its slot's phase is not idle.
+
+.. list-table:: Counter sources
+   :header-rows: 1
+
+   * - counters
+     - slot
+   * - 0, 3, 4, 7, 14, 15
+     - build set by ``bld_phase_i``, then sample set by ``smp_phase_i``
+   * - 1, 2, 5, 6, 8, 9
+     - sample set by ``smp_phase_i``
+   * - 10 to 13
+     - sample set, while ``smp_phase_i`` is not idle
+
+Each counter's step is registered first, so the counters run one cycle behind their events. The single events of the completion cycle itself (the cycle counts, cache hits and misses and iterations) enter the visible set as the carry of its load. Byte counts and distance evaluations must be zero in that cycle, as they are for a record that is the job's last write. The sample slot's phase must be idle in the handoff cycle and its record must come two cycles after the handoff at the earliest, and ``bld_start_i`` never meets ``handoff_i``. Assertions check these rules. The upper 24 bits of a counter are incremented apart from the 8-bit step add, whose carry only selects between the two results.
 
 Shared modules
 --------------
