@@ -178,6 +178,7 @@ module hfps_build
   logic                            cube_overflow;
   logic                            page_overflow;
   logic                            commit;
+  logic                            commit_data;
   ptab_entry_t                     new_entry;
   box_t                            point_box;
   box_t                            merged_box;
@@ -453,7 +454,8 @@ module hfps_build
   assign want_page = want_cube || full_tail;
   assign cube_overflow = want_cube && (cube_count_q == (PtrW + 1)'(CubeLimit));
   assign page_overflow = want_page && !cube_overflow && (page_count_q == (PageW + 1)'(PageLimit));
-  assign commit = s6_valid_q && !fault_q && !cube_overflow && !page_overflow && !discard_i;
+  assign commit_data = s6_valid_q && !fault_q && !cube_overflow && !page_overflow;
+  assign commit = commit_data && !discard_i;
   assign bit_index = s6_q.code[BlockBits-1:0];
 
   assign s6_ptr_final = want_cube ? cptr_t'(cube_count_q) : s6_ptr;
@@ -541,8 +543,8 @@ module hfps_build
   assign fault_o   = fault_q;
   assign status_o  = status_q;
 
-  // pointer write queue
-  assign ptrq_push = commit && want_cube;
+  // pointer write queue; discard empties it, so its push leaves discard out of the wide enables
+  assign ptrq_push = commit_data && want_cube;
   assign ptrq_pop  = (ptrq_count_q != '0) && !s2_valid_q && running;
 
   // the fill is also kept as a thermometer, from which the entry a push lands in is
@@ -739,7 +741,7 @@ module hfps_build
     next_write |-> 32'(s6_entry.tail) < 32'(page_count_q));
   a_ptrq_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    ptrq_push |-> (ptrq_count_q < PtrQueueBits'(PtrQueueDepth)) || ptrq_pop);
+    ptrq_push && !discard_i |-> (ptrq_count_q < PtrQueueBits'(PtrQueueDepth)) || ptrq_pop);
   a_ptrq_fill :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     ptrq_fill_q == PtrQueueDepth'((1 << ptrq_count_q) - 1));
