@@ -22,6 +22,8 @@ rtl/hfps_dist.sv
 rtl/hfps_dist_out.sv
 rtl/hfps_ingest.sv
 rtl/hfps_ingest_axis.sv
+rtl/hfps_ingest_fetch.sv
+rtl/hfps_ingest_rbk.sv
 rtl/hfps_max.sv
 rtl/hfps_max_fifo.sv
 rtl/hfps_max_level.sv
@@ -31,6 +33,7 @@ rtl/hfps_mport_skid.sv
 rtl/hfps_mport_track.sv
 rtl/hfps_mport_data.sv
 rtl/hfps_mport_error.sv
+rtl/hfps_mport_slot.sv
 rtl/hfps_out.sv
 rtl/hfps_pcache.sv
 rtl/hfps_pcache_add.sv
@@ -49,12 +52,15 @@ rtl/hfps_regs.sv
 rtl/hfps_regs_axil.sv
 rtl/hfps_regs_dbg.sv
 rtl/hfps_regs_fetch.sv
+rtl/hfps_regs_region.sv
 rtl/hfps_seq.sv
 rtl/hfps_seq_bound.sv
+rtl/hfps_seq_bslot.sv
 rtl/hfps_seq_fatal.sv
 rtl/hfps_seq_record.sv
 rtl/hfps_seq_rows.sv
 rtl/hfps_seq_state.sv
+rtl/hfps_seq_status.sv
 rtl/hfps_seq_tags.sv
 rtl/hfps_topk.sv
 rtl/hfps_topk_chain.sv

@@ -3,6 +3,8 @@
 module hfps_seq #(
     parameter hfps_pkg::cfg_t CFG = hfps_pkg::CFG,
     parameter type job_t = hfps_pkg::job_t,
+    parameter type job_ctx_t = hfps_pkg::job_ctx_t,
+    parameter type seq_status_t = hfps_pkg::seq_status_t,
     parameter type ingest_cmd_t = hfps_pkg::ingest_cmd_t,
     parameter type build_cmd_t = hfps_pkg::build_cmd_t,
     parameter type cache_cmd_t = hfps_pkg::cache_cmd_t,
@@ -11,30 +13,32 @@ module hfps_seq #(
     parameter type qdone_t = hfps_pkg::qdone_t,
     parameter type sample_t = hfps_pkg::sample_t,
     parameter type out_sample_t = hfps_pkg::out_sample_t,
-    parameter type cpl_t = hfps_pkg::cpl_t
+    parameter type cpl_t = hfps_pkg::cpl_t,
+    localparam int unsigned BankW = $clog2(CFG.banks)
 ) (
-    input  logic                                         clk_i,
-    input  logic                                         rst_ni,
-    input  logic                                         job_valid_i,
-    output logic                                         job_ready_o,
-    input  job_t                                         job_i,
-    input  logic                                         abort_i,
-    input  logic                                         checkpoint_valid_i,
-    input  logic               [hfps_pkg::CountBits-1:0] checkpoint_i,
-    input  logic                                         resume_i,
-    output logic                                         job_active_o,
-    output logic                                         job_start_o,
-    output logic                                         paused_o,
-    output hfps_pkg::phase_e                             phase_o,
-    output logic               [hfps_pkg::CountBits-1:0] iteration_o,
-    output logic                                         iteration_done_o,
-    output logic                                         clear_o,
-    output logic                                         discard_o,
-    output logic                                         err_clear_o,
+    input  logic                                  clk_i,
+    input  logic                                  rst_ni,
+    input  logic                                  job_valid_i,
+    output logic                                  job_ready_o,
+    input  job_t                                  job_i,
+    input  logic                                  abort_i,
+    input  logic                                  checkpoint_valid_i,
+    input  logic        [hfps_pkg::CountBits-1:0] checkpoint_i,
+    input  logic                                  resume_i,
+    input  logic                                  halted_i,
+    input  logic                                  cpl_done_i,
+    input  logic                                  cpl_err_i,
+    output seq_status_t                           status_o,
+    output logic        [hfps_pkg::CountBits-1:0] iteration_o,
+    output logic                                  iteration_done_o,
+    output logic                                  busy_o,
+
+    // build slot
+    output logic                                         bld_clear_o,
+    output logic                                         bld_discard_o,
+    output logic                                         bld_err_clear_o,
+    output logic               [              BankW-1:0] bld_bank_o,
     input  logic                                         bld_clear_busy_i,
-    input  logic                                         cache_clear_busy_i,
-    input  logic                                         max_clear_busy_i,
-    input  logic                                         topk_clear_busy_i,
     output logic                                         ing_cmd_valid_o,
     input  logic                                         ing_cmd_ready_i,
     output ingest_cmd_t                                  ing_cmd_o,
@@ -42,9 +46,6 @@ module hfps_seq #(
     input  logic               [hfps_pkg::CountBits-1:0] ing_admitted_i,
     input  logic               [hfps_pkg::CountBits-1:0] ing_crop_i,
     input  logic               [hfps_pkg::CountBits-1:0] ing_nan_i,
-    input  logic                                         ctr_valid_i,
-    output logic                                         ctr_ready_o,
-    input  hfps_pkg::point_t                             ctr_i,
     output logic                                         bld_cmd_valid_o,
     input  logic                                         bld_cmd_ready_i,
     output build_cmd_t                                   bld_cmd_o,
@@ -53,48 +54,75 @@ module hfps_seq #(
     input  hfps_pkg::status_e                            bld_status_i,
     input  logic                                         bld_start_found_i,
     input  hfps_pkg::point_t                             bld_start_i,
-    output logic                                         qry_valid_o,
-    input  logic                                         qry_ready_i,
-    output query_t                                       qry_o,
-    input  logic                                         qdone_valid_i,
-    input  qdone_t                                       qdone_i,
-    input  logic                                         retire_valid_i,
-    input  logic               [       CFG.tag_bits-1:0] retire_tag_i,
-    output logic                                         walk_valid_o,
-    input  logic                                         walk_ready_i,
-    input  logic                                         sample_valid_i,
-    output logic                                         sample_ready_o,
+    input  hfps_pkg::bus_err_t                           bld_bus_err_i,
+    input  logic                                         bld_idle_i,
+    input  logic                                         ing_bld_busy_i,
+    input  logic                                         bld_busy_i,
+
+    // sample slot
+    output logic                                       smp_clear_o,
+    output logic                                       smp_discard_o,
+    output logic                                       smp_err_clear_o,
+    output logic               [            BankW-1:0] smp_bank_o,
+    output hfps_pkg::split_t                           smp_split_o,
+    input  logic                                       cache_clear_busy_i,
+    input  logic                                       max_clear_busy_i,
+    input  logic                                       topk_clear_busy_i,
+    output logic                                       rbk_cmd_valid_o,
+    input  logic                                       rbk_cmd_ready_i,
+    output ingest_cmd_t                                rbk_cmd_o,
+    input  logic                                       ctr_valid_i,
+    output logic                                       ctr_ready_o,
+    input  hfps_pkg::point_t                           ctr_i,
+    output logic                                       qry_valid_o,
+    input  logic                                       qry_ready_i,
+    output query_t                                     qry_o,
+    input  logic                                       qdone_valid_i,
+    input  qdone_t                                     qdone_i,
+    input  logic                                       retire_valid_i,
+    input  logic               [     CFG.tag_bits-1:0] retire_tag_i,
+    output logic                                       walk_valid_o,
+    input  logic                                       walk_ready_i,
+    input  logic                                       sample_valid_i,
+    output logic                                       sample_ready_o,
     // sample page unused
     /* verilator lint_off UNUSEDSIGNAL */
-    input  sample_t                                      sample_i,
+    input  sample_t                                    sample_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                                         fin_valid_o,
-    input  logic                                         fin_ready_i,
-    output logic               [       CFG.tag_bits-1:0] fin_tag_o,
-    output logic                                         cache_cmd_valid_o,
-    output cache_cmd_t                                   cache_cmd_o,
-    output logic                                         cache_flush_o,
-    output logic                                         cache_drop_o,
-    input  logic                                         cache_idle_i,
-    output logic                                         out_cmd_valid_o,
-    input  logic                                         out_cmd_ready_i,
-    output out_cmd_t                                     out_cmd_o,
-    output logic                                         smp_valid_o,
-    input  logic                                         smp_ready_i,
-    output out_sample_t                                  smp_o,
-    output logic                                         cpl_valid_o,
-    input  logic                                         cpl_ready_i,
-    output cpl_t                                         cpl_o,
-    input  logic                                         cpl_done_i,
-    input  hfps_pkg::bus_err_t                           bus_err_i,
-    input  logic                                         rd_pending_i,
-    input  logic               [  hfps_pkg::WrPorts-1:0] wr_pending_i,
-    input  logic                                         mem_idle_i,
-    input  logic                                         ing_busy_i,
-    input  logic                                         bld_busy_i,
-    input  logic                                         cache_busy_i,
-    input  logic                                         out_busy_i,
-    output logic                                         busy_o
+    output logic                                       fin_valid_o,
+    input  logic                                       fin_ready_i,
+    output logic               [     CFG.tag_bits-1:0] fin_tag_o,
+    output logic                                       cache_cmd_valid_o,
+    output cache_cmd_t                                 cache_cmd_o,
+    output logic                                       cache_flush_o,
+    output logic                                       cache_drop_o,
+    input  logic                                       cache_idle_i,
+    output logic                                       out_cmd_valid_o,
+    input  logic                                       out_cmd_ready_i,
+    output out_cmd_t                                   out_cmd_o,
+    output logic                                       smp_valid_o,
+    input  logic                                       smp_ready_i,
+    output out_sample_t                                smp_o,
+    output logic                                       cpl_valid_o,
+    input  logic                                       cpl_ready_i,
+    output cpl_t                                       cpl_o,
+    output hfps_pkg::bus_err_t                         cpl_buserr_o,
+    input  hfps_pkg::bus_err_t                         smp_bus_err_i,
+    input  logic                                       smp_idle_i,
+    input  logic                                       ing_rbk_busy_i,
+    input  logic                                       cache_busy_i,
+    input  logic                                       out_busy_i,
+    // the whole port's read state is looked at only by assertions
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic                                       rd_pending_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic               [hfps_pkg::WrPorts-1:0] wr_pending_i,
+
+    // power events
+    output logic             bld_start_o,
+    output logic             handoff_o,
+    output hfps_pkg::phase_e bld_phase_o,
+    output hfps_pkg::phase_e smp_phase_o
 );
 
   import hfps_pkg::*;
@@ -106,30 +134,44 @@ module hfps_seq #(
 
   state_e                      state_q;
   state_e                      state_d;
+  bstate_e                     bld_state_q;
+  bstate_e                     bld_state_d;
 
-  // job register
+  // job of the sample slot
   /* verilator lint_off UNUSEDSIGNAL */
+  job_ctx_t                    ctx_q;
   job_t                        job_q;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                        error_job_q;
   logic        [CountBits-1:0] last_iteration_q;
   logic                        single_sample_q;
   logic                        grouping_q;
-  logic        [CountBits-1:0] admitted_q;
-  logic        [CountBits-1:0] crop_q;
-  logic        [CountBits-1:0] nan_q;
-  logic                        ing_done_q;
-  logic                        bld_done_q;
-  logic                        few_points;
-  logic                        few_points_q;
   logic                        group_done_q;
   dist_t                       group_bound;
 
+  // handoff from the build slot
+  logic                        handoff;
+  logic                        handoff_next;
+  logic        [    BankW-1:0] smp_bank_q;
+  job_ctx_t                    bld_ctx;
+  logic        [         31:0] bld_cycles;
+  logic        [         31:0] bld_tag;
+  logic                        job_take;
+  logic                        iteration_clear;
+  logic                        smp_busy;
+  phase_e                      smp_phase;
+  phase_e                      smp_phase_d;
+  phase_e                      bld_phase_q;
+
   // fatal causes and completion
+  logic                        running;
+  // the sample slot gates no step on a pending cause
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                        smp_cause;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                        fatal;
   logic                        fatal_seen;
   status_e                     fatal_status;
-  client_e                     fatal_client;
   logic                        drained;
   logic                        commit;
   logic                        cpl_valid;
@@ -140,10 +182,8 @@ module hfps_seq #(
   logic                        query_state;
 
   // stream registers
-  logic                        ing_cmd_valid_q;
-  ingest_cmd_t                 ing_cmd_q;
-  logic                        bld_cmd_valid_q;
-  build_cmd_t                  bld_cmd_q;
+  logic                        rbk_cmd_valid_q;
+  ingest_cmd_t                 rbk_cmd_q;
   logic                        cache_cmd_valid_q;
   cache_cmd_t                  cache_cmd_q;
   logic                        out_cmd_valid_q;
@@ -173,7 +213,6 @@ module hfps_seq #(
   logic                        rows_done;
 
   // handshakes and events
-  logic                        job_take;
   logic                        qry_take;
   logic                        walk_take;
   logic                        sample_take;
@@ -184,6 +223,7 @@ module hfps_seq #(
   logic                        cpl_take;
   logic                        clear_idle;
   logic                        cache_quiet;
+  logic                        smp_wr_pending;
   logic                        qry_load;
   query_t                      qry_next;
   logic                        fps_first;
@@ -194,29 +234,77 @@ module hfps_seq #(
   assign job_take = job_valid_i && job_ready_o;
   assign qry_take = qry_valid_q && qry_ready_i;
   assign walk_take = walk_valid_q && walk_ready_i;
-  assign sample_take = sample_valid_i && sample_ready_o && !discard_o;
+  assign sample_take = sample_valid_i && sample_ready_o && !smp_discard_o;
   assign smp_take = smp_valid_q && smp_ready_i;
-  assign ctr_take = ctr_valid_i && ctr_ready_o && !discard_o;
+  assign ctr_take = ctr_valid_i && ctr_ready_o && !smp_discard_o;
   assign fin_take = fin_valid_q && fin_ready_i;
   assign out_cmd_take = out_cmd_valid_q && out_cmd_ready_i;
   assign cpl_take = cpl_valid && cpl_ready_i;
 
-  assign clear_idle = !bld_clear_busy_i && !cache_clear_busy_i && !max_clear_busy_i
-                   && !topk_clear_busy_i;
+  assign clear_idle = !cache_clear_busy_i && !max_clear_busy_i && !topk_clear_busy_i;
+  assign smp_wr_pending = wr_pending_i[WrPortCache] || wr_pending_i[WrPortOut];
   assign cache_quiet = cache_idle_i && !wr_pending_i[WrPortCache];
-  assign few_points = !bld_start_found_i || (admitted_q < job_q.m);
+  assign job_q = ctx_q.job;
+
+  hfps_seq_bslot #(
+      .CFG         (CFG),
+      .job_t       (job_t),
+      .job_ctx_t   (job_ctx_t),
+      .ingest_cmd_t(ingest_cmd_t),
+      .build_cmd_t (build_cmd_t)
+  ) u_bslot (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .job_valid_i      (job_valid_i),
+      .job_ready_o      (job_ready_o),
+      .job_i            (job_i),
+      .abort_i          (abort_i),
+      .halted_i         (halted_i),
+      .cpl_done_i       (cpl_done_i),
+      .cpl_err_i        (cpl_err_i),
+      .smp_empty_i      (state_q == StIdle),
+      .state_o          (bld_state_q),
+      .state_next_o     (bld_state_d),
+      .handoff_next_o   (handoff_next),
+      .handoff_o        (handoff),
+      .ctx_o            (bld_ctx),
+      .cycles_o         (bld_cycles),
+      .tag_o            (bld_tag),
+      .bld_start_o      (bld_start_o),
+      .bld_clear_o      (bld_clear_o),
+      .bld_discard_o    (bld_discard_o),
+      .bld_err_clear_o  (bld_err_clear_o),
+      .bld_bank_o       (bld_bank_o),
+      .bld_clear_busy_i (bld_clear_busy_i),
+      .ing_cmd_valid_o  (ing_cmd_valid_o),
+      .ing_cmd_ready_i  (ing_cmd_ready_i),
+      .ing_cmd_o        (ing_cmd_o),
+      .ing_done_i       (ing_done_i),
+      .ing_admitted_i   (ing_admitted_i),
+      .ing_crop_i       (ing_crop_i),
+      .ing_nan_i        (ing_nan_i),
+      .bld_cmd_valid_o  (bld_cmd_valid_o),
+      .bld_cmd_ready_i  (bld_cmd_ready_i),
+      .bld_cmd_o        (bld_cmd_o),
+      .bld_done_i       (bld_done_i),
+      .bld_fault_i      (bld_fault_i),
+      .bld_status_i     (bld_status_i),
+      .bld_start_found_i(bld_start_found_i),
+      .bld_start_i      (bld_start_i),
+      .bld_bus_err_i    (bld_bus_err_i),
+      .bld_idle_i       (bld_idle_i),
+      .build_pending_i  (wr_pending_i[WrPortBuild]),
+      .ing_bld_busy_i   (ing_bld_busy_i),
+      .bld_busy_i       (bld_busy_i)
+  );
 
   hfps_seq_state u_state (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .fatal_i         (fatal),
-      .job_take_i      (job_take),
-      .job_error_i     (job_i.status != '0),
+      .handoff_i       (handoff),
+      .job_error_i     (bld_ctx.status != StatusOk),
       .clear_idle_i    (clear_idle),
-      .ing_done_i      (ing_done_q),
-      .bld_done_i      (bld_done_q),
-      .build_pending_i (wr_pending_i[WrPortBuild]),
-      .few_points_i    (few_points),
       .out_cmd_take_i  (out_cmd_take),
       .single_sample_i (single_sample_q),
       .qry_valid_i     (qry_valid_q),
@@ -236,45 +324,49 @@ module hfps_seq #(
       .drained_i       (drained),
       .state_o         (state_q),
       .state_next_o    (state_d),
-      .job_ready_o     (job_ready_o),
-      .job_active_o    (job_active_o),
-      .paused_o        (paused_o),
-      .clear_o         (clear_o),
-      .discard_o       (discard_o),
-      .err_clear_o     (err_clear_o),
+      .busy_o          (smp_busy),
+      .clear_o         (smp_clear_o),
+      .discard_o       (smp_discard_o),
+      .err_clear_o     (smp_err_clear_o),
       .cache_flush_o   (cache_flush_o),
       .cache_drop_o    (cache_drop_o),
       .walk_state_o    (walk_state),
       .group_state_o   (group_state),
       .query_state_o   (query_state),
-      .phase_o         (phase_o)
+      .phase_next_o    (smp_phase_d),
+      .phase_o         (smp_phase)
   );
+
+  // fatal causes of the sample slot
+  always_comb begin
+    unique case (state_q)
+      StIdle, StCpl, StCplWait, StDrain, StDrainClear, StDrainWait: running = 1'b0;
+      default: running = !error_job_q;
+    endcase
+  end
 
   hfps_seq_fatal u_fatal (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .state_i       (state_q),
-      .error_job_i   (error_job_q),
-      .job_take_i    (job_take),
+      .running_i     (running),
+      .clearing_i    (state_q == StClear),
+      .draining_i    (state_q == StDrain),
+      .start_i       (handoff),
       .commit_i      (commit),
       .abort_i       (abort_i),
-      .bus_err_i     (bus_err_i),
-      .bld_fault_i   (bld_fault_i),
-      .bld_status_i  (bld_status_i),
-      .mem_idle_i    (mem_idle_i),
-      .ing_busy_i    (ing_busy_i),
-      .bld_busy_i    (bld_busy_i),
-      .cache_busy_i  (cache_busy_i),
-      .out_busy_i    (out_busy_i),
+      .bus_err_i     (smp_bus_err_i.valid),
+      .fault_i       (1'b0),
+      .fault_status_i(StatusOk),
+      .idle_i        (smp_idle_i),
+      .busy_i        (ing_rbk_busy_i || cache_busy_i || out_busy_i),
+      .cause_o       (smp_cause),
       .fatal_o       (fatal),
       .fatal_seen_o  (fatal_seen),
       .fatal_status_o(fatal_status),
-      .fatal_client_o(fatal_client),
       .drained_o     (drained)
   );
 
   hfps_seq_record #(
-      .job_t(job_t),
       .cpl_t(cpl_t)
   ) u_record (
       .clk_i         (clk_i),
@@ -284,20 +376,43 @@ module hfps_seq #(
       .fatal_i       (fatal),
       .fatal_seen_i  (fatal_seen),
       .fatal_status_i(fatal_status),
-      .fatal_client_i(fatal_client),
-      .job_start_i   (job_start_q),
-      .job_i         (job_q),
-      .error_job_i   (error_job_q),
-      .few_points_i  (few_points_q),
-      .admitted_i    (admitted_q),
-      .crop_i        (crop_q),
-      .nan_i         (nan_q),
-      .wr_pending_i  (wr_pending_i),
+      .handoff_i     (handoff),
+      .cycles_i      (bld_cycles),
+      .tag_i         (job_q.tag),
+      .m_i           (job_q.m),
+      .ctx_status_i  (ctx_q.status),
+      .admitted_i    (ctx_q.admitted),
+      .crop_i        (ctx_q.crop),
+      .nan_i         (ctx_q.nan),
+      .ctx_bus_err_i (ctx_q.bus_err),
+      .smp_bus_err_i (smp_bus_err_i),
+      .wr_pending_i  (smp_wr_pending),
       .smp_valid_i   (smp_valid_q),
       .commit_o      (commit),
       .cpl_valid_o   (cpl_valid),
       .cpl_ready_i   (cpl_ready_i),
-      .cpl_o         (cpl_o)
+      .cpl_o         (cpl_o),
+      .cpl_buserr_o  (cpl_buserr_o)
+  );
+
+  hfps_seq_status #(
+      .seq_status_t(seq_status_t)
+  ) u_status (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .bld_state_next_i (bld_state_d),
+      .smp_state_next_i (state_d),
+      .smp_phase_next_i (smp_phase_d),
+      .job_take_i       (job_take),
+      .job_tag_i        (job_i.tag),
+      .bld_tag_i        (bld_tag),
+      .handoff_i        (handoff),
+      .ctx_tag_i        (bld_ctx.job.tag),
+      .smp_tag_i        (job_q.tag),
+      .ctx_fetch_error_i(bld_ctx.job.status == StatusBusError),
+      .ctx_dist_addr_i  (bld_ctx.job.page_dist_addr),
+      .iteration_clear_o(iteration_clear),
+      .status_o         (status_o)
   );
 
   // next query
@@ -317,7 +432,7 @@ module hfps_seq #(
     end else if (state_q == StOutCmd) begin
       qry_next.mode = ModeFps;
       qry_next.center.index = job_q.start;
-      qry_next.center.pos = bld_start_i.pos;
+      qry_next.center.pos = ctx_q.start.pos;
       qry_next.bound = DistInit;
     end else if (state_q == StWalk) begin
       qry_next.mode = ModeFps;
@@ -335,8 +450,8 @@ module hfps_seq #(
       .rst_ni        (rst_ni),
       .state_i       (state_q),
       .fatal_i       (fatal),
-      .discard_i     (discard_o),
-      .job_take_i    (job_take),
+      .discard_i     (smp_discard_o),
+      .job_take_i    (handoff),
       .job_start_i   (job_start_q),
       .qry_load_i    (qry_load),
       .qry_valid_i   (qry_valid_q),
@@ -368,7 +483,7 @@ module hfps_seq #(
       .rows_done_o (rows_done)
   );
 
-  assign group_end = (state_q == StGroup) && rows_done && !ing_cmd_valid_q;
+  assign group_end = (state_q == StGroup) && rows_done && !rbk_cmd_valid_q;
 
   hfps_seq_bound u_bound (
       .clk_i      (clk_i),
@@ -378,37 +493,38 @@ module hfps_seq #(
       .bound_o    (group_bound)
   );
 
-  // own copy of the build command, so that the builder's decode does not load job_q
+  // the job context enters the sample slot
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      bld_cmd_q <= '0;
-    end else if (job_take) begin
-      bld_cmd_q <= '0;
-      bld_cmd_q.split <= job_i.split;
-      bld_cmd_q.start <= job_i.start;
-      bld_cmd_q.page_coord_addr <= job_i.page_coord_addr;
-      bld_cmd_q.page_dist_addr <= job_i.page_dist_addr;
+      ctx_q <= '0;
+      smp_bank_q <= '0;
+      error_job_q <= 1'b0;
+      last_iteration_q <= '0;
+      single_sample_q <= 1'b0;
+      grouping_q <= 1'b0;
+      bld_phase_q <= PhaseIdle;
+    end else begin
+      bld_phase_q <= bld_phase_of(bld_state_d);
+      // the sample bank moves in the handoff cycle, which wakes the builder that registers it
+      if (handoff_next) begin
+        smp_bank_q <= bld_ctx.bank;
+      end
+      if (handoff) begin
+        ctx_q <= bld_ctx;
+        error_job_q <= (bld_ctx.status != StatusOk);
+        last_iteration_q <= bld_ctx.job.m - 1'b1;
+        single_sample_q <= (bld_ctx.job.m == CountBits'(1));
+        grouping_q <= (bld_ctx.job.mode != ModeFps);
+      end
     end
   end
 
   // phase sequence
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      job_q <= '0;
-      error_job_q <= 1'b0;
-      last_iteration_q <= '0;
-      single_sample_q <= 1'b0;
-      grouping_q <= 1'b0;
-      admitted_q <= '0;
-      crop_q <= '0;
-      nan_q <= '0;
-      ing_done_q <= 1'b0;
-      bld_done_q <= 1'b0;
-      few_points_q <= 1'b0;
       group_done_q <= 1'b0;
-      ing_cmd_valid_q <= 1'b0;
-      ing_cmd_q <= '0;
-      bld_cmd_valid_q <= 1'b0;
+      rbk_cmd_valid_q <= 1'b0;
+      rbk_cmd_q <= '0;
       cache_cmd_valid_q <= 1'b0;
       cache_cmd_q <= '0;
       out_cmd_valid_q <= 1'b0;
@@ -427,7 +543,7 @@ module hfps_seq #(
       last_hit_q <= 1'b0;
       pause_last_q <= 1'b0;
     end else begin
-      job_start_q <= job_take;
+      job_start_q <= handoff;
       iteration_done_q <= 1'b0;
       cache_cmd_valid_q <= 1'b0;
       checkpoint_hit_q <= checkpoint_valid_i && (checkpoint_i == iteration_q + 1'b1);
@@ -450,19 +566,8 @@ module hfps_seq #(
       if (out_cmd_take) begin
         out_cmd_valid_q <= 1'b0;
       end
-      if (ing_cmd_valid_q && ing_cmd_ready_i) begin
-        ing_cmd_valid_q <= 1'b0;
-      end
-      if (bld_cmd_valid_q && bld_cmd_ready_i) begin
-        bld_cmd_valid_q <= 1'b0;
-      end
-
-      // the first done of a job is the build read, kept even if a fault ends the job there
-      if (ing_done_i && !ing_done_q && (state_q != StIdle)) begin
-        ing_done_q <= 1'b1;
-        admitted_q <= ing_admitted_i;
-        crop_q <= ing_crop_i;
-        nan_q <= ing_nan_i;
+      if (rbk_cmd_valid_q && rbk_cmd_ready_i) begin
+        rbk_cmd_valid_q <= 1'b0;
       end
 
       // the query register follows the next query while its valid is low, so its wide enable
@@ -475,24 +580,18 @@ module hfps_seq #(
         qry_valid_q <= 1'b1;
       end
 
+      // the count names the oldest job, which is in the sample slot whenever it samples
+      if (iteration_clear) begin
+        iteration_q <= '0;
+      end
+
       if (!fatal) begin
         case (state_q)
           StIdle: begin
-            if (job_take) begin
-              job_q <= job_i;
-              error_job_q <= (job_i.status != '0);
-              last_iteration_q <= job_i.m - 1'b1;
-              single_sample_q <= (job_i.m == CountBits'(1));
-              grouping_q <= (job_i.mode != ModeFps);
-              admitted_q <= '0;
-              crop_q <= '0;
-              nan_q <= '0;
-              ing_done_q <= 1'b0;
-              bld_done_q <= 1'b0;
-              few_points_q <= 1'b0;
+            if (handoff) begin
               group_done_q <= 1'b0;
-              iteration_q <= '0;
-              fin_wait_q <= 1'b0;
+              iteration_q  <= '0;
+              fin_wait_q   <= 1'b0;
             end
           end
 
@@ -503,32 +602,6 @@ module hfps_seq #(
             cache_cmd_q.mode <= ModeFps;
             cache_cmd_q.page_coord_addr <= job_q.page_coord_addr;
             cache_cmd_q.page_dist_addr <= job_q.page_dist_addr;
-            ing_cmd_q.addr <= job_q.input_addr;
-            ing_cmd_q.count <= job_q.n;
-            ing_cmd_q.format <= job_q.format;
-            ing_cmd_q.scale <= job_q.scale;
-            ing_cmd_q.ox <= job_q.ox;
-            ing_cmd_q.oy <= job_q.oy;
-            ing_cmd_q.oz <= job_q.oz;
-            ing_cmd_q.readback <= 1'b0;
-            if (clear_idle) begin
-              cache_cmd_valid_q <= 1'b1;
-              bld_cmd_valid_q   <= 1'b1;
-            end
-          end
-
-          // points after build command
-          StBuild: begin
-            if (bld_cmd_valid_q && bld_cmd_ready_i) begin
-              ing_cmd_valid_q <= 1'b1;
-            end
-            if (bld_done_i) begin
-              bld_done_q <= 1'b1;
-            end
-          end
-
-          // pages and distance records must be visible before the first fill
-          StFence: begin
             out_cmd_q.mode <= ModeFps;
             out_cmd_q.m <= job_q.m;
             out_cmd_q.k <= job_q.k;
@@ -538,12 +611,9 @@ module hfps_seq #(
             out_cmd_q.sample_addr <= job_q.sample_addr;
             out_cmd_q.coord_out_addr <= job_q.coord_out_addr;
             out_cmd_q.group_addr <= job_q.group_addr;
-            if (!wr_pending_i[WrPortBuild]) begin
-              if (few_points) begin
-                few_points_q <= 1'b1;
-              end else begin
-                out_cmd_valid_q <= 1'b1;
-              end
+            if (clear_idle) begin
+              cache_cmd_valid_q <= 1'b1;
+              out_cmd_valid_q   <= 1'b1;
             end
           end
 
@@ -552,7 +622,7 @@ module hfps_seq #(
             if (out_cmd_take) begin
               smp_valid_q <= 1'b1;
               smp_q.index <= job_q.start;
-              smp_q.pos   <= bld_start_i.pos;
+              smp_q.pos   <= ctx_q.start.pos;
             end
           end
 
@@ -583,14 +653,17 @@ module hfps_seq #(
           // the group command is taken once the sample coordinates are written
           StGroupCmd: begin
             cache_cmd_q.mode <= job_q.mode;
-            ing_cmd_q.addr <= job_q.coord_out_addr;
-            ing_cmd_q.count <= job_q.m;
-            ing_cmd_q.format <= FmtInt16;
-            ing_cmd_q.scale <= '0;
-            ing_cmd_q.readback <= 1'b1;
+            rbk_cmd_q.addr <= job_q.coord_out_addr;
+            rbk_cmd_q.count <= job_q.m;
+            rbk_cmd_q.format <= FmtInt16;
+            rbk_cmd_q.scale <= '0;
+            rbk_cmd_q.ox <= job_q.ox;
+            rbk_cmd_q.oy <= job_q.oy;
+            rbk_cmd_q.oz <= job_q.oz;
+            rbk_cmd_q.readback <= 1'b1;
             if (out_cmd_take) begin
               cache_cmd_valid_q <= 1'b1;
-              ing_cmd_valid_q   <= 1'b1;
+              rbk_cmd_valid_q   <= 1'b1;
             end
           end
 
@@ -613,8 +686,7 @@ module hfps_seq #(
             fin_valid_q <= 1'b0;
             fin_wait_q <= 1'b0;
             out_cmd_valid_q <= 1'b0;
-            ing_cmd_valid_q <= 1'b0;
-            bld_cmd_valid_q <= 1'b0;
+            rbk_cmd_valid_q <= 1'b0;
           end
 
           default: begin
@@ -625,15 +697,17 @@ module hfps_seq #(
   end
 
   // output assignments
-  assign job_start_o = job_start_q;
   assign iteration_o = iteration_q;
   assign iteration_done_o = iteration_done_q;
-  assign busy_o = job_active_o;
+  assign busy_o = !job_ready_o || smp_busy;
+  assign handoff_o = handoff;
+  assign bld_phase_o = bld_phase_q;
+  assign smp_phase_o = smp_phase;
+  assign smp_bank_o = smp_bank_q;
+  assign smp_split_o = job_q.split;
 
-  assign ing_cmd_valid_o = ing_cmd_valid_q;
-  assign ing_cmd_o = ing_cmd_q;
-  assign bld_cmd_valid_o = bld_cmd_valid_q;
-  assign bld_cmd_o = bld_cmd_q;
+  assign rbk_cmd_valid_o = rbk_cmd_valid_q;
+  assign rbk_cmd_o = rbk_cmd_q;
   assign cache_cmd_valid_o = cache_cmd_valid_q;
   assign cache_cmd_o = cache_cmd_q;
   assign out_cmd_valid_o = out_cmd_valid_q;
@@ -641,36 +715,77 @@ module hfps_seq #(
   assign qry_valid_o = qry_valid_q;
   assign qry_o = qry_q;
   assign walk_valid_o = walk_valid_q;
-  assign sample_ready_o = (walk_state && !smp_valid_q) || discard_o;
+  assign sample_ready_o = (walk_state && !smp_valid_q) || smp_discard_o;
   assign smp_valid_o = smp_valid_q;
   assign smp_o = smp_q;
-  assign ctr_ready_o = (group_state && !qry_valid_q && !next_busy && query_open) || discard_o;
+  assign ctr_ready_o = (group_state && !qry_valid_q && !next_busy && query_open) || smp_discard_o;
   assign fin_valid_o = fin_valid_q;
   assign cpl_valid_o = cpl_valid;
 
 `ifndef SYNTHESIS
   logic [1:0] records_q;
-  logic       mem_quiet;
+  logic [1:0] in_flight_q;
+  logic [7:0] takes_q;
+  logic [7:0] bld_order_q;
+  logic [7:0] smp_order_q;
+  logic [7:0] written_q;
+  logic       serial_q;
   logic       drain_over;
   logic       abort_taken;
 
-  assign mem_quiet = !rd_pending_i && (wr_pending_i == '0);
   assign drain_over  = ((state_q == StDrain) && drained) || (state_q == StDrainClear)
                     || (state_q == StDrainWait) || ((state_q == StFinish) && fatal_seen);
   assign abort_taken = fatal && (u_fatal.cause_status_q == StatusAborted);
 
+  // jobs in flight and their order
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       records_q <= '0;
-    end else if (job_take) begin
-      records_q <= '0;
-    end else if (cpl_take && records_q != '1) begin
-      records_q <= records_q + 1'b1;
+      in_flight_q <= '0;
+      takes_q <= '0;
+      bld_order_q <= '0;
+      smp_order_q <= '0;
+      written_q <= '0;
+      serial_q <= 1'b0;
+    end else begin
+      if (handoff) begin
+        records_q <= '0;
+      end else if (cpl_take && records_q != '1) begin
+        records_q <= records_q + 1'b1;
+      end
+      if (job_take && !cpl_done_i) begin
+        in_flight_q <= in_flight_q + 1'b1;
+      end else if (!job_take && cpl_done_i) begin
+        in_flight_q <= in_flight_q - 1'b1;
+      end
+      if (job_take) begin
+        takes_q <= takes_q + 1'b1;
+        bld_order_q <= takes_q;
+        serial_q <= job_i.serial && (job_i.status == '0);
+      end else if (handoff) begin
+        serial_q <= 1'b0;
+      end
+      if (handoff) begin
+        smp_order_q <= bld_order_q;
+      end
+      if (cpl_take) begin
+        written_q <= written_q + 1'b1;
+      end
     end
   end
 
   a_one_record :
   assert property (@(posedge clk_i) disable iff (!rst_ni) records_q <= 2'd1);
+  a_two_in_flight :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) in_flight_q <= 2'd2);
+  a_banks_apart :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    bld_state_q != BIdle && state_q != StIdle |-> bld_bank_o != smp_bank_o);
+  a_record_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cpl_take |-> smp_order_q == written_q);
+  a_serial_quiet :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    serial_q && state_q != StIdle |-> !bld_cmd_valid_o && !ing_cmd_valid_o && !bld_clear_o);
   a_qry_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     qry_valid_o && !qry_ready_i |=> qry_valid_o && $stable(
@@ -678,66 +793,71 @@ module hfps_seq #(
   ));
   a_walk_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    walk_valid_o && !walk_ready_i && !clear_o |=> walk_valid_o);
+    walk_valid_o && !walk_ready_i && !smp_clear_o |=> walk_valid_o);
   a_smp_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    smp_valid_o && !smp_ready_i && !clear_o |=> smp_valid_o && $stable(
+    smp_valid_o && !smp_ready_i && !smp_clear_o |=> smp_valid_o && $stable(
       smp_o
   ));
   a_fin_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    fin_valid_o && !fin_ready_i && !clear_o |=> fin_valid_o && $stable(
+    fin_valid_o && !fin_ready_i && !smp_clear_o |=> fin_valid_o && $stable(
       fin_tag_o
   ));
   a_out_cmd_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    out_cmd_valid_o && !out_cmd_ready_i && !clear_o |=> out_cmd_valid_o && $stable(
+    out_cmd_valid_o && !out_cmd_ready_i && !smp_clear_o |=> out_cmd_valid_o && $stable(
       out_cmd_o
   ));
-  a_ing_cmd_stable :
+  a_rbk_cmd_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    ing_cmd_valid_o && !ing_cmd_ready_i && !clear_o |=> ing_cmd_valid_o && $stable(
-      ing_cmd_o
+    rbk_cmd_valid_o && !rbk_cmd_ready_i && !smp_clear_o |=> rbk_cmd_valid_o && $stable(
+      rbk_cmd_o
   ));
-  a_build_cmd_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) job_active_o && $past(
-      job_active_o
-  ) && !job_take |-> $stable(
-      bld_cmd_o
+  a_sample_job_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) state_q != StIdle && !handoff |=> $stable(
+      smp_split_o
+  ) && $stable(
+      smp_bank_o
   ));
   a_cache_cmd_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) phase_o == PhaseSample |-> $stable(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) smp_phase_o == PhaseSample |-> $stable(
       cache_cmd_o
   ));
   a_no_query_paused :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    paused_o |-> !qry_valid_o && !walk_valid_o);
+    status_o.paused |-> !qry_valid_o && !walk_valid_o);
   a_sample_after_walk :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    sample_valid_i && !discard_o |-> state_q == StWalk && !walk_valid_q);
+    sample_valid_i && !smp_discard_o |-> state_q == StWalk && !walk_valid_q);
   a_discard_clear :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) state_q == StDrainClear |-> mem_quiet);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) state_q == StDrainClear |-> smp_idle_i);
   // a client may be busy again after the drain without memory traffic (a page return to the
-  // cache), so only the port is checked from the sample that ended the drain to the commit
+  // cache), so only the port is checked from the sample that ended the drain to the commit. The
+  // pending outputs also rise for an error of the other slot, so the slot's idle is used.
   a_drain_exact :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) drain_over |-> mem_idle_i && mem_quiet);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) drain_over |-> smp_idle_i);
   a_query_load :
   assert property (@(posedge clk_i) disable iff (!rst_ni) qry_load |-> !qry_valid_q && query_state);
-  a_start_index :
+  a_handoff_empty :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    state_q == StFence && bld_start_found_i |-> bld_start_i.index == job_q.start);
+    handoff |-> state_q == StIdle && !halted_i && !cpl_valid_o);
 
   // cover points
   cp_abort_clear :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) abort_taken && phase_o == PhaseClear);
-  cp_abort_build :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) abort_taken && phase_o == PhaseBuild);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) abort_taken && smp_phase_o == PhaseBuild);
   cp_abort_sample :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) abort_taken && phase_o == PhaseSample);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) abort_taken && smp_phase_o == PhaseSample);
   cp_abort_group :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) abort_taken && phase_o == PhaseGroup);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) abort_taken && smp_phase_o == PhaseGroup);
   cp_abort_finish :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) abort_taken && phase_o == PhaseFinish);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) abort_taken && smp_phase_o == PhaseFinish);
+  cp_build_under_sample :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    bld_state_q == BBuild && state_q == StIterate);
+  cp_serial_wait :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    bld_state_q == BSerial && state_q == StCplWait && cpl_done_i);
 `endif
 
 endmodule

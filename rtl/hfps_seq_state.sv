@@ -4,13 +4,9 @@ module hfps_seq_state (
     input  logic                 clk_i,
     input  logic                 rst_ni,
     input  logic                 fatal_i,
-    input  logic                 job_take_i,
+    input  logic                 handoff_i,
     input  logic                 job_error_i,
     input  logic                 clear_idle_i,
-    input  logic                 ing_done_i,
-    input  logic                 bld_done_i,
-    input  logic                 build_pending_i,
-    input  logic                 few_points_i,
     input  logic                 out_cmd_take_i,
     input  logic                 single_sample_i,
     input  logic                 qry_valid_i,
@@ -30,9 +26,7 @@ module hfps_seq_state (
     input  logic                 drained_i,
     output hfps_seq_pkg::state_e state_o,
     output hfps_seq_pkg::state_e state_next_o,
-    output logic                 job_ready_o,
-    output logic                 job_active_o,
-    output logic                 paused_o,
+    output logic                 busy_o,
     output logic                 clear_o,
     output logic                 discard_o,
     output logic                 err_clear_o,
@@ -41,6 +35,7 @@ module hfps_seq_state (
     output logic                 walk_state_o,
     output logic                 group_state_o,
     output logic                 query_state_o,
+    output hfps_pkg::phase_e     phase_next_o,
     output hfps_pkg::phase_e     phase_o
 );
 
@@ -52,9 +47,7 @@ module hfps_seq_state (
   phase_e phase_d;
 
   // registered unit controls
-  logic   job_ready_q;
-  logic   job_active_q;
-  logic   paused_q;
+  logic   busy_q;
   logic   clear_q;
   logic   discard_q;
   logic   err_clear_q;
@@ -73,7 +66,7 @@ module hfps_seq_state (
     end else begin
       unique case (state_q)
         StIdle: begin
-          if (job_take_i) begin
+          if (handoff_i) begin
             state_d = job_error_i ? StFinish : StClear;
           end
         end
@@ -84,23 +77,7 @@ module hfps_seq_state (
 
         StClearWait: begin
           if (clear_idle_i) begin
-            state_d = StBuild;
-          end
-        end
-
-        StBuild: begin
-          if (ing_done_i && bld_done_i) begin
-            state_d = StFence;
-          end
-        end
-
-        StFence: begin
-          if (!build_pending_i) begin
-            if (few_points_i) begin
-              state_d = StFinish;
-            end else begin
-              state_d = StOutCmd;
-            end
+            state_d = StOutCmd;
           end
         end
 
@@ -219,9 +196,7 @@ module hfps_seq_state (
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      job_ready_q <= 1'b1;
-      job_active_q <= 1'b0;
-      paused_q <= 1'b0;
+      busy_q <= 1'b0;
       clear_q <= 1'b0;
       discard_q <= 1'b0;
       err_clear_q <= 1'b0;
@@ -232,9 +207,7 @@ module hfps_seq_state (
       query_state_q <= 1'b0;
       phase_q <= PhaseIdle;
     end else begin
-      job_ready_q <= (state_d == StIdle);
-      job_active_q <= (state_d != StIdle);
-      paused_q <= (state_d == StPaused);
+      busy_q <= (state_d != StIdle);
       clear_q <= (state_d == StClear) || (state_d == StDrainClear);
       discard_q <= (state_d == StDrain) || (state_d == StDrainClear);
       err_clear_q <= (state_d == StClear);
@@ -250,9 +223,8 @@ module hfps_seq_state (
 
   assign state_o = state_q;
   assign state_next_o = state_d;
-  assign job_ready_o = job_ready_q;
-  assign job_active_o = job_active_q;
-  assign paused_o = paused_q;
+  assign busy_o = busy_q;
+  assign phase_next_o = phase_d;
   assign clear_o = clear_q;
   assign discard_o = discard_q;
   assign err_clear_o = err_clear_q;
@@ -266,8 +238,7 @@ module hfps_seq_state (
 `ifndef SYNTHESIS
   a_controls_match :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    job_ready_q == (state_q == StIdle) && job_active_q == (state_q != StIdle)
-    && paused_q == (state_q == StPaused) && err_clear_q == (state_q == StClear)
+    busy_q == (state_q != StIdle) && err_clear_q == (state_q == StClear)
     && clear_q == (state_q == StClear || state_q == StDrainClear)
     && discard_q == (state_q == StDrain || state_q == StDrainClear)
     && cache_flush_q == (state_q == StFlush) && cache_drop_q == (state_q == StDrop)
