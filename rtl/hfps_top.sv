@@ -121,27 +121,43 @@ module hfps_top
   logic        [    WrPorts-1:0] wr_pending;
   logic                          rd_pending;
   logic                          mem_idle;
-  logic                          rd_beat;
-  logic        [            5:0] wr_bytes;
-  bus_err_t                      bus_err;
+  logic                          bld_idle;
+  logic                          smp_idle;
+  logic                          rd_beat_bld;
+  logic                          rd_beat_smp;
+  logic        [            5:0] wr_bytes_bld;
+  logic        [            5:0] wr_bytes_smp;
+  bus_err_t                      bld_bus_err;
+  bus_err_t                      smp_bus_err;
 
   // sequencer control
   logic                          job_valid;
   logic                          job_ready;
   job_t                          job;
-  logic                          job_active;
-  logic                          job_start;
-  logic                          paused;
-  phase_e                        phase;
+  seq_status_t                   seq_status;
+  logic                          jobs_held;
+  logic                          halted;
   logic        [  CountBits-1:0] iteration;
   logic                          iteration_done;
   logic                          abort;
   logic                          checkpoint_valid;
   logic        [  CountBits-1:0] checkpoint;
   logic                          resume;
-  logic                          clear;
-  logic                          discard;
-  logic                          err_clear;
+  logic                          bld_start_event;
+  logic                          handoff;
+  phase_e                        bld_phase;
+  phase_e                        smp_phase;
+
+  // slot controls
+  logic                          bld_clear;
+  logic                          bld_discard;
+  logic                          bld_err_clear;
+  bank_t                         bld_bank;
+  logic                          smp_clear;
+  logic                          smp_discard;
+  logic                          smp_err_clear;
+  bank_t                         smp_bank;
+  split_t                        smp_split;
 
   // ingest and build
   logic                          ing_cmd_valid;
@@ -151,6 +167,11 @@ module hfps_top
   logic        [  CountBits-1:0] ing_admitted;
   logic        [  CountBits-1:0] ing_crop;
   logic        [  CountBits-1:0] ing_nan;
+  logic                          ing_bld_busy;
+  logic                          ing_rbk_busy;
+  logic                          rbk_cmd_valid;
+  logic                          rbk_cmd_ready;
+  ingest_cmd_t                   rbk_cmd;
   logic                          pt_valid;
   logic                          pt_ready;
   point_t                        pt;
@@ -248,6 +269,8 @@ module hfps_top
   logic        [   AddrBits-1:0] cpl_addr;
   logic                          cpl_done;
   logic                          cpl_err;
+  logic        [            1:0] cpl_resp;
+  bus_err_t                      cpl_buserr;
 
   // debug window
   logic                          dbg_req_valid;
@@ -269,21 +292,25 @@ module hfps_top
 
   // unit clock enables
   assign unit_wake[UnitMport] = |rd_req_valid || |wr_req_valid || |wr_dat_valid
-                              || m_axi_rvalid || m_axi_bvalid || err_clear;
-  assign unit_wake[UnitIngest] = ing_cmd_valid || rd_rsp_valid[RdPortIngest] || discard;
-  assign unit_wake[UnitBuild] = bld_cmd_valid || pt_valid || wr_rsp_valid[WrPortBuild] || clear
-                              || discard || dbg_req_valid || occ_re || ptr_re || ptab_re
-                              || next_re || box_re;
-  assign unit_wake[UnitCube] = qry_valid || retire_valid || clear || discard;
+                              || m_axi_rvalid || m_axi_bvalid || bld_err_clear || smp_err_clear;
+  assign unit_wake[UnitIngest] = ing_cmd_valid || rbk_cmd_valid || rd_rsp_valid[RdPortIngest]
+                               || rd_rsp_valid[RdPortReadback] || bld_discard || smp_discard;
+  // the builder registers the sample bank select, so the handoff that changes it wakes the unit
+  assign unit_wake[UnitBuild] = bld_cmd_valid || pt_valid || wr_rsp_valid[WrPortBuild]
+                              || bld_clear || bld_discard || dbg_req_valid || occ_re || ptr_re
+                              || ptab_re || next_re || box_re || handoff;
+  assign unit_wake[UnitCube] = qry_valid || retire_valid || smp_clear || smp_discard;
   assign unit_wake[UnitCache] = preq_valid || pret_valid || rd_rsp_valid[RdPortCache]
                               || wr_rsp_valid[WrPortCache] || cache_cmd_valid || cache_flush
-                              || cache_drop || clear || discard;
-  assign unit_wake[UnitDist] = dlv_valid || qry_valid || clear || discard;
-  assign unit_wake[UnitMax] = upd_valid || walk_valid || clear || discard || dbg_req_valid;
-  assign unit_wake[UnitTopk] = cand_valid || fin_valid || qry_valid || clear || discard;
-  assign unit_wake[UnitSeq] = job_valid || abort || resume;
+                              || cache_drop || smp_clear || smp_discard;
+  assign unit_wake[UnitDist] = dlv_valid || qry_valid || smp_clear || smp_discard;
+  assign unit_wake[UnitMax] = upd_valid || walk_valid || smp_clear || smp_discard || dbg_req_valid;
+  assign unit_wake[UnitTopk] = cand_valid || fin_valid || qry_valid || smp_clear || smp_discard;
+  assign unit_wake[UnitSeq] = job_valid || abort || resume || cpl_done;
   assign unit_wake[UnitOut] = out_cmd_valid || smp_valid || row_valid || cpl_valid
-                            || wr_rsp_valid[WrPortOut] || discard;
+                            || wr_rsp_valid[WrPortOut] || smp_discard;
+
+  assign jobs_held = seq_status.bld_busy || seq_status.smp_busy;
 
   hfps_regs #(
       .CFG      (CFG),
@@ -322,19 +349,19 @@ module hfps_top
       .job_valid_o       (job_valid),
       .job_ready_i       (job_ready),
       .job_o             (job),
-      .job_active_i      (job_active),
-      .paused_i          (paused),
-      .phase_i           (phase),
+      .status_i          (seq_status),
       .iteration_i       (iteration),
       .abort_o           (abort),
       .checkpoint_valid_o(checkpoint_valid),
       .checkpoint_o      (checkpoint),
       .resume_o          (resume),
+      .halted_o          (halted),
       .cpl_addr_o        (cpl_addr),
       .cpl_done_i        (cpl_done),
       .cpl_err_i         (cpl_err),
+      .cpl_resp_i        (cpl_resp),
       .cpl_i             (cpl),
-      .bus_err_i         (bus_err),
+      .cpl_buserr_i      (cpl_buserr),
       .dbg_req_valid_o   (dbg_req_valid),
       .dbg_req_o         (dbg_req),
       .dbg_build_valid_i (dbg_build_valid),
@@ -360,7 +387,7 @@ module hfps_top
       .axil_pending_i(axil_pending),
       .regs_busy_i   (regs_busy),
       .desc_pending_i(desc_pending),
-      .job_active_i  (job_active),
+      .jobs_held_i   (jobs_held),
       .wr_pending_i  (|wr_pending),
       .rd_pending_i  (rd_pending),
       .fetch_block_o (fetch_block),
@@ -368,10 +395,15 @@ module hfps_top
       .unit_busy_i   (unit_busy),
       .unit_wake_i   (unit_wake),
       .unit_en_o     (unit_en),
-      .job_start_i   (job_start),
-      .phase_i       (phase),
-      .rd_beat_i     (rd_beat),
-      .wr_bytes_i    (wr_bytes),
+      .bld_start_i   (bld_start_event),
+      .bld_phase_i   (bld_phase),
+      .handoff_i     (handoff),
+      .smp_phase_i   (smp_phase),
+      .cpl_done_i    (cpl_done),
+      .rd_beat_bld_i (rd_beat_bld),
+      .rd_beat_smp_i (rd_beat_smp),
+      .wr_bytes_bld_i(wr_bytes_bld),
+      .wr_bytes_smp_i(wr_bytes_smp),
       .dist_evals_i  (dist_evals),
       .cache_hit_i   (cache_hit),
       .cache_miss_i  (cache_miss),
@@ -387,63 +419,70 @@ module hfps_top
       .wr_dat_t(wr_dat_t),
       .wr_rsp_t(wr_rsp_t)
   ) u_mport (
-      .clk_i         (unit_clk[UnitMport]),
-      .rst_ni        (rst_n),
-      .m_awvalid_o   (m_axi_awvalid),
-      .m_awready_i   (m_axi_awready),
-      .m_awid_o      (m_axi_awid),
-      .m_awaddr_o    (m_axi_awaddr),
-      .m_awlen_o     (m_axi_awlen),
-      .m_awsize_o    (m_axi_awsize),
-      .m_awburst_o   (m_axi_awburst),
-      .m_awcache_o   (m_axi_awcache),
-      .m_awprot_o    (m_axi_awprot),
-      .m_wvalid_o    (m_axi_wvalid),
-      .m_wready_i    (m_axi_wready),
-      .m_wdata_o     (m_axi_wdata),
-      .m_wstrb_o     (m_axi_wstrb),
-      .m_wlast_o     (m_axi_wlast),
-      .m_bvalid_i    (m_axi_bvalid),
-      .m_bready_o    (m_axi_bready),
-      .m_bid_i       (m_axi_bid),
-      .m_bresp_i     (m_axi_bresp),
-      .m_arvalid_o   (m_axi_arvalid),
-      .m_arready_i   (m_axi_arready),
-      .m_arid_o      (m_axi_arid),
-      .m_araddr_o    (m_axi_araddr),
-      .m_arlen_o     (m_axi_arlen),
-      .m_arsize_o    (m_axi_arsize),
-      .m_arburst_o   (m_axi_arburst),
-      .m_arcache_o   (m_axi_arcache),
-      .m_arprot_o    (m_axi_arprot),
-      .m_rvalid_i    (m_axi_rvalid),
-      .m_rready_o    (m_axi_rready),
-      .m_rid_i       (m_axi_rid),
-      .m_rdata_i     (m_axi_rdata),
-      .m_rresp_i     (m_axi_rresp),
-      .m_rlast_i     (m_axi_rlast),
-      .rd_req_valid_i(rd_req_valid),
-      .rd_req_ready_o(rd_req_ready),
-      .rd_req_i      (rd_req),
-      .rd_rsp_valid_o(rd_rsp_valid),
-      .rd_rsp_ready_i(rd_rsp_ready),
-      .rd_rsp_o      (rd_rsp),
-      .wr_req_valid_i(wr_req_valid),
-      .wr_req_ready_o(wr_req_ready),
-      .wr_req_i      (wr_req),
-      .wr_dat_valid_i(wr_dat_valid),
-      .wr_dat_ready_o(wr_dat_ready),
-      .wr_dat_i      (wr_dat),
-      .wr_rsp_valid_o(wr_rsp_valid),
-      .wr_rsp_o      (wr_rsp),
-      .err_clear_i   (err_clear),
-      .bus_err_o     (bus_err),
-      .rd_pending_o  (rd_pending),
-      .wr_pending_o  (wr_pending),
-      .rd_beat_o     (rd_beat),
-      .wr_bytes_o    (wr_bytes),
-      .idle_o        (mem_idle),
-      .busy_o        (unit_busy[UnitMport])
+      .clk_i          (unit_clk[UnitMport]),
+      .rst_ni         (rst_n),
+      .m_awvalid_o    (m_axi_awvalid),
+      .m_awready_i    (m_axi_awready),
+      .m_awid_o       (m_axi_awid),
+      .m_awaddr_o     (m_axi_awaddr),
+      .m_awlen_o      (m_axi_awlen),
+      .m_awsize_o     (m_axi_awsize),
+      .m_awburst_o    (m_axi_awburst),
+      .m_awcache_o    (m_axi_awcache),
+      .m_awprot_o     (m_axi_awprot),
+      .m_wvalid_o     (m_axi_wvalid),
+      .m_wready_i     (m_axi_wready),
+      .m_wdata_o      (m_axi_wdata),
+      .m_wstrb_o      (m_axi_wstrb),
+      .m_wlast_o      (m_axi_wlast),
+      .m_bvalid_i     (m_axi_bvalid),
+      .m_bready_o     (m_axi_bready),
+      .m_bid_i        (m_axi_bid),
+      .m_bresp_i      (m_axi_bresp),
+      .m_arvalid_o    (m_axi_arvalid),
+      .m_arready_i    (m_axi_arready),
+      .m_arid_o       (m_axi_arid),
+      .m_araddr_o     (m_axi_araddr),
+      .m_arlen_o      (m_axi_arlen),
+      .m_arsize_o     (m_axi_arsize),
+      .m_arburst_o    (m_axi_arburst),
+      .m_arcache_o    (m_axi_arcache),
+      .m_arprot_o     (m_axi_arprot),
+      .m_rvalid_i     (m_axi_rvalid),
+      .m_rready_o     (m_axi_rready),
+      .m_rid_i        (m_axi_rid),
+      .m_rdata_i      (m_axi_rdata),
+      .m_rresp_i      (m_axi_rresp),
+      .m_rlast_i      (m_axi_rlast),
+      .rd_req_valid_i (rd_req_valid),
+      .rd_req_ready_o (rd_req_ready),
+      .rd_req_i       (rd_req),
+      .rd_rsp_valid_o (rd_rsp_valid),
+      .rd_rsp_ready_i (rd_rsp_ready),
+      .rd_rsp_o       (rd_rsp),
+      .wr_req_valid_i (wr_req_valid),
+      .wr_req_ready_o (wr_req_ready),
+      .wr_req_i       (wr_req),
+      .wr_dat_valid_i (wr_dat_valid),
+      .wr_dat_ready_o (wr_dat_ready),
+      .wr_dat_i       (wr_dat),
+      .wr_rsp_valid_o (wr_rsp_valid),
+      .wr_rsp_o       (wr_rsp),
+      .smp_active_i   (seq_status.smp_busy),
+      .bld_err_clear_i(bld_err_clear),
+      .smp_err_clear_i(smp_err_clear),
+      .bld_bus_err_o  (bld_bus_err),
+      .smp_bus_err_o  (smp_bus_err),
+      .rd_pending_o   (rd_pending),
+      .wr_pending_o   (wr_pending),
+      .rd_beat_bld_o  (rd_beat_bld),
+      .rd_beat_smp_o  (rd_beat_smp),
+      .wr_bytes_bld_o (wr_bytes_bld),
+      .wr_bytes_smp_o (wr_bytes_smp),
+      .idle_o         (mem_idle),
+      .bld_idle_o     (bld_idle),
+      .smp_idle_o     (smp_idle),
+      .busy_o         (unit_busy[UnitMport])
   );
 
   hfps_ingest #(
@@ -453,29 +492,40 @@ module hfps_top
       .rd_req_t(rd_req_t),
       .rd_rsp_t(rd_rsp_t)
   ) u_ingest (
-      .clk_i         (unit_clk[UnitIngest]),
-      .rst_ni        (rst_n),
-      .discard_i     (discard),
-      .cmd_valid_i   (ing_cmd_valid),
-      .cmd_ready_o   (ing_cmd_ready),
-      .cmd_i         (ing_cmd),
-      .rd_req_valid_o(rd_req_valid[RdPortIngest]),
-      .rd_req_ready_i(rd_req_ready[RdPortIngest]),
-      .rd_req_o      (rd_req[RdPortIngest]),
-      .rd_rsp_valid_i(rd_rsp_valid[RdPortIngest]),
-      .rd_rsp_ready_o(rd_rsp_ready[RdPortIngest]),
-      .rd_rsp_i      (rd_rsp),
-      .pt_valid_o    (pt_valid),
-      .pt_ready_i    (pt_ready),
-      .pt_o          (pt),
-      .ctr_valid_o   (ctr_valid),
-      .ctr_ready_i   (ctr_ready),
-      .ctr_o         (ctr),
-      .done_o        (ing_done),
-      .admitted_o    (ing_admitted),
-      .crop_o        (ing_crop),
-      .nan_o         (ing_nan),
-      .busy_o        (unit_busy[UnitIngest])
+      .clk_i             (unit_clk[UnitIngest]),
+      .rst_ni            (rst_n),
+      .bld_discard_i     (bld_discard),
+      .rbk_discard_i     (smp_discard),
+      .cmd_valid_i       (ing_cmd_valid),
+      .cmd_ready_o       (ing_cmd_ready),
+      .cmd_i             (ing_cmd),
+      .rd_req_valid_o    (rd_req_valid[RdPortIngest]),
+      .rd_req_ready_i    (rd_req_ready[RdPortIngest]),
+      .rd_req_o          (rd_req[RdPortIngest]),
+      .rd_rsp_valid_i    (rd_rsp_valid[RdPortIngest]),
+      .rd_rsp_ready_o    (rd_rsp_ready[RdPortIngest]),
+      .pt_valid_o        (pt_valid),
+      .pt_ready_i        (pt_ready),
+      .pt_o              (pt),
+      .done_o            (ing_done),
+      .admitted_o        (ing_admitted),
+      .crop_o            (ing_crop),
+      .nan_o             (ing_nan),
+      .rbk_cmd_valid_i   (rbk_cmd_valid),
+      .rbk_cmd_ready_o   (rbk_cmd_ready),
+      .rbk_cmd_i         (rbk_cmd),
+      .rbk_rd_req_valid_o(rd_req_valid[RdPortReadback]),
+      .rbk_rd_req_ready_i(rd_req_ready[RdPortReadback]),
+      .rbk_rd_req_o      (rd_req[RdPortReadback]),
+      .rbk_rd_rsp_valid_i(rd_rsp_valid[RdPortReadback]),
+      .rbk_rd_rsp_ready_o(rd_rsp_ready[RdPortReadback]),
+      .ctr_valid_o       (ctr_valid),
+      .ctr_ready_i       (ctr_ready),
+      .ctr_o             (ctr),
+      .rd_rsp_i          (rd_rsp),
+      .bld_busy_o        (ing_bld_busy),
+      .rbk_busy_o        (ing_rbk_busy),
+      .busy_o            (unit_busy[UnitIngest])
   );
 
   hfps_build #(
@@ -490,9 +540,11 @@ module hfps_top
   ) u_build (
       .clk_i          (unit_clk[UnitBuild]),
       .rst_ni         (rst_n),
-      .clear_i        (clear),
-      .discard_i      (discard),
+      .clear_i        (bld_clear),
+      .discard_i      (bld_discard),
       .clear_busy_o   (bld_clear_busy),
+      .bld_bank_i     (bld_bank),
+      .smp_bank_i     (smp_bank),
       .cmd_valid_i    (bld_cmd_valid),
       .cmd_ready_o    (bld_cmd_ready),
       .cmd_i          (bld_cmd),
@@ -545,9 +597,9 @@ module hfps_top
   ) u_cube (
       .clk_i         (unit_clk[UnitCube]),
       .rst_ni        (rst_n),
-      .clear_i       (clear),
-      .discard_i     (discard),
-      .split_i       (bld_cmd.split),
+      .clear_i       (smp_clear),
+      .discard_i     (smp_discard),
+      .split_i       (smp_split),
       .qry_valid_i   (qry_valid),
       .qry_ready_o   (qry_ready),
       .qry_i         (qry),
@@ -591,8 +643,8 @@ module hfps_top
   ) u_pcache (
       .clk_i         (unit_clk[UnitCache]),
       .rst_ni        (rst_n),
-      .clear_i       (clear),
-      .discard_i     (discard),
+      .clear_i       (smp_clear),
+      .discard_i     (smp_discard),
       .clear_busy_o  (cache_clear_busy),
       .cmd_valid_i   (cache_cmd_valid),
       .cmd_i         (cache_cmd),
@@ -638,8 +690,8 @@ module hfps_top
   ) u_dist (
       .clk_i         (unit_clk[UnitDist]),
       .rst_ni        (rst_n),
-      .clear_i       (clear),
-      .discard_i     (discard),
+      .clear_i       (smp_clear),
+      .discard_i     (smp_discard),
       .qry_valid_i   (qry_valid && qry_ready),
       .qry_i         (qry),
       .dlv_valid_i   (dlv_valid),
@@ -669,8 +721,8 @@ module hfps_top
   ) u_max (
       .clk_i          (unit_clk[UnitMax]),
       .rst_ni         (rst_n),
-      .clear_i        (clear),
-      .discard_i      (discard),
+      .clear_i        (smp_clear),
+      .discard_i      (smp_discard),
       .clear_busy_o   (max_clear_busy),
       .upd_valid_i    (upd_valid),
       .upd_ready_o    (upd_ready),
@@ -696,8 +748,8 @@ module hfps_top
   ) u_topk (
       .clk_i       (unit_clk[UnitTopk]),
       .rst_ni      (rst_n),
-      .clear_i     (clear),
-      .discard_i   (discard),
+      .clear_i     (smp_clear),
+      .discard_i   (smp_discard),
       .clear_busy_o(topk_clear_busy),
       .qry_valid_i (qry_valid && qry_ready),
       .qry_i       (qry),
@@ -717,6 +769,8 @@ module hfps_top
   hfps_seq #(
       .CFG         (CFG),
       .job_t       (job_t),
+      .job_ctx_t   (job_ctx_t),
+      .seq_status_t(seq_status_t),
       .ingest_cmd_t(ingest_cmd_t),
       .build_cmd_t (build_cmd_t),
       .cache_cmd_t (cache_cmd_t),
@@ -736,19 +790,18 @@ module hfps_top
       .checkpoint_valid_i(checkpoint_valid),
       .checkpoint_i      (checkpoint),
       .resume_i          (resume),
-      .job_active_o      (job_active),
-      .job_start_o       (job_start),
-      .paused_o          (paused),
-      .phase_o           (phase),
+      .halted_i          (halted),
+      .cpl_done_i        (cpl_done),
+      .cpl_err_i         (cpl_err),
+      .status_o          (seq_status),
       .iteration_o       (iteration),
       .iteration_done_o  (iteration_done),
-      .clear_o           (clear),
-      .discard_o         (discard),
-      .err_clear_o       (err_clear),
+      .busy_o            (unit_busy[UnitSeq]),
+      .bld_clear_o       (bld_clear),
+      .bld_discard_o     (bld_discard),
+      .bld_err_clear_o   (bld_err_clear),
+      .bld_bank_o        (bld_bank),
       .bld_clear_busy_i  (bld_clear_busy),
-      .cache_clear_busy_i(cache_clear_busy),
-      .max_clear_busy_i  (max_clear_busy),
-      .topk_clear_busy_i (topk_clear_busy),
       .ing_cmd_valid_o   (ing_cmd_valid),
       .ing_cmd_ready_i   (ing_cmd_ready),
       .ing_cmd_o         (ing_cmd),
@@ -756,9 +809,6 @@ module hfps_top
       .ing_admitted_i    (ing_admitted),
       .ing_crop_i        (ing_crop),
       .ing_nan_i         (ing_nan),
-      .ctr_valid_i       (ctr_valid),
-      .ctr_ready_o       (ctr_ready),
-      .ctr_i             (ctr),
       .bld_cmd_valid_o   (bld_cmd_valid),
       .bld_cmd_ready_i   (bld_cmd_ready),
       .bld_cmd_o         (bld_cmd),
@@ -767,6 +817,24 @@ module hfps_top
       .bld_status_i      (bld_status),
       .bld_start_found_i (bld_start_found),
       .bld_start_i       (bld_start),
+      .bld_bus_err_i     (bld_bus_err),
+      .bld_idle_i        (bld_idle),
+      .ing_bld_busy_i    (ing_bld_busy),
+      .bld_busy_i        (unit_busy[UnitBuild]),
+      .smp_clear_o       (smp_clear),
+      .smp_discard_o     (smp_discard),
+      .smp_err_clear_o   (smp_err_clear),
+      .smp_bank_o        (smp_bank),
+      .smp_split_o       (smp_split),
+      .cache_clear_busy_i(cache_clear_busy),
+      .max_clear_busy_i  (max_clear_busy),
+      .topk_clear_busy_i (topk_clear_busy),
+      .rbk_cmd_valid_o   (rbk_cmd_valid),
+      .rbk_cmd_ready_i   (rbk_cmd_ready),
+      .rbk_cmd_o         (rbk_cmd),
+      .ctr_valid_i       (ctr_valid),
+      .ctr_ready_o       (ctr_ready),
+      .ctr_i             (ctr),
       .qry_valid_o       (qry_valid),
       .qry_ready_i       (qry_ready),
       .qry_o             (qry),
@@ -796,16 +864,18 @@ module hfps_top
       .cpl_valid_o       (cpl_valid),
       .cpl_ready_i       (cpl_ready),
       .cpl_o             (cpl),
-      .cpl_done_i        (cpl_done),
-      .bus_err_i         (bus_err),
-      .rd_pending_i      (rd_pending),
-      .wr_pending_i      (wr_pending),
-      .mem_idle_i        (mem_idle),
-      .ing_busy_i        (unit_busy[UnitIngest]),
-      .bld_busy_i        (unit_busy[UnitBuild]),
+      .cpl_buserr_o      (cpl_buserr),
+      .smp_bus_err_i     (smp_bus_err),
+      .smp_idle_i        (smp_idle),
+      .ing_rbk_busy_i    (ing_rbk_busy),
       .cache_busy_i      (unit_busy[UnitCache]),
       .out_busy_i        (unit_busy[UnitOut]),
-      .busy_o            (unit_busy[UnitSeq])
+      .rd_pending_i      (rd_pending),
+      .wr_pending_i      (wr_pending),
+      .bld_start_o       (bld_start_event),
+      .handoff_o         (handoff),
+      .bld_phase_o       (bld_phase),
+      .smp_phase_o       (smp_phase)
   );
 
   hfps_out #(
@@ -820,7 +890,7 @@ module hfps_top
   ) u_out (
       .clk_i         (unit_clk[UnitOut]),
       .rst_ni        (rst_n),
-      .discard_i     (discard),
+      .discard_i     (smp_discard),
       .cmd_valid_i   (out_cmd_valid),
       .cmd_ready_o   (out_cmd_ready),
       .cmd_i         (out_cmd),
@@ -836,6 +906,7 @@ module hfps_top
       .cpl_addr_i    (cpl_addr),
       .cpl_done_o    (cpl_done),
       .cpl_err_o     (cpl_err),
+      .cpl_resp_o    (cpl_resp),
       .wr_req_valid_o(wr_req_valid[WrPortOut]),
       .wr_req_ready_i(wr_req_ready[WrPortOut]),
       .wr_req_o      (wr_req[WrPortOut]),
@@ -854,21 +925,40 @@ module hfps_top
   assert property (@(posedge clk_i) disable iff (!rst_n) $onehot0(wr_rsp_valid));
   a_idle_gated :
   assert property (@(posedge clk_i) disable iff (!rst_n)
-    rst_n && !job_active && !(|unit_busy) && !(|unit_wake) |-> unit_en == '0);
+    rst_n && !jobs_held && !(|unit_busy) && !(|unit_wake) |-> unit_en == '0);
+  a_port_idle_slots :
+  assert property (@(posedge clk_i) disable iff (!rst_n) mem_idle |-> bld_idle && smp_idle);
+  a_smp_units_apart :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+    !seq_status.smp_busy |-> !rd_req_valid[RdPortCache] && !rd_req_valid[RdPortReadback]);
 
   // fatal cause meets request
   logic stage_at_fatal_q;
+  logic stage_at_bld_fatal_q;
 
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
       stage_at_fatal_q <= 1'b0;
-    end else if (u_seq.fatal) begin
-      stage_at_fatal_q <= u_mport.ar_stage_valid_q || u_mport.aw_stage_valid_q;
+      stage_at_bld_fatal_q <= 1'b0;
+    end else begin
+      if (u_seq.fatal) begin
+        stage_at_fatal_q <= u_mport.ar_stage_valid_q || u_mport.aw_stage_valid_q;
+      end
+      if (u_seq.u_bslot.fatal) begin
+        stage_at_bld_fatal_q <= u_mport.ar_stage_valid_q || u_mport.aw_stage_valid_q;
+      end
     end
   end
 
   cp_drain_exact :
-  cover property (@(posedge clk_i) disable iff (!rst_n) clear && discard && stage_at_fatal_q);
+  cover property (@(posedge clk_i) disable iff (!rst_n)
+    smp_clear && smp_discard && stage_at_fatal_q);
+  cp_bld_drain_exact :
+  cover property (@(posedge clk_i) disable iff (!rst_n)
+    bld_clear && bld_discard && stage_at_bld_fatal_q);
+  cp_slots_overlap :
+  cover property (@(posedge clk_i) disable iff (!rst_n)
+    bld_phase == PhaseBuild && smp_phase == PhaseSample);
 `endif
 
 endmodule
