@@ -617,20 +617,35 @@ Sequencer
    * - property
      - statement
      - task
+     - engine
+     - depth
+     - result
    * - ``a_two_jobs``
      - jobs taken minus record responses never exceed two
      - ``count``
+     - pdr
+     - full
+     - pass
    * - ``a_bank_apart``
      - while the sample slot holds a job, from the cycle after its handoff to its record's response, the build bank differs from the sample bank from any clear of the build slot until the next handoff
      - ``bank``
+     - pdr
+     - full
+     - pass
    * - ``a_record_order``, ``a_record_once``
      - the n-th record handed to the output unit carries the tag of the n-th job taken, and no record is handed while an earlier one waits for its response
-     - ``order``
+     - ``order``, ``order_prove``
+     - bmc3, pdr
+     - 25, full
+     - pass
    * - ``a_region_quiet``
      - a serial job taken while an earlier record has no response presents no build-slot clear, error clear, start, build command or ingest command up to and including the cycle of that response
      - ``region``
+     - pdr
+     - full
+     - pass
 
-All four tasks of ``formal/seq.sby`` are bounded proofs with ``abc bmc3`` to depth 25, and each passed. The ``cover`` task (``smtbmc``, depth 20) reaches two jobs in flight and a build started beside a sampling job in 6 cycles, a serial job held and then started in 7 and 9, a handoff after a halt in 10, and a second completed record whose build ran beside the first job in 12. Under ``formal/run.sh`` with two jobs the file took about two minutes, most of it in ``order``.
+``order_prove`` is not a default task, because it took about seven minutes on the loaded machine where the others took one to two. It passed. The ``cover`` task (``smtbmc``, depth 20) reaches two jobs in flight and a build started beside a sampling job in 6 cycles, a serial job held and then started in 7 and 9, a handoff after a halt in 10, and a second completed record whose build ran beside the first job in 12. Under ``formal/run.sh`` with two jobs the default tasks took two and a half minutes.
 
 ``formal_sim_seq`` and ``formal_sim_seq_b`` run the same harness with the properties rewritten as concurrent assertions in ``hfps_seq_sva``. ``tb_seq_sva`` drives 100,000 cycles of free traffic that keeps to the assumptions above, with rates that change every 400 cycles. The sequencer's own assertions are switched off in these two tests, because the free sample-slot traffic breaks their input rules (a sample with no walk request, a ``qdone`` for an idle tag, for example). They run in the unit tests of ``dv/unit/seq``. Both tests passed, with every trigger seen.
 
@@ -644,4 +659,4 @@ What is left out
 - In ``hfps_max_level`` only the change queue and its dedup bits are proved. The refresh maxima and the argmax walk are left to the unit test of ``hfps_max``. The harness still assumes that no level write comes in the first cycle after reset, although ``ahead_queued_q`` is reset now, and ``level_bmc`` on a copy of the harness without that assumption passed to depth 15 as well.
 - The register-block harness leaves out the debug window, the interrupt, descriptor decoding with the region check, the bus error copy at each record and resets after the first. Its sequencer is a model of the two slots.
 - The performance counters of ``hfps_pwr`` and the data paths (distance lanes, builder, cube enumeration, page cache) are not proved.
-- The sequencer's properties are bounded at depth 25, and its harness has one reset. Completion statuses, the abort and halt rules, checkpoints and the sample slot's protocol are left to the unit tests of ``dv/unit/seq``.
+- The sequencer's record order is proved to depth 25 by default, and in full only by ``order_prove``. Its harness has one reset. Completion statuses, the abort and halt rules, checkpoints and the sample slot's protocol are left to the unit tests of ``dv/unit/seq``.
