@@ -312,27 +312,35 @@ Each tag has a selector of up to 64 entries, allocated when a query of that tag 
 Sequencer (hfps_seq)
 --------------------
 
-The sequencer runs one job at a time: clear, build, fence on the build writes, iterations, grouping in ball and kNN modes, fences on the output writes, and completion. The build command is accepted before the ingest command is sent, so the builder never misses the end of an input that admits nothing. An FPS iteration sends a query with the newest sample as center and its D as bound, waits for ``qdone`` and for as many ``retire`` pulses of the tag as pages were requested, requests the walk and takes the new sample. It adds one cycle between the last retire and the walk request and one between the sample and the next query. The completion record is committed two cycles after the output writes and the output unit are first seen finished, because the commit reads only registered flags.
+The sequencer runs two controllers, one per slot. The build-slot controller (``hfps_seq_bslot``) takes a job, waits under the region rule when ``serial`` is set, clears the bitmap of its bank, sends the build command and then the ingest command, waits for both to finish and for every build write's response, decides too few points at that fence, and hands the job context over once the sample slot is empty and the queue is not halted. The sample-slot controller is the state machine of release 1.0 without its build states: the clear of the sampling state, iterations, grouping in ball and kNN modes, fences on the output writes, and completion. The build command is accepted before the ingest command is sent, so the builder never misses the end of an input that admits nothing. An FPS iteration sends a query with the newest sample as center and its D as bound, waits for ``qdone`` and for as many ``retire`` pulses of the tag as pages were requested, requests the walk and takes the new sample. It adds one cycle between the last retire and the walk request and one between the sample and the next query. The completion record is committed two cycles after the output writes and the output unit are first seen finished, because the commit reads only registered flags.
 
-The build command (split in particular) stays stable for the whole job. The cache command is sent at job start in FPS mode and again at the start of grouping with the job's mode. The output command is also sent per phase: the FPS command after the build fence opens the sample list and coordinates, and the grouping command opens the group table. The grouping command's handshake is the fence before the sample coordinates are read back, because ``hfps_out`` accepts it only when the sample streams are complete and answered.
+The handoff is decided a cycle ahead, so ``handoff_o`` is a register and falls in the last cycle of the old phases. ``smp_bank_o`` changes in the handoff cycle, and the context, the split for ``hfps_cube`` (``smp_split_o``) and the page distance region of the debug window a cycle later. The top level wakes the builder's clock on the handoff, because the builder registers ``smp_bank_i`` before the first cube read. ``bld_start_o`` also pulses for a job that failed its fetch or its descriptor check, so its counters start from zero.
 
-A checkpoint flushes the cache and waits for ``idle_o`` and the cache's write port to drain before it reports the pause. After the last iteration the cache's dirty records are dropped, again after any flush.
+The build command (split in particular) stays stable for a build, and the cube unit takes the split of the sample slot's job from ``smp_split_o``. The cache command is sent at the start of sampling in FPS mode and again at the start of grouping with the job's mode. The output command is also sent per phase: the FPS command after the sampling state is clear opens the sample list and coordinates, and the grouping command opens the group table. The grouping command's handshake is the fence before the sample coordinates are read back through the readback context, because ``hfps_out`` accepts it only when the sample streams are complete and answered.
 
-A fatal cause (bus error, overflow, abort) raises ``discard``. From the second cycle of the drain the sequencer samples the four memory clients' ``busy_o`` and the port's ``idle_o``. The drain ends in the first sample in which every client is empty and the port is idle. Nothing can start a request after that, because the clients obey the discard and no response is due. The sequencer then pulses ``clear``, lowers ``discard`` and hands the completion record to ``hfps_out``. The memory port must stay idle from the end of the drain until the record is committed, and an assertion checks this. A client's ``busy_o`` may rise again in that time for work that needs no memory traffic, as the cache's does for a page returned by ``hfps_dist``, so it is not sampled after the drain. A fatal cause is registered before it acts, so ``discard`` rises two cycles after the cause reaches the sequencer, and a cause that arrives in the cycle before the commit of the completion record or later has no effect. A bus error from the descriptor client is not a job fault, because the register block fetches no descriptor during a job and a debug read while paused uses that client. Descriptor error and fetch error jobs go straight to completion, with no clear and no other memory access.
+A checkpoint flushes the cache and waits for ``idle_o`` and the cache's write port to drain before it reports the pause. It pauses only the sample slot. After the last iteration the cache's dirty records are dropped, again after any flush.
 
-``hfps_seq`` holds the job registers, the commands, the query register and the sample stream, and places the rest of the sequencer in the modules below. The state type and the phase decode are shared through ``hfps_seq_pkg``, which must be read before the sequencer's modules.
+Each slot has its own fatal causes, registered by its own copy of ``hfps_seq_fatal``. The build slot's are its bus errors, build faults and the abort, the sample slot's its bus errors and the abort, so one abort reaches every running job. A fatal cause raises the slot's discard. From the second cycle of the drain the controller samples the slot's memory clients' ``busy_o`` and the slot's idle output of ``hfps_mport``. The drain ends in the first sample in which every client of the slot is empty and its idle output is high. The controller then pulses the slot's clear, lowers its discard, and the sample slot hands the completion record to ``hfps_out``, while the build slot marks its job failed and waits for the sample slot. The slot's memory traffic must stay idle from the end of its drain until the record is committed, and an assertion checks this. A fatal cause is registered before it acts, so a discard rises two cycles after the cause reaches the sequencer, and a cause that arrives in the cycle before the commit of the completion record or later has no effect. Bus errors and build faults are ignored only in the cycle of the slot's clear pulse, by which time the capture and the builder's fault flag are clean. A job that failed its fetch or its descriptor check waits in the build slot with its status and goes straight to its record in the sample slot, with no clear and no other memory access.
+
+A completion record write error stops a job that is building: the build slot discards and drains it and starts it again from its descriptor, with the same bank and a new ``bld_start_o``, once ``halted_i`` falls. The record's cycle count starts again with it. A bus error during that drain is not kept, because the restart clears the capture, and an abort that reaches the job while it drains or waits for the restart ends it as aborted.
+
+``hfps_seq`` holds the sample slot's job registers, commands, query register and sample stream, and places the rest of the sequencer in the modules below. The state types and the phase decode are shared through ``hfps_seq_pkg``, which must be read before the sequencer's modules.
 
 .. list-table:: Sequencer modules
    :header-rows: 1
 
    * - module
      - contents
+   * - ``hfps_seq_bslot``
+     - build-slot controller: region wait, start, clear, commands, build fence, too few points, drain, restart after a halt and the job context
    * - ``hfps_seq_state``
-     - state register, next state, and the control outputs and phase registered from the next state
+     - sample-slot state register, next state, and the control outputs and phase registered from the next state
    * - ``hfps_seq_fatal``
-     - fatal causes, the cause kept for the completion record, and the end of the drain
+     - fatal causes of one slot, the cause kept for the completion record, and the end of the slot's drain
    * - ``hfps_seq_record``
-     - completion status, commit, cycle count and completion record
+     - completion status, commit, cycle count, word 7 and completion record
+   * - ``hfps_seq_status``
+     - ``status_o`` for the register block, ``JOB_TAG`` and ``BUILD_TAG``, and the reset of the iteration count when ``JOB_TAG`` moves to a new job
    * - ``hfps_seq_tags``
      - query tags with their page and retire counts, and the tag of the next row to finish
    * - ``hfps_seq_rows``

@@ -450,7 +450,7 @@ When a completion record's write gets SLVERR or DECERR, ``CRING_PROD`` does not 
 Abort, checkpoints and debug reads
 ----------------------------------
 
-Writing 1 to ``ABORT`` ends every running job with the aborted status, each with its own record and in descriptor order. A job that waits in the build slot under the region rule has not started and is not aborted. A job that has already failed in the build slot keeps its status. The block stops issuing requests for the aborted jobs, lets every outstanding burst finish, and then writes the completion records. The cut-off is one cycle before the block commits a job's status and hands its completion record to the output stage. That is after every output write of the job has its response and before the record's write address is presented, so the output arrays of an aborted job can be complete. An abort that reaches the sequencer at or after the cut-off, or while no job runs, has no effect, so a job never produces two records. A job that fails its fetch or its descriptor check keeps its status. An abort is not held for a later job, even when a descriptor is pending or being fetched. Only bit 0 of ``ABORT`` acts, and writing it as zero does nothing.
+Writing 1 to ``ABORT`` ends every running job with the aborted status, each with its own record and in descriptor order. A job that waits in the build slot under the region rule has not started and is not aborted. A job that has already failed in the build slot keeps its status. A job fails for too few points only at its build fence, once every build write has its response, so an abort that reaches the sequencer before then ends it as aborted. The block stops issuing requests for the aborted jobs, lets every outstanding burst finish, and then writes the completion records. The cut-off is one cycle before the block commits a job's status and hands its completion record to the output stage. That is after every output write of the job has its response and before the record's write address is presented, so the output arrays of an aborted job can be complete. An abort that reaches the sequencer at or after the cut-off, or while no job runs, has no effect, so a job never produces two records. A job that fails its fetch or its descriptor check keeps its status. An abort is not held for a later job, even when a descriptor is pending or being fetched. Only bit 0 of ``ABORT`` acts, and writing it as zero does nothing.
 
 When an abort and a fault (bus error, cube or page overflow) meet in one job, the record carries the status of the one that reached the sequencer first, and the later one is ignored. A bus error reaches the sequencer some cycles after its response appears on the bus, so the order of an abort and a bus error that come close together is free. Because a bus error in the drain is still captured, ``BUSERR_INFO`` shows whether an aborted job also saw one.
 
