@@ -12,11 +12,11 @@ All units run on one clock. Each unit other than ``hfps_regs`` and ``hfps_pwr`` 
 
 Streams use valid and ready. A producer holds its payload stable while valid is high and ready is low, and never withdraws valid before the handshake. Pulses (``done``, ``retire``, ``qdone`` and the like) are single-cycle and carry no ready, so their consumer must take them in any cycle.
 
-``clear_i`` is a one-cycle pulse from ``hfps_seq`` at the start of every job and at the end of a drain. It empties every queue, selector and change FIFO and returns the unit to idle. A unit whose clear takes more than one cycle (occupancy bitmap, hierarchy, cache tags, selectors) raises ``clear_busy_o`` in the cycle after the pulse and holds it until the clear is complete.
+``clear_i`` is a one-cycle pulse from ``hfps_seq``, from the build slot's controller for ``hfps_build`` and from the sample slot's for the sampling units, when a job enters the slot and at the end of the slot's drain. It empties every queue, selector and change FIFO and returns the unit to idle. A unit whose clear takes more than one cycle (occupancy bitmap, hierarchy, cache tags, selectors) raises ``clear_busy_o`` in the cycle after the pulse and holds it until the clear is complete.
 
-``discard_i`` is a level, raised by ``hfps_seq`` when a fatal cause is seen and held until the drain has finished. While it is high a unit starts no new memory request, query or page request, keeps every input ready and drops what arrives. A request already presented to the memory port stays until it is taken, and a write burst whose address the port has accepted is completed with all its data beats. A unit may take ``discard_i`` into a register first, as long as it obeys it from the second cycle on. Under discard the ``busy_o`` of every memory client (``hfps_ingest``, ``hfps_build``, ``hfps_pcache``, ``hfps_out``) is high while the client presents a request, owes a data beat or waits for a read beat or write response, and falls once none of these is left. Work that would need a new request (a write-back whose address was never presented, for example) does not hold it high, because the clear removes that work.
+``discard_i`` is a level, raised by ``hfps_seq`` when a fatal cause of the unit's slot is seen and held until that slot's drain has finished. While it is high a unit starts no new memory request, query or page request, keeps every input ready and drops what arrives. A request already presented to the memory port stays until it is taken, and a write burst whose address the port has accepted is completed with all its data beats. A unit may take ``discard_i`` into a register first, as long as it obeys it from the second cycle on. Under discard the ``busy_o`` of every memory client (``hfps_ingest``, ``hfps_build``, ``hfps_pcache``, ``hfps_out``) is high while the client presents a request, owes a data beat or waits for a read beat or write response, and falls once none of these is left. Work that would need a new request (a write-back whose address was never presented, for example) does not hold it high, because the clear removes that work.
 
-The control outputs of ``hfps_seq`` (``clear``, ``discard``, ``err_clear``, ``phase``, ``paused``, ``job_active``, ``job_ready``, the cache's ``flush`` and ``drop``) and its commands come from registers. A receiving unit that decodes one of them further should register the result before it reaches wide logic.
+The control outputs of ``hfps_seq`` (the clears, discards and error clears of both slots, the bank selects, the phases, ``status``, ``job_ready``, the cache's ``flush`` and ``drop``) and its commands come from registers. A receiving unit that decodes one of them further should register the result before it reaches wide logic.
 
 Memory read data are 32-byte beats. Byte ``b`` of a beat is bits ``8b+7:8b``, and a beat at address ``A`` holds the bytes ``A`` to ``A+31``.
 
