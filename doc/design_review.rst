@@ -156,3 +156,43 @@ No case broke the split design or the single-stage lookup before it. The one fin
      - minor
      - None, because the targets hold. In ``perf_16k`` (``make test``), run on the revision that split the lookup, the split design reads 10,514,496 bytes in the sampling loop in 1,077,016 cycles with 1,004 cache hits, against 10,558,080 bytes, 1,079,051 cycles and 777 hits with the single-stage lookup.
      - ``pcache_hazard_victim`` (its log gives the pages read again), ``perf_16k``
+
+Two jobs in flight
+------------------
+
+The plan for release 1.1, in which the build tables have two banks and the next job builds while the current one samples and groups, was reviewed in the same way from the requirements and the plan with its new section. Each case below was fixed in the plan before the RTL was written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 14
+     - FPS jobs 1, 2 and 3 with disjoint regions. Job 2 meets its build fence and waits for the sample slot, the build slot counts as free, job 3 is fetched and builds into the bank that job 2 holds, so job 2 samples job 3's tables. A job 3 that reads job 1's output would also be compared only with job 2.
+     - critical
+     - A job holds the build slot until it enters the sample slot, and the next descriptor is fetched only while the build slot is empty. A job builds into the bank that no other job in flight holds and keeps it until its record's response.
+     - ``seq_overlap`` (jobs handed while the sample slot runs, bank alternation, the build slot waiting for the sample slot), the proofs ``count`` and ``bank`` of ``formal/seq.sby`` and ``formal_sim_seq`` (at most two jobs in flight, never one bank for both slots), ``regs_fetch_slots`` (no fetch while the build slot is busy), ``overlap_stream`` and ``mix40_overlap`` (streams of jobs, each exact), ``build_banks``, ``build_banks_16k``
+   * - 15
+     - Job 1 is paused at a checkpoint while job 2 builds. A debug read of a page distance record gets SLVERR on the descriptor-fetch client, which belongs to the build slot, so job 2 ends with a bus error it never had.
+     - critical
+     - Debug reads use a local ID of their own and belong to neither slot. Their errors reach only ``DBG_STATUS``.
+     - ``slot_checkpoint`` (a debug read error in a pause while the other job builds, both jobs exact), ``mport_slots`` (client 0 captured in neither slot), ``regs_fetch_slots`` (debug reads while one job is paused and another builds)
+   * - 16
+     - Job 1 ends on a fill DECERR while job 2 has already failed in the build slot. Job 2's record lands about 150 cycles after job 1's interrupt, and the handler reads job 2's error address and counters.
+     - major
+     - The record carries the client and bits 31:0 of the failing burst's start address in word 7. The bus error registers and the performance counters are loaded when each record is written.
+     - ``slot_build_faults_bus``, ``slot_sample_faults_cache``, ``slot_sample_faults_out``, ``slot_both_faults`` (status, client and word 7 of every record, and the registers read after each record against that job's own traffic), ``regs_bus_error``, ``pwr_handoff``
+   * - 17
+     - Frame 2's build, about 60,000 read and 48,000 write beats, lands on frame 1's early iterations, which are bound by bandwidth, and costs about 108,000 cycles, while priority of the fills at the read address protects only the late iterations.
+     - major
+     - The sample slot's requests win every read and write arbitration, and the build slot holds at most 4 read bursts while a job samples, so it uses the beats that sampling leaves idle.
+     - ``mport_priority``, the tasks ``rd_prio``, ``rd_cap`` and ``wr_prio`` of ``formal/mport.sby``, ``perf_two_frames`` (``make perf``: the first frame's record within 9,000,000 cycles of the doorbell while the second frame builds)
+   * - 18
+     - A page region starting 1 MiB below the top of the address space wraps, so its late pages land on the previous job's sample list, and a single range compare flags nothing.
+     - minor
+     - The descriptor check gives the descriptor error status to a descriptor any of whose regions passes the top of the address space.
+     - ``regs_region`` (each of the six regions ending exactly at 2^40 and past it), ``region_top`` and ``slot_build_faults_early`` (a region past 2^40 gives the descriptor error and no memory access), ``regs_desc_checks``
