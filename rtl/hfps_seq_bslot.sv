@@ -105,7 +105,7 @@ module hfps_seq_bslot #(
   status_e                     fatal_status;
   logic                        drained;
 
-  assign job_take = job_valid_i && job_ready_q;
+  assign job_take = job_valid_i && job_ready_q && !halted_i;
   assign building = (state_q == BClear) || (state_q == BClearWait) || (state_q == BBuild)
                  || (state_q == BFence);
   assign clearing = (state_q == BClear);
@@ -153,6 +153,8 @@ module hfps_seq_bslot #(
               state_d = BHand;
             end else if (job_i.serial) begin
               state_d = BSerial;
+            end else if (cpl_done_i && cpl_err_i) begin
+              state_d = BHold;
             end else begin
               state_d = BClear;
             end
@@ -205,7 +207,7 @@ module hfps_seq_bslot #(
 
         BDrainWait: begin
           if (!bld_clear_busy_i) begin
-            state_d = restart_q ? BHold : BHand;
+            state_d = (restart_q && !abort_i) ? BHold : BHand;
           end
         end
 
@@ -224,7 +226,8 @@ module hfps_seq_bslot #(
     end
   end
 
-  assign start_event = (state_d == BClear) || ((state_q == BIdle) && (state_d == BHand));
+  assign start_event = (state_d == BClear)
+                    || ((state_q == BIdle) && ((state_d == BHand) || (state_d == BHold)));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -274,6 +277,8 @@ module hfps_seq_bslot #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cycles_q <= '0;
+    end else if (start_event && (state_d == BClear)) begin
+      cycles_q <= 32'd1;
     end else if (job_take || start_event) begin
       cycles_q <= '0;
     end else if (started_q && (state_q != BIdle)) begin
@@ -441,7 +446,7 @@ module hfps_seq_bslot #(
   assign handoff_o = handoff;
   assign cycles_o = cycles_q;
   assign tag_o = job_q.tag;
-  assign job_ready_o = job_ready_q;
+  assign job_ready_o = job_ready_q && !halted_i;
   assign bld_start_o = bld_start_q;
   assign bld_clear_o = bld_clear_q;
   assign bld_discard_o = bld_discard_q;
