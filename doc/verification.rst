@@ -91,7 +91,8 @@ These checks run in every test:
 - at most 32 read and 64 write bursts are outstanding,
 - the completion record is written only when no other write of the block awaits its response,
 - no memory request starts while the Q-Channel is stopped, and a quiescence request is accepted only with no transfer outstanding and every job that has been doorbelled completed,
-- the Q-Channel handshake order, and no unknown value on a control output after reset.
+- the Q-Channel handshake order, and no unknown value on a control output after reset,
+- the rules of two jobs in flight that the port monitor checks (section Two jobs in flight).
 
 Input and output arrays start at a random multiple of 256 bytes within their region, so the block must split bursts at 4 KiB boundaries. For a completed job the sample list, the sample coordinates and, in the grouping modes, the group table are compared word by word with the model, together with the record's tag, status, counts and sample count. The output arrays are filled with 0xDEADBEEF before the job, and the word after each array must keep it. The record's cycle count must lie within the cycles the testbench saw.
 
@@ -126,6 +127,87 @@ A fatal cause must not leave a request of the failed job behind. The drain tests
      - input reads and build writes only, because the builder raises it while it takes points, and the cache fills, write-backs and output writes start after the build fence
 
 Every run checks the completion status (aborted, bus error with the client of the failing response and ``BUSERR_INFO`` and ``BUSERR_ADDR`` against it, or cube overflow, which the model must also predict), that no read burst is open and no write unanswered when the record's address is presented, that no request of a job client follows the record before the next descriptor fetch, and that no write reaches the failed job's page regions or output arrays while the next job runs. The next job (300 street points, a random split, format and start, and 12 to 20 samples) must match the model exactly. An abort aimed at the last output write may land after the commit, and a bus error aimed there may find no response left to fail, so those runs accept a completed job that matches the model instead.
+
+Two jobs in flight
+------------------
+
+From release 1.1 the next job's build runs while the job before it samples and groups (interface specification, section Two jobs in flight). The port monitor of ``tb_overlap_monitor.svh`` checks that section passively in every test of ``tb_top``, and a broken rule fails the test. It follows the ring registers on the register slave, decodes each descriptor from its fetch and works out the region rule from the fifteen region pairs itself, without reading ``STATUS``. It requires that:
+
+- descriptors are fetched from consecutive ring slots, each as one read burst of two beats, and no fetch starts while two jobs are in flight,
+- record tags follow the fetch order, with tag zero for a failed fetch,
+- a job that the region rule holds issues no input read or build write (clients 1 and 2) before the earlier job's record has its write response,
+- a job that fails its fetch or its descriptor check makes no memory access, and a fetched job gets the descriptor error status exactly when a field is out of range or a region passes 2^40,
+- a completion record is presented only once every output write has its response, and no output write follows it before the record's own response.
+
+The slot tests (``slot_*``) keep a ledger of every job in ``tb_slots_ledger.svh``. Each burst is given to a job by its client and address region, and the ledger keeps each job's traffic, its first error response and its record. ``BUSERR_*`` and the performance counters are read after each record and checked against that job alone. ``BUSERR_*`` must hold the job's first error response or zero, and keep their value after a job that failed its fetch or its descriptor check. The job cycles must equal the sum of the phase cycles and fit between the fetch and the record, the written byte counters must equal the strobed bytes of the job's writes, and the read byte counters must not exceed its read beats and must equal them for a completed job. To give these reads time, every write response is held back by 3,000 cycles after each record. Every record is checked for its status, client and word 7, and every completed job against the C model.
+
+.. list-table:: Tests of two jobs in flight
+   :header-rows: 1
+
+   * - test
+     - checks
+   * - ``overlap_stream``
+     - three FPS jobs and then six jobs of all three modes, with disjoint regions, behind one doorbell. Each job's input reads must start before the previous record is presented, and each record must follow the previous one within counters 1, 2 and 3 of its own job (read right after the record) plus 4,096 cycles
+   * - ``region_rule_input``, ``region_rule_page_coord``, ``region_rule_page_dist``
+     - the five pairs of the new job's input array, page coordinate region and page distance region against the earlier job's regions, each in four placements: the smallest overlap at either end that the alignment allows (4, 8, 16, 256 or 4,096 bytes), and the two regions meeting at either end. Where the regions overlap, the new job must make no request before the earlier record's write response and ``STATUS`` bit 11 must be seen. Where they meet, the new job's input reads must start before the earlier record is presented and bit 11 must never be seen. ``region_rule_page_coord`` runs with every memory channel at 70 % and reordering
+   * - ``region_top``
+     - each of the six regions passing 2^40 by the least amount the sizes and alignment allow (descriptor error status and no memory access) and ending exactly at 2^40 (exact), each behind an exact kNN job
+   * - ``chain_scratch1``, ``chain_scratch2``
+     - the chain of 16,384 to 4,096 to 1,024 to 256 samples, with one scratch area for the page regions of all three jobs and with two. Each job must be held by the one before with exactly the pairs the rule gives, and every job must be exact
+   * - ``readback_under_build_ball``, ``readback_under_build_knn``
+     - a ball or kNN job of 600 points and 8 samples followed by a job of 16,384 points: the readback of the first (client 6) and the input reads of the second must be open in the same cycle, the second job must overlap the first, and both must be exact
+   * - ``mix40_overlap``
+     - 40 random jobs of all modes through a ring of 8 slots with batched doorbells, each job from the third on sharing at random with the jobs before it, or not at all: the same input array, the page regions of the job two back, one or both page regions of the previous job or both crossed, the previous sample coordinates as input, or page regions over the previous sample list or group table. Records in ring order, every output exact, and at least 10 jobs held and 10 overlapped. Then 2,000 idle cycles with no value change outside the register block and the Q-Channel logic and every SRAM enable low, as in ``idle_toggle``, and an exact job
+   * - ``slot_build_faults_early``
+     - the job in the build slot fails while the earlier job samples, with a kNN job after it: a descriptor error, a page coordinate region past 2^40, a fetch error, fewer admitted points than M and a dropped start point. The failed job must be seen waiting in the build slot (phase 7, bit 11 clear) with ``JOB_TAG`` and ``BUILD_TAG`` as specified, make no memory request after a failed fetch or check, and have its record after the earlier job's
+   * - ``slot_build_faults_bus``
+     - the same with SLVERR and DECERR on an input read and on a build write, and a cube overflow, each error response arriving before the earlier job's record
+   * - ``slot_sample_faults_cache``, ``slot_sample_faults_out``
+     - SLVERR and DECERR on a cache fill and a write-back, and on an output write and a readback, of the sample slot's job while a job of 16,000 points builds. The first error must be the failing client's, and the build must go on across it
+   * - ``slot_both_faults``
+     - error responses in both slots within 1,000 cycles of each other, in three rounds (a fill with an input read, a fill with a build write, a readback with an input read), each job with its own status and client, then an exact job
+   * - ``slot_abort_pairs_early``, ``slot_abort_pairs_late``
+     - ``ABORT`` written with the build slot clearing, building or waiting and the sample slot clearing, sampling, grouping or in its finish phase, each pair found by polling ``STATUS``. Both jobs must be aborted (a job in its finish phase may complete instead), no further record may follow within 1,000 cycles, and an exact pair of jobs follows. The build slot cannot build or wait while the sample slot clears, because a job enters the build slot only after the handoff that starts that clear and its own bitmap clear outlasts it, so those two pairs are not run
+   * - ``slot_abort_held``
+     - ``ABORT`` with the next job held by the region rule, which must not be aborted and must read no input before the earlier record, and with the next job already failed on an input read, which keeps its bus error status
+   * - ``slot_reset_overlap``
+     - reset at six points of an overlap (sampling and building, sampling with the next job waiting, grouping and building, paused and building, sampling with a region wait, and a record whose write response is held back), then a write or a read in the first cycle after reset, every register at its reset value, the interrupt low, the Q-Channel in run, no memory request in 500 cycles, and an exact pair of jobs
+   * - ``slot_qchan``
+     - quiescence requests at random points of three rounds of three jobs, one round with a job held by the region rule: every request made while jobs are in flight denied, every job exact, and a request accepted with both slots empty
+   * - ``slot_checkpoint``
+     - a pause of the sample slot's job while a job of 16,000 points builds: ``STATUS``, ``JOB_TAG`` and ``BUILD_TAG`` at the pause, the three invariants through the debug window from the sample bank before and after the build ends, and a page distance read with an error response (``DBG_STATUS`` bit 3, no job ended, ``CRING_PROD`` unchanged). Then two jobs pause in turn with a third building, and every job is exact
+   * - ``slot_cpl_error``
+     - a failed record write while the next job builds, waits after its build, is held by the region rule or has failed on an input read. While the queue is halted every burst is answered and neither that job nor the fetch makes a request, with ``STATUS`` and ``BUILD_TAG`` as specified. Once ``IRQ_STATUS`` bit 1 is cleared a building job starts again from its first input read, the others go on without reading or building again (a held job reads its input only after the resume), and the next record takes the failed record's slot
+
+The points below are cover properties of the monitor and the ledger. The simulator does not count cover hits, and these points are not in the table of section Cover points, so ``make coverage`` counts them only among the points outside that table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - point
+     - hit when
+   * - ``cp_overlap_taken``
+     - an input read starts while an earlier job is still in flight
+   * - ``g_region_wait[0:14].cp_served``
+     - a job held under the region rule by region pair 0 to 14 is released by the earlier record's write response
+   * - ``cp_readback_with_build``
+     - a readback of the sample slot's job and an input read of the build slot's job are open in the same cycle
+   * - ``cp_region_past_top``
+     - a job with a region past 2^40 gets the descriptor error status
+   * - ``cp_failed_job_holds_nothing``
+     - the record of a job that failed its descriptor check is written while the next job's regions overlap its own, so that the next job was not held
+   * - ``cp_slot_build_fault``
+     - a job in the build slot gets an error response while an earlier job is in flight
+   * - ``cp_slot_sample_fault``
+     - a job in the sample slot gets an error response while a later job is in flight
+   * - ``cp_slot_both_faults``
+     - both jobs in flight have had an error response
+   * - ``cp_slot_abort_pair``
+     - ``ABORT`` is written with two jobs in flight
+   * - ``cp_slot_debug_error``
+     - a debug read gets an error response while the sample slot's job is paused and another job is in flight
+
+In the runs made when these tests were added, ``overlap_stream`` took 1.34 million cycles and the chain tests about 1.54 million. Every held case of the region-rule tests showed ``STATUS`` bit 11. The readback and the next job's input reads were open together for 104 cycles in ``readback_under_build_ball`` and 140 in ``readback_under_build_knn``. ``mix40_overlap`` held 19 jobs and overlapped 18, and then showed no value change while idle, with all 1,112 SRAM enables low. ``slot_qchan`` made 555 quiescence requests during overlaps, and every one was denied.
 
 Tests
 -----
@@ -245,7 +327,9 @@ Tests are selected by ``+test=NAME`` and listed one to a line in ``dv/tb/tests.l
      - FPS, ball and kNN jobs with a pause and debug reads, every burst of each client inside the areas of its job: client 0 in the descriptor ring or the page distance region, reads of clients 1 and 3 in the input array, the page regions or the sample coordinates, reads of client 5 in the sample coordinates, writes of clients 2 and 4 in the page regions, writes of client 5 in the output arrays or its completion slot
    * - ``iface_beat_errors``
      - an error on one beat of a burst: the second and the first beat of a descriptor fetch (bus error record with client 0 and tag zero, ``IRQ_STATUS`` bit 3, consumer index advanced, ``BUSERR_*`` and ``JOB_TAG`` as specified), the fourth beat of an input read and the second beat of a cache fill (``BUSERR_ADDR`` holding the start of the burst)
-   * - ``perf_16k``, ``perf_street_120k``, ``perf_group_ball_120k``, ``perf_group_knn_120k``, ``perf_group_ball_16k``, ``perf_group_knn_16k``
+   * - ``overlap_stream``, ``region_rule_input``, ``region_rule_page_coord``, ``region_rule_page_dist``, ``region_top``, ``chain_scratch1``, ``chain_scratch2``, ``readback_under_build_ball``, ``readback_under_build_knn``, ``mix40_overlap``, ``slot_build_faults_early``, ``slot_build_faults_bus``, ``slot_sample_faults_cache``, ``slot_sample_faults_out``, ``slot_both_faults``, ``slot_abort_pairs_early``, ``slot_abort_pairs_late``, ``slot_abort_held``, ``slot_reset_overlap``, ``slot_qchan``, ``slot_checkpoint``, ``slot_cpl_error``
+     - two jobs in flight, described in section Two jobs in flight
+   * - ``perf_16k``, ``perf_street_120k``, ``perf_group_ball_120k``, ``perf_group_knn_120k``, ``perf_group_ball_16k``, ``perf_group_knn_16k``, ``perf_two_frames``
      - the performance targets below
 
 The long list runs outside continuous integration under ``make long``:
@@ -274,7 +358,7 @@ The long list runs outside continuous integration under ``make long``:
    * - ``long_tiny_jobs_knn``
      - the jobs of ``tiny_jobs`` with kNN included, so K is often above the point count
 
-The tests of ``dv/formal_sim/tests.list`` (``formal_sim_fifo``, ``formal_sim_max``, ``formal_sim_max_b``, ``formal_sim_topk``, ``formal_sim_pwr``, ``formal_sim_regs``, ``formal_sim_regs_b``, ``formal_sim_mport``, ``formal_sim_mport_b``, ``formal_sim_mport_c``, ``formal_sim_seq`` and ``formal_sim_seq_b``) are described in ``formal.rst`` (sections Simulation counterpart and Sequencer) and those of ``dv/gate/tests.list`` in the section Gate-level simulation below.
+The tests of ``dv/formal_sim/tests.list`` (``formal_sim_fifo``, ``formal_sim_max``, ``formal_sim_max_b``, ``formal_sim_topk``, ``formal_sim_pwr``, ``formal_sim_regs``, ``formal_sim_regs_b``, ``formal_sim_mport``, ``formal_sim_mport_b``, ``formal_sim_mport_c``, ``formal_sim_seq`` and ``formal_sim_seq_b``) are described in ``formal.rst`` (sections Simulation counterpart and Sequencer) and those of ``dv/gate/tests.list`` in the section Gate-level simulation below. ``formal_sim_seq`` and ``formal_sim_seq_b`` check the four two-slot properties of the sequencer proofs under random traffic with the sequencer's own assertions switched off, so those assertions run only in the unit tests of ``dv/unit/seq``.
 
 Unit tests
 ----------
@@ -418,10 +502,18 @@ Each unit has its own testbench in ``dv/unit``, which drives the unit's ports an
      - pauses with a flush before the drop, an abort or bus error while paused, and resumes
    * - ``seq_mix``
      - all of these mixed over 150 jobs, with more jobs of too few points and of failed descriptors
+   * - ``seq_overlap``
+     - builds beside a sampling job, with gaps of up to 10 cycles between descriptors, input reads of up to 400 cycles, pauses of up to 300 cycles and grouping jobs: the bank of each slot, handoffs only of a finished build into an empty sample slot, at least 5 builds waiting for the sample slot, and build progress while the other job is paused
+   * - ``seq_region_wait``
+     - 70 % of the jobs offered while the sample slot is busy marked serial, with faults in 60 % of the jobs: no clear, start or command of a held job before the earlier record's response, the region wait in the status, at least 5 held jobs and at least 3 aborts while a job is held
+   * - ``seq_slot_faults``, ``seq_slot_faults_few``
+     - bus errors, build faults and aborts in one slot while the other runs, in 150 jobs with a second cause in half of the faulted ones (and 40 % of jobs with too few points in the second test): each fault drains and ends its own slot's job only, at least 5 faults of each slot while the other runs, 5 second causes and 3 aborts of two running jobs
+   * - ``seq_halt_restart``
+     - failed record writes in 30 % of the records, with input reads of up to 600 cycles: a building job is drained and starts its build again after the resume, a job that has built, failed or waits keeps its place, no start and no handoff while halted, at least 3 restarts and 2 jobs kept over a halt
    * - ``topk_random``, ``topk_random_s2``
      - directed rows (K of 1 and 64, short rows, more candidates than 64 entries, duplicates), 40 random rounds over several selectors with interleaved tags, a clear in mid-stream and a discard in mid-row. Every row is compared with a sorted model, and each published K-th key is checked to be no lower than the true one and exact once the chain has settled
 
-The builder's testbench selects the build bank with each clear, as the bank after the sample bank. ``build_mixed_s2``, ``build_cube_limit``, ``build_rate`` and ``build_spacing_16k`` start in the second bank (``+first_bank=1``), so the cases of release 1.0 run in both banks. Every memory port test checks the read beat pulses and written bytes of each slot against the beats and strobed bytes of that slot's clients, and the idle output of each slot, in every cycle. The monitor of ``tb_hfps_regs`` checks the serial bit of every job handed to the sequencer against its own comparison of the fifteen region pairs with the job before it. It accepts either value only for an overlapping job whose sample slot emptied during its descriptor fetch.
+``tb_seq`` drives the two-slot ports of the sequencer with behavioural models of the other units. The ten tests of release 1.0 keep their names and checks with jobs overlapping, and every test must see a build beside a sampling job in at least a tenth of its jobs. The builder's testbench selects the build bank with each clear, as the bank after the sample bank. ``build_mixed_s2``, ``build_cube_limit``, ``build_rate`` and ``build_spacing_16k`` start in the second bank (``+first_bank=1``), so the cases of release 1.0 run in both banks. Every memory port test checks the read beat pulses and written bytes of each slot against the beats and strobed bytes of that slot's clients, and the idle output of each slot, in every cycle. The monitor of ``tb_hfps_regs`` checks the serial bit of every job handed to the sequencer against its own comparison of the fifteen region pairs with the job before it. It accepts either value only for an overlapping job whose sample slot emptied during its descriptor fetch.
 
 Release 1.1 changed the expected values of the unit tests below. The named section of the interface specification decides each of them.
 
@@ -682,6 +774,21 @@ While a grouping run is in progress the testbench reads ``STATUS`` every 32 cycl
 
 Distance evaluations cannot be seen at the ports, so that figure is the block's own counter. The testbench checks that the sampling-phase read counter equals the bytes read from the page regions at the port, that the cycle counters do not exceed the cycles seen at the port, and that the iteration counter is M - 1.
 
+``perf_two_frames`` runs two street frames of 120,000 points (scene seeds 1 and 2) to 30,000 FPS samples each, with disjoint regions behind one doorbell and the memory at full speed, so that the second frame builds while the first samples. Both frames must match the model, and the second frame's input reads must start before the first record is presented. Counters 1, 2 and 3 are read right after the second record.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - figure
+     - limit
+   * - two frames of 120,000 points to 30,000 samples (``perf_two_frames``)
+     - cycles from the doorbell to the first record's write response
+     - 9,000,000
+   * - same run
+     - cycles from the first record's write response to the second's
+     - the second frame's counters 1, 2 and 3 plus 4,096
+
 Results
 -------
 
@@ -718,6 +825,23 @@ The performance targets below were measured by ``make perf`` (``perf_street_120k
      - distance evaluations
      - 496,035 (0.74 % of NM)
      - 2,684,354
+
+``perf_two_frames`` was run by ``make perf`` on an earlier revision of the release 1.1 RTL than the final one, before its last fixes, and has not been run on the final RTL. It simulated 16.0 million cycles in 16 minutes of processor time.
+
+.. list-table:: Two frames, release 1.1 RTL before its last fixes
+   :header-rows: 1
+
+   * - figure
+     - measured
+     - limit
+   * - cycles, doorbell to the first record
+     - 8,076,640
+     - 9,000,000
+   * - cycles, first record to the second
+     - 7,932,411
+     - 7,935,478 (the second frame's sampling, grouping and finish took 7,931,382)
+
+The second record came 1,029 cycles after the second frame's own sampling, grouping and finish, of the 4,096 allowed.
 
 ``make long`` was run on the release RTL with three jobs side by side. Every test matched the model exactly. The run took 21 minutes on the wall clock and 22 minutes of processor time on a machine shared with other runs.
 
@@ -1241,3 +1365,11 @@ Known issues and limits
 - Distance evaluations are taken from the block's counter, because the ports do not show them.
 - The ports do not show how many grouping queries are in flight. The grouping tests give each job 32 to 200 samples and throttle the memory, so that several queries can be open, but they cannot show that four were.
 - The grouping runs bound each phase by ``STATUS`` reads 32 cycles apart. A cycle counter that is wrong by less than about 40 cycles, or a read counter that puts a beat in the wrong phase when the beat arrives within that window of a phase change, therefore passes.
+- The port monitor fails a job that starts when the region rule should hold it, but not a job that waits when it need not. A needless wait is caught only where a test expects the overlap.
+- When the earlier record's write response comes between the next descriptor's fetch and the block's region check, the monitor accepts either outcome for the next job.
+- The region-rule tests read ``STATUS`` every 8 to 20 cycles, so they would miss a region wait shorter than that.
+- A job whose outputs a later job may write over is checked against a copy of them taken at its record's write response, and the order of the records is checked by their tags.
+- The tests of two jobs in flight were run only in the default configuration.
+- The slot tests hold back write responses after each record (section Two jobs in flight), so their records never follow each other at the natural spacing. The interrupt is masked in these tests, and the counters of a job that restarted after a record write error are only checked to be no more than the port saw.
+- Whether a build is still running at a fault or a pause in the slot tests depends on the job sizes they choose.
+- The rewritten ``tb_seq`` still kills mutant row 10 only through an assertion inside the sequencer (``mutants.rst``). The limits of the sequencer proofs are given in ``formal.rst``, section What is left out.
