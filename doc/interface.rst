@@ -617,7 +617,7 @@ The max hierarchy key of a page is ``{D, ~index}`` (49 bits) of its slot with th
 Performance counters
 --------------------
 
-Each job's events are counted apart from the other job's, from its start to its completion record's write response, and wrap at 2^32. The registers show the counts of the job whose completion record was written last. They take them at the clock edge that advances ``CRING_PROD`` or halts the queue, which is also the edge that raises the completion interrupt, so a read that follows the interrupt sees the final values, and they hold them until the next record. A job that runs alone with nothing before it in flight therefore reads as in release 1.0. The phases below are the job's own. Its clear and build phases run from its start to its first sampling iteration, and include its waits in the build slot and the clear of the sampling state when it enters the sample slot. A drain in either slot counts as the drain phase.
+Each job's events are counted apart from the other job's, from its start to its completion record's write response, and wrap at 2^32. The registers show the counts of the job whose completion record was written last. They take them at the clock edge that advances ``CRING_PROD`` or halts the queue, which is also the edge that raises the completion interrupt, so a read that follows the interrupt sees the final values, and they hold them until the next record. A job that runs alone with nothing before it in flight therefore reads as in release 1.0. The phases below are the job's own. Its clear and build phases run from its start to its first sampling iteration, and include its waits in the build slot and the clear of the sampling state when it enters the sample slot. A drain in either slot counts as the drain phase. A job that fails its fetch or its descriptor check has only a finish phase, as in release 1.0.
 
 .. list-table::
    :header-rows: 1

@@ -162,6 +162,8 @@ module hfps_seq #(
   phase_e                      smp_phase;
   phase_e                      smp_phase_d;
   phase_e                      bld_phase_q;
+  logic                        bld_desc_failed;
+  logic                        bld_desc_failed_q;
 
   // fatal causes and completion
   logic                        running;
@@ -232,6 +234,7 @@ module hfps_seq #(
   logic                        group_end;
 
   assign job_take = job_valid_i && job_ready_o;
+  assign bld_desc_failed = job_take ? (job_i.status != '0) : bld_desc_failed_q;
   assign qry_take = qry_valid_q && qry_ready_i;
   assign walk_take = walk_valid_q && walk_ready_i;
   assign sample_take = sample_valid_i && sample_ready_o && !smp_discard_o;
@@ -503,8 +506,12 @@ module hfps_seq #(
       single_sample_q <= 1'b0;
       grouping_q <= 1'b0;
       bld_phase_q <= PhaseIdle;
+      bld_desc_failed_q <= 1'b0;
     end else begin
-      bld_phase_q <= bld_phase_of(bld_state_d);
+      // a job whose fetch or descriptor check failed has only a finish phase, as in release 1.0
+      bld_desc_failed_q <= bld_desc_failed;
+      bld_phase_q <= (bld_desc_failed && (bld_state_d == BHand)) ? PhaseFinish
+                                                                   : bld_phase_of(bld_state_d);
       // the sample bank moves in the handoff cycle, which wakes the builder that registers it
       if (handoff_next) begin
         smp_bank_q <= bld_ctx.bank;

@@ -1621,8 +1621,12 @@ module tb_seq;
         automatic seq_job j = bld_job;
         if (bld_phase == PhaseDrain && !bld_discard && !j.bld_discard_seen) fail("build-slot drain phase without discard");
         if (j.waiting && bld_phase != PhaseWait) fail($sformatf("job %0d: build-slot phase %0d under the region rule", j.id, bld_phase));
-        if (bld_phase inside {PhaseIdle, PhaseSample, PhaseGroup, PhaseFinish})
+        // a job whose descriptor failed counts its wait as finish, as in release 1.0
+        if (bld_phase == PhaseFinish ? !j.error_job
+                                     : (bld_phase inside {PhaseIdle, PhaseSample, PhaseGroup}))
           fail($sformatf("build-slot phase %0d while a job holds it", bld_phase));
+        if (j.error_job && bld_phase != PhaseFinish)
+          fail($sformatf("job %0d: build-slot phase %0d for a failed descriptor", j.id, bld_phase));
       end
       if (bld_job == null && now > bld_empty_since + 1 && bld_phase != PhaseIdle)
         fail($sformatf("build-slot phase %0d while empty", bld_phase));
