@@ -121,6 +121,17 @@ int ref_desc_valid(const ref_desc_t *desc) {
   if (desc->origin[2] < -32768 || desc->origin[2] > 30720) return 0;
   if (desc->page_coord_addr & 0xfu) return 0;
   if (desc->page_dist_addr & 0xfu) return 0;
+
+  /* every region must end at or below the top of the 40-bit address space */
+  const uint64_t top = 1ull << 40;
+  uint64_t group_bytes = desc->mode == REF_MODE_FPS ? 0 : 4ull * desc->m * desc->k;
+  const uint64_t start[6] = {desc->input_addr, desc->page_coord_addr, desc->page_dist_addr,
+                             desc->sample_addr, desc->coord_addr, desc->group_addr};
+  const uint64_t size[6] = {(uint64_t)desc->n * (desc->format ? 8u : 16u),
+                            128ull * REF_MAX_PAGES, 64ull * REF_MAX_PAGES, 4ull * desc->m,
+                            8ull * desc->m, group_bytes};
+  for (int region = 0; region < 6; region++)
+    if ((start[region] << 8) + size[region] > top) return 0;
   return 1;
 }
 

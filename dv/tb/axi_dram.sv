@@ -115,6 +115,7 @@ module axi_dram #(
   int current_read = -1;
   bit prefer_write = 0;
   int writes_open = 0;
+  int writes_open_client[8];
 
   // counters
   longint unsigned read_beats[8];
@@ -387,6 +388,7 @@ module axi_dram #(
       responses.delete();
       current_read = -1;
       writes_open = 0;
+      foreach (writes_open_client[i]) writes_open_client[i] = 0;
       awready <= 1'b0;
       wready <= 1'b0;
       arready <= 1'b0;
@@ -441,16 +443,18 @@ module axi_dram #(
         check_burst("write", w.addr, awlen, awsize, awburst, awcache, awprot);
         write_bursts[client_of(awid)]++;
         if (w.resp != 0) write_errors++;
+        // build writes belong to the job in the build slot, which may run on past this record
         if (cring_high > cring_low && w.addr >= cring_low && w.addr < cring_high) begin
           cpl_aw_cycle = cycle;
-          if (writes_open != 0) begin
+          if (writes_open != writes_open_client[2]) begin
             protocol_errors++;
             $error("dram: completion record written at %h with %0d writes still unanswered",
-                   w.addr, writes_open);
+                   w.addr, writes_open - writes_open_client[2]);
           end
         end
         writes.push_back(w);
         writes_open++;
+        writes_open_client[client_of(awid)]++;
         if (writes_open > max_writes_open) max_writes_open = writes_open;
         if (check_protocol && writes_open > MAX_WRITES) begin
           protocol_errors++;
@@ -512,6 +516,7 @@ module axi_dram #(
         end
         responses.delete(index);
         writes_open--;
+        writes_open_client[client_of(bid)]--;
       end
 
       // one beat per cycle across reads and writes

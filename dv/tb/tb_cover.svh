@@ -67,6 +67,7 @@
       bins fill = {CL_FILL};
       bins writeback = {CL_WRITEBACK};
       bins out = {CL_OUT};
+      bins readback = {CL_READBACK};
     }
     resp: coverpoint resp_code {
       bins slverr = {RESP_SLVERR};

@@ -26,6 +26,7 @@ package tb_pkg;
   localparam logic [11:0] REG_BUSERR_ADDR_HI = 12'h088;
   localparam logic [11:0] REG_JOB_TAG = 12'h090;
   localparam logic [11:0] REG_ITERATION = 12'h094;
+  localparam logic [11:0] REG_BUILD_TAG = 12'h098;
   localparam logic [11:0] REG_DBG_CTRL = 12'h0A0;
   localparam logic [11:0] REG_DBG_ADDR = 12'h0A4;
   localparam logic [11:0] REG_DBG_STATUS = 12'h0A8;
@@ -35,7 +36,7 @@ package tb_pkg;
   localparam logic [11:0] REG_PERF = 12'h100;
 
   localparam logic [31:0] ID_VALUE = 32'h4846_5053;
-  localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0100;
 
   // IRQ_STATUS and STATUS bits
   localparam int IRQ_CPL = 0;
@@ -46,6 +47,15 @@ package tb_pkg;
   localparam int ST_PAUSED = 1;
   localparam int ST_HALTED = 2;
   localparam int ST_QUIESCENT = 3;
+  localparam int ST_DEBUG_BUSY = 8;
+  localparam int ST_BUILD_BUSY = 9;
+  localparam int ST_SAMPLE_BUSY = 10;
+  localparam int ST_REGION_WAIT = 11;
+
+  // STATUS phase fields, oldest running job in bits 6:4 and build slot in bits 14:12
+  localparam int ST_PHASE_LSB = 4;
+  localparam int ST_BUILD_PHASE_LSB = 12;
+  localparam int PHASE_WAIT = 7;
 
   // debug tables
   localparam int DBG_BITMAP = 0;
@@ -96,6 +106,7 @@ package tb_pkg;
   localparam int CL_FILL = 3;
   localparam int CL_WRITEBACK = 4;
   localparam int CL_OUT = 5;
+  localparam int CL_READBACK = 6;
 
   localparam int MODE_FPS = 0;
   localparam int MODE_BALL = 1;
@@ -149,7 +160,7 @@ package tb_pkg;
     int unsigned nan;
     int unsigned samples;
     int unsigned cycles;
-    int unsigned reserved;
+    int unsigned err_addr;
   } cpl_t;
 
   // memory

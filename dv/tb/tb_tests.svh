@@ -200,6 +200,7 @@
     reg_expect(REG_BUSERR_INFO, 0, "BUSERR_INFO");
     reg_expect(REG_JOB_TAG, 0, "JOB_TAG");
     reg_expect(REG_ITERATION, 0, "ITERATION");
+    reg_expect(REG_BUILD_TAG, 0, "BUILD_TAG");
     reg_expect(REG_DBG_STATUS, 0, "DBG_STATUS");
     check(irq === 1'b0, "interrupt high after reset");
     check(qacceptn === 1'b1 && qdeny === 1'b0, "Q-Channel not in the run state after reset");
@@ -441,8 +442,13 @@
     reg_read(REG_STATUS, value);
     check(value[ST_HALTED], $sformatf("STATUS %h does not show the halted queue", value));
     reg_expect(REG_CRING_PROD, 0, "CRING_PROD after the failed record");
+    // the second job was fetched once the first left the build slot, and waits there for the resume
     wait_cycles(3000);
-    reg_expect(REG_DRING_CONS, 1, "DRING_CONS while the queue is halted");
+    reg_expect(REG_DRING_CONS, 2, "DRING_CONS while the queue is halted");
+    reg_expect(REG_BUILD_TAG, second.tag, "BUILD_TAG while the queue is halted");
+    reg_read(REG_STATUS, value);
+    check(value[ST_BUILD_BUSY] && !value[ST_SAMPLE_BUSY],
+          $sformatf("STATUS %h while halted, expected the next job in the build slot alone", value));
     check_samples(first, "job before the failed record");
     u_dram.clear_errors();
     reg_write(REG_IRQ_STATUS, 32'h2);
@@ -458,7 +464,7 @@
   task automatic test_desc_errors();
     job_t job;
     cpl_t cpl;
-    int cases = 15;
+    int cases = 17;
     apply_traffic();
     program_rings(4, 4);
     for (int c = 0; c < cases; c++) begin
@@ -485,6 +491,14 @@
         12: job.oy = 16;
         13: job.oz = 30721;
         14: job.page_dist_addr = job.page_dist_addr + 256;
+        15: job.page_coord_addr = 40'hFF_FFF0_0000;
+        16: begin
+          // 260 bytes of group table from 256 below the top, so 4 bytes past it
+          job.mode = MODE_KNN;
+          job.k = 5;
+          job.m = 13;
+          job.group_addr = 40'hFF_FFFF_FF00;
+        end
       endcase
       for (int i = 0; i < 8; i++) begin
         reads_before[i] = u_dram.read_beats[i];
@@ -506,6 +520,17 @@
       end
     end
     good_job(1, "after the descriptor errors");
+
+    // a group table that ends exactly at the top of the address space is valid
+    job = default_job(2);
+    load_scene(job, SCENE_STREET, 1000, $urandom, FMT_FP32);
+    pick_start(job);
+    job.mode = MODE_KNN;
+    job.k = 4;
+    job.m = 16;
+    job.group_addr = 40'hFF_FFFF_FF00;
+    job.tag = $urandom;
+    run_job(job);
   endtask
 
   // too few points, dropped start, cube overflow
@@ -1107,6 +1132,7 @@
       job.k = 32;
       job.radius2 = 1 << 18;
       job.tag = 32'h6F00_0000 + round;
+      u_dram.first_error_valid = 0;
       serial = job_serial;
       if (round == 3) reg_write(REG_CHECKPOINT, 32'h8000_0000 | 40);
       submit(job);

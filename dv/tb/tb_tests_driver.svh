@@ -110,6 +110,7 @@
   task automatic prepare_point(job_t job, int point);
     u_dram.full_speed();
     reg_write(REG_CHECKPOINT, (point == AT_PAUSED) ? 32'h8000_0000 | PAUSE_AT : 0);
+    u_dram.first_error_valid = 0;
     if (point == AT_DRAIN)
       u_dram.add_error(job.input_addr + 16 * 256, job.input_addr + 16 * longint'(job.n), 0, 1, 0,
                        CL_INGEST, RESP_SLVERR, 1);
@@ -159,7 +160,7 @@
           $sformatf("%s: %0d memory requests with no job and no descriptor pending", label,
                     request_count - requests));
     reg_read(REG_STATUS, value);
-    check(value[ST_ACTIVE] == 0 && value[ST_PAUSED] == 0 && value[6:4] == 0,
+    check(value[ST_ACTIVE] == 0 && value[ST_PAUSED] == 0 && value[6:4] == 0 && value[14:9] == 0,
           $sformatf("%s: STATUS %h after the record", label, value));
     reg_read(REG_IRQ_STATUS, value);
     check(value[IRQ_PAUSED] == 0, $sformatf("%s: IRQ_STATUS %h after the record", label, value));
@@ -264,6 +265,7 @@
     reg_expect(REG_BUSERR_ADDR_HI, 0, {label, ": BUSERR_ADDR_HI"});
     reg_expect(REG_JOB_TAG, 0, {label, ": JOB_TAG"});
     reg_expect(REG_ITERATION, 0, {label, ": ITERATION"});
+    reg_expect(REG_BUILD_TAG, 0, {label, ": BUILD_TAG"});
     reg_expect(REG_DBG_CTRL, 0, {label, ": DBG_CTRL"});
     reg_expect(REG_DBG_ADDR, 0, {label, ": DBG_ADDR"});
     reg_expect(REG_DBG_STATUS, 0, {label, ": DBG_STATUS"});
@@ -424,7 +426,7 @@
     check(value[ST_HALTED], "the queue did not halt after the failed record");
     wait_cycles(100);
     u_qch.request(accepted);
-    check(!accepted, "quiescence accepted with the queue halted and a descriptor pending");
+    check(!accepted, "quiescence accepted with the queue halted and the next job in the build slot");
     if (accepted) u_qch.leave();
     u_dram.clear_errors();
     reg_write(REG_IRQ_STATUS, 32'h2);
@@ -682,6 +684,8 @@
       for (int offset = -80; offset <= 260; offset += 10) begin
         longint unsigned abort_start, abort_done, first_record, second_fetch;
         longint unsigned fetches;
+        logic [31:0] build_tag, status;
+        bit second_started, second_untouched;
         cpl_t second_cpl;
         first.tag = $urandom;
         second.tag = $urandom;
@@ -693,17 +697,25 @@
         fetches = fetch_count;
         ring_doorbell();
         wait_cycles(int'(reference) + offset);
+
+        // the next job has started once it holds the build slot without a region wait, or has left it
+        reg_read(REG_BUILD_TAG, build_tag);
+        reg_read(REG_STATUS, status);
+        second_started = build_tag == second.tag && !(status[ST_BUILD_BUSY] && status[ST_REGION_WAIT]);
         abort_start = cycle;
         reg_write(REG_ABORT, 1);
         abort_done = cycle;
+
+        // with its sample list unwritten the next job is short of its cut-off
+        second_untouched = dram_read32(second.sample_addr) == POISON;
         wait_record(cpl);
         first_record = record_aw_cycle;
         wait_record(second_cpl);
         second_fetch = (fetch_count >= fetches + 2) ?
                        fetch_cycles[fetch_cycles.size() - (fetch_count - fetches - 1)] : 0;
-        $display("offset %0d: abort %0d to %0d, first record address %0d, second fetch %0d, status %0d then %0d",
-                 offset, abort_start, abort_done, first_record, second_fetch, cpl.status,
-                 second_cpl.status);
+        $display("offset %0d: abort %0d to %0d, first record address %0d, second fetch %0d%s, status %0d then %0d",
+                 offset, abort_start, abort_done, first_record, second_fetch,
+                 second_started ? " and started" : "", cpl.status, second_cpl.status);
         tally(outcomes, $sformatf("end %s then %s", status_name(cpl.status),
                                   status_name(second_cpl.status)));
         check(cpl.tag == first.tag && second_cpl.tag == second.tag,
@@ -716,6 +728,10 @@
           check(second_cpl.status != STS_ABORTED,
                 $sformatf("offset %0d: next job aborted by a write answered before its fetch",
                           offset));
+        if (second_started && second_untouched)
+          check(second_cpl.status == STS_ABORTED,
+                $sformatf("offset %0d: next job had started before the abort and ended with status %0d",
+                          offset, second_cpl.status));
         if (cpl.status == STS_ABORTED) check_job(first, serial_first, cpl, STS_ABORTED);
         else check_job(first, serial_first, cpl);
         if (second_cpl.status == STS_ABORTED) check_job(second, serial_second, second_cpl, STS_ABORTED);
@@ -736,7 +752,8 @@
     logic [11:0] read_only[] = '{REG_ID, REG_VERSION, REG_DRING_CONS, REG_CRING_PROD, REG_STATUS,
                                 REG_CPL_ERR_TAG, REG_CPL_ERR_STATUS, REG_BUSERR_INFO,
                                 REG_BUSERR_ADDR_LO, REG_BUSERR_ADDR_HI, REG_JOB_TAG, REG_ITERATION,
-                                REG_DBG_STATUS, REG_DBG_DATA0, REG_DBG_DATA1, REG_DBG_DATA2};
+                                REG_BUILD_TAG, REG_DBG_STATUS, REG_DBG_DATA0, REG_DBG_DATA1,
+                                REG_DBG_DATA2};
     longint unsigned old_base;
     u_host.max_delay = 0;
     u_dram.full_speed();
@@ -761,6 +778,7 @@
     reg_expect(REG_ID, ID_VALUE, "ID written during a job");
     reg_expect(REG_VERSION, VERSION_VALUE, "VERSION written during a job");
     reg_expect(REG_JOB_TAG, job.tag, "JOB_TAG written during a job");
+    reg_expect(REG_BUILD_TAG, job.tag, "BUILD_TAG written during a job");
     reg_read(REG_STATUS, value);
     check(value[ST_ACTIVE] && !value[ST_PAUSED] && !value[ST_HALTED],
           $sformatf("STATUS %h after the writes", value));

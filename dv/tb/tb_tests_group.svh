@@ -84,12 +84,12 @@
         stopped_in_grouping = 1;
         break;
       end
+      // the counters show only finished jobs, so progress is the iteration and the port's beats
       if (cycle >= next_report) begin
-        logic [31:0] iteration, written;
+        logic [31:0] iteration;
         reg_read(REG_ITERATION, iteration);
-        reg_read(REG_PERF + 4 * PERF_WR_GROUP, written);
-        $display("cycle %0d: phase %0d, iteration %0d, %0d group table bytes written", cycle,
-                 current.phase, iteration, written);
+        $display("cycle %0d: phase %0d, iteration %0d, %0d read beats at the port", cycle,
+                 current.phase, iteration, port_read_beats);
         next_report += progress_every;
       end
       wait_cycles(gap);
@@ -168,16 +168,11 @@
 
     // a run cut short proves the miss but leaves the tables unchecked
     if (stopped_in_grouping) begin
-      logic [31:0] written;
-      read_perf(perf);
-      written = perf[PERF_WR_GROUP];
       fail($sformatf("target missed: grouping still running %0d cycles after STATUS first showed it, limit %0d",
                      cycle - look_first[PHASE_GROUP].resp, group_limit));
-      $display("stopped at cycle %0d: build %0d and sampling %0d cycles, %0d group table bytes written (%0.1f rows of %0d)",
-               cycle, perf[PERF_CYC_BUILD], perf[PERF_CYC_SAMPLE], written,
-               real'(written) / (4.0 * job.k), job.m);
-      $display("  bytes read in grouping so far %0d, cache hits %0d, misses %0d", perf[PERF_RD_GROUP],
-               perf[PERF_HITS], perf[PERF_MISSES]);
+      $display("stopped at cycle %0d: sampling shown from %0d to %0d, grouping from %0d", cycle,
+               look_first[PHASE_SAMPLE].resp, look_after[PHASE_SAMPLE].resp,
+               look_first[PHASE_GROUP].resp);
       return;
     end
 

@@ -168,9 +168,12 @@
         if (!inside_area(low, high, dring_base, 64 * longint'(dring_size)) &&
             !inside_area(low, high, job.page_dist_addr, 64 * 16384))
           return "outside the descriptor ring and the page distance region";
-      CL_INGEST, CL_FILL:
-        if (!input_area && !page_area && !coord_area)
-          return "outside the input array, the page regions and the sample coordinates";
+      CL_INGEST:
+        if (!input_area) return "outside the input array";
+      CL_FILL:
+        if (!page_area) return "outside the page regions";
+      CL_READBACK:
+        if (!coord_area) return "outside the sample coordinates";
       CL_OUT:
         if (!coord_area) return "outside the sample coordinates";
       default: return "by a client that only writes";
@@ -285,8 +288,8 @@
     if (offset >= 'h100 && offset <= 'h13C) return 1;
     case (offset)
       'h000, 'h004, 'h010, 'h014, 'h018, 'h01C, 'h020, 'h030, 'h034, 'h038, 'h03C, 'h040, 'h050,
-      'h054, 'h058, 'h060, 'h064, 'h068, 'h070, 'h074, 'h080, 'h084, 'h088, 'h090, 'h094, 'h0A0,
-      'h0A4, 'h0A8, 'h0B0, 'h0B4, 'h0B8: return 1;
+      'h054, 'h058, 'h060, 'h064, 'h068, 'h070, 'h074, 'h080, 'h084, 'h088, 'h090, 'h094, 'h098,
+      'h0A0, 'h0A4, 'h0A8, 'h0B0, 'h0B4, 'h0B8: return 1;
       default: return 0;
     endcase
   endfunction
@@ -624,6 +627,7 @@
     make_group_job(bad, 3, SCENE_STREET, 1200, 40, 773, MODE_FPS, 16);
     u_dram.add_error(bad.input_addr + 16 * 200, bad.input_addr + 16 * longint'(bad.n), 0, 1, 0,
                      CL_INGEST, RESP_DECERR, 1);
+    u_dram.first_error_valid = 0;
     run_job(bad, STS_BUS, CL_INGEST);
     u_dram.clear_errors();
     reg_read(REG_BUSERR_INFO, saved_info);
@@ -711,6 +715,7 @@
     make_group_job(bad, 8, SCENE_STREET, 1000, 30, 665, MODE_FPS, 16);
     u_dram.add_error(bad.input_addr + 16 * 100, bad.input_addr + 16 * longint'(bad.n), 0, 1, 0,
                      CL_INGEST, RESP_SLVERR, 1);
+    u_dram.first_error_valid = 0;
     run_job(bad, STS_BUS, CL_INGEST);
     u_dram.clear_errors();
     reg_read(REG_BUSERR_INFO, saved_info);
@@ -823,6 +828,8 @@
     longint unsigned abort_start, abort_done, reference, record_at;
     logic [31:0] info, addr_lo, addr_hi;
     int outcomes[string];
+    logic [31:0] status;
+    bit started;
     iface_begin();
 
     // against the descriptor fetch
@@ -832,6 +839,10 @@
       fetch_done_cycle = 0;
       submit(job);
       wait_cycles(delay);
+
+      // the start may lag the fetch by several cycles, so STATUS tells whether the job runs
+      reg_read(REG_STATUS, status);
+      started = status[ST_ACTIVE];
       abort_start = cycle;
       reg_write(REG_ABORT, 1);
       abort_done = cycle;
@@ -839,11 +850,12 @@
       wait_record(cpl);
       if (cpl.status == STS_ABORTED) stop_check($sformatf("abort %0d cycles after the doorbell", delay));
       stop_open = 0;
-      $display("abort %0d cycles after the doorbell: written %0d to %0d, fetch done at %0d, status %0d",
-               delay, abort_start, abort_done, fetch_done_cycle, cpl.status);
+      $display("abort %0d cycles after the doorbell: written %0d to %0d, fetch done at %0d%s, status %0d",
+               delay, abort_start, abort_done, fetch_done_cycle, started ? ", job running" : "",
+               cpl.status);
       tally(outcomes, $sformatf("fetch %s", status_name(cpl.status)));
       if (abort_done + 1 < fetch_done_cycle) check_job(job, serial, cpl);
-      else if (abort_start > fetch_done_cycle + 4) check_job(job, serial, cpl, STS_ABORTED);
+      else if (started) check_job(job, serial, cpl, STS_ABORTED);
       else if (cpl.status == STS_ABORTED) check_job(job, serial, cpl, STS_ABORTED);
       else check_job(job, serial, cpl);
       expect_settled($sformatf("abort %0d cycles after the doorbell", delay));
@@ -930,9 +942,9 @@
 
   // debug reads against fetches, pauses, commands and quiescence
   task automatic test_iface_debug_races();
-    job_t job, second;
+    job_t job, second, third;
     cpl_t cpl;
-    int serial, serial_second;
+    int serial, serial_second, serial_third;
     logic [31:0] value, pattern, other, saved_data;
     longint unsigned reads, fetches;
     int page, slot;
@@ -1027,9 +1039,10 @@
       expect_settled(round ? "abort with a read busy" : "resume with a read busy");
     end
 
-    // debug reads served while a quiescence request is held after its deny
+    // debug reads served while a quiescence request is held after its deny and the next job builds
     make_group_job(job, 5, SCENE_STREET, 1200, 60, 665, MODE_FPS, 16);
     make_group_job(second, 6, SCENE_STREET, 800, 30, 773, MODE_FPS, 16);
+    make_group_job(third, 9, SCENE_STREET, 800, 30, 881, MODE_FPS, 16);
     reg_write(REG_CHECKPOINT, 32'h8000_0000 | 15);
     serial = job_serial;
     post_desc(job);
@@ -1047,6 +1060,8 @@
       end
     end
     check(qdeny === 1'b1, "request not denied while paused");
+    reg_read(REG_BUILD_TAG, value);
+    $display("paused with the request held, BUILD_TAG %h, next job %h", value, second.tag);
     pattern = $urandom;
     dram_write32(job.page_dist_addr + 64 * 11 + 4 * 6, pattern);
     reg_write(REG_DBG_ADDR, 16 * 11 + 6);
@@ -1054,17 +1069,22 @@
     wait_debug_idle(value);
     check(value[1], $sformatf("DBG_STATUS %h for a read with the request held", value));
     reg_expect(REG_DBG_DATA0, pattern, "DBG_DATA0 with the request held");
+    serial_third = job_serial;
+    post_desc(third);
+    fetches = fetch_count;
+    ring_doorbell();
     reg_write(REG_CHECKPOINT, 0);
     reg_write(REG_RESUME, 1);
-    fetches = fetch_count;
     wait_record(cpl);
     check_job(job, serial, cpl);
+    wait_record(cpl);
+    check_job(second, serial_second, cpl);
     wait_cycles(1000);
     check(fetch_count == fetches, "descriptor fetched with the request held");
     @(posedge clk);
     u_qch.qreqn <= 1'b1;
     wait_record(cpl);
-    check_job(second, serial_second, cpl);
+    check_job(third, serial_third, cpl);
 
     // the page distance read goes to the region of a job that failed its check
     make_group_job(job, 7, SCENE_STREET, 800, 30, 881, MODE_FPS, 16);
@@ -1161,6 +1181,7 @@
       int phases[$];
       int last_phase = 0;
       bit released = 0;
+      logic [31:0] running_tag;
       longint unsigned ingest_at_release = 0;
       job = default_job(round);
       load_scene(job, SCENE_STREET, 1500, scene_seed, round % 2);
@@ -1182,7 +1203,8 @@
                   $sformatf("phase %0d after phase %0d", value[6:4], last_phase));
           last_phase = value[6:4];
         end
-        if (!released && value[6:4] >= 3) begin
+        if (!released && value[6:4] >= 3) reg_read(REG_JOB_TAG, running_tag);
+        if (!released && value[6:4] >= 3 && running_tag == job.tag) begin
           released = 1;
           ingest_at_release = u_dram.read_bursts[CL_INGEST];
           dram_fill(job.input_addr, longint'(tb_scene_record_bytes()) * job.n, 32'h7FC0_0000);
@@ -1193,8 +1215,7 @@
       end
       $display("round %0d: phases %p", round, phases);
       check(released, "the job never showed a phase of 3 or more");
-      if (job.mode == MODE_FPS)
-        check(u_dram.read_bursts[CL_INGEST] == ingest_at_release, "input read after the sampling phase began");
+      check(u_dram.read_bursts[CL_INGEST] == ingest_at_release, "input read after the sampling phase began");
       wait_record(cpl);
       void'(tb_scene_make(SCENE_STREET, job.n, longint'(scene_seed), job.format));
       tb_scene_load(job.input_addr);

@@ -542,7 +542,7 @@ module tb_top;
     cpl.nan = dram_read32(addr + 16);
     cpl.samples = dram_read32(addr + 20);
     cpl.cycles = dram_read32(addr + 24);
-    cpl.reserved = dram_read32(addr + 28);
+    cpl.err_addr = dram_read32(addr + 28);
     return cpl;
   endfunction
 
@@ -655,7 +655,19 @@ module tb_top;
       check(cpl.client == expected_client,
             $sformatf("%s: bus error client %0d, expected %0d", label, cpl.client,
                       expected_client));
-    check(cpl.reserved == 0, $sformatf("%s: reserved record word is %h", label, cpl.reserved));
+    // word 7 is the failing burst's address for a job's own bus error and zero otherwise. The
+    // address comes from the memory model, so a test that expects a bus error clears
+    // u_dram.first_error_valid before the job.
+    if (expected == STS_BUS && expected_client != CL_DESC) begin
+      check(u_dram.first_error_valid,
+            $sformatf("%s: bus error expected, but no error response was handed out", label));
+      check(cpl.err_addr == u_dram.first_error_addr[31:0],
+            $sformatf("%s: record word 7 is %h, the first failing burst starts at %h", label,
+                      cpl.err_addr, u_dram.first_error_addr));
+    end else begin
+      check(cpl.err_addr == 0, $sformatf("%s: record word 7 is %h, expected zero", label,
+                                         cpl.err_addr));
+    end
     if (expected == STS_OK || expected == STS_OK_DROPS) begin
       check(cpl.admitted == ref_admitted_count() && cpl.crop == ref_crop_drops() &&
             cpl.nan == ref_nan_drops(),
