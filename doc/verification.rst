@@ -209,6 +209,64 @@ The points below are cover properties of the monitor and the ledger. The simulat
 
 In the runs made when these tests were added, ``overlap_stream`` took 1.34 million cycles and the chain tests about 1.54 million. Every held case of the region-rule tests showed ``STATUS`` bit 11. The readback and the next job's input reads were open together for 104 cycles in ``readback_under_build_ball`` and 140 in ``readback_under_build_knn``. ``mix40_overlap`` held 19 jobs and overlapped 18, and then showed no value change while idle, with all 1,112 SRAM enables low. ``slot_qchan`` made 555 quiescence requests during overlaps, and every one was denied.
 
+The top-level tests of release 1.0 were brought to the release 1.1 interface with the changes below, and the named section of the interface specification decides each one. Every other check of these tests is unchanged.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - release 1.0 expectation
+     - release 1.1 expectation
+     - section
+   * - every test that reads ``VERSION``
+     - 0x00010000
+     - 0x00010100
+     - Registers
+   * - ``check_job`` (every test)
+     - record word 7 is zero
+     - for the bus error status of clients 1 to 6, bits 31:0 of the failing burst's start address from the memory model, otherwise zero
+     - Completion ring
+   * - ``regs``, ``reset_points``, ``job_reg_writes``, ``iface_regs``
+     - offset 0x098 unlisted
+     - ``BUILD_TAG`` reads zero after reset, ignores writes and names the job
+     - Registers
+   * - ``expect_settled`` (many tests)
+     - ``STATUS`` bits 0 to 8 idle
+     - also bits 9 to 14 zero when idle
+     - Registers
+   * - ``cpl_error``
+     - ``DRING_CONS`` reads 1 while the queue is halted
+     - reads 2, the next job having been fetched into the build slot, which ``BUILD_TAG`` and ``STATUS`` bits 9 and 10 show
+     - Descriptor ring, Two jobs in flight
+   * - ``desc_errors``
+     - 15 field cases
+     - also two regions past the top of the address space, and a kNN job whose group table ends exactly there runs
+     - Descriptor ring, Two jobs in flight
+   * - ``doorbell_abort``
+     - the next job completes after an abort of the running one
+     - the same, or, when the next job had started before the abort and written no sample, it ends aborted
+     - Abort, checkpoints and debug reads
+   * - ``iface_abort_timing``
+     - an abort more than 4 cycles after the fetch aborts the job
+     - an abort aborts the job when ``STATUS`` bit 0, read just before it, showed the job running
+     - Descriptor ring
+   * - ``iface_debug_races``
+     - no fetch while the request is held, with one job pending
+     - a third job is rung while the request is held, and the debug read runs while a job builds
+     - Abort, checkpoints and debug reads, Quiescence and power
+   * - ``iface_input_release``
+     - FPS jobs, release once the phase is 3 or more
+     - every mode, release also needs ``JOB_TAG`` to name the job
+     - Input records and quantization
+   * - ``iface_client_map``
+     - readback on client 1
+     - client 1 reads only the input array, client 3 only the page regions, client 6 only the sample coordinates
+     - Memory master
+   * - memory model check at a record
+     - no write of the job unanswered
+     - the same, leaving out the next job's build writes (client 2)
+     - Two jobs in flight, Completion ring
+
 Tests
 -----
 
