@@ -64,6 +64,9 @@ module hfps_ingest_fetch
   logic [   CreditBits-1:0] buf_count_q;
   logic                     buf_read;
   logic                     buf_read_q;
+  logic [   CreditBits-1:0] credit_load;
+  logic [   CreditBits-1:0] credit_load_read;
+  logic [   CreditBits-1:0] credit_read;
 
   // burst size
   assign to_boundary = 8'(PageBeats) - {1'b0, next_addr_q[11:BeatBytesLog]};
@@ -143,7 +146,11 @@ module hfps_ingest_fetch
     rd_req_o.id   = Lid'(0);
   end
 
-  // beat credit
+  // beat credit; the sums come from registers and the late request and read only select one
+  assign credit_load = credit_q - CreditBits'(burst_q);
+  assign credit_load_read = credit_load + 1'b1;
+  assign credit_read = credit_q + 1'b1;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       credit_q      <= CreditBits'(BUF_BEATS);
@@ -152,7 +159,12 @@ module hfps_ingest_fetch
       if (discard_i || start_i) begin
         credit_q <= CreditBits'(BUF_BEATS);
       end else begin
-        credit_q <= credit_q - (req_load ? CreditBits'(burst_q) : '0) + CreditBits'(buf_read);
+        unique case ({req_load, buf_read})
+          2'b11:   credit_q <= credit_load_read;
+          2'b10:   credit_q <= credit_load;
+          2'b01:   credit_q <= credit_read;
+          default: credit_q <= credit_q;
+        endcase
       end
       outstanding_q <= outstanding_q + (req_fire ? (CreditBits + 1)'(req_len_q) + 1'b1 : '0)
                        - (CreditBits + 1)'(rd_rsp_valid_i);

@@ -51,7 +51,8 @@ module hfps_regs_region
   // step schedule: ends, then one pair per cycle behind a select register, with the group size
   // built by shift and add meanwhile
   localparam int unsigned StepEnds = 1;
-  localparam int unsigned StepFirstPair = 2;
+  localparam int unsigned StepInputEnd = StepEnds + 1;
+  localparam int unsigned StepFirstPair = StepInputEnd + 1;
   localparam int unsigned StepLastShift = StepEnds + KBits;
   localparam int unsigned StepGroupEnd = StepLastShift + 1;
   localparam int unsigned StepLastCompare = StepFirstPair + Pairs;
@@ -72,6 +73,7 @@ module hfps_regs_region
 
   logic    [       StepBits-1:0] step_q;
   region_t                       input_q;
+  logic    [        EndBits-1:0] input_size_q;
   region_t                       page_coord_q;
   region_t                       page_dist_q;
   region_t                       sample_q;
@@ -116,7 +118,8 @@ module hfps_regs_region
     if (step_q == StepBits'(StepEnds)) begin
       product_q <= '0;
       addend_q <= ProductBits'(job_i.m) << 2;
-      multiplier_q <= job_i.k;
+      // an FPS job's group table is empty, so its product is zero
+      multiplier_q <= (job_i.mode != ModeFps) ? job_i.k : '0;
       group_used_q <= (job_i.mode != ModeFps);
     end else if (step_q > StepBits'(StepEnds) && step_q <= StepBits'(StepLastShift)) begin
       if (multiplier_q[0]) begin
@@ -128,8 +131,7 @@ module hfps_regs_region
 
     if (step_q == StepBits'(StepEnds)) begin
       input_q.start <= wide(job_i.input_addr);
-      input_q.stop <= wide(job_i.input_addr) + ((job_i.format == FmtInt16) ? EndBits'(job_i.n) << 3
-                                                                      : EndBits'(job_i.n) << 4);
+      input_size_q <= (job_i.format == FmtInt16) ? EndBits'(job_i.n) << 3 : EndBits'(job_i.n) << 4;
       page_coord_q.start <= wide(job_i.page_coord_addr);
       page_coord_q.stop <= wide(job_i.page_coord_addr) + PageCoordSize;
       page_dist_q.start <= wide(job_i.page_dist_addr);
@@ -141,9 +143,13 @@ module hfps_regs_region
       group_q.start <= wide(job_i.group_addr);
     end
 
-    // the group table of an FPS job is empty
+    // the input end is added a step after its size is chosen
+    if (step_q == StepBits'(StepInputEnd)) begin
+      input_q.stop <= input_q.start + input_size_q;
+    end
+
     if (step_q == StepBits'(StepGroupEnd)) begin
-      group_q.stop <= wide(job_i.group_addr) + (group_used_q ? EndBits'(product_q) : '0);
+      group_q.stop <= group_q.start + EndBits'(product_q);
     end
   end
 
@@ -222,7 +228,7 @@ module hfps_regs_region
   a_group_product :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     step_q == StepBits'(StepGroupEnd) |->
-      product_q == ProductBits'(job_i.m) * ProductBits'(job_i.k) * 4);
+      product_q == ((job_i.mode != ModeFps) ? ProductBits'(job_i.m) * ProductBits'(job_i.k) * 4 : '0));
   a_pair_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     32'(held_index_q) < HeldRegions);

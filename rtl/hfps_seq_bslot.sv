@@ -99,6 +99,7 @@ module hfps_seq_bslot #(
   logic                        fence_open;
   logic                        few_points;
   logic                        start_event;
+  logic                        build_start_q;
   logic                        cause;
   logic                        fatal;
   logic                        fatal_seen;
@@ -235,6 +236,7 @@ module hfps_seq_bslot #(
       handoff_q <= 1'b0;
       job_ready_q <= 1'b1;
       bld_start_q <= 1'b0;
+      build_start_q <= 1'b0;
       bld_clear_q <= 1'b0;
       bld_discard_q <= 1'b0;
       bld_err_clear_q <= 1'b0;
@@ -243,6 +245,8 @@ module hfps_seq_bslot #(
       handoff_q <= handoff_next;
       job_ready_q <= (state_d == BIdle);
       bld_start_q <= start_event;
+      // the start and handoff cycles are loaded a cycle late, to keep the state decode off the counter
+      build_start_q <= start_event && (state_d == BClear);
       bld_clear_q <= (state_d == BClear) || (state_d == BDrainClear);
       bld_discard_q <= (state_d == BDrain) || (state_d == BDrainClear);
       bld_err_clear_q <= (state_d == BClear);
@@ -277,10 +281,10 @@ module hfps_seq_bslot #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cycles_q <= '0;
-    end else if (start_event && (state_d == BClear)) begin
-      cycles_q <= 32'd1;
-    end else if (job_take || start_event) begin
+    end else if (job_take) begin
       cycles_q <= '0;
+    end else if (build_start_q) begin
+      cycles_q <= 32'd2;
     end else if (started_q && (state_q != BIdle)) begin
       cycles_q <= cycles_q + 1'b1;
     end

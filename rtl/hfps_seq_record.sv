@@ -93,9 +93,8 @@ module hfps_seq_record #(
       finish_ok_q <= finish_ok;
       finish_ok_2q <= finish_ok_q;
 
-      // the handoff cycle belongs to neither slot's count, so a started job adds it here
       if (handoff_i) begin
-        cycles_q <= cycles_i + WordBits'(cycles_i != '0);
+        cycles_q <= cycles_i;
       end else if (job_cycle_q && !commit) begin
         cycles_q <= cycles_q + 1'b1;
       end
