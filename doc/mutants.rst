@@ -243,19 +243,19 @@ The killed rows 3 and 4 are the check that the flow can fail. Each is reported `
      - time
    * - 17
      - ``hfps_mport``
-     - 113
+     - 151
      - equivalent
-     - 66 s
+     - 138 s
    * - 18
      - ``hfps_cube_reach``
      - 22
      - equivalent
-     - 18 s
+     - 31 s
    * - 32
      - ``hfps_cube_ring``
      - 57
      - equivalent
-     - 52 s
+     - 88 s
    * - 3
      - ``hfps_build_tables``
      - 47
@@ -267,7 +267,7 @@ The killed rows 3 and 4 are the check that the flow can fail. Each is reported `
      - not equivalent in ``rd_req_ready_o``
      - 59 s
 
-The last full run, ``make mutants JOBS=2`` on the RTL of the release while other jobs loaded the eight-core machine, killed 25 rows, proved the three equivalent, left the 2 waived rows and took 1 minute 34 seconds on the wall clock, the proofs included. The proofs start first and take most of that time.
+The last full run, the command of ``make mutants`` with two jobs on an intermediate revision of the RTL with two jobs in flight, in which the sequencer's and the page cache's last changes were not yet present, while other jobs loaded the eight-core machine, killed 25 rows, proved the three equivalent, left the 2 waived rows and took 2 minutes 45 seconds on the wall clock, the proofs included. The memory port of row 17 has 151 partitions since its error capture was split per slot. The proofs start first and take most of that time. Each ``make ci`` runs the whole table again.
 
 Rows 10 (``seq_fps``) and 28 (``mport_basic``) are killed only by an assertion inside the RTL (``a_fps_one_query`` in ``hfps_seq_tags`` and ``a_r_tracked`` in ``hfps_mport``), while their testbenches print ``TEST PASSED``, so a run without the design's assertions, such as the netlist simulation, would not catch them.
 

@@ -1,6 +1,6 @@
-# Haslemere-FPS 1.0
+# Haslemere-FPS
 
-Haslemere-FPS release 1.0 is an exact farthest-point-sampling and neighbor-grouping engine for LiDAR point clouds, written in SystemVerilog for ASAP7 at 600 MHz. Its `VERSION` register reads 0x00010000. It takes jobs from a descriptor ring, reads up to 131,072 points per job through a 256-bit AXI4 master, samples M points by exact FPS with 16 integer distance lanes, and writes the samples, their coordinates and, in ball-query and kNN modes, a table of K neighbors per sample. The algorithm follows "NS-FPS: Accelerating Farthest Point Sampling via Neighbor Search in Large-Scale Point Clouds" (sections IV and V) in exact integer arithmetic, so the output matches a brute-force model bit for bit.
+Haslemere-FPS is an exact farthest-point-sampling and neighbor-grouping engine for LiDAR point clouds, written in SystemVerilog for ASAP7 at 600 MHz. This revision holds release 1.0 and the first feature of release 1.1, two jobs in flight: the build tables have two banks, so the next job builds while the current one samples and groups. Its `VERSION` register reads 0x00010100. The release runs of 1.1 have not been made yet, so the implementation figures below are those of release 1.0 except where a row names this revision. It takes jobs from a descriptor ring, reads up to 131,072 points per job through a 256-bit AXI4 master, samples M points by exact FPS with 16 integer distance lanes, and writes the samples, their coordinates and, in ball-query and kNN modes, a table of K neighbors per sample. The algorithm follows "NS-FPS: Accelerating Farthest Point Sampling via Neighbor Search in Large-Scale Point Clouds" (sections IV and V) in exact integer arithmetic, so the output matches a brute-force model bit for bit.
 
 ```
           AXI4-Lite        irq    Q-Channel
@@ -38,7 +38,7 @@ Haslemere-FPS release 1.0 is an exact farthest-point-sampling and neighbor-group
                                          AXI4
 ```
 
-Only the main data paths are drawn. The commands and queries of `hfps_seq` to the other units, the clear and discard signals, the debug reads, the readback of the sample coordinates, the page returns and retire pulses of `hfps_dist`, the K-th distance that `hfps_topk` feeds back, and the busy and enable signals of `hfps_pwr` are left out.
+Only the main data paths are drawn. `hfps_seq` holds a build slot and a sample slot, and `hfps_build`'s tables have a bank for each. The commands and queries of `hfps_seq` to the other units, the clears, discards and bank selects of both slots, the debug reads, the readback of the sample coordinates, the page returns and retire pulses of `hfps_dist`, the K-th distance that `hfps_topk` feeds back, and the busy and enable signals of `hfps_pwr` are left out.
 
 ## Features
 
@@ -47,7 +47,8 @@ Only the main data paths are drawn. The commands and queries of `hfps_seq` to th
 - Morton cubes with a run-time split, 16-point pages with bounding boxes, a 64-page cache with 16 miss registers, and a four-level max hierarchy refreshed only where distances changed.
 - Ball-query and kNN grouping with K up to 64 through a systolic selector per query, with four queries in flight and kNN rings cut to the published K-th distance.
 - Descriptor and completion rings, a level interrupt, an abort register, checkpoints with a debug window, and performance counters.
-- Bus errors, overflows and aborts end the job with a status after an exact drain: every memory client reports itself empty and the memory port has nothing outstanding before the next job starts.
+- Two jobs in flight: the next job's build runs while the current job samples and groups, in the other bank of the build tables and with its own input read, fault handling and drain. A region rule runs jobs that share memory regions, such as chained jobs or jobs that reuse one scratch area, one after the other, and completion records stay in descriptor order.
+- Bus errors, overflows and aborts end the job of their slot with a status after an exact drain: every memory client of the slot reports itself empty and the memory port has nothing of that slot outstanding before the slot takes its next job. The record carries the failing burst's client and address.
 - Per-unit clock gating and an AMBA Q-Channel.
 
 The specification of everything visible at the ports is in `doc/interface.rst`, the unit design in `doc/design.rst`, the review findings and their tests in `doc/design_review.rst`, and the verification plan in `doc/verification.rst`. The C header `sw/hfps_regs.h` gives the register offsets and fields, the codes, and the layouts of the descriptor and the completion record. It needs only `<stdint.h>` and compiles as C99, and the unit test `regs_header` compares its values with the RTL package.
@@ -87,15 +88,16 @@ Measured with the DRAM model at 100 cycles of read latency and full speed. Every
 
 | figure | result | limit or goal | measured by |
 | --- | --- | --- | --- |
-| 120,000-point street scene to 30,000 samples, build included | 7,955,642 cycles | 9,000,000 | `make perf` (`perf_street_120k`) |
+| 120,000-point street scene to 30,000 samples, build included | 7,956,598 cycles (a revision before the last timing changes) | 9,000,000 | `make perf` (`perf_street_120k`) |
+| two such frames with both doorbells written together: first record after the doorbell, and the second record after the first beyond the second frame's own sampling, grouping and finish cycles | 8,076,640 cycles and 1,029 cycles (a revision before the last timing changes) | 9,000,000 and 4,096 | `make perf` (`perf_two_frames`) |
 | 16,384 points to 4,096 samples, bytes read in the sampling loop | 10,525,824 | 24,159,191 (3% of 12NM) | `make test` (`perf_16k`) |
 | same run, distance evaluations | 496,035 | 2,684,354 (4% of NM) | `make test` (`perf_16k`) |
-| grouping of the street scene's 30,000 samples at K = 32, ball query | 3,404,636 cycles (114 per query) | 9,000,000 (architecture goal) | `make perf` (`perf_group_ball_120k`) |
-| the same in kNN mode | 8,776,518 cycles (293 per query) | 9,000,000 (architecture goal) | `make perf` (`perf_group_knn_120k`) |
-| grouping of 16,384 points to 4,096 samples at K = 32, ball query and kNN | 407,728 and 1,163,341 cycles (100 and 284 per query) | none | `make perf` (`perf_group_ball_16k`, `perf_group_knn_16k`) |
-| line and branch coverage of the RTL, cover points of the test plan | 99.9 % of lines, 99.3 % of branches, 65 of 66 cover points hit (the miss has a written reason) | 90 % each | `make coverage` |
+| grouping of the street scene's 30,000 samples at K = 32, ball query | 3,404,636 cycles (114 per query, release 1.0) | 9,000,000 (architecture goal) | `make perf` (`perf_group_ball_120k`) |
+| the same in kNN mode | 8,776,518 cycles (293 per query, release 1.0) | 9,000,000 (architecture goal) | `make perf` (`perf_group_knn_120k`) |
+| grouping of 16,384 points to 4,096 samples at K = 32, ball query and kNN | 407,728 and 1,163,341 cycles (100 and 284 per query, release 1.0) | none | `make perf` (`perf_group_ball_16k`, `perf_group_knn_16k`) |
+| line and branch coverage of the RTL, cover points of the test plan | 99.9 % of lines, 99.3 % of branches, 65 of 66 cover points hit (the miss has a written reason), release 1.0 | 90 % each | `make coverage` |
 
-The byte figure is counted at the memory port by the testbench and checked against the block's own counter, and the evaluation figure is the block's distance evaluation counter, which the distance unit's tests check. Grouping is counted from the end of the sampling phase to the completion record.
+The byte and evaluation figures of `perf_16k` are the same on this revision as in release 1.0. The byte figure is counted at the memory port by the testbench and checked against the block's own counter, and the evaluation figure is the block's distance evaluation counter, which the distance unit's tests check. Grouping is counted from the end of the sampling phase to the completion record.
 
 ## Implementation
 
@@ -115,16 +117,17 @@ The whole block is far more than one layout run takes (647,142 cells in the full
 
 | result | figure | measured by |
 | --- | --- | --- |
-| full-size design, synthesis estimate at the slow corner | +45 ps slack, 647,142 cells | `make synth` |
-| full-size design, path-by-path worst slack | -24 ps, 1 late endpoint (listed in `doc/known_issues.txt`) | `make synth` |
-| each unit synthesized alone, full size | no late endpoint, except `hfps_pcache` (-65 ps, 185 endpoints, most from its clear input at the unit's port budget) and `hfps_out` (-25 ps, 40 endpoints), listed in `doc/known_issues.txt` | `make synth` |
-| 16K layout, every unit | routed with no router violation and no unrouted net, setup and hold slack not negative at the slow and fast corners | `make pnr` |
-| routed netlists against RTL | every unit proved equal | the last step of `make pnr`, which runs the check of `make eqcheck` |
-| netlist simulation from unknown values, reset and first access, FPS and ball-query jobs | all four tests pass, every control output known after reset | `make gate` |
+| full-size design with two jobs in flight (this revision), synthesis estimate and path by path | +30 ps in the estimate, 667,083 cells; -9.6 ps, 1 late endpoint; units alone as listed in `doc/known_issues.txt` | `make synth` |
+| full-size design, synthesis estimate at the slow corner (release 1.0) | +45 ps slack, 647,142 cells | `make synth` |
+| full-size design, path-by-path worst slack (release 1.0) | -24 ps, 1 late endpoint | `make synth` |
+| each unit synthesized alone, full size (release 1.0) | no late endpoint, except `hfps_pcache` (-65 ps, 185 endpoints, most from its clear input at the unit's port budget) and `hfps_out` (-25 ps, 40 endpoints) | `make synth` |
+| 16K layout, every unit (release 1.0) | routed with no router violation and no unrouted net, setup and hold slack not negative at the slow and fast corners | `make pnr` |
+| routed netlists against RTL (release 1.0) | every unit proved equal | the last step of `make pnr`, which runs the check of `make eqcheck` |
+| netlist simulation from unknown values, reset and first access, FPS and ball-query jobs (release 1.0) | all four tests pass, every control output known after reset | `make gate` |
 
 ## Release runs
 
-Every run below was made on the RTL of release 1.0 on an eight-core machine, and its figures stand in the document named.
+Every run below was made on the RTL of release 1.0 on an eight-core machine, and its figures stand in the document named. On this revision, `make ci` (through `.ci/run`), `make synth` and the two `make perf` runs named in the results above were run. `make synth-16k`, `make pnr`, `make eqcheck`, `make gate`, `make long`, the grouping runs of `make perf` and `make model` were not, and the page cache protocol that `make model` checks did not change.
 
 | run | result | figures in |
 | --- | --- | --- |
