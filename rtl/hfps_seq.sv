@@ -853,6 +853,8 @@ module hfps_seq #(
   // cover points
   cp_abort_clear :
   cover property (@(posedge clk_i) disable iff (!rst_ni) abort_taken && smp_phase_o == PhaseBuild);
+  cp_abort_build :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) abort_i && bld_phase_q == PhaseBuild);
   cp_abort_sample :
   cover property (@(posedge clk_i) disable iff (!rst_ni) abort_taken && smp_phase_o == PhaseSample);
   cp_abort_group :
