@@ -127,7 +127,7 @@ The whole block is far more than one layout run takes (647,142 cells in the full
 
 ## Release runs
 
-Every run below was made on the RTL of release 1.0 on an eight-core machine, and its figures stand in the document named. On this revision, `make ci` (through `.ci/run`), `make synth` and the two `make perf` runs named in the results above were run. `make synth-16k`, `make pnr`, `make eqcheck`, `make gate`, `make long`, the grouping runs of `make perf` and `make model` were not, and the page cache protocol that `make model` checks did not change.
+Every run below was made on the RTL of release 1.0 on an eight-core machine, and its figures stand in the document named. On this revision, `bash .ci/run` in a fresh clone with an empty `HOME` passed lint, the 248 tests, the elaboration check, the 41 proofs and the mutant table (25 rows killed, 3 proved equivalent, 2 waived), on the eight-core machine while other work loaded it. Its test step took 36 minutes and 192 minutes of processor time, above the 30 minutes and 2 hours that release 1.0 met for the whole run. `make coverage` passed on the same commit in a run of its own (99.6 % of lines, 99.0 % of branches, 68 of 69 cover bins, the miss with its written reason). `make synth` and the two `make perf` runs named in the results above were also run. `make synth-16k`, `make pnr`, `make eqcheck`, `make gate`, `make long`, the grouping runs of `make perf` and `make model` were not, and the page cache protocol that `make model` checks did not change.
 
 | run | result | figures in |
 | --- | --- | --- |
