@@ -1,7 +1,7 @@
 Mutation testing
 ================
 
-Thirty one-line faults of the RTL are kept in ``dv/mutants/mutants.tsv``, one row each with the file, line, old text, new text and the test that must catch it. ``dv/mutants/mutate.py draw`` drew the lines once with ``shuf`` across the units, half of them in control logic (lines that name a state, a valid, ready, busy, done, pending, count or pointer, or a condition) and half in data paths, and took each line's fault from a fixed list of operators, the first that applies: ``==`` and ``!=`` swapped, ``&&`` and ``||`` swapped, ``<`` to ``<=``, ``>`` to ``>=``, ``+`` and ``-`` swapped, ``1'b1`` and ``1'b0`` swapped, a ``!`` or ``~`` removed, ``&`` and ``|`` swapped. The table was committed before any run. The draw names the first test of the unit's list. Rows 7 and 14 were later given another test of their unit that catches them (``out_discard_heavy`` and ``pcache_random_s7``, below), and row 33 was added with ``regs_controls``. Row 26 names the ingest unit's build-context discard, ``bld_discard_i``, since the unit's discard input was split per read context. The statement and its operator are unchanged.
+Thirty-six one-line faults of the RTL are kept in ``dv/mutants/mutants.tsv``, one row each with the file, line, old text, new text and the test that must catch it. ``dv/mutants/mutate.py draw`` drew the first thirty lines once with ``shuf`` across the units, half of them in control logic (lines that name a state, a valid, ready, busy, done, pending, count or pointer, or a condition) and half in data paths, and took each line's fault from a fixed list of operators, the first that applies: ``==`` and ``!=`` swapped, ``&&`` and ``||`` swapped, ``<`` to ``<=``, ``>`` to ``>=``, ``+`` and ``-`` swapped, ``1'b1`` and ``1'b0`` swapped, a ``!`` or ``~`` removed, ``&`` and ``|`` swapped. The table was committed before any run. The draw names the first test of the unit's list. Rows 7 and 14 were later given another test of their unit that catches them (``out_discard_heavy`` and ``pcache_random_s7``, below), and row 33 was added with ``regs_controls``. Row 26 names the ingest unit's build-context discard, ``bld_discard_i``, since the unit's discard input was split per read context. The statement and its operator are unchanged. Rows 34 to 39 were drawn later on the lines of two jobs in flight (section Rows of two jobs in flight).
 
 ``make mutants`` applies each row to a copy of ``rtl/`` and runs the row's test there. A row is found by its old text at the recorded line or the nearest line that holds it. A mutant is killed when the test fails: the testbench reports a failure or its cycle watchdog, or an assertion fails, which makes the simulator exit with an error even after ``TEST PASSED``. A build error is not a kill. The simulation has no wall-clock limit, so only the testbench's watchdog ends a hang.
 
@@ -196,6 +196,42 @@ Every row and its result in a run of ``make mutants JOBS=2`` on the RTL of this 
      - control
      - ``regs_controls``
      - killed
+   * - 34
+     - seq
+     - ``hfps_seq_bslot.sv``
+     - control
+     - ``seq_fatal``
+     - killed
+   * - 35
+     - seq
+     - ``hfps_seq_fatal.sv``
+     - control
+     - ``seq_fps``
+     - killed
+   * - 36
+     - seq
+     - ``hfps_seq.sv``
+     - control
+     - ``seq_fps``
+     - killed
+   * - 37
+     - mport
+     - ``hfps_mport_error.sv``
+     - data
+     - ``mport_basic``
+     - killed
+   * - 38
+     - mport
+     - ``hfps_mport.sv``
+     - data
+     - ``mport_basic``
+     - killed
+   * - 39
+     - out
+     - ``hfps_out.sv``
+     - data
+     - ``out_backpressure``
+     - killed
 
 A row leaves the table only when it does not build or its line is gone, and each replacement is drawn the same way and added with a new number:
 
@@ -218,6 +254,47 @@ A row leaves the table only when it does not build or its line is gone, and each
 Two survivors are waived, with their reasons in the table (rows 2 and 29): each changes a value that no output can observe. At most two rows may be waived, and a waived row gives its reason after ``waived:`` in the test column. ``mutate.py run`` checks both over the whole table and stops before the first mutant when either fails. Rows 17, 18 and 32 survive every test of their unit and are proved equivalent. Each moves a loop bound one step past the end of a vector, so the extra iteration sets a bit that does not exist (17), resets the state of a tag that does not exist (32) or tests a bit that does not exist, which is false in a condition (18).
 
 Row 10 moved with its line when the sequencer was split into submodules. Its text occurs once in ``rtl/hfps_seq_tags.sv``, so the row still names the tag release it was drawn on. Rows 5, 7, 14 and 32 name a text that occurs several times in their file, and edits above the drawn lines had moved them further than another occurrence, so the nearest-line rule had come to mutate that other occurrence. Every row's line number was then set again to its drawn line, followed through the edits of its file since the row was last written by a line-by-line comparison of the two versions, and every row found its line in an unchanged stretch of the file. A run of ``mutate.py run``, the command behind ``make mutants``, on the corrected table killed 25 rows, proved 3 equivalent and left the 2 waived rows, with rows 5, 7 and 14 killed by their tests and row 32 proved equivalent on their drawn lines. Row 14 still names ``pcache_random_s7``, which kills it.
+
+Rows of two jobs in flight
+--------------------------
+
+Rows 34 to 39 were drawn on the lines that release 1.1 added or changed for two jobs in flight, three in control logic and three in data paths, by the same script with the same operators and control pattern as the first thirty. The pool holds every line that ``mutate.py draw`` accepts in the files of the build, ingest, memory port, register, sequencer, output and power units and that ``git diff -U0`` shows as added or changed since 89e838c, the last commit of release 1.0. ``hfps_top.sv`` holds no unit of the script and is not in the pool. The pool came to 406 lines, 281 of them control and 125 data. The script's pattern decides the kind, so row 37, a line of the memory port's error capture, counts as data. The script draws from every line of ``rtl/``, so it was run in a copy of the repository whose ``rtl/`` keeps the changed lines and every preprocessor line in place and leaves the other lines empty. The line numbers are therefore those of ``rtl/``, and the assertion blocks are still skipped. The seed file is the first 65,536 bytes of SHAKE-256 of the text ``haslemere-fps mutants 34-39``:
+
+.. code-block:: sh
+
+   python3 -c "import hashlib; open('seed.bin', 'wb').write(hashlib.shake_256(b'haslemere-fps mutants 34-39').digest(65536))"
+   python3 dv/mutants/mutate.py draw --count 6 --seed-file seed.bin --table drawn.tsv
+
+The draw numbers its rows from 1, and they were appended as rows 34 to 39 in the order drawn. The lines of ``hfps_regs*`` and ``hfps_ingest*`` were left in the pool, although their late paths were still being reworked, and a row drawn on them would have been drawn again from a pool without those files. No such line was drawn, so the first draw stands.
+
+``mutate.py find`` then ran every test of each row's unit on the row. Rows 35 to 38 are killed by the first test of their unit, which the draw named. Rows 34 and 39 name the first test of their list that kills them.
+
+.. list-table:: How rows 34 to 39 are killed
+   :header-rows: 1
+
+   * - row
+     - fault
+     - first failure in its test
+   * - 34
+     - a drained build slot with no abort in that cycle restarts its build as after a record write error
+     - testbench check, the build started again without a halt. ``seq_fps``, ``seq_group``, ``seq_checkpoint``, ``seq_long``, ``seq_large``, ``seq_overlap`` and ``seq_halt_restart`` pass
+   * - 35
+     - every running job registers a fatal cause in its first cycle
+     - testbench check, a build-slot discard without a build-slot cause
+   * - 36
+     - the build slot sees the sample slot empty only while it is busy, so no job is handed over
+     - watchdog at cycle 200,001 with no record, in every sequencer test
+   * - 37
+     - every write response of the bus counts as an error of the slot's capture
+     - testbench check, a read pending flag and a slot idle flag wrong at cycle 49
+   * - 38
+     - the port of the read output is marked done in every cycle, and every port at the last beat of any burst
+     - an assertion of ``hfps_mport_slot`` and the testbench's check that a slot is not idle with bursts outstanding
+   * - 39
+     - a burst leaving the address queue is added to the queue's next count instead of subtracted
+     - assertion ``a_burst_room_early`` in ``hfps_out``, in one cycle of the test, after ``TEST PASSED``
+
+Row 39 can only lower the room for a closing beat. In ``out_backpressure`` the address queue held one burst at every pop, so the room came out low only in a cycle in which one burst left the queue, the next entered it and a third closed. The closing beat then waits a cycle and the data and addresses are unchanged, so no port check can see it. ``out_basic``, ``out_discard_cplerr``, ``out_long_streams`` and ``out_discard_heavy`` pass, and ``out_backpressure`` reaches the case once. Twelve other settings of the output testbench's seed, ready rate, response delay, job count and job size reached it in no cycle. A change of that test's random stream can therefore lose the kill, which ``make mutants`` would then report as ``SURVIVED``.
 
 Equivalence proofs
 ------------------
@@ -267,9 +344,9 @@ The killed rows 3 and 4 are the check that the flow can fail. Each is reported `
      - not equivalent in ``rd_req_ready_o``
      - 59 s
 
-The last full run, the command of ``make mutants`` with two jobs on an intermediate revision of the RTL with two jobs in flight, in which the sequencer's and the page cache's last changes were not yet present, while other jobs loaded the eight-core machine, killed 25 rows, proved the three equivalent, left the 2 waived rows and took 2 minutes 45 seconds on the wall clock, the proofs included. The memory port of row 17 has 151 partitions since its error capture was split per slot. The proofs start first and take most of that time. Each ``make ci`` runs the whole table again.
+The last full run of the 36 rows was ``make mutants JOBS=2`` in an export of revision a8068a0 with rows 34 to 39 appended, while other jobs loaded the eight-core machine (load average 36 at its end). It killed 31 rows, proved the three equivalent, left the 2 waived rows and took 3 minutes 41 seconds on the wall clock and 294 s of processor time (247 s user, 46 s system), the proofs included. The 30 rows before it took 2 minutes 45 seconds and 254 s on an intermediate revision of the RTL with two jobs in flight. The memory port of row 17 has 151 partitions since its error capture was split per slot. The proofs start first and take most of the wall time. Each ``make ci`` runs the whole table again.
 
-Rows 10 (``seq_fps``) and 28 (``mport_basic``) are killed only by an assertion inside the RTL (``a_fps_one_query`` in ``hfps_seq_tags`` and ``a_r_tracked`` in ``hfps_mport``), while their testbenches print ``TEST PASSED``, so a run without the design's assertions, such as the netlist simulation, would not catch them.
+Rows 10 (``seq_fps``), 28 (``mport_basic``) and 39 (``out_backpressure``) are killed only by an assertion inside the RTL (``a_fps_one_query`` in ``hfps_seq_tags``, ``a_r_tracked`` in ``hfps_mport`` and ``a_burst_room_early`` in ``hfps_out``), while their testbenches print ``TEST PASSED``, so a run without the design's assertions, such as the netlist simulation, would not catch them.
 
 Proofs with eqy
 ---------------
