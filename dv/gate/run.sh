@@ -29,7 +29,7 @@ files=$out/files.f
   cat dv/macros.f
   echo "$netlist"
   grep -v -e '^rtl/' -e '^dv/macros/' -e '^-f ' dv/tb/top.f
-  echo dv/gate/tb_gate_reset.sv
+  ls dv/gate/tb_*.sv
 } > "$files"
 
 summary=$out/summary.txt
