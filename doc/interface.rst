@@ -1,7 +1,7 @@
 Haslemere-FPS interface specification
 =====================================
 
-Haslemere-FPS is an exact farthest-point-sampling (FPS) and neighbor-grouping engine for LiDAR point clouds. It takes jobs from a descriptor ring in memory, reads a point cloud of up to 131,072 records, samples M points by exact FPS and, in the grouping modes, writes a table of K neighbors per sample by ball query or by k nearest neighbors. This document specifies everything that can be observed at the block's ports, in its registers and in memory, which is enough to build a reference model and a testbench. The internal organization is described in ``design.rst``.
+Haslemere-FPS is an exact farthest-point-sampling (FPS) and neighbor-grouping engine for LiDAR point clouds. It takes jobs from a descriptor ring in memory, reads a point cloud of up to 131,072 records, samples M points by exact FPS and, in the grouping modes, writes a table of K neighbors per sample by ball query or by k nearest neighbors. This document specifies everything that can be observed at the block's ports, in its registers and in memory, which is enough to build a reference model and a testbench. The internal organization is described in ``design.rst``. Every size and limit given here is that of the default configuration. A build with tables for 16,384 points (``HFPS_CFG_16K``) is not specified here.
 
 Ports
 -----
@@ -47,7 +47,7 @@ Reset
 Memory master
 -------------
 
-The master issues INCR bursts of 32-byte beats (``arsize`` = ``awsize`` = 5) of at most 16 beats, with ``arcache`` = ``awcache`` = 0011 and ``prot`` = 000. No burst crosses a 4 KiB boundary. At most 32 read bursts and 64 write bursts are outstanding. The upper three bits of an AXI ID name the client, and the slave may return read data of different IDs in any order and interleaved beat by beat, and write responses of different IDs in any order. Within one ID the AXI ordering rules apply. Every address in a descriptor is given in units of 256 bytes, so the byte address is the field value shifted left by 8.
+The master issues INCR bursts of 32-byte beats (``arsize`` = ``awsize`` = 5) of at most 16 beats, with ``arcache`` = ``awcache`` = 0011 and ``prot`` = 000. No burst crosses a 4 KiB boundary. Reads are whole beats, so the input read and the readback of the sample coordinates read up to the next 32-byte boundary past the end of their array and ignore those bytes. At most 32 read bursts and 64 write bursts are outstanding. The upper three bits of an AXI ID name the client, and the slave may return read data of different IDs in any order and interleaved beat by beat, and write responses of different IDs in any order. Within one ID the AXI ordering rules apply. Every address in a descriptor is given in units of 256 bytes, so the byte address is the field value shifted left by 8.
 
 .. list-table:: Client codes
    :header-rows: 1
@@ -254,7 +254,7 @@ The slave holds one write and one read at a time. The address and data of a writ
 
 The interrupt ``irq_o`` is high when any bit of ``IRQ_STATUS`` is set together with its enable in ``IRQ_ENABLE``. It is registered, so it follows a change of either register one cycle later.
 
-``STATUS`` bits 6:4 give the phase of the oldest running job, which is the job in the sample slot if there is one and otherwise the job in the build slot. A paused job is still running, so ``STATUS`` bits 0 and 1 are then both set, and every rule below that applies while a job runs applies while it is paused. Bits 14:12 give the phase of the build slot with the same codes: 0 while it is empty, 1 and 2 while its job clears and builds, 6 while it drains after a fault, and 7 while its job waits, for the sample slot, for the queue to resume or under the region rule (bit 11). A job waiting in the build slot shows phase 2 in bits 6:4.
+``STATUS`` bits 6:4 give the phase of the oldest running job, which is the job in the sample slot if there is one and otherwise the job in the build slot. A paused job is still running, so ``STATUS`` bits 0 and 1 are then both set, and every rule below that applies while a job runs applies while it is paused. Bits 14:12 give the phase of the build slot with the same codes: 0 while it is empty, 1 and 2 while its job clears and builds, 6 while it drains after a fault or a halt, and 7 while its job waits, for the sample slot, for the queue to resume or under the region rule (bit 11). A job waiting in the build slot shows phase 2 in bits 6:4.
 
 .. list-table:: Job phases
    :header-rows: 1
@@ -281,7 +281,7 @@ The interrupt ``irq_o`` is high when any bit of ``IRQ_STATUS`` is set together w
 Descriptor ring
 ---------------
 
-The host writes descriptors into ring slots (slot i at ``DRING_BASE + 64 i``) and then writes ``DRING_PROD``. Indices count modulo ``DRING_SIZE``. The block fetches the descriptor at ``DRING_CONS`` whenever ``DRING_PROD`` differs from ``DRING_CONS``, the build slot is empty, the queue is not halted, no quiescence request is pending, no debug read is busy and the completion ring has a free slot for this job and for the job in the sample slot, if any (with one job in flight, ``(CRING_PROD + 2) mod CRING_SIZE`` and ``(CRING_PROD + 1) mod CRING_SIZE`` both differ from ``CRING_CONS``, and with none the second alone). A descriptor is fetched with one two-beat read, and ``DRING_CONS`` advances when the fetch completes, whatever its outcome. Descriptors therefore enter the build slot one at a time and in ring order, and at most two jobs are in flight. Equal indices mean an empty ring, so at most ``DRING_SIZE`` - 1 descriptors can be pending. The block reads a slot only in its fetch, so the host may rewrite a slot as soon as ``DRING_CONS`` has passed it, even while its job runs. Rewriting ``DRING_BASE_*`` or ``DRING_SIZE`` while descriptors are pending has an undefined outcome. With none pending they may be rewritten, also while a job runs, and the next fetch reads slot ``DRING_CONS`` of the new ring.
+The host writes descriptors into ring slots (slot i at ``DRING_BASE + 64 i``) and then writes ``DRING_PROD``. A descriptor and its input array must be visible to the block's memory reads before the ``DRING_PROD`` write that posts them is issued. Indices count modulo ``DRING_SIZE``. The block fetches the descriptor at ``DRING_CONS`` whenever ``DRING_PROD`` differs from ``DRING_CONS``, the build slot is empty, the queue is not halted, no quiescence request is pending, no debug read is busy and the completion ring has a free slot for this job and for the job in the sample slot, if any (with one job in flight, ``(CRING_PROD + 2) mod CRING_SIZE`` and ``(CRING_PROD + 1) mod CRING_SIZE`` both differ from ``CRING_CONS``, and with none the second alone). With a completion ring of two slots, two jobs are therefore never in flight. A descriptor is fetched with one two-beat read, and ``DRING_CONS`` advances when the fetch completes, whatever its outcome. Descriptors therefore enter the build slot one at a time and in ring order, and at most two jobs are in flight. Equal indices mean an empty ring, so at most ``DRING_SIZE`` - 1 descriptors can be pending. The block reads a slot only in its fetch, so the host may rewrite a slot as soon as ``DRING_CONS`` has passed it, even while its job runs. Rewriting ``DRING_BASE_*`` or ``DRING_SIZE`` while descriptors are pending has an undefined outcome. With none pending they may be rewritten, also while a job runs, and the next fetch reads slot ``DRING_CONS`` of the new ring.
 
 Both ring sizes must be set to 2 to 65,536 before the first doorbell, and a ring can later be resized only to a size above both of its indices, because the block's own index (``DRING_CONS``, ``CRING_PROD``) returns to zero only at reset. The host moves its index only forward and keeps it below the size, ``DRING_PROD`` over slots that hold descriptors and ``CRING_CONS`` over records that have been read, so never past ``CRING_PROD``. Any other size or index, including the reset size of zero, has an undefined outcome.
 
@@ -369,14 +369,14 @@ Both ring sizes must be set to 2 to 65,536 before the first doorbell, and a ring
      - reserved
      - ignored
 
-Bits not listed are ignored. A descriptor with a field out of its valid range, or any of whose six regions passes the top of the 40-bit address space (section Two jobs in flight), is completed with the descriptor error status and causes no other memory access. A descriptor whose fetch returns SLVERR or DECERR on either beat is completed with the bus error status, client 0 and tag zero, sets bit 3 of ``IRQ_STATUS``, and the consumer index still advances.
+Bits not listed are ignored. A descriptor with a field out of its valid range, or any of whose six regions passes the top of the 40-bit address space (section Two jobs in flight), is completed with the descriptor error status and causes no other memory access. A descriptor whose fetch returns SLVERR or DECERR on either beat is completed with the bus error status, client 0 and tag zero, and the consumer index still advances. Bit 3 of ``IRQ_STATUS`` is set when the fetch completes, together with the advance of ``DRING_CONS``, so with two jobs in flight it can rise long before the record, which follows the earlier job's.
 
-A job enters the build slot when the sequencer takes its fetched descriptor, at least two cycles after ``DRING_CONS`` advances, which ends the fetch. It starts in that cycle, or, when the region rule holds it back, in the cycle after the earlier job's completion record has its write response. ``STATUS`` bit 0 is high while any job has started and not ended. A job ends when the write response of its completion record arrives, in the cycle in which ``CRING_PROD`` advances or the queue halts. An abort that reaches the sequencer before a job's start has no effect on that job. From the start, the cycle count of the record begins, and this holds also for a job that fails its fetch or its descriptor check. ``JOB_TAG`` names the oldest running job, and it and ``ITERATION`` keep their values after that job ends until another job starts, so ``ITERATION`` then reads the iterations the job completed, M - 1 for a completed job and zero for one that ended before sampling.
+A job enters the build slot when the sequencer takes its fetched descriptor, at least two cycles after ``DRING_CONS`` advances, which ends the fetch. It starts in that cycle, or, when the region rule holds it back, in the cycle after the earlier job's completion record has an OKAY write response. When that response is an error, the held job keeps ``STATUS`` bit 11 set during the halt and starts in the first cycle in which the queue is no longer halted. ``STATUS`` bit 0 is high while any job has started and not ended. A job ends when the write response of its completion record arrives, in the cycle in which ``CRING_PROD`` advances or the queue halts. An abort that reaches the sequencer before a job's start has no effect on that job. From the start, the cycle count of the record begins, and this holds also for a job that fails its fetch or its descriptor check. ``JOB_TAG`` names the oldest running job and ``ITERATION`` counts its iterations. Both move to a job, with ``ITERATION`` at zero, when it becomes the oldest running job, and for a job that started while an earlier one ran that is when the earlier one ends. When no job runs they keep the values of the last job that ran, so ``ITERATION`` then reads M - 1 for a completed job and zero for one that ended before sampling. A driver therefore takes the result of a job from its record, not from ``ITERATION``.
 
 Completion ring
 ---------------
 
-Each job produces exactly one 32-byte completion record, written as one beat to ``CRING_BASE + 32 CRING_PROD``. ``CRING_PROD`` advances by one, modulo ``CRING_SIZE``, when the record's write response is OKAY. Every output write of the job has its response before the record is written, so the host sees the outputs when it sees the record. A descriptor is fetched only while the completion ring has a free slot, so at most ``CRING_SIZE`` - 1 records are unread, and the host frees slots by advancing ``CRING_CONS``. ``CRING_BASE_*`` and ``CRING_SIZE`` may be rewritten only while no job runs, no descriptor is pending and every record has been read (``CRING_CONS`` equals ``CRING_PROD``), and the next record then goes to slot ``CRING_PROD`` of the new ring. A rewrite at any other time has an undefined outcome.
+Each job produces exactly one 32-byte completion record, written as one beat to ``CRING_BASE + 32 CRING_PROD``. ``CRING_PROD`` advances by one, modulo ``CRING_SIZE``, when the record's write response is OKAY. Every output write of the job has its response before the record is written, so the host sees the outputs when it sees the record. A descriptor is fetched only while the completion ring has a free slot, so at most ``CRING_SIZE`` - 1 records are unread, and the host frees slots by advancing ``CRING_CONS``. ``CRING_BASE_*`` and ``CRING_SIZE`` may be rewritten only once every posted descriptor has its completion record, counting one whose write failed, and every record has been read (``CRING_CONS`` equals ``CRING_PROD``). The next record then goes to slot ``CRING_PROD`` of the new ring. A driver cannot use ``STATUS`` and ``DRING_CONS`` alone for this, because a fetched descriptor is in no slot from the advance of ``DRING_CONS`` until the sequencer takes it. A rewrite at any other time has an undefined outcome.
 
 .. list-table:: Completion record, 8 words of 32 bits
    :header-rows: 1
@@ -392,7 +392,7 @@ Each job produces exactly one 32-byte completion record, written as one beat to 
      - status
    * - 1
      - 10:8
-     - client code, for the bus error status
+     - client code for the bus error status, otherwise zero
    * - 2
      - 31:0
      - admitted points
@@ -445,20 +445,20 @@ Words 2 to 4 are filled when the whole input has been read, so they sum to N. A 
      - aborted
      - abort register written while the job ran
 
-When a completion record's write gets SLVERR or DECERR, ``CRING_PROD`` does not advance, ``CPL_ERR_TAG`` and ``CPL_ERR_STATUS`` capture the record's tag and status, bit 1 of ``IRQ_STATUS`` is set and the queue halts (``STATUS`` bit 2). No descriptor is fetched while the queue is halted. Clearing bit 1 of ``IRQ_STATUS`` resumes the queue at the next descriptor, whose record goes into the same completion slot. The failed record is not retried.
+When a completion record's write gets SLVERR or DECERR, ``CRING_PROD`` does not advance, ``CPL_ERR_TAG`` and ``CPL_ERR_STATUS`` capture the record's tag and status, bit 1 of ``IRQ_STATUS`` is set and the queue halts (``STATUS`` bit 2). No descriptor is fetched while the queue is halted. Clearing bit 1 of ``IRQ_STATUS`` resumes the queue. The next record, of the job in the build slot (section Two jobs in flight) or else of the next descriptor, goes into the same completion slot. The failed record is not retried.
 
 Abort, checkpoints and debug reads
 ----------------------------------
 
-Writing 1 to ``ABORT`` ends every running job with the aborted status, each with its own record and in descriptor order. A job that waits in the build slot under the region rule has not started and is not aborted. A job that has already failed in the build slot keeps its status. A job fails for too few points only at its build fence, once every build write has its response, so an abort that reaches the sequencer before then ends it as aborted. The block stops issuing requests for the aborted jobs, lets every outstanding burst finish, and then writes the completion records. The cut-off is one cycle before the block commits a job's status and hands its completion record to the output stage. That is after every output write of the job has its response and before the record's write address is presented, so the output arrays of an aborted job can be complete. An abort that reaches the sequencer at or after the cut-off, or while no job runs, has no effect, so a job never produces two records. A job that fails its fetch or its descriptor check keeps its status. An abort is not held for a later job, even when a descriptor is pending or being fetched. Only bit 0 of ``ABORT`` acts, and writing it as zero does nothing.
+Writing 1 to ``ABORT`` ends every running job with the aborted status, each with its own record and in descriptor order. A job that waits in the build slot under the region rule has not started and is not aborted. A job that has already failed in the build slot keeps its status. A job fails for too few points only at its build fence, once every build write has its response, so an abort that reaches the sequencer before then ends it as aborted. The block stops issuing requests for the aborted jobs, lets every outstanding burst finish, and then writes the completion records. The cut-off is one cycle before the block commits a job's status and hands its completion record to the output stage. That is after every output write of the job has its response and before the record's write address is presented, so the output arrays of an aborted job can be complete. An abort that reaches the sequencer at or after the cut-off, or while no job runs, has no effect, so a job never produces two records. A job that fails its fetch or its descriptor check keeps its status. An abort is not held for a later job, even when a descriptor is pending or being fetched. Only bit 0 of ``ABORT`` acts, and writing it as zero does nothing. A posted descriptor cannot be withdrawn. A driver ends all posted work early by writing ``ABORT`` whenever it reads ``STATUS`` bit 0 set, until every posted descriptor has its record.
 
 When an abort and a fault (bus error, cube or page overflow) meet in one job, the record carries the status of the one that reached the sequencer first, and the later one is ignored. A bus error reaches the sequencer some cycles after its response appears on the bus, so the order of an abort and a bus error that come close together is free. Because a bus error in the drain is still captured, ``BUSERR_INFO`` shows whether an aborted job also saw one.
 
-When ``CHECKPOINT`` is enabled with iteration number c, the job pauses after its c-th FPS iteration (the iteration that selects sample c, 1 to M - 1). Before it reports the pause, every modified distance record held on chip is written back to the page distance region. While paused, ``STATUS`` bit 1 and ``IRQ_STATUS`` bit 2 are set and the debug window may be used. ``ITERATION`` then reads c. Writing ``RESUME`` continues the job. ``CHECKPOINT`` is not changed by a job, so it applies to every following job until it is rewritten, and a value of c outside 1 to M - 1 never pauses a job. A checkpoint at the last iteration pauses before the job's distance records are discarded, so it shows the final state. Written while a job runs and is not paused, a value c pauses the job after iteration c if ``ITERATION`` was below c - 1 when the write took effect, and does not if it was c or more. With iteration c in progress (``ITERATION`` at c - 1) the outcome is undefined. A driver that reads ``ITERATION`` after the write's response and finds it below c - 1 can rely on the pause.
+When ``CHECKPOINT`` is enabled with iteration number c, the job pauses after its c-th FPS iteration (the iteration that selects sample c, 1 to M - 1). Before it reports the pause, every modified distance record held on chip is written back to the page distance region. While paused, ``STATUS`` bit 1 and ``IRQ_STATUS`` bit 2 are set and the debug window may be used. ``ITERATION`` then reads c. Writing ``RESUME`` continues the job. ``CHECKPOINT`` is not changed by a job, so it applies to every following job until it is rewritten, and a value of c outside 1 to M - 1 never pauses a job. A checkpoint at the last iteration pauses before the job's distance records are discarded, so it shows the final state. Written while a job runs and is not paused, a value c pauses the job after iteration c if ``ITERATION`` was below c - 1 when the write took effect, and does not if it was c or more. With iteration c in progress (``ITERATION`` at c - 1) the outcome is undefined. A driver that reads ``ITERATION`` after the write's response and finds it below c - 1 can rely on the pause. These rules concern the job in the sample slot. A job that has not entered the sample slot when the write takes effect pauses after iteration c whenever c lies in 1 to M - 1.
 
 A debug read is started by any write to ``DBG_CTRL`` (whatever its strobes), after setting ``DBG_ADDR``. The select takes the strobed bytes of the write as in any register, and the read uses the select as updated, so a write with no strobed byte repeats the last select. It is served while no descriptor is being fetched and either both slots are empty or the job in the sample slot is paused, also while another job builds in the build slot. Otherwise it completes at once with the refused bit set. A descriptor is being fetched from the start of its read until the sequencer takes it into the build slot. The tables read are those of the sample slot's bank, which belongs to the job in the sample slot or to the last job that was there. A read that starts in the cycle in which a fetch would start is served, and the fetch waits until the read completes. Starting a read clears the done, refused and bus error bits of ``DBG_STATUS``, and at most one of bits 0 to 3 is set at a time. A write to ``DBG_CTRL`` while a read is busy updates the select but starts nothing. A write to ``DBG_ADDR`` while a read is busy does not change the busy read, which returns the data of the address it started with, and the new address is used by the next read. Selects 12 to 15 complete at once with the done bit set and zero data. A bus error on a page distance read sets only bit 3 of ``DBG_STATUS`` and ends no job. The data registers keep their values until a read completes with the done bit, and data are right-aligned in ``DBG_DATA0`` to ``DBG_DATA2``. The page distance read uses the page distance region of the job in the sample slot or of the last job that was there, and no region (address zero) when that job had a descriptor fetch error.
 
-``DBG_ADDR`` must be below the number of entries of the selected table. Beyond it the data are undefined, and a page distance read goes to memory past the page distance region. ``RESUME`` and ``ABORT`` act at once also while a read is busy, and the read then completes with undefined data. A driver therefore starts a debug read only while the job is paused or once every descriptor it has posted has its completion record, and waits for ``DBG_STATUS`` bit 0 to clear before it writes ``RESUME`` or ``ABORT``.
+``DBG_ADDR`` must be below the number of entries of the selected table. Beyond it the data are undefined, and a page distance read goes to memory past the page distance region. ``RESUME`` and ``ABORT`` act at once also while a read is busy, and the read then completes with undefined data. A driver therefore starts a debug read only while the job is paused or once every descriptor it has posted has its completion record, and waits for ``DBG_STATUS`` bit 0 to clear before it writes ``RESUME`` or ``ABORT``. While a job is paused with the build slot empty, the next descriptor can be fetched, and a read refused then is served when started again once ``STATUS`` bit 9 is set.
 
 .. list-table:: Debug tables
    :header-rows: 1
@@ -554,7 +554,7 @@ The Q-Channel leaves reset in run. The controller must reset its side of the cha
 Input records and quantization
 ------------------------------
 
-Record i of the input array is at ``input + 16 i`` (fp32) or ``input + 8 i`` (int16). Every field is little-endian. The block reads the input array only while the job is in the build slot, so the host must keep it unchanged from the doorbell until the job has ended, or until ``JOB_TAG`` reads the job's tag while ``STATUS`` bits 6:4 show a phase code of 3 or more. Two jobs may read the same input array.
+Record i of the input array is at ``input + 16 i`` (fp32) or ``input + 8 i`` (int16). Every field is little-endian. The block reads the input array only while the job is in the build slot, so the host must keep it unchanged from the doorbell until the job has ended, or until a read of ``JOB_TAG`` returns the job's tag and a later read of ``STATUS`` shows bits 6:4 at 3, 4 or 5. The job has then left the build slot or ended. Phase 6 does not suffice, because a job stopped in the build slot by a halt shows it while it drains and reads its input again after the resume. Two jobs may read the same input array.
 
 .. list-table::
    :header-rows: 1
@@ -679,7 +679,7 @@ Bytes read count 32 per read beat, and bytes written count the strobed bytes of 
 Two jobs in flight
 ------------------
 
-A job passes through two slots. It holds the build slot from the cycle the sequencer takes its descriptor until its build has finished, every build write has its response and the sample slot is free, and it then holds the sample slot until its completion record's write response. The next descriptor is fetched once the build slot is empty, so a job's build can run while the job before it samples and groups. At most two jobs are in flight, and their completion records are written in descriptor order. The on-chip tables of the build have two banks, so the two jobs never share them.
+A job passes through two slots. It holds the build slot from the cycle the sequencer takes its descriptor until its build has finished, every build write has its response, the sample slot is free and the queue is not halted, and it then holds the sample slot until its completion record's write response. The next descriptor is fetched once the build slot is empty, so a job's build can run while the job before it samples and groups. At most two jobs are in flight, and their completion records are written in descriptor order. The on-chip tables of the build have two banks, so the two jobs never share them.
 
 The two jobs share memory, so a job's build may start before the earlier job's completion record only if its input array and both page regions are disjoint from the earlier job's two page regions and three output arrays. Each region is a half-open interval of byte addresses at its largest extent:
 
@@ -694,10 +694,10 @@ The two jobs share memory, so a job's build may start before the earlier job's c
      - 16 N (fp32) or 8 N (int16)
    * - page coordinates
      - page coordinate region address
-     - 128 times the configuration's page count (2 MiB for 16,384 pages)
+     - 2 MiB (16,384 records of 128 bytes)
    * - page distances
      - page distance region address
-     - 64 times the configuration's page count (1 MiB for 16,384 pages)
+     - 1 MiB (16,384 records of 64 bytes)
    * - sample list
      - sample list address
      - 4 M
@@ -712,15 +712,17 @@ Two regions overlap when each starts below the other's end, and regions that onl
 
 The rule in three examples, with addresses in bytes and an earlier FPS job A with M = 1,000 whose sample list starts at 0x10_0000 (ending at 0x10_0FA0):
 
-* Job B's page distance region starts at 0x10_0F00, below A's sample list end. The pair overlaps, so B waits for A's record before its build starts.
+* Job B's input array starts at 0x10_0F00, below A's sample list end. The pair overlaps, so B waits for A's record before its build starts.
 * Job B's input array (fp32, N = 4,096, 65,536 bytes) starts at 0x10_1000, above A's sample list end, and B's page regions lie elsewhere. No pair overlaps, and B builds while A samples.
-* Job B's page coordinate region starts at 0xFF_FFF0_0000 in the default configuration. It would end 1 MiB above the top of the address space, so B is completed with the descriptor error status and makes no memory access.
+* Job B's page coordinate region starts at 0xFF_FFF0_0000. It would end 1 MiB above the top of the address space, so B is completed with the descriptor error status and makes no memory access.
 
-Faults belong to a slot. A bus error on the input read or a build write, a cube or page overflow and too few points end the job in the build slot. A bus error on the readback, a cache fill or write-back or an output write ends the job in the sample slot. The other job goes on. A job that fails in the build slot waits there until the sample slot is free, and then only its completion record is written, after the earlier job's. Because that record can follow the earlier one within a few hundred cycles, it carries what a driver needs of a bus error: the client in word 1 and bits 31:0 of the failing burst's start address in word 7. With the descriptor's addresses these give the whole address. The bus error registers and the performance counters are loaded when each record is written, so an interrupt handler that reads them after one record sees that job's values until the next record's write response.
+Faults belong to a slot. A bus error on the input read or a build write, a cube or page overflow and too few points end the job in the build slot. A bus error on the readback, a cache fill or write-back or an output write ends the job in the sample slot. The other job goes on. A job that fails in the build slot, or fails its fetch or its descriptor check, waits there until the sample slot is free and the queue is not halted. It then enters the sample slot with no clear, only to write its completion record after the earlier job's, so ``STATUS`` bit 10 is set and bits 6:4 read 5 while the record is written. The debug window afterwards reads that job's bank and page distance region, whose contents are undefined. Because the record can follow the earlier one within a few hundred cycles, it carries what a driver needs of a bus error: the client in word 1 and bits 31:0 of the failing burst's start address in word 7. With the descriptor's addresses these give the whole address.
 
-When a completion record's write fails, the queue halts as in release 1.0. A job that is building in the build slot is stopped, its outstanding bursts are answered, and it starts its build again from its descriptor when the host clears ``IRQ_STATUS`` bit 1, so the host sees it complete after the resume with its record in the failed record's slot. A job that has finished its build, failed, or waits under the region rule stays in the build slot and continues after the resume. ``BUILD_TAG`` names that job while the queue is halted.
+The bus error registers and the performance counters are loaded when each record's write response arrives, so the next record can replace them while an interrupt handler reads them. A handler that needs them reads ``CRING_PROD`` before them and ``CRING_PROD`` and ``IRQ_STATUS`` after them. When both ``CRING_PROD`` reads return P and ``IRQ_STATUS`` bit 1 is clear, no record was written between the reads, and the registers show the last record written. That is the record in slot P - 1, unless a record write has failed since it and the queue has been resumed. Otherwise the registers of a record may have been replaced, and a bus error that ended its job is still in the record itself (words 1 and 7).
 
-A checkpoint pauses only the job in the sample slot, and the build slot goes on. The debug window then reads the tables of the paused job. The host may reuse a job's input array once the job has ended, or once ``JOB_TAG`` reads the job's tag with ``STATUS`` bits 6:4 at 3 or more, because the job has then left the build slot.
+When a completion record's write fails, the queue halts as in release 1.0. A job that is building in the build slot is stopped and drains, with its outstanding bursts answered. When the host clears ``IRQ_STATUS`` bit 1, the job starts its build again from the copy of its descriptor taken at the fetch, and the ring slot is not read again. The restart is a new start, so the cycle count of its record, its performance counters and its bus error capture begin again there, and an error response in the drain is not kept. A job that has finished its build, failed, or waits under the region rule stays in the build slot and continues after the resume. ``BUILD_TAG`` names that job while the queue is halted. An abort during the halt ends the job in the build slot if it has started, also one stopped for the restart, and its record, with the aborted status or the status of its earlier failure, is written after the resume into the failed record's slot.
+
+A checkpoint pauses only the job in the sample slot, and the build slot goes on. The debug window then reads the tables of the paused job. A job's input array may be reused before its record under the rule of section Input records and quantization.
 
 Requests that meet
 ------------------
@@ -759,7 +761,9 @@ Requests that meet
    * - bus errors in both slots within a few cycles
      - each job ends with the bus error status and its own client and word 7, in descriptor order
    * - completion record write error while a job builds in the build slot
-     - the queue halts, the building job is stopped with every burst it started answered, and it starts its build again from its descriptor when ``IRQ_STATUS`` bit 1 is cleared. Its record then goes to the same completion slot as in release 1.0. A job that had finished its build or failed, or that waits under the region rule, waits for the queue and keeps its state
+     - the queue halts, the building job is stopped with every burst it started answered, and it starts its build again from its fetched descriptor when ``IRQ_STATUS`` bit 1 is cleared. Its record then goes to the same completion slot as in release 1.0. A job that had finished its build or failed, or that waits under the region rule, waits for the queue and keeps its state
+   * - abort while the queue is halted
+     - a started job in the build slot is aborted, or keeps the status of its earlier failure, and its record is written into the failed record's slot after the resume. A job that waits under the region rule is not aborted
    * - debug read error while the sample slot's job is paused and another job builds
      - ``DBG_STATUS`` bit 3, no job ends
    * - quiescence request while either slot holds a job
@@ -768,7 +772,7 @@ Requests that meet
      - no descriptor is fetched until the host advances ``CRING_CONS``, and one free slot lets exactly one job run
    * - quiescence request while a descriptor is pending but held back (full completion ring or halted queue)
      - denied
-   * - quiescence request while the queue is halted with no descriptor pending
+   * - quiescence request while the queue is halted, with no descriptor pending or being fetched and both slots empty
      - accepted
    * - quiescence request kept low after its deny
      - the running job completes, no descriptor is fetched until ``QREQn`` rises
