@@ -170,6 +170,8 @@ Admitted points leave on ``pt`` at up to one per cycle. ``done_o`` pulses once t
 
 Each context obeys its own discard (``bld_discard_i``, ``rbk_discard_i``). Under discard no new burst is sized or requested, and a request already presented is held until the memory port takes it. ``bld_busy_o`` and ``rbk_busy_o`` are high while their context runs, while it presents a request, while a requested beat has yet to arrive and while a point waits at its output, and ``busy_o`` is their OR. Once a context's busy is low under its discard, no read of it is presented or owed, and an assertion checks that none follows in the next cycle.
 
+The discard returns a context's state register to idle at its first edge, and the request generator and record decoder of the context take their running condition from that register alone, which keeps the discard off the beat credit. In the first cycle of a discard they may still read the beat buffer and issue a record, and the discard clears both at the same edge. The request register does not load in that cycle, so the ports behave as if the discard were obeyed at once. The index of the command's last record is registered with the command.
+
 Build (hfps_build)
 ------------------
 
@@ -364,7 +366,9 @@ A descriptor fetch starts when the descriptor ring is not empty, the build slot 
 
 ``hfps_regs_fetch`` reads the descriptor in one two-beat burst, checks every field and then runs the region check of ``hfps_regs_region`` before it offers the decoded job to the sequencer. A fetch error or a descriptor error ends the job at once with its status. The consumer index advances when the fetch completes, whatever its outcome. The completion ring's producer index advances on a record's OKAY response. An error response leaves it in place and halts the queue (``halted_o``) until the host clears the flag.
 
-``hfps_regs_region`` takes 18 cycles. It first forms the end of each of the new job's six regions with one 41-bit add each, and builds the group table size 4 M K by shift and add over the next seven cycles. The fifteen pairs of the new job's input and page regions with the page and output regions of the last job handed are then compared one per cycle, each pair taken into a register before its two compares. A region of a job with a descriptor or fetch error is not kept, and an FPS job's group table is empty. At the end of the check a region whose end passes 2^40 changes the status to the descriptor error, and otherwise ``serial`` is set when a pair overlapped and ``status_i.smp_busy`` is high. The last job handed is the only one the new job can meet, because the build slot is empty when the fetch starts.
+The descriptor and record addresses add the ring index to the base bits beside it (bits 21:6 and 20:5), and the carry selects the upper base bits or their increment. The increment is registered, so it follows a write of the ring base one cycle late. No fetch can start in that cycle, because the doorbell is a write of its own, and no record is written then, because the completion ring base may be rewritten only while no job runs.
+
+``hfps_regs_region`` takes 19 cycles. The ends of the two page regions add a constant to the start. The end of a region whose size depends on the job (input, samples, coordinates and group table) is added in two steps, first the bits of the size with their carry and then the start's upper bits with that carry, so that no step holds an add wider than the 27 bits of the group table size. The group table size 4 M K is built by shift and add over seven cycles, one multiplier bit per cycle, with the two halves of the product added apart and the carry out of the lower half added into the upper half a cycle later. The fifteen pairs are compared one per cycle, the new job's page coordinate, page distance and input regions in turn against the page and output regions of the last job handed, each pair taken into a register before its two compares. The input region is paired last because its size is registered before its end is added. A region of a job with a descriptor or fetch error is not kept, and an FPS job's group table is empty. At the end of the check a region whose end passes 2^40 changes the status to the descriptor error, and otherwise ``serial`` is set when a pair overlapped and ``status_i.smp_busy`` is high. The last job handed is the only one the new job can meet, because the build slot is empty when the fetch starts.
 
 .. list-table:: Region check schedule
    :header-rows: 1
@@ -372,21 +376,27 @@ A descriptor fetch starts when the descriptor ring is not empty, the build slot 
    * - cycle
      - work
    * - 1
-     - region ends of input, page coordinates, page distances, samples and coordinates
+     - page region ends, lower bits of the sample and coordinate ends, input size
+   * - 2
+     - upper bits of the sample and coordinate ends, lower bits of the input end
    * - 2 to 8
      - group table size, one multiplier bit per cycle
-   * - 2 to 16
-     - pair select, new region and last job's region
+   * - 3
+     - upper bits of the input end
    * - 3 to 17
+     - pair select, new region and last job's region
+   * - 4 to 18
      - overlap compare of the selected pair
    * - 9
-     - group table end
-   * - 18
+     - last carry into the upper half of the group table size
+   * - 10 and 11
+     - group table end, lower and upper bits
+   * - 19
      - address range result and ``serial``
 
 ``STATUS`` takes bits 0, 1, 6:4 and 9 to 14 from ``status_i``, and ``JOB_TAG``, ``BUILD_TAG`` and the page distance base of the debug window come from ``status_i`` as well. The bus error registers are loaded on ``cpl_done_i``. They take ``cpl_buserr_i`` when it is valid, otherwise the record's own write error (client 5, ``cpl_resp_i`` and the record address) when ``cpl_err_i`` is set, and otherwise zero. A record of a job that failed its fetch (bus error status with client 0) or its descriptor check leaves them unchanged.
 
-``hfps_regs_dbg`` serves the debug window one read at a time. Table reads go to ``hfps_build`` or ``hfps_max`` on ``dbg_req``, and page distance reads use the descriptor read port with a local ID of their own, one beat from the page distance region of ``status_i.dbg_dist_addr``. A debug read is served while no fetch is busy or handing its job over and either both slots are empty or ``status_i.paused`` is set. It is refused otherwise. The interrupt is registered from the four status bits (completion pending, completion error, paused and fetch error) and their enables.
+``hfps_regs_dbg`` serves the debug window one read at a time. Table reads go to ``hfps_build`` or ``hfps_max`` on ``dbg_req``, and page distance reads use the descriptor read port with a local ID of their own, one beat from the page distance region of ``status_i.dbg_dist_addr``. A debug read is served while no fetch is busy or handing its job over and either both slots are empty or ``status_i.paused`` is set. It is refused otherwise. The page distance base is registered from ``status_i`` together with its upper bits (39:22) plus one, and the carry of the offset selects between them, so the read address is formed from registers only. The sequencer changes the base only at a handoff, when ``status_i.smp_busy`` rises at the same edge, so a read that is served sees the same base as ``status_i`` in the cycle it starts, and an assertion checks this. The interrupt is registered from the four status bits (completion pending, completion error, paused and fetch error) and their enables.
 
 Power manager (hfps_pwr)
 ------------------------

@@ -74,6 +74,7 @@ module hfps_ingest
 
   // command registers
   logic        [    CountBits-1:0] count_q;
+  logic        [    CountBits-1:0] last_record_q;
   logic                            int16_q;
   logic signed [              9:0] bias_q;
   logic signed [             15:0] ox_q;
@@ -146,7 +147,10 @@ module hfps_ingest
   logic   [CountBits-1:0] crop_q;
   logic   [CountBits-1:0] nan_q;
 
-  assign running = (state_q == StRun) && !bld_discard_i;
+  // The discard leaves the state register idle from its second cycle, so running is taken from
+  // the state alone to keep the discard off the credit and beat buffer selects. What runs in the
+  // first cycle is cleared by the discard itself, and the request register does not load then.
+  assign running = (state_q == StRun);
   assign pipe_flush = bld_discard_i;
 
   // command handshake
@@ -157,19 +161,21 @@ module hfps_ingest
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      count_q <= '0;
-      int16_q <= 1'b0;
-      bias_q  <= '0;
-      ox_q    <= '0;
-      oy_q    <= '0;
-      oz_q    <= '0;
+      count_q       <= '0;
+      last_record_q <= '1;
+      int16_q       <= 1'b0;
+      bias_q        <= '0;
+      ox_q          <= '0;
+      oy_q          <= '0;
+      oz_q          <= '0;
     end else if (cmd_fire) begin
-      count_q <= cmd_i.count;
-      int16_q <= (cmd_i.format == FmtInt16);
-      bias_q  <= 10'(BiasBase) - 10'(cmd_i.scale);
-      ox_q    <= cmd_i.ox;
-      oy_q    <= cmd_i.oy;
-      oz_q    <= cmd_i.oz;
+      count_q       <= cmd_i.count;
+      last_record_q <= cmd_i.count - 1'b1;
+      int16_q       <= (cmd_i.format == FmtInt16);
+      bias_q        <= 10'(BiasBase) - 10'(cmd_i.scale);
+      ox_q          <= cmd_i.ox;
+      oy_q          <= cmd_i.oy;
+      oz_q          <= cmd_i.oz;
     end
   end
 
@@ -229,7 +235,7 @@ module hfps_ingest
   assign beat_valid = hold_valid_q || buf_read_q;
   assign beat = buf_read_q ? buf_rdata : hold_q;
   assign slot = buf_read_q ? 2'd0 : slot_q;
-  assign hold_last = (int16_q ? (slot == 2'd3) : (slot == 2'd1)) || (issued_q == count_q - 1'b1);
+  assign hold_last = (int16_q ? (slot == 2'd3) : (slot == 2'd1)) || (issued_q == last_record_q);
   assign record_fire = running && beat_valid && credit_ok;
   assign beat_free = !beat_valid || (record_fire && hold_last);
 

@@ -127,7 +127,7 @@ module hfps_ingest_fetch
       end
 
       // a presented request stays until taken, also under discard
-      if (req_load) begin
+      if (req_load && !discard_i) begin
         req_valid_q <= 1'b1;
         req_addr_q  <= next_addr_q;
         req_len_q   <= 4'(burst_q - 5'd1);
@@ -233,6 +233,9 @@ module hfps_ingest_fetch
     rd_req_valid_o && !rd_req_ready_i |=> rd_req_valid_o && $stable(
       rd_req_o
   ));
+  a_no_req_under_discard :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    discard_i && !rd_req_valid_o |=> !rd_req_valid_o);
   a_req_no_4k_cross :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     rd_req_valid_o |-> ({1'b0, rd_req_o.addr[11:BeatBytesLog]} + 8'(rd_req_o.len)) < 8'(PageBeats));

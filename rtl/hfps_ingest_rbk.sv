@@ -52,6 +52,7 @@ module hfps_ingest_rbk
   logic                            finish;
   logic                            started_q;
   logic        [    CountBits-1:0] count_q;
+  logic        [    CountBits-1:0] last_record_q;
   logic signed [             15:0] ox_q;
   logic signed [             15:0] oy_q;
   logic signed [             15:0] oz_q;
@@ -93,7 +94,10 @@ module hfps_ingest_rbk
   logic                            out_valid;
   logic                            out_room;
 
-  assign running = (state_q == StRun) && !discard_i;
+  // The discard leaves the state register idle from its second cycle, so running is taken from
+  // the state alone to keep the discard off the credit and beat buffer selects. What runs in the
+  // first cycle is cleared by the discard itself, and the request register does not load then.
+  assign running = (state_q == StRun);
 
   // command
   assign cmd_ready_o = discard_i || ((state_q == StIdle) && !fetch_busy);
@@ -102,15 +106,17 @@ module hfps_ingest_rbk
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      count_q <= '0;
-      ox_q    <= '0;
-      oy_q    <= '0;
-      oz_q    <= '0;
+      count_q       <= '0;
+      last_record_q <= '1;
+      ox_q          <= '0;
+      oy_q          <= '0;
+      oz_q          <= '0;
     end else if (cmd_fire) begin
-      count_q <= cmd_i.count;
-      ox_q    <= cmd_i.ox;
-      oy_q    <= cmd_i.oy;
-      oz_q    <= cmd_i.oz;
+      count_q       <= cmd_i.count;
+      last_record_q <= cmd_i.count - 1'b1;
+      ox_q          <= cmd_i.ox;
+      oy_q          <= cmd_i.oy;
+      oz_q          <= cmd_i.oz;
     end
   end
 
@@ -164,7 +170,7 @@ module hfps_ingest_rbk
   assign beat_valid = hold_valid_q || buf_valid;
   assign beat = buf_valid ? buf_beat : hold_q;
   assign slot = buf_valid ? 2'd0 : slot_q;
-  assign hold_last = (slot == 2'd3) || (issued_q == count_q - 1'b1);
+  assign hold_last = (slot == 2'd3) || (issued_q == last_record_q);
   assign record_fire = running && beat_valid && credit_ok;
   assign beat_free = !beat_valid || (record_fire && hold_last);
 

@@ -92,6 +92,8 @@ module hfps_regs
   localparam int unsigned HighBits = BusAddrBits - 32;
   localparam int unsigned DescShift = 6;
   localparam int unsigned CplShift = 5;
+  localparam int unsigned DescLowBits = DescShift + IndexBits;
+  localparam int unsigned CplLowBits = CplShift + IndexBits;
   localparam int unsigned IrqBits = 4;
   localparam int unsigned DbgAddrBits = 20;
   localparam logic [CFG.lid_bits-1:0] FetchId = CFG.lid_bits'(0);
@@ -264,10 +266,13 @@ module hfps_regs
   assign wr_new = merge(wr_old, wr_data, wr_strb);
 
   // descriptor fetch
-  logic [BusAddrBits-1:0] fetch_addr;
-  logic [  IndexBits-1:0] cring_next_q;
-  logic [  IndexBits-1:0] cring_after_q;
-  logic                   cring_fresh_q;
+  logic [          BusAddrBits-1:0] fetch_addr;
+  logic [              IndexBits:0] fetch_low;
+  logic [BusAddrBits-1:DescLowBits] dring_upper;
+  logic [BusAddrBits-1:DescLowBits] dring_upper_next_q;
+  logic [            IndexBits-1:0] cring_next_q;
+  logic [            IndexBits-1:0] cring_after_q;
+  logic                             cring_fresh_q;
 
   // the next two producer indices are registered to keep the wrap off the fetch start. They lag
   // a change of the producer index or the ring size by a cycle, so no fetch starts then.
@@ -283,8 +288,26 @@ module hfps_regs
     end
   end
 
-  assign fetch_addr = {dring_base_hi_q, dring_base_lo_q, DescShift'(0)}
-                    + BusAddrBits'({dring_cons_q, DescShift'(0)});
+  // The slot address adds the index to the base bits beside it, and its carry selects the upper
+  // base bits or their increment, which is registered. The increment lags a base write by a
+  // cycle, which no fetch can see, because the doorbell is a write of its own.
+  assign dring_upper = {dring_base_hi_q, dring_base_lo_q[31:DescLowBits]};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dring_upper_next_q <= (BusAddrBits - DescLowBits)'(1);
+    end else begin
+      dring_upper_next_q <= dring_upper + 1'b1;
+    end
+  end
+
+  assign fetch_low = (IndexBits + 1)'(dring_base_lo_q[DescLowBits-1:DescShift])
+                   + (IndexBits + 1)'(dring_cons_q);
+  assign fetch_addr = {
+    fetch_low[IndexBits] ? dring_upper_next_q : dring_upper,
+    fetch_low[IndexBits-1:0],
+    DescShift'(0)
+  };
   assign halted = cpl_error_q;
   assign cring_free = cring_fresh_q && (cring_next_q != cring_cons_q)
                    && (!status_i.smp_busy || (cring_after_q != cring_cons_q));
@@ -509,12 +532,27 @@ module hfps_regs
     end
   end
 
+  // Record address, with the carry select of the fetch address. The ring base is rewritten only
+  // while no job runs, so the increment is current long before the next record.
+  logic [BusAddrBits-1:CplLowBits] cring_upper;
+  logic [BusAddrBits-1:CplLowBits] cring_upper_next_q;
+  logic [             IndexBits:0] cpl_low;
+
+  assign cring_upper = {cring_base_hi_q, cring_base_lo_q[31:CplLowBits]};
+  assign cpl_low = (IndexBits + 1)'(cring_base_lo_q[CplLowBits-1:CplShift])
+                 + (IndexBits + 1)'(cring_prod_q);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cpl_addr_q <= '0;
+      cring_upper_next_q <= (BusAddrBits - CplLowBits)'(1);
+      cpl_addr_q         <= '0;
     end else begin
-      cpl_addr_q <= {cring_base_hi_q, cring_base_lo_q, CplShift'(0)}
-                  + BusAddrBits'({cring_prod_q, CplShift'(0)});
+      cring_upper_next_q <= cring_upper + 1'b1;
+      cpl_addr_q         <= {
+        cpl_low[IndexBits] ? cring_upper_next_q : cring_upper,
+        cpl_low[IndexBits-1:0],
+        CplShift'(0)
+      };
     end
   end
 
@@ -626,6 +664,14 @@ module hfps_regs
 `ifndef SYNTHESIS
   a_port_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(fetch_rd_valid && dbg_rd_valid));
+  a_fetch_addr :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    fetch_start |-> fetch_addr == {dring_base_hi_q, dring_base_lo_q, DescShift'(0)}
+                                  + BusAddrBits'({dring_cons_q, DescShift'(0)}));
+  a_cpl_addr :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cpl_done_i |-> cpl_addr_q == {cring_base_hi_q, cring_base_lo_q, CplShift'(0)}
+                                 + BusAddrBits'({cring_prod_q, CplShift'(0)}));
   a_fetch_dbg_apart :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(fetch_busy && dbg_busy));
   a_rsp_expected :

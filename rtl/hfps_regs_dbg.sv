@@ -53,6 +53,8 @@ module hfps_regs_dbg
   localparam int unsigned WordSelBits = 3;
   localparam int unsigned WordBits = 32;
   localparam int unsigned BeatShift = 5;
+  localparam int unsigned OffsetBits = AddrFieldBits - WordSelBits;
+  localparam int unsigned OffsetTop = BeatShift + OffsetBits;
 
   typedef enum logic [1:0] {
     DbgIdle,
@@ -61,23 +63,44 @@ module hfps_regs_dbg
     DbgPortData
   } dbg_state_e;
 
-  dbg_state_e                   state_q;
-  dbg_req_t                     req_q;
-  logic                         req_valid_q;
-  logic                         from_max_q;
-  logic                         done_q;
-  logic                         refused_q;
-  logic                         bus_error_q;
-  dbg_data_t                    data_q;
-  logic       [BusAddrBits-1:0] rd_addr_q;
-  logic       [WordSelBits-1:0] word_q;
-  logic                         answer;
-  dbg_data_t                    answer_data;
-  logic       [   WordBits-1:0] word_data;
+  dbg_state_e                           state_q;
+  dbg_req_t                             req_q;
+  logic                                 req_valid_q;
+  logic                                 from_max_q;
+  logic                                 done_q;
+  logic                                 refused_q;
+  logic                                 bus_error_q;
+  dbg_data_t                            data_q;
+  logic       [        BusAddrBits-1:0] dist_base_q;
+  logic       [BusAddrBits-1:OffsetTop] dist_upper_next_q;
+  logic       [           OffsetBits:0] offset_sum;
+  logic       [        BusAddrBits-1:0] rd_addr_q;
+  logic       [        WordSelBits-1:0] word_q;
+  logic                                 answer;
+  dbg_data_t                            answer_data;
+  logic       [           WordBits-1:0] word_data;
 
   assign answer = from_max_q ? dbg_max_valid_i : dbg_build_valid_i;
   assign answer_data = from_max_q ? dbg_max_data_i : dbg_build_data_i;
   assign word_data = rd_rsp_i.data[WordBits*word_q+:WordBits];
+
+  // The base is registered before the add, to keep the input budget off the address sum, and
+  // its upper bits are also registered once incremented, for the carry of the offset to select.
+  // The sequencer changes the base only together with a rising smp_busy, which refuses a read in
+  // that cycle, so every served read still takes the base of its own start cycle.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dist_base_q       <= '0;
+      dist_upper_next_q <= '0;
+    end else begin
+      dist_base_q       <= dist_base_i;
+      dist_upper_next_q <= dist_base_i[BusAddrBits-1:OffsetTop] + 1'b1;
+    end
+  end
+
+  // slot s of page p is word s mod 8 of beat 2p + s / 8
+  assign offset_sum = (OffsetBits + 1)'(dist_base_q[OffsetTop-1:BeatShift])
+                    + (OffsetBits + 1)'(addr_i[AddrFieldBits-1:WordSelBits]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -103,9 +126,11 @@ module hfps_regs_dbg
             req_q.addr <= addr_i;
             from_max_q <= (select_i >= DbgLevel0);
 
-            // slot s of page p is word s mod 8 of beat 2p + s / 8
-            rd_addr_q <= dist_base_i
-                       + BusAddrBits'({addr_i[AddrFieldBits-1:WordSelBits], BeatShift'(0)});
+            rd_addr_q <= {
+              offset_sum[OffsetBits] ? dist_upper_next_q : dist_base_q[BusAddrBits-1:OffsetTop],
+              offset_sum[OffsetBits-1:0],
+              dist_base_q[BeatShift-1:0]
+            };
             word_q <= addr_i[WordSelBits-1:0];
 
             if (refuse_i) begin
@@ -183,6 +208,14 @@ module hfps_regs_dbg
     rd_req_valid_o && !rd_req_ready_i |=> rd_req_valid_o && $stable(
       rd_req_o
   ));
+  a_base_settled :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    start_i && !refuse_i && select_i == DbgPageDist |-> dist_base_q == dist_base_i
+      && dist_upper_next_q == dist_base_i[BusAddrBits-1:OffsetTop] + 1'b1);
+  a_dist_addr :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    start_i && !refuse_i && select_i == DbgPageDist |=> rd_addr_q == $past(dist_base_i)
+      + BusAddrBits'({$past(addr_i[AddrFieldBits-1:WordSelBits]), BeatShift'(0)}));
   a_one_outcome :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
       {busy_o, done_o, refused_o, bus_error_o}

@@ -30,7 +30,12 @@ module hfps_regs_region
 
   localparam int unsigned BusAddrBits = CFG.addr_bits;
   localparam int unsigned EndBits = BusAddrBits + 1;
-  localparam int unsigned ProductBits = 32;
+  // widths of the sizes set by the job, with 4 M K in the bits of M, two and K
+  localparam int unsigned InputSizeBits = CountBits + 4;
+  localparam int unsigned SampleSizeBits = CountBits + 2;
+  localparam int unsigned CoordSizeBits = CountBits + 3;
+  localparam int unsigned ProductBits = CountBits + 2 + KBits;
+  localparam int unsigned ProductLowBits = ProductBits / 2;
   localparam int unsigned StepBits = 5;
   localparam logic [EndBits-1:0] PageCoordSize = EndBits'(PageCoordBytes) << CFG.page_bits;
   localparam logic [EndBits-1:0] PageDistSize = EndBits'(PageDistBytes) << CFG.page_bits;
@@ -39,9 +44,9 @@ module hfps_regs_region
   localparam int unsigned NewRegions = 3;
   localparam int unsigned HeldRegions = 5;
   localparam int unsigned Pairs = NewRegions * HeldRegions;
-  localparam int unsigned NewInput = 0;
-  localparam int unsigned NewPageCoord = 1;
-  localparam int unsigned NewPageDist = 2;
+  localparam int unsigned NewPageCoord = 0;
+  localparam int unsigned NewPageDist = 1;
+  localparam int unsigned NewInput = 2;
   localparam int unsigned HeldPageCoord = 0;
   localparam int unsigned HeldPageDist = 1;
   localparam int unsigned HeldSample = 2;
@@ -49,12 +54,18 @@ module hfps_regs_region
   localparam int unsigned HeldGroup = 4;
 
   // step schedule: ends, then one pair per cycle behind a select register, with the group size
-  // built by shift and add meanwhile
+  // built by shift and add meanwhile. An end whose size depends on the job is added in two
+  // steps, the bits of the size with their carry first and the upper bits of the start in the
+  // next, and the input region is paired last because its size is registered first.
   localparam int unsigned StepEnds = 1;
-  localparam int unsigned StepInputEnd = StepEnds + 1;
-  localparam int unsigned StepFirstPair = StepInputEnd + 1;
+  localparam int unsigned StepUpperEnds = StepEnds + 1;
+  localparam int unsigned StepInputUpper = StepUpperEnds + 1;
+  localparam int unsigned StepFirstPair = StepUpperEnds + 1;
+  localparam int unsigned StepFirstInputPair = StepFirstPair + NewInput * HeldRegions;
   localparam int unsigned StepLastShift = StepEnds + KBits;
-  localparam int unsigned StepGroupEnd = StepLastShift + 1;
+  localparam int unsigned StepProductCarry = StepLastShift + 1;
+  localparam int unsigned StepGroupEnd = StepProductCarry + 1;
+  localparam int unsigned StepGroupUpper = StepGroupEnd + 1;
   localparam int unsigned StepLastCompare = StepFirstPair + Pairs;
   localparam int unsigned StepDone = StepLastCompare + 1;
 
@@ -73,7 +84,10 @@ module hfps_regs_region
 
   logic    [       StepBits-1:0] step_q;
   region_t                       input_q;
-  logic    [        EndBits-1:0] input_size_q;
+  logic    [  InputSizeBits-1:0] input_size_q;
+  logic                          input_carry_q;
+  logic                          sample_carry_q;
+  logic                          coord_carry_q;
   region_t                       page_coord_q;
   region_t                       page_dist_q;
   region_t                       sample_q;
@@ -81,6 +95,9 @@ module hfps_regs_region
   region_t                       group_q;
   logic                          group_used_q;
   logic    [    ProductBits-1:0] product_q;
+  logic                          product_carry_q;
+  logic    [    ProductBits-1:0] partial;
+  logic                          group_carry_q;
   logic    [    ProductBits-1:0] addend_q;
   logic    [          KBits-1:0] multiplier_q;
 
@@ -114,42 +131,72 @@ module hfps_regs_region
     end
   end
 
+  // The product's halves are added apart, and the carry out of the lower half goes into the
+  // upper half a step later, with one step after the last multiplier bit for the last carry.
+  assign partial = multiplier_q[0] ? addend_q : '0;
+
   always_ff @(posedge clk_i) begin
     if (step_q == StepBits'(StepEnds)) begin
       product_q <= '0;
+      product_carry_q <= 1'b0;
       addend_q <= ProductBits'(job_i.m) << 2;
       // an FPS job's group table is empty, so its product is zero
       multiplier_q <= (job_i.mode != ModeFps) ? job_i.k : '0;
       group_used_q <= (job_i.mode != ModeFps);
     end else if (step_q > StepBits'(StepEnds) && step_q <= StepBits'(StepLastShift)) begin
-      if (multiplier_q[0]) begin
-        product_q <= product_q + addend_q;
-      end
+      {product_carry_q, product_q[ProductLowBits-1:0]} <=
+          (ProductLowBits + 1)'(product_q[ProductLowBits-1:0])
+          + (ProductLowBits + 1)'(partial[ProductLowBits-1:0]);
+      product_q[ProductBits-1:ProductLowBits] <= product_q[ProductBits-1:ProductLowBits]
+          + partial[ProductBits-1:ProductLowBits]
+          + (ProductBits - ProductLowBits)'(product_carry_q);
       addend_q <= addend_q << 1;
       multiplier_q <= multiplier_q >> 1;
+    end else if (step_q == StepBits'(StepProductCarry)) begin
+      product_q[ProductBits-1:ProductLowBits] <= product_q[ProductBits-1:ProductLowBits]
+          + (ProductBits - ProductLowBits)'(product_carry_q);
+      product_carry_q <= 1'b0;
     end
 
     if (step_q == StepBits'(StepEnds)) begin
       input_q.start <= wide(job_i.input_addr);
-      input_size_q <= (job_i.format == FmtInt16) ? EndBits'(job_i.n) << 3 : EndBits'(job_i.n) << 4;
+      input_size_q <= (job_i.format == FmtInt16) ? {1'b0, job_i.n, 3'b000} : {job_i.n, 4'b0000};
       page_coord_q.start <= wide(job_i.page_coord_addr);
       page_coord_q.stop <= wide(job_i.page_coord_addr) + PageCoordSize;
       page_dist_q.start <= wide(job_i.page_dist_addr);
       page_dist_q.stop <= wide(job_i.page_dist_addr) + PageDistSize;
       sample_q.start <= wide(job_i.sample_addr);
-      sample_q.stop <= wide(job_i.sample_addr) + (EndBits'(job_i.m) << 2);
+      {sample_carry_q, sample_q.stop[SampleSizeBits-1:0]} <=
+          (SampleSizeBits + 1)'(job_i.sample_addr[SampleSizeBits-1:0])
+          + (SampleSizeBits + 1)'({job_i.m, 2'b00});
       coord_q.start <= wide(job_i.coord_out_addr);
-      coord_q.stop <= wide(job_i.coord_out_addr) + (EndBits'(job_i.m) << 3);
+      {coord_carry_q, coord_q.stop[CoordSizeBits-1:0]} <=
+          (CoordSizeBits + 1)'(job_i.coord_out_addr[CoordSizeBits-1:0])
+          + (CoordSizeBits + 1)'({job_i.m, 3'b000});
       group_q.start <= wide(job_i.group_addr);
     end
 
-    // the input end is added a step after its size is chosen
-    if (step_q == StepBits'(StepInputEnd)) begin
-      input_q.stop <= input_q.start + input_size_q;
+    if (step_q == StepBits'(StepUpperEnds)) begin
+      sample_q.stop[EndBits-1:SampleSizeBits] <=
+          sample_q.start[EndBits-1:SampleSizeBits] + (EndBits - SampleSizeBits)'(sample_carry_q);
+      coord_q.stop[EndBits-1:CoordSizeBits] <=
+          coord_q.start[EndBits-1:CoordSizeBits] + (EndBits - CoordSizeBits)'(coord_carry_q);
+      {input_carry_q, input_q.stop[InputSizeBits-1:0]} <=
+          (InputSizeBits + 1)'(input_q.start[InputSizeBits-1:0]) + (InputSizeBits + 1)'(input_size_q);
+    end
+
+    if (step_q == StepBits'(StepInputUpper)) begin
+      input_q.stop[EndBits-1:InputSizeBits] <=
+          input_q.start[EndBits-1:InputSizeBits] + (EndBits - InputSizeBits)'(input_carry_q);
     end
 
     if (step_q == StepBits'(StepGroupEnd)) begin
-      group_q.stop <= group_q.start + EndBits'(product_q);
+      {group_carry_q, group_q.stop[ProductBits-1:0]} <=
+          (ProductBits + 1)'(group_q.start[ProductBits-1:0]) + (ProductBits + 1)'(product_q);
+    end
+    if (step_q == StepBits'(StepGroupUpper)) begin
+      group_q.stop[EndBits-1:ProductBits] <=
+          group_q.start[EndBits-1:ProductBits] + (EndBits - ProductBits)'(group_carry_q);
     end
   end
 
@@ -229,6 +276,12 @@ module hfps_regs_region
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     step_q == StepBits'(StepGroupEnd) |->
       product_q == ((job_i.mode != ModeFps) ? ProductBits'(job_i.m) * ProductBits'(job_i.k) * 4 : '0));
+  a_region_ends :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    done_o |-> input_q.stop == input_q.start + EndBits'(input_size_q)
+            && sample_q.stop == sample_q.start + (EndBits'(job_i.m) << 2)
+            && coord_q.stop == coord_q.start + (EndBits'(job_i.m) << 3)
+            && group_q.stop == group_q.start + EndBits'(product_q));
   a_pair_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     32'(held_index_q) < HeldRegions);
@@ -237,7 +290,8 @@ module hfps_regs_region
     step_q <= StepBits'(StepDone));
 `endif
 
-  if (StepGroupEnd >= StepDone || StepDone >= 2 ** StepBits) begin : g_schedule_check
+  if (StepInputUpper >= StepFirstInputPair || StepGroupUpper >= StepDone
+      || StepDone >= 2 ** StepBits) begin : g_schedule_check
     $error("region check schedule does not fit");
   end
 

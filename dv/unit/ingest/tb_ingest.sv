@@ -1,3 +1,4 @@
+/* verilator coverage_off */
 module tb_ingest;
   import hfps_pkg::*;
 
@@ -571,12 +572,29 @@ module tb_ingest;
     $display("%0t: reset after %0d points", $time, after_points);
   endtask
 
+  function automatic bit loading_request(input int ctx);
+    return (ctx == Bld) ? dut.u_fetch.req_load : dut.u_rbk.u_fetch.req_load;
+  endfunction
+
   // discard one context after some of its points; the other context keeps running
-  task automatic discard_ctx(input int ctx, input int after_points);
+  task automatic discard_ctx(input int ctx, input int after_points, input bit at_request = 1'b0);
     int hold;
+    int waited;
     int left = exp_q[ctx].size() - after_points;
     while (exp_q[ctx].size() > left) @(posedge clk);
-    discard[ctx] <= 1'b1;
+    if (at_request) begin
+      // raised in the second half of a cycle in which a burst request loads, so that the load
+      // and the first cycle of the discard meet at one edge
+      waited = 0;
+      do begin
+        @(negedge clk);
+        waited++;
+      end while (!loading_request(ctx) && waited < 5000);
+      if (!loading_request(ctx)) fail($sformatf("no %s request to discard at", ctx_name(ctx)));
+      discard[ctx] = 1'b1;
+    end else begin
+      discard[ctx] <= 1'b1;
+    end
     in_discard[ctx] = 1;
     repeat (2) @(posedge clk);
     req_rises_in_discard[ctx] = 0;
@@ -606,11 +624,12 @@ module tb_ingest;
              after_points, beats_requested[ctx], expect_beats[ctx]);
   endtask
 
-  task automatic run_discard(input ingest_cmd_t c, input int after_points);
+  task automatic run_discard(input ingest_cmd_t c, input int after_points,
+                             input bit at_request = 1'b0);
     int ctx = ctx_of(c);
     prepare(ctx, c, 0);
     send_cmd(ctx, c);
-    discard_ctx(ctx, after_points);
+    discard_ctx(ctx, after_points, at_request);
     if (busy) fail("busy after discard");
   endtask
 
@@ -841,6 +860,11 @@ module tb_ingest;
       run_discard(new_rbk(40'h00_000F_8000, 1200, 0, 0, 0), 20);
       run_cmd(new_rbk(40'h00_000F_C000, 99, -1, -2, -3), 1);
 
+      // discards that meet a burst request at one edge
+      run_discard(new_cmd(40'h00_0013_0000, 3000, FmtFp32, 0, 0, 0, 0, 1'b0), 20, 1'b1);
+      run_discard(new_rbk(40'h00_0014_0000, 2000, 0, 0, 0), 20, 1'b1);
+      run_cmd(new_cmd(40'h00_0015_0000, 300, FmtInt16, 0, 0, 0, 0, 1'b0), 1);
+
       // error responses and a reset under traffic
       error_pct = 5;
       run_cmd(new_cmd(40'h00_0010_0000, 700, FmtFp32, 3, -50, -60, -70, 1'b0), 0);
@@ -886,3 +910,4 @@ module tb_ingest;
   end
 
 endmodule
+/* verilator coverage_on */

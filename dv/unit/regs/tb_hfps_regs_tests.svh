@@ -140,6 +140,8 @@ task automatic test_reset();
   post_desc(base_desc());
   wait (job_active);
   paused = 1'b1;
+  // the answer comes late, so the read is still open when the reset arrives
+  dbg_delay_min = 30;
   dbg_delay_max = 60;
   axil_write(RegDbgCtrl, DbgLevel1);
   idle(3);
@@ -148,6 +150,7 @@ task automatic test_reset();
   paused = 1'b0;
   seq_hold = 1'b0;
   idle(80);
+  dbg_delay_min = 0;
   dbg_delay_max = 6;
   h_prod = 0;
   check_all_registers();
@@ -1220,6 +1223,38 @@ task automatic test_two_jobs();
   check_all_registers();
 endtask
 
+// ring slots on both sides of the boundary where the slot index carries into the upper base bits
+localparam int unsigned DescIndexTop = 6 + 16;
+localparam int unsigned CplIndexTop = 5 + 16;
+
+task automatic test_ring_carry();
+  int total;
+  int posted;
+  int first_jobs;
+  for (int round = 0; round < 3; round++) begin
+    total = m_cpls + 16;
+    posted = m_cpls;
+    first_jobs = m_jobs;
+    setup_rings(random_base(DescIndexTop) - 40'(64 * $urandom_range(1, 4)), 6,
+                random_base(CplIndexTop) - 40'(32 * $urandom_range(1, 4)), 6);
+    h_prod = m_dring_prod;
+    while (m_cpls < total) begin
+      if (posted < total && dring_free() > 0 && chance(50)) begin
+        post_desc(chance(50) ? random_desc() : base_desc());
+        posted++;
+      end else if (chance(40)) begin
+        consume_all();
+      end else begin
+        idle($urandom_range(1, 10));
+      end
+    end
+    wait_quiet();
+    consume_all();
+    expect_eq("jobs", m_jobs - first_jobs, 16);
+    check_all_registers();
+  end
+endtask
+
 task automatic run_test(input string name);
   case (name)
     "reset": test_reset();
@@ -1238,6 +1273,7 @@ task automatic run_test(input string name);
     "fetch_slots": test_fetch_slots();
     "bus_error": test_bus_error();
     "two_jobs": test_two_jobs();
+    "ring_carry": test_ring_carry();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
