@@ -324,7 +324,7 @@ A checkpoint flushes the cache and waits for ``idle_o`` and the cache's write po
 
 Each slot has its own fatal causes, registered by its own copy of ``hfps_seq_fatal``. The build slot's are its bus errors, build faults and the abort, the sample slot's its bus errors and the abort, so one abort reaches every running job. A fatal cause raises the slot's discard. From the second cycle of the drain the controller samples the slot's memory clients' ``busy_o`` and the slot's idle output of ``hfps_mport``. The drain ends in the first sample in which every client of the slot is empty and its idle output is high. The controller then pulses the slot's clear, lowers its discard, and the sample slot hands the completion record to ``hfps_out``, while the build slot marks its job failed and waits for the sample slot. The slot's memory traffic must stay idle from the end of its drain until the record is committed, and an assertion checks this. A fatal cause is registered before it acts, so a discard rises two cycles after the cause reaches the sequencer, and a cause that arrives in the cycle before the commit of the completion record or later has no effect. Bus errors and build faults are ignored only in the cycle of the slot's clear pulse, by which time the capture and the builder's fault flag are clean. A job that failed its fetch or its descriptor check waits in the build slot with its status and goes straight to its record in the sample slot, with no clear and no other memory access.
 
-A completion record write error stops a job that is building: the build slot discards and drains it and starts it again from its descriptor, with the same bank and a new ``bld_start_o``, once ``halted_i`` falls. The record's cycle count starts again with it. A bus error during that drain is not kept, because the restart clears the capture, and an abort that reaches the job while it drains or waits for the restart ends it as aborted.
+A completion record write error stops a job that is building: the build slot discards and drains it and starts it again from its descriptor, with the same bank and a new ``bld_start_o``, once ``halted_i`` falls. The record's cycle count starts again with it. A bus error during that drain is not kept, because the restart clears the capture, and an abort that reaches the job while it drains or waits for the restart ends it as aborted. A job taken in the cycle of the failing response has started but has issued nothing. It is held, without a drain, and counts its cycles from the take. When the queue resumes it builds with a new ``bld_start_o`` and its count starts again, as for a restart, and an abort while it is held ends it as aborted with the cycles counted since the take.
 
 ``hfps_seq`` holds the sample slot's job registers, commands, query register and sample stream, and places the rest of the sequencer in the modules below. The state types and the phase decode are shared through ``hfps_seq_pkg``, which must be read before the sequencer's modules.
 

@@ -720,7 +720,7 @@ Faults belong to a slot. A bus error on the input read or a build write, a cube 
 
 The bus error registers and the performance counters are loaded when each record's write response arrives, so the next record can replace them while an interrupt handler reads them. A handler that needs them reads ``CRING_PROD`` before them and ``CRING_PROD`` and ``IRQ_STATUS`` after them. When both ``CRING_PROD`` reads return P and ``IRQ_STATUS`` bit 1 is clear, no record was written between the reads, and the registers show the last record written. That is the record in slot P - 1, unless a record write has failed since it and the queue has been resumed. Otherwise the registers of a record may have been replaced, and a bus error that ended its job is still in the record itself (words 1 and 7).
 
-When a completion record's write fails, the queue halts as in release 1.0. A job that is building in the build slot is stopped and drains, with its outstanding bursts answered. When the host clears ``IRQ_STATUS`` bit 1, the job starts its build again from the copy of its descriptor taken at the fetch, and the ring slot is not read again. The restart is a new start, so the cycle count of its record, its performance counters and its bus error capture begin again there, and an error response in the drain is not kept. A job that has finished its build, failed, or waits under the region rule stays in the build slot and continues after the resume. ``BUILD_TAG`` names that job while the queue is halted. An abort during the halt ends the job in the build slot if it has started, also one stopped for the restart, and its record, with the aborted status or the status of its earlier failure, is written after the resume into the failed record's slot.
+When a completion record's write fails, the queue halts as in release 1.0. A job that is building in the build slot is stopped and drains, with its outstanding bursts answered. When the host clears ``IRQ_STATUS`` bit 1, the job starts its build again from the copy of its descriptor taken at the fetch, and the ring slot is not read again. The restart is a new start, so the cycle count of its record, its performance counters and its bus error capture begin again there, and an error response in the drain is not kept. A job that has finished its build, failed, or waits under the region rule stays in the build slot and continues after the resume. ``BUILD_TAG`` names that job while the queue is halted. An abort during the halt ends the job in the build slot if it has started, also one stopped for the restart, and its record, with the aborted status or the status of its earlier failure, is written after the resume into the failed record's slot. A job taken in the cycle of the failing response has started but issued nothing. It builds after the resume with its cycle count begun again there, as for a restart, and when it is aborted during the halt its count covers the cycles since it was taken.
 
 A checkpoint pauses only the job in the sample slot, and the build slot goes on. The debug window then reads the tables of the paused job. A job's input array may be reused before its record under the rule of section Input records and quantization.
 

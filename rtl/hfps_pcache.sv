@@ -584,6 +584,11 @@ module hfps_pcache
   cover property (@(posedge clk_i) disable iff (!rst_ni) miss_alloc && (wb_match & ~wb_done) != '0);
   cp_cache_all_pinned :
   cover property (@(posedge clk_i) disable iff (!rst_ni) (~pinned) == '0);
+  // a hit leaves the hit queue with its bank read, and its delivery follows in order
+  cp_cache_hit_under_miss :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) u_deliver.hit_pop && u_mshr.busy_q != '0);
+  cp_cache_all_mshr_busy :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) u_mshr.busy_q == '1);
 `endif
 
 endmodule

@@ -65,6 +65,7 @@ module hfps_seq_bslot #(
   slot_bank_t                  bank_next_q;
   status_e                     status_q;
   logic                        started_q;
+  logic                        held_start_q;
   logic                        restart_q;
   logic        [CountBits-1:0] admitted_q;
   logic        [CountBits-1:0] crop_q;
@@ -246,7 +247,7 @@ module hfps_seq_bslot #(
       job_ready_q <= (state_d == BIdle);
       bld_start_q <= start_event;
       // the start and handoff cycles are loaded a cycle late, to keep the state decode off the counter
-      build_start_q <= start_event && (state_d == BClear);
+      build_start_q <= start_event && ((state_d == BClear) || (state_d == BHold));
       bld_clear_q <= (state_d == BClear) || (state_d == BDrainClear);
       bld_discard_q <= (state_d == BDrain) || (state_d == BDrainClear);
       bld_err_clear_q <= (state_d == BClear);
@@ -277,6 +278,16 @@ module hfps_seq_bslot #(
     end
   end
 
+  // A job taken in the cycle of a failing record response has started, so it counts while held
+  // and after an abort there, and the count begins again when it leaves the hold to build.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_start_q <= 1'b0;
+    end else if (job_take) begin
+      held_start_q <= (state_d == BHold);
+    end
+  end
+
   // job cycles up to the handoff
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -285,7 +296,7 @@ module hfps_seq_bslot #(
       cycles_q <= '0;
     end else if (build_start_q) begin
       cycles_q <= 32'd2;
-    end else if (started_q && (state_q != BIdle)) begin
+    end else if ((started_q || held_start_q) && (state_q != BIdle)) begin
       cycles_q <= cycles_q + 1'b1;
     end
   end

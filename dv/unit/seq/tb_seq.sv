@@ -1,3 +1,4 @@
+/* verilator coverage_off */
 module tb_seq;
   import hfps_pkg::*;
 
@@ -21,6 +22,8 @@ module tb_seq;
   int rebusy_pct;
   int serial_pct;
   int halt_pct;
+  int halt_abort_pct;
+  int held_abort_pct;
   int second_pct;
   int gap_max;
   int pause_max;
@@ -271,6 +274,13 @@ module tb_seq;
   localparam int SlotBuild = 0;
   localparam int SlotSample = 1;
   localparam int SlotBuilt = 2;
+  localparam int SlotHeld = 3;
+
+  // aborts planned around a record write error
+  localparam int AbortNone = 0;
+  localparam int AbortDrain = 1;
+  localparam int AbortDrainClear = 2;
+  localparam int AbortHold = 3;
   localparam longint Never = 64'h7fff_ffff_ffff;
 
   // one job from its descriptor to its record
@@ -333,6 +343,11 @@ module tb_seq;
     bit         bld_injected;
     bit         fence_wait;
     longint     halt_deadline;
+    bit         held;
+    longint     halt_stop_cycle;
+    int         halt_abort;
+    int         halt_abort_delay;
+    longint     quiet_at;
 
     // sample slot
     bit         in_smp;
@@ -429,7 +444,7 @@ module tb_seq;
       for (int j = i + 1; j < cause_status.size(); j++) begin
         if (effective(j) && cause_cycle[j] - cause_cycle[i] <= 2) return -1;
       end
-      return (cause_slot[i] == SlotBuilt) ? -1 : cause_slot[i];
+      return (cause_slot[i] == SlotBuilt || cause_slot[i] == SlotHeld) ? -1 : cause_slot[i];
     endfunction
 
     function bit has_cause();
@@ -466,6 +481,11 @@ module tb_seq;
   int     second_causes;
   int     halt_restarts;
   int     halt_waits;
+  int     held_takes;
+  int     held_restarts;
+  int     restart_aborts;
+  int     drain_aborts;
+  int     hold_aborts;
   int     builds_while_paused;
   int     late_issues;
   int     rebusy_clears;
@@ -478,6 +498,9 @@ module tb_seq;
   longint halt_until;
   bit     halt_next;
   bit     idle_abort;
+  bit     take_error_abort;
+  longint restart_abort_at;
+  int     halt_abort_turn;
 
   // build slot models
   int     bld_clear_count;
@@ -680,7 +703,8 @@ module tb_seq;
       if (bld_job.started) begin
         automatic longint lag = at + 1 - bld_job.start_cycle;
         if (lag >= 0) begin
-          bld_job.add_cause(StatusAborted, at, lag < 2, bld_job.bld_done_sent ? SlotBuilt : SlotBuild);
+          bld_job.add_cause(StatusAborted, at, lag < 2,
+                            bld_job.held ? SlotHeld : (bld_job.bld_done_sent ? SlotBuilt : SlotBuild));
         end
       end
     end
@@ -691,6 +715,37 @@ module tb_seq;
     if (bld_job != null && smp_job != null && bld_job.started && !bld_job.error_job
         && !smp_job.error_job && smp_job.cpl_valid_cycle == 0) begin
       both_aborted++;
+    end
+  endfunction
+
+  // aborts timed against a failing record response: a job taken with it, an abort with it, and
+  // aborts in the drain, at the drain clear and in the wait for the restart that follow it
+  function automatic void plan_halt_abort();
+    if (bld_job == null && offered == null && created < jobs) begin
+      offer_at = cpl_done_at;
+      take_error_abort = chance(held_abort_pct);
+    end else if (bld_job != null && bld_job.started && !bld_job.error_job && !bld_job.has_cause()
+                 && !bld_job.bld_done_sent && bld_job.halt_abort == AbortNone) begin
+      halt_abort_turn = (halt_abort_turn + 1) % 4;
+      case (halt_abort_turn)
+        0: begin
+          restart_abort_at = cpl_done_at;
+        end
+        1: begin
+          bld_job.halt_abort = AbortDrain;
+          bld_job.halt_abort_delay = $urandom_range(8);
+        end
+        2: begin
+          // the drain clear comes two cycles after the first quiet cycle driven in the drain
+          bld_job.halt_abort = AbortDrainClear;
+          bld_job.halt_abort_delay = chance(50) ? 2 : $urandom_range(3, 1);
+        end
+        default: begin
+          bld_job.halt_abort = AbortHold;
+          bld_job.halt_abort_delay = $urandom_range(80, 5);
+        end
+      endcase
+      if (trace) $display("%0d: job %0d: abort %0d planned at the response", cycle, bld_job.id, bld_job.halt_abort);
     end
   endfunction
 
@@ -785,8 +840,10 @@ module tb_seq;
       fail($sformatf("job %0d: record samples", j.id));
     if (r.status != StatusOk && r.status != StatusOkDrops && r.samples != 0)
       fail($sformatf("job %0d: samples of a failed job", j.id));
-    // the end of the input counts only if it came before the first cause
-    if (!j.error_job && j.ing_done_sent && j.has_cause() && j.cause_cycle[0] <= j.ing_done_cycle
+    // the end of the input counts only if it came before the first cause and before a halt stopped the build
+    if (!j.error_job && j.ing_done_sent
+        && ((j.has_cause() && j.cause_cycle[0] <= j.ing_done_cycle)
+            || (j.halt_stop_cycle != 0 && j.halt_stop_cycle <= j.ing_done_cycle))
         && r.admitted == 0 && r.crop_drops == 0 && r.nan_drops == 0) begin
     end else if (!j.error_job && j.ing_done_sent) begin
       if (r.admitted != 32'(j.admitted) || r.crop_drops != 32'(j.crop) || r.nan_drops != 32'(j.nan))
@@ -937,6 +994,7 @@ module tb_seq;
 
         // a building job is drained on a record error, a built one waits
         if (cpl_err && bld_job != null && bld_job.started && !bld_job.error_job && !bld_job.has_cause()) begin
+          bld_job.halt_stop_cycle = now;
           if (!bld_job.bld_done_sent || bld_wr_until > now + 3) begin
             bld_job.halt_drain_expected = 1'b1;
             bld_job.halt_deadline = now + 6;
@@ -963,6 +1021,8 @@ module tb_seq;
       if (cpl_done && cpl_err) begin
         halted <= 1'b1;
         halt_until = now + $urandom_range(400, 2);
+        // a planned abort in the wait for the restart needs a halt longer than the drain
+        if (bld_job != null && bld_job.halt_abort == AbortHold) halt_until = now + $urandom_range(400, 150);
       end else if (halted && now >= halt_until && !halt_next) begin
         halted <= 1'b0;
         if (bld_job != null && bld_job.waiting && smp_job == null) begin
@@ -971,7 +1031,9 @@ module tb_seq;
           bld_job.start_cycle = now + 1;
         end
       end
-      if (halted && bld_start) fail("build started while the queue is halted");
+      // the start pulse of a job taken with the failing response comes after the halt rises
+      if (halted && bld_start && !(bld_job != null && now == bld_job.take_cycle + 1))
+        fail("build started while the queue is halted");
 
       // job port: a descriptor is fetched only while the build slot is empty
       if (job_valid && job_ready) begin
@@ -979,13 +1041,24 @@ module tb_seq;
         bld_job = offered;
         offered = null;
         bld_job.take_cycle = now;
-        if (bld_job.serial && smp_job != null) begin
+        if (bld_job.serial && (smp_job != null || (cpl_done && cpl_err))) begin
           bld_job.waiting = 1'b1;
           serial_waits++;
         end else begin
           bld_job.started = 1'b1;
           bld_job.start_cycle = now;
         end
+
+        // taken with a failing record response, the job starts and is held until the queue resumes
+        if (cpl_done && cpl_err && !bld_job.error_job && !bld_job.serial) begin
+          bld_job.held = 1'b1;
+          held_takes++;
+          if (take_error_abort) begin
+            bld_job.halt_abort = AbortHold;
+            bld_job.halt_abort_delay = $urandom_range(30);
+          end
+        end
+        take_error_abort = 1'b0;
         if (smp_job != null && !bld_job.error_job) overlaps++;
         offer_hold = 1'b0;
         offer_at = now + (chance(50) ? 0 : $urandom_range(gap_max));
@@ -1031,7 +1104,12 @@ module tb_seq;
           automatic seq_job j = bld_job;
           if (j.error_job) begin
           end else if (j.starts > 0) begin
-            if (!j.halt_drained) fail($sformatf("job %0d: build started again without a halt", j.id));
+            if (!j.halt_drained && !j.held) fail($sformatf("job %0d: build started again without a halt", j.id));
+            if (j.held) held_restarts++;
+            else halt_restarts++;
+            j.held = 1'b0;
+            j.halt_stop_cycle = 0;
+            j.bld_err = '0;
             j.restart_cycle = now;
             j.bld_clear_seen = 1'b0;
             j.bld_cmd_taken = 1'b0;
@@ -1040,7 +1118,6 @@ module tb_seq;
             j.bld_done_sent = 1'b0;
             j.bld_discard_seen = 1'b0;
             j.bld_drained = 1'b0;
-            halt_restarts++;
           end
           if (!j.error_job && now - j.start_cycle > 3 && j.starts == 0 && j.restart_cycle == 0)
             fail($sformatf("job %0d: bld_start %0d cycles after the start", j.id, now - j.start_cycle));
@@ -1059,13 +1136,18 @@ module tb_seq;
           fail("bld_clear with an empty build slot");
         end else if (bld_discard) begin
           automatic seq_job j = bld_job;
+          automatic bit build_cause = 1'b0;
           if (!bld_quiet) fail("build-slot drain clear right after build traffic");
           if (now < bld_rd_until || now < bld_wr_until) fail("build-slot drain clear with build traffic outstanding");
           for (int c = 0; c < 2; c++) begin
             if (bld_client_until[c] > now) fail($sformatf("build-slot drain clear while client %0d is busy", c));
           end
           j.bld_drained = 1'b1;
-          if (j.halt_drain_expected || (!j.has_cause() && j.bld_discard_seen)) j.halt_drained = 1'b1;
+          // too few points is decided at the fence, so a drain of a job with no other cause is the halt's
+          foreach (j.cause_status[i]) begin
+            if (j.cause_status[i] != StatusFewPoints) build_cause = 1'b1;
+          end
+          if (j.halt_drain_expected || (!build_cause && j.bld_discard_seen)) j.halt_drained = 1'b1;
         end else begin
           automatic seq_job j = bld_job;
           if (j.waiting) fail($sformatf("job %0d: bld_clear while it waits under the region rule", j.id));
@@ -1549,6 +1631,7 @@ module tb_seq;
         cpl_pending = 1'b1;
         cpl_done_at = now + $urandom_range(30, 3);
         cpl_err_next = chance(halt_pct);
+        if (cpl_err_next && chance(halt_abort_pct)) plan_halt_abort();
         if (smp_wr_pending_bits() != 0) fail("completion with sample-slot writes outstanding");
         if (!j.smp_drained && !j.error_job && j.out_expected != 0 && j.smp_seen != j.m)
           fail("completion before every sample");
@@ -1664,6 +1747,10 @@ module tb_seq;
       if (status.paused && !paused_prev && smp_job == null) fail("pause without a job");
       paused_prev = status.paused;
     end
+
+    // faults are injected last in this block, so that in every simulator they see this edge's take,
+    // handoff and record response
+    inject_faults();
   end
 
   // event trace for failure analysis
@@ -1687,10 +1774,10 @@ module tb_seq;
   end
 
   // fault injection, per slot, abort into both
-  always @(posedge clk) begin
+  task automatic inject_faults();
     if (rst_n && bld_job != null && bld_job.started && !bld_job.error_job && !bld_job.bld_injected
         && bld_job.fault_slot == SlotBuild && bld_job.fault != FaultNone && !bld_job.has_cause()
-        && bld_job.bld_clear_seen && !bld_job.bld_done_sent
+        && bld_job.bld_clear_seen && !bld_job.bld_done_sent && !bld_job.bld_discard_seen
         && (bld_job.fault_phase == PhaseClear || bld_job.bld_cmd_taken)) begin
       if (bld_job.fault_delay > 0) begin
         bld_job.fault_delay--;
@@ -1734,6 +1821,40 @@ module tb_seq;
       abort <= 1'b1;
     end
 
+    // aborts around a failing record response
+    if (rst_n && cycle == restart_abort_at) begin
+      restart_abort_at = 0;
+      if (bld_job != null && bld_job.started && !bld_job.error_job && !bld_job.has_cause()) begin
+        restart_aborts++;
+        inject(bld_job, SlotBuild, FaultAbort);
+      end
+    end else if (rst_n && bld_job != null && bld_job.halt_abort != AbortNone && !bld_job.has_cause()) begin
+      automatic seq_job j = bld_job;
+      automatic bit draining = j.bld_discard_seen && !j.bld_drained;
+      automatic bit quiet = (cycle >= bld_rd_until) && (cycle >= bld_wr_until)
+          && (cycle >= bld_client_until[0]) && (cycle >= bld_client_until[1]);
+      automatic bit armed = 1'b0;
+      case (j.halt_abort)
+        AbortDrain: armed = draining;
+        AbortDrainClear: begin
+          if (draining && quiet && j.quiet_at == 0) j.quiet_at = cycle;
+          armed = (j.quiet_at != 0);
+        end
+        default: armed = halted && (j.held || (j.halt_drain_expected && j.bld_drained));
+      endcase
+      if (armed) begin
+        if (j.halt_abort_delay > 0) begin
+          j.halt_abort_delay--;
+        end else begin
+          if (trace) $display("%0d: job %0d: planned abort %0d", cycle, j.id, j.halt_abort);
+          if (j.halt_abort == AbortHold) hold_aborts++;
+          else drain_aborts++;
+          j.halt_abort = AbortNone;
+          inject(j, SlotBuild, FaultAbort);
+        end
+      end
+    end
+
     // abort around the commit of the record, timed from the cycle every sample-slot write is answered
     if (rst_n && smp_job != null && smp_job.fault == FaultCommitAbort && !smp_job.smp_injected
         && smp_job.cpl_valid_cycle == 0 && smp_phase == PhaseFinish) begin
@@ -1745,7 +1866,13 @@ module tb_seq;
         inject(smp_job, SlotSample, FaultAbort);
       end
     end
-  end
+  endtask
+
+  // a build-slot error that reaches the sequencer with a failing record response or after it is
+  // lost, because the build is stopped for the restart, which clears the capture
+  function automatic bit response_stops_build();
+    return (cpl_done && cpl_err) || (!cpl_pending && cpl_done_at == cycle && cpl_err_next);
+  endfunction
 
   task automatic inject(seq_job j, int slot, int kind);
     case (kind)
@@ -1773,13 +1900,13 @@ module tb_seq;
             end
           end
         end
-        j.add_cause(StatusBusError, cycle, 1'b0, slot);
+        if (slot == SlotSample || !response_stops_build()) j.add_cause(StatusBusError, cycle, 1'b0, slot);
       end
       FaultBuild: begin
         automatic status_e st = chance(50) ? StatusCubeOverflow : StatusPageOverflow;
         bld_fault  <= 1'b1;
         bld_status <= st;
-        j.add_cause(st, cycle, 1'b0, slot);
+        if (!response_stops_build()) j.add_cause(st, cycle, 1'b0, slot);
       end
       default: begin
         abort <= 1'b1;
@@ -1803,6 +1930,8 @@ module tb_seq;
     if (!$value$plusargs("REBUSY=%d", rebusy_pct)) rebusy_pct = 0;
     if (!$value$plusargs("SERIAL=%d", serial_pct)) serial_pct = 0;
     if (!$value$plusargs("HALT=%d", halt_pct)) halt_pct = 0;
+    if (!$value$plusargs("HALT_ABORT=%d", halt_abort_pct)) halt_abort_pct = 0;
+    if (!$value$plusargs("HELD_ABORT=%d", held_abort_pct)) held_abort_pct = 0;
     if (!$value$plusargs("SECOND=%d", second_pct)) second_pct = 0;
     if (!$value$plusargs("GAP=%d", gap_max)) gap_max = 200;
     if (!$value$plusargs("PAUSE_LEN=%d", pause_max)) pause_max = 50;
@@ -1822,6 +1951,9 @@ module tb_seq;
     offer_at = Never;
     halt_next = 1'b0;
     halt_until = 0;
+    take_error_abort = 1'b0;
+    restart_abort_at = 0;
+    halt_abort_turn = 0;
     bld_rd_until = 0;
     bld_wr_until = 0;
     smp_rd_until = 0;
@@ -1860,13 +1992,19 @@ module tb_seq;
     if (busy || status.active || status.bld_busy || status.smp_busy || !job_ready)
       fail($sformatf("not idle after reset: busy %0d status %p job_ready %0d", busy, status, job_ready));
 
-    // an abort while idle has no effect
+    // an abort while idle has no effect. Both requests are set between edges, so that the clocked
+    // block reads them at the same edge in every simulator.
+    @(negedge clk);
     idle_abort = 1'b1;
     repeat (4) @(posedge clk);
     if (busy || bld_discard || smp_discard) fail("abort while idle had an effect");
+    @(negedge clk);
     offer_at = cycle;
 
     while (recorded < jobs) @(posedge clk);
+
+    // a failing last response keeps the queue halted until the host resumes it
+    while (halted || halt_next) @(posedge clk);
     repeat (6) @(posedge clk);
     if (busy || status.active || status.bld_busy || status.smp_busy) fail("busy after the last record");
 
@@ -1879,6 +2017,8 @@ module tb_seq;
     $display("halt restarts %0d, jobs kept waiting over a halt %0d, build events while paused %0d",
              halt_restarts, halt_waits, builds_while_paused);
     $display("aborts while a job waits under the region rule %0d", held_aborts);
+    $display("jobs taken with a failing record response %0d, restarted %0d, aborts with the response %0d, in the drain %0d, held %0d",
+             held_takes, held_restarts, restart_aborts, drain_aborts, hold_aborts);
     if (walk_latency_max > 2) fail("walk request too late");
     if (query_latency_max > 1) fail("next query too late");
     if (overlaps < jobs / 10) fail("too few builds while the sample slot runs");
@@ -1898,6 +2038,9 @@ module tb_seq;
     if (serial_pct >= 50 && fatal_pct > 0 && held_aborts < 3) fail("too few aborts while a job waits under the region rule");
     if (halt_pct > 0 && halt_restarts < 3) fail("too few builds restarted after a halt");
     if (halt_pct > 0 && halt_waits < 2) fail("too few jobs kept waiting over a halt");
+    if (halt_abort_pct > 0 && (held_takes < 3 || held_restarts < 1 || restart_aborts < 3 || drain_aborts < 3
+        || hold_aborts < 3))
+      fail("too few aborts around failing record responses");
     if (gap_max <= 20 && build_waits < 5) fail("too few builds waiting for the sample slot");
     if (ckpt_pct > 0 && pause_max >= 100 && builds_while_paused == 0) fail("no build progress while paused");
     if (errors == 0) begin
@@ -1909,3 +2052,4 @@ module tb_seq;
   end
 
 endmodule
+/* verilator coverage_on */
