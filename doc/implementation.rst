@@ -198,11 +198,23 @@ Layout
      - ``fake.*``
      - the macros have no layout in the platform
    * - ``CORE_UTILIZATION``, ``PLACE_DENSITY``
-     - 40, 0.60
+     - 40 (every unit but ``hfps_build``), 0.60
      -
    * - ``PLACE_PINS_ARGS``
      - ``-min_distance 1 -min_distance_in_tracks``
      - ``hfps_regs`` has more port bits than its die holds at every second track
+   * - ``DIE_AREA``, ``CORE_AREA``
+     - ``0 0 310 692``, ``1 1 309 691`` (``hfps_build`` only)
+     - four of the builder's RAMs stand in one column, see below
+   * - ``HFPS_MACRO_SIDES``
+     - ``both`` (``hfps_build`` only)
+     - the builder's macro columns stand on both sides of its logic, see below
+   * - ``PLACE_PINS_ARGS``
+     - ``-exclude top:* -exclude bottom:*`` added (``hfps_build`` only)
+     - With the pins free, the builder's clock pin was placed on the bottom edge and the clock reached the farthest register 689 ps after the port. On the left or right edge it stands level with the registers.
+   * - ``CTS_ARGS``
+     - ``-sink_clustering_size 40 -max_slew 75`` (``hfps_build`` only)
+     - The leaves of the builder's tree drive up to 40 registers at a 75 ps clock slew, where at the default aim of 37.5 ps they drove 15 to 18. The tree then has 11 levels rather than 14, and the latest register clock comes 527 ps after the port rather than 594 ps.
    * - ``TNS_END_PERCENT``
      - 100
      - every failing endpoint is repaired, not only the worst
@@ -218,6 +230,8 @@ Layout
 
 Every ``fakeram7`` and ``fakeregfile`` macro has all its signal pins on its left edge on M4, 24 to 72 nm from the ends of the macro's own M4 supply stripes. The router reaches such a pin cleanly only from a via on the M5 track 18 nm outside that edge. With the platform's macro placer, ``hfps_build`` and ``hfps_max`` were left with 1,699 and 1,714 router violations at these pins, and wider halos or a lower utilization did not help. ``syn/macro_place.tcl`` therefore stands the macros in columns along the right side of the core, tallest first and one kind to a column, pins towards the logic with a 12 um channel in front of each column, and snaps every macro so that its pins lie on the M4 tracks and the M5 track stands 18 nm off its edge. The platform's placer then finds no macro left to place.
 
+The builder's two table banks hold 22 ``fakeram7_2048x39`` and 36 ``fakeregfile_128x64`` macros, twice those of release 1.0. Every table is read and written straight from the unit's ports, through the row and bank multiplexers, so these paths carry the port budget at both ends. On the square die that 40 % utilization gives (474 um), the macros took eleven RAM columns and three register-file columns, the far ones about 350 um from the logic, and setup missed by 664 ps after clock tree synthesis. The builder's die is therefore given in full, 310 um wide and 692 um tall, which holds four RAMs to a column. With ``HFPS_MACRO_SIDES=both``, ``syn/macro_place.tcl`` hands the columns to the right and left sides in turn. A column on the left is mirrored (``MY``), so that its pins face the logic in the middle, and it is snapped so that the M5 track stands 18 nm to the right of its pin edge. Without the variable the script places every column on the right exactly as before, and the other units with macros keep their placement.
+
 Before placement the synchronized reset is a single unbuffered net to every register, so its recovery and removal checks would dominate the repair at floorplan and global placement. ``syn/data_pins_only.tcl`` turns those checks off for these three steps. The resizer buffers the reset after global placement, and every later step, the final report included, times recovery and removal again.
 
 A unit passes when every net is routed, the router reports no DRC violation, setup and hold slack are not negative at both corners after extraction, and the routed netlist is proved equal to the RTL.
@@ -225,27 +239,45 @@ A unit passes when every net is routed, the router reports no DRC violation, set
 .. csv-table:: Layout, 16K-point configuration (slack in ps)
    :header: block, cells, setup WC, hold WC, setup BC, hold BC, router violations, unrouted nets, equivalence, minutes
 
-   ``hfps_regs``, "8,896", 230.3, 26.1, 555.9, 18.6, 0, 0, proved, 3
-   ``hfps_pwr``, "3,373", 262.3, 31.9, 538.1, 21.1, 0, 0, proved, 3
-   ``hfps_mport``, "36,281", 290.1, 64.3, 461.8, 23.7, 0, 0, proved, 6
-   ``hfps_ingest``, "9,901", 427.5, 40.6, 543.1, 14.5, 0, 0, proved, 3
-   ``hfps_build``, "48,123", 48.9, 37.5, 364.2, 14.6, 0, 0, proved, 12
-   ``hfps_cube``, "51,031", 151.9, 47.1, 516.9, 16.8, 0, 0, proved, 17
-   ``hfps_pcache``, "65,428", 81.9, 38.3, 389.2, 24.2, 0, 0, proved, 14
-   ``hfps_dist``, "109,446", 283.1, 46.8, 540.2, 16.1, 0, 0, proved, 7
-   ``hfps_max``, "57,440", 161.2, 58.8, 391.0, 8.3, 0, 0, proved, 13
-   ``hfps_topk``, "146,372", 211.0, 77.8, 555.1, 31.3, 0, 0, proved, 28
-   ``hfps_seq``, "10,204", 387.6, 36.1, 804.5, 21.7, 0, 0, proved, 5
-   ``hfps_out``, "13,368", 304.4, 34.6, 478.3, 15.3, 0, 0, proved, 5
+   ``hfps_regs``, "13,882", 418.2, 39.3, 557.9, 21.5, 0, 0, proved, 4
+   ``hfps_pwr``, "7,668", 456.7, 56.6, 547.2, 20.7, 0, 0, proved, 8
+   ``hfps_mport``, "37,592", 106.7, 71.1, 379.9, 29.5, 0, 0, proved, 11
+   ``hfps_ingest``, "17,091", 117.7, 48.5, 402.5, 16.1, 0, 0, proved, 8
+   ``hfps_build``, "52,696", -107.3, 51.0, 275.6, 17.3, 0, 0, proved, 32
+   ``hfps_cube``, "51,594", 179.2, 50.6, 498.0, 16.0, 0, 0, proved, 16
+   ``hfps_pcache``, "63,253", 145.7, 65.8, 400.8, 17.4, 0, 0, proved, 23
+   ``hfps_dist``, "109,446", 283.1, 46.8, 540.2, 16.1, 0, 0, proved, 26
+   ``hfps_max``, "57,440", 161.2, 58.8, 391.0, 8.3, 0, 0, proved, 20
+   ``hfps_topk``, "146,372", 211.0, 77.8, 555.1, 31.3, 0, 0, proved, 53
+   ``hfps_seq``, "15,515", 240.7, 62.1, 530.6, 23.0, 0, 0, proved, 4
+   ``hfps_out``, "13,292", 298.5, 32.3, 482.4, 15.2, 0, 0, proved, 2
 
-The rows of every unit but ``hfps_cube`` are runs of ``make pnr`` on the release RTL, made in three groups of units side by side with two cores each (``PNR_CORES=2``). The groups were ``hfps_regs``, ``hfps_pwr``, ``hfps_out``, ``hfps_seq`` and ``hfps_max`` in one, ``hfps_topk``, ``hfps_dist`` and ``hfps_ingest`` in the second, and ``hfps_mport``, ``hfps_pcache`` and ``hfps_build`` in the third. The equivalence column comes from the check that ``make pnr`` runs as its last step. ``make eqcheck`` was then run on each group's build folder with the same units, and it exited 0 for all three groups, after 153, 184 and 134 seconds in that order. The ``hfps_cube`` row comes from a run of its own after the split of its file, through ``tools/pnr.sh``, the script behind ``make pnr``, and ``make eqcheck`` on its build folder then exited 0 after 85 seconds. The RTL of the release differs from that of these runs only in comments, in the cube unit's split and in named widths of the builder and the ingest unit, and the netlist of every unit from ``make synth-16k`` on the release RTL is byte for byte the netlist that its layout run read. Cells count the instances after layout, macros, buffers and hold cells included, and the slack is that of the extracted layout. The minutes are those of the layout flow alone on a shared machine under varying load. Every row meets every criterion.
+The rows come from ``tools/pnr.sh``, the script behind ``make pnr``, run on groups of units side by side with two cores each (``PNR_CORES=2``) and with the settings above. The groups were ``hfps_topk``, ``hfps_dist`` and ``hfps_mport`` in one, ``hfps_max``, ``hfps_pcache`` and ``hfps_cube`` in the second, ``hfps_build`` and ``hfps_pwr`` in the third, and ``hfps_regs``, ``hfps_ingest``, ``hfps_seq`` and ``hfps_out`` in the fourth. The fourth group read the RTL of revision 8d9796f. The third group read the same RTL but for ``rtl/hfps_seq_bslot.sv``, which its units do not contain, and the ``hfps_build`` row comes from a run of its own on that RTL with the final settings. The first two groups read the RTL of a8068a0, which differs from that of 8d9796f in the files of ``hfps_regs`` and ``hfps_ingest`` and in ``rtl/hfps_seq_bslot.sv``, none of them in these groups, and in cover points of ``rtl/hfps_pcache.sv``, which synthesis does not read. The ``hfps_cube`` row predates the change to ``rtl/hfps_cube_bits.sv`` made after 8d9796f. The equivalence column comes from the check that the layout script runs as its last step. The recipe of ``make eqcheck`` was then run on each group's folder with its units, through ``tools/eqcheck.sh``, and it exited 0 for every unit, after 435 and 552 seconds for the first two groups, 11 seconds for ``hfps_pwr``, 85 seconds for the ``hfps_build`` run of the row and 33 seconds for the fourth group. Cells count the instances after layout, macros, buffers and hold cells included, and the slack is that of the extracted layout. The minutes are those of the layout flow alone, on a machine shared with other runs.
 
-The builder's earlier routing violations at the page-table macros are gone with ``MACRO_ROWS_HALO_X`` at 6 um. The larger clock tree that the wider halo brings no longer costs setup, because the split is decoded once per job into registered selects and the debug request is registered as it reaches the tables. A placement blockage on the pin side of the macros alone was tried and failed the detailed placement check, because it covered the fixed end caps of the rows.
+Every unit but ``hfps_build`` meets every criterion. ``hfps_build`` misses setup at the slow corner by 107.3 ps, with 95 late endpoints and a total of -4,688.57 ps. Every late endpoint is an output port: 85 are reached from registers (worst -107.3 ps, from the row register of bank 0's page table to ``ptab_rdata_o[42]``) and 10 from the macros (worst -19.0 ps). The register's clock arrives 520 ps after the port, and the output budget is timed from an ideal clock at the port, so these paths lose the whole latency of the builder's tree. Its other figures meet. The floorplans tried for the builder are listed below with their worst setup slack at the slow corner. Where a run was stopped early, the figure is that of its last finished step.
+
+.. csv-table:: Builder floorplans tried (slack in ps)
+   :header: die, macro columns, ports, clock tree, last step, setup WC
+
+   "474 um by 474 um (40 % utilization)", right, free, default, clock tree, -664.3
+   "310 um by 692 um", right, free, default, placement (ideal clock), -398.5
+   "310 um by 692 um", right, left edge, default, clock tree, -268.7
+   "310 um by 692 um", both sides, free, default, clock tree, -315.0
+   "310 um by 692 um", both sides, left and right edges, leaves up to 40 registers, routed and extracted, -124.1
+   "310 um by 692 um", both sides, left and right edges, "leaves up to 40 registers, 75 ps slew", routed and extracted, -107.3
+   "310 um by 692 um", both sides, left and right edges, "leaves up to 64 registers, 100 ps slew", clock tree, -192.7
+   "390 um by 512 um", both sides, left and right edges, "leaves up to 64 registers, 100 ps slew", clock tree, -304.0
+
+The fifth run also ended 9.7 ps short of hold at the fast corner, which the sixth, with the final settings, meets by 17.3 ps. At the end of placement, with an ideal clock, the floorplan with columns on both sides left 8 late endpoints (worst -91.4 ps), where the single row of columns on the tall die left 16 (worst -164.2 ps). The clock tree is what the builder now loses. In every run that reached it, the latest register clock came 527 ps or more after the port.
+
+The builder's earlier routing violations at the page-table macros are gone with ``MACRO_ROWS_HALO_X`` at 6 um. A placement blockage on the pin side of the macros alone was tried and failed the detailed placement check, because it covered the fixed end caps of the rows. The mirrored columns on the left of the builder were routed without a violation as well.
 
 Equivalence
 -----------
 
 The reference is the RTL of the block elaborated as a flat netlist of word-level cells, with the SRAM macros left as black boxes that are compared at their pins. The candidate is the routed netlist that the flow writes at the end (``6_final.v``). The inner stages of the same unit's synthesis guide the proof. Registers are not paired one to one, because synthesis removes constant registers and layout may resize or rebuffer them. The proof is one-way: for every power-up state of the netlist there is a state of the RTL that behaves the same at every output in every cycle. Only a completed proof counts as a pass, and a check that ends without an answer is a failure.
+
+Where the reference writer finds a value that the RTL leaves open (an ``x``, an undriven net, or a ``full_case`` or ``parallel_case``), the check lets that value of the reference be anything, so the proof holds only up to such values. In release 1.1 this applies to every unit but ``hfps_pwr``.
 
 The split of the sequencer into ``hfps_seq`` and its submodules was checked in both directions at the default configuration. The unit synthesized from the split RTL by the script behind ``make synth`` was proved equal to the RTL before the split by the script behind ``make eqcheck``, given the source list of the earlier RTL and the stages of the new synthesis, and the unit synthesized from the earlier RTL was proved equal to the split RTL in the same way. Both proofs ended with exit 0. A copy of the split RTL with one planted fault (a released tag left busy) gave no proof (exit 2) against the earlier RTL, so it did not pass.
 

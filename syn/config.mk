@@ -43,6 +43,23 @@ export HOLD_SLACK_MARGIN = 15
 # track, so pins may take every track.
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
+# The builder's two table banks hold 22 tall RAMs. In columns on the right of
+# a square die the far ones stood 350 um from the logic, which took the table
+# reads out of reach of the port budget. Its die is drawn tall enough for four
+# RAMs to a column, and the columns stand on both sides of the logic.
+# Its ports keep to the left and right edges, beside the registers, because the
+# clock pin went to the bottom edge and the clock reached the registers 690 ps
+# late. The leaves drive up to 40 registers at a 75 ps clock slew, which keeps
+# the tree shallow.
+ifeq ($(DESIGN_NAME),hfps_build)
+export CORE_UTILIZATION =
+export DIE_AREA = 0 0 310 692
+export CORE_AREA = 1 1 309 691
+export HFPS_MACRO_SIDES = both
+export PLACE_PINS_ARGS += -exclude top:* -exclude bottom:*
+export CTS_ARGS = -sink_clustering_size 40 -max_slew 75
+endif
+
 # The synchronized reset fans out to every register before placement buffers
 # it, so recovery and removal are not timed until then.
 export PRE_FLOORPLAN_TCL = $(HFPS_SYN_DIR)/data_pins_only.tcl

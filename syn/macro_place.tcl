@@ -13,6 +13,14 @@ set m5_pitch 0.048
 set m5_offset 0.030
 set m4_pitch 0.048
 
+# A mirrored macro has its pins on its right edge, so the same track stands
+# 18 nm to the right of that edge.
+set m5_offset_mirrored -0.006
+
+# HFPS_MACRO_SIDES=both hands the columns to the right and left sides in turn.
+# The columns on the left are mirrored, pins towards the logic in the middle.
+set both_sides [expr {[info exists ::env(HFPS_MACRO_SIDES)] && $::env(HFPS_MACRO_SIDES) eq "both"}]
+
 set block [ord::get_db_block]
 set dbu [$block getDbUnitsPerMicron]
 set core [$block getCoreArea]
@@ -49,23 +57,39 @@ proc on_m4_track {y} {
 
 # tallest first, one kind of macro to a column
 set column_right $core_right
+set column_left $core_left
+set side none
 set column_width 0.0
 set y $core_top
 foreach inst [lsort -command by_size $macros] {
   lassign [macro_size $inst] width height
   set y [on_m4_track $y]
   if {$y + $height > $core_top || $width != $column_width} {
-    if {$column_width > 0} {
-      set column_right [expr {$column_right - $column_width - $channel}]
+    set side [expr {$both_sides && $side eq "right" ? "left" : "right"}]
+    if {$side eq "right"} {
+      set column_edge $column_right
+      set column_right [expr {$column_right - $width - $channel}]
+    } else {
+      set column_edge $column_left
+      set column_left [expr {$column_left + $width + $channel}]
     }
     set column_width $width
     set y [on_m4_track $core_bottom]
   }
-  set x [expr {floor(($column_right - $width - $m5_offset) / $m5_pitch) * $m5_pitch + $m5_offset}]
-  if {$x < $core_left} {
+  if {$side eq "right"} {
+    set x [expr {floor(($column_edge - $width - $m5_offset) / $m5_pitch) * $m5_pitch + $m5_offset}]
+    set orientation R0
+    set clash [expr {$x < $column_left}]
+  } else {
+    set x [expr {ceil(($column_edge + $width - $m5_offset_mirrored) / $m5_pitch) * $m5_pitch \
+                 + $m5_offset_mirrored - $width}]
+    set orientation MY
+    set clash [expr {$x + $width > $column_right}]
+  }
+  if {$clash} {
     error "the macros do not fit in columns beside the core"
   }
-  place_macro -macro_name [$inst getName] -location [list $x $y] -orientation R0 -exact
+  place_macro -macro_name [$inst getName] -location [list $x $y] -orientation $orientation -exact
   $inst setPlacementStatus LOCKED
   set y [expr {$y + $height + $gap}]
 }
