@@ -17,7 +17,15 @@ The goal is 90 % of the lines and 90 % of the branches of the RTL, taken over th
 Building and running
 --------------------
 
-Every model is built with ``--binary --timing --assert --coverage-line --coverage-user --x-initial unique`` from the test's own file list, so the C files of the DPI models are compiled with it. A testbench that calls ``$dumpvars`` is also built with ``--trace``. Lint and style warnings are left to ``make lint``, and other warnings do not stop the build. A model is built once for each testbench, file list and define set, and its tests start as soon as it is built. All top-level tests therefore share one model, and ``random_init`` takes its random start state at run time rather than from a build of its own. At least two models build at once, so that the unit models are built and run while the top-level model compiles. The C++ files are compiled with Verilator's own flags and with no machine-specific option such as ``-march=native``, so a model can be run on any x86-64 machine. A generated file above 4 MB is compiled like Verilator's slow files, without optimization. In practice this is the top-level test program, which Verilator turns into a single coroutine of about 200,000 lines. It took most of the former 15-minute build at ``-Os``, and it only drives the host side of the testbench. At ``-O0`` it still took about six minutes of processor time in ``run.py --all`` on the loaded machine, the most of any file of the build. The arguments of a test list line are mapped as follows.
+Every model is built by Verilator with ``--main --exe --timing --assert --coverage-line --coverage-user --x-initial unique`` from the test's own file list, so the C files of the DPI models are compiled with it, and ``run.py`` then runs the makefile that Verilator writes. Lint and style warnings are left to ``make lint``, and other warnings do not stop the build. A model is built once for each testbench, file list and define set, and its tests start as soon as it is built. All top-level tests therefore share one model, and ``random_init`` takes its random start state at run time rather than from a build of its own. Models are built largest first, at least two at once, so that the unit models are built and run while the top-level model compiles.
+
+Every testbench source in ``dv/tb`` and ``dv/unit`` opens with ``/* verilator coverage_off */`` and closes with ``/* verilator coverage_on */``, so Verilator puts no line or branch counter into testbench code. Cover properties and covergroups are still counted inside such a region, and only ``rtl/`` is reported, so the figures are those of a build without the pragmas. A new testbench source needs the same pair. An included file must not hold it, because its ``coverage_on`` would count the rest of the file that includes it.
+
+Models are built without ``--trace``. A test that calls ``$dumpvars`` on such a model prints the notice ``$dumpvar ignored, as Verilated without --trace``, and that run is dropped. The testbench is then built again with ``--trace`` as a model of its own (``NAME-waves``), and the test runs there. No test of the coverage list dumps waves. ``idle_toggle`` and ``mix40_overlap`` do, so ``run.py --all`` builds the top-level model twice.
+
+The C++ files are compiled with Verilator's own flags and with no machine-specific option such as ``-march=native``, so a model can be run on any x86-64 machine. A generated file above 4 MB is compiled like Verilator's slow files, without optimization. In practice these are the top-level test program and the larger unit testbenches, because Verilator inlines every task of a testbench into the initial block that calls it. The top-level program is five coroutines of about 1.6 million lines in all. They only drive the host side of the testbench, and at ``-Os`` they took most of the build. The objects of the Verilator runtime library (``verilated.o`` and the like) are the same for every model built with the same flags. The first models compile them, and later models copy them from ``obj/runtime``, which every run empties first. The log of a model names the objects that it copied.
+
+The arguments of a test list line are mapped as follows.
 
 .. list-table::
    :header-rows: 1

@@ -4,6 +4,7 @@
 import argparse
 import concurrent.futures
 import glob
+import hashlib
 import os
 import re
 import resource
@@ -18,6 +19,7 @@ GOAL = 90.0
 ARM_KINDS = {"if", "else", "elsif", "case", "cond_then", "cond_else"}
 LARGE_SOURCE = 4 << 20
 WALL_FACTOR = 6
+NO_WAVES = "Verilated without --trace"
 VERILATOR_OPTIONS = [
     "--main",
     "--exe",
@@ -59,6 +61,7 @@ class Test:
         parts = [top, os.path.splitext(os.path.basename(filelist))[0]]
         parts += [define[2:].lower() for define in self.defines]
         self.model = "-".join(parts)
+        self.waves = False
 
 
 def read_lists(paths):
@@ -150,21 +153,35 @@ def filelist_sources(path):
 
 # build and run
 
-def dumps_waves(filelist):
-    folders = {os.path.dirname(source) for source in filelist_sources(filelist) if source.startswith("dv/")}
-    for folder in folders:
-        for source in glob.glob(os.path.join(folder, "*.sv*")):
-            with open(source, errors="replace") as handle:
-                if "$dumpvars" in handle.read():
-                    return True
-    return False
+def runtime_objects(make, directory, top, cache):
+    """The objects of the Verilator runtime that a model links, each with its place in the cache; the place
+    is named by the command that compiles the object, so that models of other flags do not share it."""
+    targets, inside = [], False
+    with open(os.path.join(directory, "V%s_classes.mk" % top)) as handle:
+        for line in handle:
+            if re.match(r"VM_GLOBAL_(FAST|SLOW) \+=", line):
+                inside = True
+            elif inside:
+                name = line.strip().rstrip("\\").strip()
+                if name:
+                    targets.append(name + ".o")
+                inside = line.rstrip().endswith("\\")
+    shared = {}
+    for target in targets:
+        dry = subprocess.run(make + ["-n", "-B", target], stdout=subprocess.PIPE, stderr=subprocess.DEVNULL,
+                             universal_newlines=True)
+        lines = [line for line in dry.stdout.split("\n") if " -c " in line and target in line]
+        if dry.returncode == 0 and len(lines) == 1:
+            key = hashlib.sha1(lines[0].encode()).hexdigest()[:16]
+            shared[target] = os.path.join(cache, "%s-%s" % (key, target))
+    return shared
 
 
 def build(test, out, build_jobs):
     directory = os.path.join(out, "obj", test.model)
     command = ["verilator"] + VERILATOR_OPTIONS + ["--Mdir", directory]
     command += ["--top-module", test.top, "-o", "sim", "--x-initial", "unique"] + test.defines
-    if dumps_waves(test.filelist):
+    if test.waves:
         command.append("--trace")
     command += ["-f", test.filelist]
     with open(directory + ".log", "w") as handle:
@@ -174,9 +191,9 @@ def build(test, out, build_jobs):
         if code != 0:
             return False, seconds
 
-        # the top-level test program becomes one coroutine of some 200,000 lines, which took most of
-        # the top-level build at -Os, so such a file gets the flags and precompiled header of the
-        # model's slow files; it drives the host side, not the design
+        # verilator inlines every task of a testbench into the initial block that calls it, and the
+        # top-level test program becomes coroutines of up to 900,000 lines that took most of the build
+        # at -Os, so such a file gets the flags and precompiled header of the model's slow files
         large = sorted(os.path.basename(path) for path in glob.glob(os.path.join(directory, "*.cpp"))
                        if not path.endswith("__Slow.cpp") and os.path.getsize(path) > LARGE_SOURCE)
         rules = []
@@ -189,11 +206,22 @@ def build(test, out, build_jobs):
             rule_file.write("\n".join(rules) + "\n")
         if large:
             handle.write("compiled without optimization: %s\n" % " ".join(large))
-        make = ["make", "-C", directory, "-f", "V%s.mk" % test.top, "-f", "large.mk", "-j", str(build_jobs)]
+        make = ["make", "-C", directory, "-f", "V%s.mk" % test.top, "-f", "large.mk"]
+        shared = runtime_objects(make, directory, test.top, os.path.join(out, "obj", "runtime"))
+        for target, copy in shared.items():
+            if os.path.isfile(copy):
+                shutil.copyfile(copy, os.path.join(directory, target))
+        handle.write("runtime objects taken from earlier models: %s\n"
+                     % (" ".join(sorted(target for target, copy in shared.items() if os.path.isfile(copy))) or "none"))
+        make += ["-j", str(build_jobs)]
         handle.write(" ".join(make) + "\n")
         handle.flush()
         code, make_seconds = measured(make, handle, None, None)
         seconds += make_seconds
+        for target, copy in shared.items():
+            if code == 0 and not os.path.isfile(copy):
+                shutil.copyfile(os.path.join(directory, target), copy + ".part")
+                os.replace(copy + ".part", copy)
         handle.write("processor time %.0f s\n" % seconds)
     return code == 0 and os.path.isfile(os.path.join(directory, "sim")), seconds
 
@@ -216,6 +244,8 @@ def run(test, out, timeout):
         code, seconds = measured(command, handle, timeout, WALL_FACTOR * timeout)
     with open(log, errors="replace") as handle:
         text = handle.read()
+    if NO_WAVES in text:
+        return "needs waves", seconds
     if code != 0 or "TEST PASSED" not in text or "TEST FAILED" in text:
         return "fail (exit %s)" % code, seconds
     return ("pass" if os.path.isfile(data) else "no coverage file"), seconds
@@ -527,6 +557,9 @@ def main():
         tests, selection_problems = read_selection(options.tests, tests)
         problems += selection_problems
     os.makedirs(os.path.join(options.out, "obj"), exist_ok=True)
+    if not options.report_only:
+        shutil.rmtree(os.path.join(options.out, "obj", "runtime"), ignore_errors=True)
+        os.makedirs(os.path.join(options.out, "obj", "runtime"))
     os.makedirs(os.path.join(options.out, "tests"), exist_ok=True)
 
     # one model per testbench, file list and define set, largest built first
@@ -536,28 +569,51 @@ def main():
     order = sorted(models, key=lambda model: -len(filelist_sources(models[model].filelist)))
     built, results, seconds = {}, {}, {}
     if options.report_only:
-        built = {model: os.path.isfile(os.path.join(options.out, "obj", model, "sim")) for model in models}
+        # a test that was run again on a model with waves names that model's program in its log
+        for test in tests:
+            log = os.path.join(options.out, "tests", test.name + ".log")
+            if os.path.isfile(log):
+                with open(log, errors="replace") as handle:
+                    program = handle.readline().split(" ", 1)[0]
+                if os.path.basename(program) == "sim":
+                    test.model = os.path.basename(os.path.dirname(program))
+        built = {test.model: os.path.isfile(os.path.join(options.out, "obj", test.model, "sim")) for test in tests}
         with open(os.path.join(options.out, "results.txt")) as handle:
             results = dict(line.rstrip("\n").split(" ", 1) for line in handle)
     else:
         # tests of a model start as soon as it is built; two build slots at least, so that the
-        # unit models build and run while the top-level model compiles its one large test program
-        with concurrent.futures.ThreadPoolExecutor(max(2, options.jobs // 2)) as builds, \
+        # unit models build and run while the top-level model compiles its test program
+        threads = max(2, options.jobs // 2)
+        with concurrent.futures.ThreadPoolExecutor(threads) as builds, \
                 concurrent.futures.ThreadPoolExecutor(options.jobs) as runs:
-            threads = max(2, options.jobs // 2)
             pending = {builds.submit(build, models[model], options.out, threads): model for model in order}
-            started = {}
-            for future in concurrent.futures.as_completed(pending):
-                model = pending[future]
-                built[model], seconds["model " + model] = future.result()
-                print("%s %s" % ("built" if built[model] else "BUILD FAILED", model), flush=True)
-                for test in tests:
-                    if built[model] and test.model == model:
-                        started[runs.submit(run, test, options.out, options.timeout)] = test
-            for future in concurrent.futures.as_completed(started):
-                name = started[future].name
-                results[name], seconds["test " + name] = future.result()
-                print("%-4s %s" % ("PASS" if results[name] == "pass" else "FAIL", name), flush=True)
+            while pending:
+                done, _ = concurrent.futures.wait(pending, return_when=concurrent.futures.FIRST_COMPLETED)
+                for future in done:
+                    item = pending.pop(future)
+                    if isinstance(item, str):
+                        built[item], seconds["model " + item] = future.result()
+                        print("%s %s" % ("built" if built[item] else "BUILD FAILED", item), flush=True)
+                        for test in tests:
+                            if built[item] and test.model == item:
+                                pending[runs.submit(run, test, options.out, options.timeout)] = test
+                        continue
+                    result, test_seconds = future.result()
+                    seconds["test " + item.name] = seconds.get("test " + item.name, 0) + test_seconds
+
+                    # models are built without --trace, so a test that reached $dumpvars runs again on
+                    # a model of its testbench built with it
+                    if result == "needs waves" and not item.waves:
+                        item.waves = True
+                        item.model += "-waves"
+                        print("WAVE %s, runs again on %s" % (item.name, item.model), flush=True)
+                        if item.model not in built and item.model not in pending.values():
+                            pending[builds.submit(build, item, options.out, threads)] = item.model
+                        elif built.get(item.model):
+                            pending[runs.submit(run, item, options.out, options.timeout)] = item
+                        continue
+                    results[item.name] = result
+                    print("%-4s %s" % ("PASS" if result == "pass" else "FAIL", item.name), flush=True)
         with open(os.path.join(options.out, "results.txt"), "w") as handle:
             handle.writelines("%s %s\n" % (test.name, results[test.name]) for test in tests if test.name in results)
         with open(os.path.join(options.out, "times.txt"), "w") as handle:

@@ -1,3 +1,4 @@
+/* verilator coverage_off */
 module axi_dram #(
   parameter int ID_BITS = 8,
   parameter int ADDR_BITS = 40,
@@ -594,3 +595,4 @@ module axi_dram #(
     else $error("dram: unknown value on a master valid or ready");
 
 endmodule
+/* verilator coverage_on */

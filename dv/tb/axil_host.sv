@@ -1,3 +1,4 @@
+/* verilator coverage_off */
 module axil_host (
   input  logic        clk,
   input  logic        rst_n,
@@ -154,3 +155,4 @@ module axil_host (
     else $error("host: read data without a read");
 
 endmodule
+/* verilator coverage_on */

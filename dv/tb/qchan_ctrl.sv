@@ -1,3 +1,4 @@
+/* verilator coverage_off */
 module qchan_ctrl (
   input  logic clk,
   input  logic rst_n,
@@ -114,3 +115,4 @@ module qchan_ctrl (
     else $error("qchan: deny withdrawn while the request stands");
 
 endmodule
+/* verilator coverage_on */

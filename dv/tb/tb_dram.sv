@@ -1,3 +1,4 @@
+/* verilator coverage_off */
 module tb_dram;
   import tb_pkg::*;
 
@@ -281,3 +282,4 @@ module tb_dram;
     $finish;
   end
 endmodule
+/* verilator coverage_on */

@@ -1,3 +1,4 @@
+/* verilator coverage_off */
 package tb_pkg;
 
   // register offsets
@@ -254,3 +255,4 @@ package tb_pkg;
   endfunction
 
 endpackage
+/* verilator coverage_on */

@@ -1,3 +1,4 @@
+/* verilator coverage_off */
 // binning reference, written from the Morton and page rules of the design manual
 package build_model_pkg;
   import hfps_pkg::*;
@@ -210,3 +211,4 @@ package build_model_pkg;
   endclass
 
 endpackage
+/* verilator coverage_on */

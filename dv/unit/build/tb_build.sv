@@ -1,3 +1,4 @@
+/* verilator coverage_off */
 module tb_build;
   import hfps_pkg::*;
   import build_model_pkg::*;
@@ -1047,3 +1048,4 @@ module tb_build;
   end
 
 endmodule
+/* verilator coverage_on */

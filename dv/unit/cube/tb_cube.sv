@@ -1,3 +1,4 @@
+/* verilator coverage_off */
 module tb_cube;
 
   import hfps_pkg::*;
@@ -960,3 +961,4 @@ module tb_cube;
   end
 
 endmodule
+/* verilator coverage_on */

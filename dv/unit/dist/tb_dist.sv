@@ -1,3 +1,4 @@
+/* verilator coverage_off */
 module tb_dist;
   import hfps_pkg::*;
 
@@ -906,3 +907,4 @@ module tb_dist;
   end
 
 endmodule
+/* verilator coverage_on */

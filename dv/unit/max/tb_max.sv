@@ -1,3 +1,4 @@
+/* verilator coverage_off */
 module tb_max;
   import hfps_pkg::*;
 
@@ -826,3 +827,4 @@ module tb_max;
   end
 
 endmodule
+/* verilator coverage_on */

@@ -1,3 +1,4 @@
+/* verilator coverage_off */
 module tb_max_fifo;
 
   localparam int unsigned Watchdog = 5000;
@@ -222,3 +223,4 @@ module tb_max_fifo;
   end
 
 endmodule
+/* verilator coverage_on */

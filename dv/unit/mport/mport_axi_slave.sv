@@ -1,3 +1,4 @@
+/* verilator coverage_off */
 module mport_axi_slave
   import mport_tb_pkg::*;
 #(
@@ -375,3 +376,4 @@ module mport_axi_slave
   endfunction
 
 endmodule
+/* verilator coverage_on */

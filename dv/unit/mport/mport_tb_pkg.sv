@@ -1,3 +1,4 @@
+/* verilator coverage_off */
 package mport_tb_pkg;
 
   localparam int unsigned BeatBytes = 32;
@@ -69,3 +70,4 @@ package mport_tb_pkg;
   endfunction
 
 endpackage
+/* verilator coverage_on */

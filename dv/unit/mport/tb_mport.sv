@@ -1,3 +1,4 @@
+/* verilator coverage_off */
 module tb_mport;
   import hfps_pkg::*;
   import mport_tb_pkg::*;
@@ -1869,3 +1870,4 @@ module tb_mport;
   end
 
 endmodule
+/* verilator coverage_on */

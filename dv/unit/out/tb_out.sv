@@ -1,3 +1,4 @@
+/* verilator coverage_off */
 module tb_out;
   import hfps_pkg::*;
 
@@ -628,3 +629,4 @@ module tb_out;
   end
 
 endmodule
+/* verilator coverage_on */

@@ -1,3 +1,4 @@
+/* verilator coverage_off */
 module tb_pcache;
   import hfps_pkg::*;
 
@@ -1322,3 +1323,4 @@ module tb_pcache;
   end
 
 endmodule
+/* verilator coverage_on */

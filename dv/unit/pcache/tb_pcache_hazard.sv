@@ -1,3 +1,4 @@
+/* verilator coverage_off */
 module tb_pcache_hazard;
   import hfps_pkg::*;
 
@@ -1504,3 +1505,4 @@ module tb_pcache_hazard;
   end
 
 endmodule
+/* verilator coverage_on */

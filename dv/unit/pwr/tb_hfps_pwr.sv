@@ -1,3 +1,4 @@
+/* verilator coverage_off */
 module tb_hfps_pwr;
   import hfps_pkg::*;
 
@@ -693,3 +694,4 @@ module tb_hfps_pwr;
   end
 
 endmodule
+/* verilator coverage_on */

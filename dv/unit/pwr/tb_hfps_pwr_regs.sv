@@ -1,3 +1,4 @@
+/* verilator coverage_off */
 module tb_hfps_pwr_regs;
   import hfps_pkg::*;
 
@@ -411,3 +412,4 @@ module tb_hfps_pwr_regs;
   end
 
 endmodule
+/* verilator coverage_on */

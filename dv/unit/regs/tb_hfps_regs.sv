@@ -1,3 +1,4 @@
+/* verilator coverage_off */
 module tb_hfps_regs;
   import hfps_pkg::*;
 
@@ -1203,3 +1204,4 @@ module tb_hfps_regs;
   end
 
 endmodule
+/* verilator coverage_on */

@@ -1,3 +1,4 @@
+/* verilator coverage_off */
 module tb_hfps_regs_header;
   import hfps_pkg::*;
 
@@ -228,3 +229,4 @@ module tb_hfps_regs_header;
   endfunction
 
 endmodule
+/* verilator coverage_on */

@@ -1,3 +1,4 @@
+/* verilator coverage_off */
 module tb_topk;
 
   import hfps_pkg::*;
@@ -375,3 +376,4 @@ module tb_topk;
   end
 
 endmodule
+/* verilator coverage_on */
