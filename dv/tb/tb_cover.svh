@@ -249,3 +249,5 @@
   cp_cring_full: cover property (@(posedge clk) cover_cring_full);
   cp_host_paused: cover property (@(posedge clk) cover_host_paused);
   cp_host_resumed: cover property (@(posedge clk) cover_host_resumed);
+
+`include "tb_tests_cover.svh"

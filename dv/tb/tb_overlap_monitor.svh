@@ -499,9 +499,22 @@
   cp_region_past_top: cover property (@(posedge clk) flight_cover_past_top);
   cp_failed_job_holds_nothing: cover property (@(posedge clk) flight_cover_no_region);
 
-  for (genvar pair = 0; pair < FLIGHT_PAIRS; pair++) begin : g_region_wait
-    cp_served: cover property (@(posedge clk) flight_cover_pair[pair]);
-  end
+  // a held job released, one point per region pair that held it
+  cp_hold_input_page_coord: cover property (@(posedge clk) flight_cover_pair[0]);
+  cp_hold_input_page_dist: cover property (@(posedge clk) flight_cover_pair[1]);
+  cp_hold_input_sample: cover property (@(posedge clk) flight_cover_pair[2]);
+  cp_hold_input_coord: cover property (@(posedge clk) flight_cover_pair[3]);
+  cp_hold_input_group: cover property (@(posedge clk) flight_cover_pair[4]);
+  cp_hold_page_coord_page_coord: cover property (@(posedge clk) flight_cover_pair[5]);
+  cp_hold_page_coord_page_dist: cover property (@(posedge clk) flight_cover_pair[6]);
+  cp_hold_page_coord_sample: cover property (@(posedge clk) flight_cover_pair[7]);
+  cp_hold_page_coord_coord: cover property (@(posedge clk) flight_cover_pair[8]);
+  cp_hold_page_coord_group: cover property (@(posedge clk) flight_cover_pair[9]);
+  cp_hold_page_dist_page_coord: cover property (@(posedge clk) flight_cover_pair[10]);
+  cp_hold_page_dist_page_dist: cover property (@(posedge clk) flight_cover_pair[11]);
+  cp_hold_page_dist_sample: cover property (@(posedge clk) flight_cover_pair[12]);
+  cp_hold_page_dist_coord: cover property (@(posedge clk) flight_cover_pair[13]);
+  cp_hold_page_dist_group: cover property (@(posedge clk) flight_cover_pair[14]);
 
   // test side
 

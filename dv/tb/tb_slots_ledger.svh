@@ -94,6 +94,8 @@
   logic [3:0] slot_axil_strobe;
   bit slot_axil_addr_seen = 0;
   bit slot_axil_data_seen = 0;
+  logic [11:0] slot_axil_read_addr;
+  bit slot_host_paused = 0;
 
   function automatic longint unsigned slot_input_bytes(job_t job);
     return longint'(job.n) * ((job.format == FMT_FP32) ? 16 : 8);
@@ -213,6 +215,7 @@
       slot_data_bytes = 0;
       slot_axil_addr_seen = 0;
       slot_axil_data_seen = 0;
+      slot_host_paused = 0;
     end else begin
       if (m_axi_arvalid === 1'b1 && m_axi_arready === 1'b1) begin
         slot_burst_t burst;
@@ -240,13 +243,7 @@
         slot_burst_t burst;
         burst = slot_reads[int'(m_axi_rid)][0];
         if (burst.entry >= 0) slot_ledger[burst.entry].read_bytes[burst.client] += 32;
-        if (m_axi_rresp[1]) begin
-          slot_error(burst.entry, burst.client, int'(m_axi_rresp), burst.addr);
-          if (burst.client == CL_DESC && slot_paused &&
-              !slot_inside(burst.addr, dring_base, 64 * longint'(dring_size)) &&
-              slot_open_count() >= 2)
-            debug_error = 1;
-        end
+        if (m_axi_rresp[1]) slot_error(burst.entry, burst.client, int'(m_axi_rresp), burst.addr);
         if (m_axi_rlast === 1'b1) void'(slot_reads[int'(m_axi_rid)].pop_front());
       end
       if (m_axi_awvalid === 1'b1 && m_axi_awready === 1'b1) begin
@@ -275,7 +272,7 @@
         else if (m_axi_bresp[1]) slot_error(burst.entry, burst.client, int'(m_axi_bresp), burst.addr);
       end
 
-      // aborts written with two jobs in flight
+      // aborts written with two jobs in flight, and debug read errors seen in a pause
       if (s_axil_awvalid === 1'b1 && s_axil_awready === 1'b1) begin
         slot_axil_addr = {s_axil_awaddr[11:2], 2'b00};
         slot_axil_addr_seen = 1;
@@ -291,6 +288,17 @@
         if (slot_axil_addr == REG_ABORT && slot_axil_strobe[0] && slot_axil_data[0] &&
             slot_open_count() >= 2)
           abort_pair = 1;
+        if (slot_axil_addr inside {REG_ABORT, REG_RESUME} && slot_axil_strobe[0] &&
+            slot_axil_data[0])
+          slot_host_paused = 0;
+      end
+      if (s_axil_arvalid === 1'b1 && s_axil_arready === 1'b1)
+        slot_axil_read_addr = {s_axil_araddr[11:2], 2'b00};
+      if (s_axil_rvalid === 1'b1 && s_axil_rready === 1'b1) begin
+        if (slot_axil_read_addr == REG_STATUS) slot_host_paused = s_axil_rdata[ST_PAUSED];
+        if (slot_axil_read_addr == REG_DBG_STATUS && s_axil_rdata[3] && slot_host_paused &&
+            slot_open_count() >= 2)
+          debug_error = 1;
       end
     end
     slot_cover_build_fault <= slot_seen_build_fault;

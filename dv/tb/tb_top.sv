@@ -1,3 +1,4 @@
+/* verilator coverage_off */
 module tb_top;
   import tb_pkg::*;
 
@@ -741,9 +742,11 @@ module tb_top;
       if (!found) run_iface_test(test_name, found);
       if (!found) run_overlap_test(test_name, found);
       if (!found) run_slot_test(test_name, found);
+      if (!found) run_cover_test(test_name, found);
       if (!found) run_test(test_name);
     end
     finish();
   end
 
 endmodule
+/* verilator coverage_on */
