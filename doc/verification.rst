@@ -139,7 +139,7 @@ From release 1.1 the next job's build runs while the job before it samples and g
 - a job that fails its fetch or its descriptor check makes no memory access, and a fetched job gets the descriptor error status exactly when a field is out of range or a region passes 2^40,
 - a completion record is presented only once every output write has its response, and no output write follows it before the record's own response.
 
-The slot tests (``slot_*``) keep a ledger of every job in ``tb_slots_ledger.svh``. Each burst is given to a job by its client and address region, and the ledger keeps each job's traffic, its first error response and its record. ``BUSERR_*`` and the performance counters are read after each record and checked against that job alone. ``BUSERR_*`` must hold the job's first error response or zero, and keep their value after a job that failed its fetch or its descriptor check. The job cycles must equal the sum of the phase cycles and fit between the fetch and the record, the written byte counters must equal the strobed bytes of the job's writes, and the read byte counters must not exceed its read beats and must equal them for a completed job. To give these reads time, every write response is held back by 3,000 cycles after each record. Every record is checked for its status, client and word 7, and every completed job against the C model.
+The slot tests (``slot_*``) keep a ledger of every job in ``tb_slots_ledger.svh``. Each burst is given to a job by its client and address region, and the ledger keeps each job's traffic, its first error response and its record. ``BUSERR_*`` and the performance counters are read after each record and checked against that job alone. ``BUSERR_*`` must hold the job's first error response or zero, and keep their value after a job that failed its fetch or its descriptor check. The job cycles must equal the sum of the phase cycles and fit between the fetch and the record, the written byte counters must equal the strobed bytes of the job's writes, and the read byte counters must not exceed its read beats and must equal them for a completed job. To give these reads time, every write response is held back by 3,000 cycles after each record. Every record is checked for its status, client and word 7, and every completed job against the C model. The exact pair of jobs that ends a round of the abort, reset and record error tests is a kNN job of 400 points and 8 samples (K = 4) followed by an FPS job of 300 points and 6 samples.
 
 .. list-table:: Tests of two jobs in flight
    :header-rows: 1
@@ -147,27 +147,27 @@ The slot tests (``slot_*``) keep a ledger of every job in ``tb_slots_ledger.svh`
    * - test
      - checks
    * - ``overlap_stream``
-     - three FPS jobs and then six jobs of all three modes, with disjoint regions, behind one doorbell. Each job's input reads must start before the previous record is presented, and each record must follow the previous one within counters 1, 2 and 3 of its own job (read right after the record) plus 4,096 cycles
+     - three FPS jobs and then six jobs of all three modes, each of 300 to 500 street points and 40 to 80 samples (K of 4 to 16), with disjoint regions, behind one doorbell. Each job's input reads must start before the previous record is presented, and each record must follow the previous one within counters 1, 2 and 3 of its own job (read right after the record) plus 4,096 cycles
    * - ``region_rule_input``, ``region_rule_page_coord``, ``region_rule_page_dist``
-     - the five pairs of the new job's input array, page coordinate region and page distance region against the earlier job's regions, each in four placements: the smallest overlap at either end that the alignment allows (4, 8, 16, 256 or 4,096 bytes), and the two regions meeting at either end. Where the regions overlap, the new job must make no request before the earlier record's write response and ``STATUS`` bit 11 must be seen. Where they meet, the new job's input reads must start before the earlier record is presented and bit 11 must never be seen. ``region_rule_page_coord`` runs with every memory channel at 70 % and reordering
+     - the five pairs of the new job's input array, page coordinate region and page distance region against the earlier job's regions, each in four placements: the smallest overlap at either end that the alignment allows (4, 8, 16, 256 or 4,096 bytes), and the two regions meeting at either end. Where the regions overlap, the new job must make no request before the earlier record's write response and ``STATUS`` bit 11 must be seen. Where they meet, the new job's input reads must start before the earlier record is presented and bit 11 must never be seen. The earlier job has 300 street points and 16 samples. Where its sample list, sample coordinates or group table is the region under test, it has 65, 33 or 13 samples (K = 5) for an overlap and 64, 32 or 16 samples (K = 4) where the regions meet, so that the region ends 4 or 8 bytes past a 256-byte boundary or on one. The new job has 96 points (97 for an input array that overlaps) and 8 samples. ``region_rule_page_coord`` runs with every memory channel at 70 % and reordering
    * - ``region_top``
-     - each of the six regions passing 2^40 by the least amount the sizes and alignment allow (descriptor error status and no memory access) and ending exactly at 2^40 (exact), each behind an exact kNN job
+     - each of the six regions passing 2^40 by the least amount the sizes and alignment allow (descriptor error status and no memory access) and ending exactly at 2^40 (exact), each behind an exact kNN job. The kNN jobs have K = 4, 250 points and 16 samples ahead of the failing job and 256 points after it, with 64, 32 or 16 samples so that a sample list, sample coordinates or group table that ends at 2^40 fills whole 256-byte lines
    * - ``chain_scratch1``, ``chain_scratch2``
-     - the chain of 16,384 to 4,096 to 1,024 to 256 samples, with one scratch area for the page regions of all three jobs and with two. Each job must be held by the one before with exactly the pairs the rule gives, and every job must be exact
+     - the chain of 2,048 points to 512, 128 and 32 samples, with one scratch area for the page regions of all three jobs and with two. Each job must be held by the one before with exactly the pairs the rule gives, and every job must be exact
    * - ``readback_under_build_ball``, ``readback_under_build_knn``
-     - a ball or kNN job of 600 points and 8 samples followed by a job of 16,384 points: the readback of the first (client 6) and the input reads of the second must be open in the same cycle, the second job must overlap the first, and both must be exact
+     - a ball or kNN job of 600 points and 8 samples followed by a job of 10,000 points and 16 samples: the readback of the first (client 6) and the input reads of the second must be open in the same cycle, the second job must overlap the first, and both must be exact
    * - ``mix40_overlap``
-     - 40 random jobs of all modes through a ring of 8 slots with batched doorbells, each job from the third on sharing at random with the jobs before it, or not at all: the same input array, the page regions of the job two back, one or both page regions of the previous job or both crossed, the previous sample coordinates as input, or page regions over the previous sample list or group table. Records in ring order, every output exact, and at least 10 jobs held and 10 overlapped. Then 2,000 idle cycles with no value change outside the register block and the Q-Channel logic and every SRAM enable low, as in ``idle_toggle``, and an exact job
+     - 40 random jobs of all modes (150 to 300 points, M up to 16 and K up to 32) through a ring of 8 slots with batched doorbells, each job from the third on sharing at random with the jobs before it, or not at all: the same input array, the page regions of the job two back, one or both page regions of the previous job or both crossed, the previous sample coordinates as input, or page regions over the previous sample list or group table. Records in ring order, every output exact, and at least 10 jobs held and 10 overlapped. Then 2,000 idle cycles with no value change outside the register block and the Q-Channel logic and every SRAM enable low, as in ``idle_toggle``, and an exact job
    * - ``slot_build_faults_early``
-     - the job in the build slot fails while the earlier job samples, with a kNN job after it: a descriptor error, a page coordinate region past 2^40, a fetch error, fewer admitted points than M and a dropped start point. The failed job must be seen waiting in the build slot (phase 7, bit 11 clear) with ``JOB_TAG`` and ``BUILD_TAG`` as specified, make no memory request after a failed fetch or check, and have its record after the earlier job's
+     - the job in the build slot fails while the earlier job samples, with a kNN job after it: a descriptor error, a page coordinate region past 2^40, a fetch error, fewer admitted points than M and a dropped start point. The failed job must be seen waiting in the build slot (phase 7, bit 11 clear) with ``JOB_TAG`` and ``BUILD_TAG`` as specified, make no memory request after a failed fetch or check, and have its record after the earlier job's. The earlier job has 800 points and 24 samples, the failing job 600 points and the kNN job 300 points and 8 samples
    * - ``slot_build_faults_bus``
-     - the same with SLVERR and DECERR on an input read and on a build write, and a cube overflow, each error response arriving before the earlier job's record
+     - the same with SLVERR and DECERR on an input read and on a build write, and a cube overflow, each error response arriving before the earlier job's record. The cube overflow comes after about 8,500 points, so the earlier job has 2,000 points and 50 samples in that case
    * - ``slot_sample_faults_cache``, ``slot_sample_faults_out``
-     - SLVERR and DECERR on a cache fill and a write-back, and on an output write and a readback, of the sample slot's job while a job of 16,000 points builds. The first error must be the failing client's, and the build must go on across it
+     - SLVERR and DECERR on a cache fill and a write-back, and on an output write and a readback, of the sample slot's job while a job of 16,000 points and one sample builds. The first error must be the failing client's, and the build must go on across it
    * - ``slot_both_faults``
      - error responses in both slots within 1,000 cycles of each other, in three rounds (a fill with an input read, a fill with a build write, a readback with an input read), each job with its own status and client, then an exact job
    * - ``slot_abort_pairs_early``, ``slot_abort_pairs_late``
-     - ``ABORT`` written with the build slot clearing, building or waiting and the sample slot clearing, sampling, grouping or in its finish phase, each pair found by polling ``STATUS``. Both jobs must be aborted (a job in its finish phase may complete instead), no further record may follow within 1,000 cycles, and an exact pair of jobs follows. The build slot cannot build or wait while the sample slot clears, because a job enters the build slot only after the handoff that starts that clear and its own bitmap clear outlasts it, so those two pairs are not run
+     - ``ABORT`` written with the build slot clearing, building or waiting and the sample slot clearing, sampling, grouping or in its finish phase, each pair found by polling ``STATUS``. The sample slot's job is a ball query of 1,000 points and 40 samples (K = 16). Both jobs must be aborted (a job in its finish phase may complete instead), no further record may follow within 1,000 cycles, and an exact pair of jobs follows. The build slot cannot build or wait while the sample slot clears, because a job enters the build slot only after the handoff that starts that clear and its own bitmap clear outlasts it, so those two pairs are not run
    * - ``slot_abort_held``
      - ``ABORT`` with the next job held by the region rule, which must not be aborted and must read no input before the earlier record, and with the next job already failed on an input read, which keeps its bus error status
    * - ``slot_reset_overlap``
@@ -175,11 +175,11 @@ The slot tests (``slot_*``) keep a ledger of every job in ``tb_slots_ledger.svh`
    * - ``slot_qchan``
      - quiescence requests at random points of three rounds of three jobs, one round with a job held by the region rule: every request made while jobs are in flight denied, every job exact, and a request accepted with both slots empty
    * - ``slot_checkpoint``
-     - a pause of the sample slot's job while a job of 16,000 points builds: ``STATUS``, ``JOB_TAG`` and ``BUILD_TAG`` at the pause, the three invariants through the debug window from the sample bank before and after the build ends, and a page distance read with an error response (``DBG_STATUS`` bit 3, no job ended, ``CRING_PROD`` unchanged). Then two jobs pause in turn with a third building, and every job is exact
+     - a pause of the sample slot's job (500 points and 12 samples) at iteration 3 while a job of 16,000 points and one sample builds: ``STATUS``, ``JOB_TAG`` and ``BUILD_TAG`` at the pause, the three invariants through the debug window from the sample bank before and after the build ends, and a page distance read with an error response (``DBG_STATUS`` bit 3, no job ended, ``CRING_PROD`` unchanged). Then two jobs pause in turn with a third building, and every job is exact
    * - ``slot_cpl_error``
      - a failed record write while the next job builds, waits after its build, is held by the region rule or has failed on an input read. While the queue is halted every burst is answered and neither that job nor the fetch makes a request, with ``STATUS`` and ``BUILD_TAG`` as specified. Once ``IRQ_STATUS`` bit 1 is cleared a building job starts again from its first input read, the others go on without reading or building again (a held job reads its input only after the resume), and the next record takes the failed record's slot
 
-The points below are cover properties of the monitor and the ledger. The simulator does not count cover hits, and these points are not in the table of section Cover points, so ``make coverage`` counts them only among the points outside that table.
+The points below are cover properties of the monitor and the ledger. The simulator does not count cover hits. Every point but ``cp_region_past_top`` and ``cp_failed_job_holds_nothing`` is also in the table of section Cover points, where ``make coverage`` counts it against the coverage list, and those two are counted only among the points outside that table.
 
 .. list-table::
    :header-rows: 1
@@ -188,8 +188,8 @@ The points below are cover properties of the monitor and the ledger. The simulat
      - hit when
    * - ``cp_overlap_taken``
      - an input read starts while an earlier job is still in flight
-   * - ``g_region_wait[0:14].cp_served``
-     - a job held under the region rule by region pair 0 to 14 is released by the earlier record's write response
+   * - ``cp_hold_<new region>_<earlier region>`` (15 points)
+     - a job held under the region rule, with that pair among its overlapping pairs, is released by the earlier record's write response
    * - ``cp_readback_with_build``
      - a readback of the sample slot's job and an input read of the build slot's job are open in the same cycle
    * - ``cp_region_past_top``
@@ -205,9 +205,9 @@ The points below are cover properties of the monitor and the ledger. The simulat
    * - ``cp_slot_abort_pair``
      - ``ABORT`` is written with two jobs in flight
    * - ``cp_slot_debug_error``
-     - a debug read gets an error response while the sample slot's job is paused and another job is in flight
+     - the host reads ``DBG_STATUS`` with bit 3 set after a ``STATUS`` read showed the pause and before ``RESUME`` or ``ABORT``, with two jobs in flight
 
-In the runs made when these tests were added, ``overlap_stream`` took 1.34 million cycles and the chain tests about 1.54 million. Every held case of the region-rule tests showed ``STATUS`` bit 11. The readback and the next job's input reads were open together for 104 cycles in ``readback_under_build_ball`` and 140 in ``readback_under_build_knn``. ``mix40_overlap`` held 19 jobs and overlapped 18, and then showed no value change while idle, with all 1,112 SRAM enables low. ``slot_qchan`` made 555 quiescence requests during overlaps, and every one was denied.
+In the runs of the listed seeds, ``overlap_stream`` took 212,821 cycles and each chain test about 240,000. Every held case of the region-rule tests showed ``STATUS`` bit 11, and where the regions met, the new job's input reads began at least 4,100 cycles before the earlier record was presented. The readback and the next job's input reads were open together for 132 cycles in ``readback_under_build_ball`` and 130 in ``readback_under_build_knn``. ``mix40_overlap`` held 27 jobs and overlapped 12, and then showed no value change while idle, with all 1,112 SRAM enables low. ``slot_qchan`` made 238 quiescence requests during overlaps, and every one was denied.
 
 The top-level tests of release 1.0 were brought to the release 1.1 interface with the changes below, and the named section of the interface specification decides each one. Every other check of these tests is unchanged.
 
@@ -638,7 +638,7 @@ The unit lists of the changed units passed on the release 1.1 RTL in the runs ma
 Cover points
 ------------
 
-Every run of ``make coverage`` reports each point below as hit or missed, with its count. The testbench's own points are in ``dv/tb/tb_cover.svh`` and are taken from the ports and from memory alone. The testbench follows the register writes and reads on the register slave to know both rings, keeps a copy of each descriptor when the memory port fetches it, and samples ``cg_record`` when the write of a completion record is answered OKAY. Records are paired with descriptors in fetch order, because every fetch ends in exactly one record. The job fields are sampled only for a completed job (status 0 or 1) whose record tag matches its descriptor. M above the distinct count is seen as a repeated record in the sample coordinates, since FPS takes every distinct point before it repeats one.
+Every run of ``make coverage`` reports each point below as hit or missed, with its count. The testbench's own points are in ``dv/tb/tb_cover.svh``, ``tb_overlap_monitor.svh`` and ``tb_slots_ledger.svh``, and are taken from the ports and from memory alone. The testbench follows the register writes and reads on the register slave to know both rings, keeps a copy of each descriptor when the memory port fetches it, and samples ``cg_record`` when the write of a completion record is answered OKAY. Records are paired with descriptors in fetch order, because every fetch ends in exactly one record. The job fields are sampled only for a completed job (status 0 or 1) whose record tag matches its descriptor. M above the distinct count is seen as a repeated record in the sample coordinates, since FPS takes every distinct point before it repeats one.
 
 The units' points are cover properties inside the RTL under the labels given. A covergroup row stands for every bin of its coverpoint or cross.
 
@@ -693,6 +693,46 @@ The units' points are cover properties inside the RTL under the labels given. A 
      - the host writes ``RESUME`` after it has seen the pause
      - ``tb_cover.svh``, register writes
      - ``checkpoint_773``
+   * - ``cp_overlap_taken``
+     - the job in the build slot issues an input read while an earlier job is still in flight
+     - ``tb_overlap_monitor.svh``, descriptor fetches, read requests and record responses
+     - ``slot_sample_faults_out``, ``slot_both_faults``
+   * - ``cp_hold_input_page_coord``, ``cp_hold_input_page_dist``, ``cp_hold_input_sample``, ``cp_hold_input_coord``, ``cp_hold_input_group``
+     - a job held by the region rule is released by the earlier record's write response, and its input array overlaps the earlier job's page coordinates, page distances, sample list, sample coordinates or group table (one label each, in that order), alone or with other pairs
+     - ``tb_overlap_monitor.svh``, descriptors as fetched and record responses
+     - ``cover_region_pairs``, ``region_rule_input``
+   * - ``cp_hold_page_coord_page_coord``, ``cp_hold_page_coord_page_dist``, ``cp_hold_page_coord_sample``, ``cp_hold_page_coord_coord``, ``cp_hold_page_coord_group``
+     - the same with the held job's page coordinate region
+     - ``tb_overlap_monitor.svh``, descriptors as fetched and record responses
+     - ``cover_region_pairs``, ``region_rule_page_coord``
+   * - ``cp_hold_page_dist_page_coord``, ``cp_hold_page_dist_page_dist``, ``cp_hold_page_dist_sample``, ``cp_hold_page_dist_coord``, ``cp_hold_page_dist_group``
+     - the same with the held job's page distance region
+     - ``tb_overlap_monitor.svh``, descriptors as fetched and record responses
+     - ``cover_region_pairs``, ``region_rule_page_dist``
+   * - ``cp_slot_build_fault``
+     - the job in the build slot gets an error response on an input read or a build write while an earlier job is in flight
+     - ``tb_slots_ledger.svh``, R and B handshakes of the slot tests
+     - ``slot_both_faults``, ``slot_build_faults_bus``
+   * - ``cp_slot_sample_fault``
+     - the job in the sample slot gets an error response on a fill, a write-back, an output write or a readback while a later job is in flight
+     - ``tb_slots_ledger.svh``, R and B handshakes of the slot tests
+     - ``slot_both_faults``, ``slot_sample_faults_out``
+   * - ``cp_slot_both_faults``
+     - a job gets its first error response while the other job in flight has already had one
+     - ``tb_slots_ledger.svh``, R and B handshakes of the slot tests
+     - ``slot_both_faults``
+   * - ``cp_slot_abort_pair``
+     - ``ABORT`` is written with two jobs in flight
+     - ``tb_slots_ledger.svh``, register writes and descriptor fetches of the slot tests
+     - ``slot_abort_held``, ``slot_abort_pairs_*``
+   * - ``cp_readback_with_build``
+     - a readback of the sample slot's job and an input read of the build slot's job are open in the same cycle
+     - ``tb_overlap_monitor.svh``, read requests and last read beats
+     - ``slot_sample_faults_out``, ``readback_under_build_*``
+   * - ``cp_slot_debug_error``
+     - the host reads ``DBG_STATUS`` with bit 3 set, with two jobs in flight, after a ``STATUS`` read showed the pause and before ``RESUME`` or ``ABORT`` is written
+     - ``tb_slots_ledger.svh``, register reads and writes of the slot tests
+     - ``slot_checkpoint``
    * - ``cp_cache_hit``
      - a page request hits a valid line
      - ``hfps_pcache``
@@ -717,6 +757,14 @@ The units' points are cover properties inside the RTL under the labels given. A 
      - a miss finds every line pinned and waits for a ``ret``
      - ``hfps_pcache``
      - ``pcache_all_pinned``
+   * - ``cp_cache_hit_under_miss``
+     - a page request hits and is delivered while a miss is outstanding
+     - ``hfps_pcache``
+     - ``pcache_random``, ``pcache_hazard_random``
+   * - ``cp_cache_all_mshr_busy``
+     - all 16 miss registers are busy at once
+     - ``hfps_pcache``
+     - ``pcache_back_to_back``, ``pcache_thrash``
    * - ``cp_knn_stop_threshold``
      - a kNN query stops because the K-th distance is below the bound of the unvisited rings
      - ``hfps_cube_ring``
@@ -772,7 +820,7 @@ The units' points are cover properties inside the RTL under the labels given. A 
    * - ``cp_abort_group``
      - an abort arrives in the grouping phase
      - ``hfps_seq``
-     - ``grouping_faults``
+     - ``grouping_faults``, ``seq_halt_abort``
    * - ``cp_abort_finish``
      - an abort arrives in the finish phase, before the record is committed
      - ``hfps_seq``
@@ -1308,7 +1356,7 @@ Before the grouping changes the same runs took 3,405,967, 8,663,804, 401,864 and
 Gate-level simulation
 ---------------------
 
-``make gate`` runs the list ``dv/gate/tests.list`` on the full-size netlist that ``make synth`` writes (``build/synth/default/hfps_top/hfps_top.v``), so it must follow ``make synth``, and it recompiles that netlist on every run. It is not part of continuous integration. The netlist is compiled with the RVT standard-cell models of the ASAP7 platform and the macro models in ``dv/macros``, and the package is taken from the source copy that was synthesized. The cell models run without their timing, so the simulation has zero delay, and every flop, latch and macro output starts unknown. ``dv/gate/run.sh`` writes the file list, runs each line and writes ``summary.txt`` with the result, cycles and run time of every test.
+``make gate`` runs the list ``dv/gate/tests.list`` on the full-size netlist that ``make synth`` writes (``build/synth/default/hfps_top/hfps_top.v``), so it must follow ``make synth``, and it recompiles that netlist on every run. It is not part of continuous integration. The netlist is compiled with the RVT standard-cell models of the ASAP7 platform and the macro models in ``dv/macros``, and the package is taken from the source copy that was synthesized. The cell models run without their timing, so the simulation has zero delay, and every flop, latch and macro output starts unknown. ``dv/gate/run.sh`` writes the file list with every testbench of ``dv/gate``, runs each line and writes ``summary.txt`` with the result, cycles and run time of every test. The file list ``dv/gate/rtl.f`` builds the same testbenches on the RTL, so a line such as ``gate_overlap tb_gate_overlap dv/gate/rtl.f 3`` in a list of ``dv/run_tests.sh`` runs the same test on the RTL.
 
 .. list-table::
    :header-rows: 1
@@ -1328,12 +1376,64 @@ Gate-level simulation
    * - ``gate_ball``
      - ``tb_top``
      - ball query with K = 16 on a street scene of 300 int16 records, 24 samples at 7/7/3, group table against the model
+   * - ``gate_overlap``
+     - ``tb_gate_overlap``
+     - two jobs in flight, the later job's build during the earlier job's sampling, records and every output word against the model, described below
 
 ``tb_gate_reset`` drives the ports directly. The reset input is unknown at power-up and falls before the first clock edge. The test holds ``rst_ni`` low over a single rising edge, the minimum that the interface specification allows. Outputs are sampled just before each rising edge. From the first edge after the release every control output must be known: ``irq_o``, the Q-Channel outputs, the AXI4-Lite readies and response valids, and the master's valids, ``rready`` and ``bready``. At the two edges after the release every AXI4-Lite ready and every master valid, ``rready`` and ``bready`` must be low, ``irq_o`` low and the Q-Channel in its run state. A read of ``ID`` is presented in the cycle after those two and must return the identifier, and ``STATUS`` and ``IRQ_STATUS`` must read zero. A second reset of the same length follows from a known state with ``IRQ_ENABLE`` set. A write presented in the first cycle after it must take effect, and ``IRQ_ENABLE`` must read zero. Removing the reset from a copy of the test makes every output unknown and fails it, so the check cannot pass on an unreset netlist.
 
+``tb_gate_overlap`` starts from unknown values like ``tb_gate_reset``, holds the reset for 10 cycles, and posts two jobs behind one doorbell in a descriptor ring and a completion ring of four slots each. Both use street scenes from the top-level testbench's scene generator.
+
+.. list-table::
+   :header-rows: 1
+
+   * - job
+     - mode
+     - input
+     - samples
+     - split
+   * - earlier
+     - kNN, K = 8
+     - 300 fp32 records
+     - 24
+     - 7/7/3
+   * - later
+     - FPS
+     - 240 int16 records
+     - 20
+     - 8/8/1
+
+The later job's regions are placed so that two pairs of the region rule only meet: its input array starts where the earlier group table ends, and its page distance region ends where the earlier page coordinate region starts. The other pairs lie apart. The rule must therefore let the later job build at once, and the testbench checks the placement against the region table of the interface specification before the doorbell. The memory port is monitored at its handshakes, and every burst is assigned to a job and region by its address. A burst fails the test when it starts outside every region that its client may use, or ends past the 32-byte beat that holds the region's end. The test then checks the following.
+
+.. list-table::
+   :header-rows: 1
+
+   * - check
+     - rule
+   * - order
+     - exactly one record write per job, the earlier in completion slot 0 and the later in slot 1, and the later record presented after the earlier record's write response
+   * - build slot
+     - the later descriptor is read after the earlier job's last build write has its response
+   * - overlap
+     - the later job's first input read comes before the earlier record is presented, and its last build write has its response before the earlier job's last sample list write
+   * - sample slot
+     - the later job's first fill, write-back, readback or output write comes after the earlier record's write response
+   * - registers while running
+     - ``STATUS``, read every 48 cycles, must never show the region wait (bit 11) and must show both slots busy at least once. With both slots busy in two ``STATUS`` reads around them, ``JOB_TAG`` must name the earlier job and ``BUILD_TAG`` the later one
+   * - records
+     - tag, status, admitted and dropped counts, samples written and word 7 against the C model. The cycle count of word 6 must lie between the span from the job's first input read to its last output write response and the span from its descriptor read to its record's response
+   * - outputs
+     - every sample index, sample coordinate and group entry against the C model, with the arrays poisoned before the doorbell, and the word after each output array unchanged
+   * - registers at the end
+     - ``CRING_PROD`` and ``DRING_CONS`` at 2, ``STATUS`` and ``BUSERR_INFO`` zero, ``JOB_TAG`` and ``BUILD_TAG`` naming the later job, ``ITERATION`` at 19, ``IRQ_STATUS`` bit 0 and ``irq_o`` set until ``CRING_CONS`` is written and clear after it
+   * - control outputs
+     - known from the third edge after the release
+
+Copies of the testbench were run on the RTL to show that these checks can fail. With the later page distance region moved 4 KiB into the earlier page coordinate region, the later job waited under the region rule and the overlap checks failed. With one sample coordinate or one group entry altered before the check, the comparison with the model failed at that word. With the sample coordinate arrays taken as half their size, the bursts past their end and the changed word after them were reported.
+
 The testbenches refer to no signal inside the design, so the gate build needs no define of its own. Two checks of the RTL runs are absent. The concurrent assertions inside the design are not in the netlist, because synthesis drops them. ``idle_toggle`` selects instances by name, so it is not run on the netlist.
 
-.. list-table:: Results of ``make gate`` on the netlist of the release RTL
+.. list-table:: Results of ``make gate`` on the netlist of the release 1.0 RTL
    :header-rows: 1
 
    * - test
@@ -1357,7 +1457,70 @@ The testbenches refer to no signal inside the design, so the gate build needs no
      - 13,887
      - 257 s
 
-The table gives the run of ``make gate`` on the netlist of ``make synth`` from the release RTL, which holds 647,142 cells. The target took 12 minutes on the eight-core machine while other runs shared it. In the first netlist run, before the final RTL, ``gate_reset_first_cycle`` failed, and the RTL did the same. The AXI4-Lite readies stayed low for three edges after ``rst_ni`` rose, one more than the interface specifies. The register slave now opens on a copy of the reset synchronizer's release, so an access presented in the first cycle after the two-cycle window is taken at once.
+The table gives the run of ``make gate`` on the netlist of ``make synth`` from the release 1.0 RTL, which holds 647,142 cells. The target took 12 minutes on the eight-core machine while other runs shared it. In the first netlist run, before the final RTL, ``gate_reset_first_cycle`` failed, and the RTL did the same. The AXI4-Lite readies stayed low for three edges after ``rst_ni`` rose, one more than the interface specifies. The register slave now opens on a copy of the reset synchronizer's release, so an access presented in the first cycle after the two-cycle window is taken at once.
+
+.. list-table:: Results of the gate list on a netlist of the release 1.1 RTL before its last timing fixes
+   :header-rows: 1
+
+   * - test
+     - result
+     - cycles
+     - run time
+   * - ``gate_overlap``
+     - passed
+     - 22,620
+     - 105 s
+   * - ``gate_reset``
+     - passed
+     - 63
+     - 12 s
+   * - ``gate_reset_first_cycle``
+     - passed
+     - 63
+     - 13 s
+   * - ``gate_fps``
+     - passed
+     - 8,961
+     - 342 s
+   * - ``gate_ball``
+     - passed
+     - 10,331
+     - 334 s
+
+The netlist was synthesized by ``make synth`` from commit 8bcdfa2 and holds 667,083 cells. ``dv/gate/run.sh`` ran the list in 14.5 minutes on the eight-core machine at a load average of about 30, and ``gate_overlap`` was run again alone after its last change, in the 105 s given. ``make gate`` has not yet been run on the netlist of the release 1.1 RTL. ``gate_overlap`` also passed on the RTL of commits 8bcdfa2 and 1880214 in 22,620 cycles, and every port event that it prints fell in the same cycle as on the netlist.
+
+.. list-table:: Port events of ``gate_overlap``, in cycles from the start of the simulation
+   :header-rows: 1
+
+   * - event
+     - earlier job
+     - later job
+   * - descriptor read
+     - 41
+     - 2,876
+   * - input reads
+     - 2,222 to 2,396
+     - 5,057 to 5,063
+   * - last build write response
+     - 2,868
+     - 5,550
+   * - first fill, readback or output write
+     - 3,920
+     - 15,568
+   * - last sample list write
+     - 10,592
+     - 22,563
+   * - record presented
+     - 14,515
+     - 22,582
+   * - record write response
+     - 14,517
+     - 22,584
+   * - cycle count in record word 6
+     - 14,346
+     - 19,578
+
+The later job's whole build, from its first input read to its last build write response, lies inside the earlier job's sampling, and its input reads began 9,458 cycles before the earlier record.
 
 Continuous integration time
 ---------------------------

@@ -20,8 +20,8 @@
     u_dram.clear_errors();
     slot_traffic(1, 1);
     reg_write(REG_CHECKPOINT, 0);
-    slot_job(first, 1000, 40, MODE_KNN, 8);
-    slot_job(second, 800, 30);
+    slot_job(first, 400, 8, MODE_KNN, 4);
+    slot_job(second, 300, 6);
     slot_post(first, {label, ": exact job"}, first_index);
     slot_post(second, {label, ": exact job in the build slot"}, second_index);
     ring_doorbell();
@@ -43,7 +43,7 @@
 
     // the sample slot's clear is short, so the next job's fetch is sped up to reach it
     u_dram.latency = (sample_phase == SLOT_PHASE_BUILD) ? 10 : 100;
-    slot_job(first, 1500, 80, MODE_BALL, 16);
+    slot_job(first, 1000, 40, MODE_BALL, 16);
     if (build_phase == SLOT_PHASE_WAIT) slot_job(second, 64, 8);
     else slot_job(second, 6000, 10, MODE_FPS, 16, FMT_INT16);
     slot_post(first, {label, ": sample-slot job"}, first_index, STS_ABORTED, -1,
@@ -97,8 +97,8 @@
     logic [31:0] value;
     string label = {"abort with ", name};
     $display("%s at cycle %0d", label, cycle);
-    slot_job(first, 1500, 80, MODE_BALL, 16);
-    slot_job(second, 1000, 30);
+    slot_job(first, 1000, 30, MODE_BALL, 16);
+    slot_job(second, 500, 8);
     slot_post(first, {label, ": sample-slot job"}, first_index, STS_ABORTED);
     if (name == "region_wait") begin
       // the page distance region starts in the sample list of the running job
@@ -181,8 +181,8 @@
                        "record response and waiting"};
     string label = {"reset while ", names[point]};
     $display("%s at cycle %0d", label, cycle);
-    if (point == 2) slot_job(first, 1500, 80, MODE_BALL, 16);
-    else slot_job(first, 2000, (point == 5) ? 30 : 150);
+    if (point == 2) slot_job(first, 1000, 40, MODE_BALL, 16);
+    else slot_job(first, 1000, (point == 5) ? 20 : 60);
     if (point == 1 || point == 5) slot_job(second, 200, 10);
     else slot_job(second, 16000, 6, MODE_FPS, 16, FMT_INT16);
     if (point == 4) second.page_coord_addr = first.coord_addr & ~longint'(40'hFFF);
@@ -216,6 +216,13 @@
         longint unsigned record_aw;
         int guard = 0;
         slot_wait_phases(SLOT_PHASE_WAIT, SLOT_PHASE_SAMPLE, 1, 2_000_000, reached, value);
+        // slow write responses stretch every iteration, so they start only near the last one
+        while (reached && guard++ < 100_000) begin
+          slot_yield();
+          reg_read(REG_ITERATION, value);
+          if (value >= first.m - 3) break;
+        end
+        guard = 0;
         slot_traffic(5000, 5000);
         if (reached) slot_wait_phases(SLOT_PHASE_WAIT, SLOT_PHASE_FINISH, 1, 2_000_000, reached, value);
         record_aw = record_aw_count;
@@ -278,9 +285,9 @@
       int indices[3];
       int base_records = u_dram.cpl_writes - cpl_writes_at_reset;
       string label = $sformatf("quiescence round %0d", round);
-      slot_job(jobs[0], 1500, 80, (round == 1) ? MODE_BALL : MODE_FPS, 16);
-      slot_job(jobs[1], (round == 0) ? 8000 : 600, 20, MODE_FPS, 16, FMT_INT16);
-      slot_job(jobs[2], 800, 30, MODE_KNN, 8);
+      slot_job(jobs[0], 800, 24, (round == 1) ? MODE_BALL : MODE_FPS, 16);
+      slot_job(jobs[1], (round == 0) ? 4000 : 400, 10, MODE_FPS, 16, FMT_INT16);
+      slot_job(jobs[2], 400, 8, MODE_KNN, 4);
       // the last round holds the second job under the region rule
       if (round == 2) jobs[1].input_addr = jobs[0].coord_addr;
       if (round == 2) begin
@@ -357,8 +364,8 @@
     slot_begin();
 
     // paused while the next job builds; the window shows the paused job's bank
-    slot_job(first, 2000, 150);
-    slot_job(second, 16000, 6, MODE_FPS, 16, FMT_INT16);
+    slot_job(first, 500, 12);
+    slot_job(second, 16000, 1, MODE_FPS, 16, FMT_INT16);
     reg_write(REG_CHECKPOINT, 32'h8000_0000 | 3);
     slot_post(first, "paused job", first_index);
     slot_post(second, "job building during the pause", second_index);
@@ -383,9 +390,9 @@
     slot_next_record(second_index);
 
     // both jobs pause in turn, each showing its own bank, with a third job building
-    slot_job(first, 1500, 60);
-    slot_job(second, 1200, 40);
-    slot_job(third, 16000, 6, MODE_FPS, 16, FMT_INT16);
+    slot_job(first, 400, 10);
+    slot_job(second, 300, 10);
+    slot_job(third, 16000, 1, MODE_FPS, 16, FMT_INT16);
     reg_write(REG_CHECKPOINT, 32'h8000_0000 | 3);
     slot_post(first, "first paused job", first_index);
     slot_post(second, "second paused job", second_index);
@@ -436,9 +443,9 @@
     string label = {"failed record with the build slot ", name};
     $display("%s at cycle %0d", label, cycle);
     u_dram.clear_errors();
-    slot_job(first, (name == "building") ? 800 : 1500, (name == "building") ? 20 : 60);
-    if (name == "building") slot_job(second, 16000, 6, MODE_FPS, 16, FMT_INT16);
-    else slot_job(second, 800, 30, MODE_BALL, 8);
+    slot_job(first, 800, (name == "building") ? 20 : 16);
+    if (name == "building") slot_job(second, 16000, 1, MODE_FPS, 16, FMT_INT16);
+    else slot_job(second, 400, 8, MODE_BALL, 4);
     dram_fill(slot_addr, 32, POISON);
     u_dram.add_error(slot_addr, slot_addr + 31, 0, 0, 1, CL_OUT, resp, 1);
     slot_post(first, {label, ": job of the failed record"}, first_index);

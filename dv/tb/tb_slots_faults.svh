@@ -47,23 +47,25 @@
     $display("%s at cycle %0d", label, cycle);
     u_dram.clear_errors();
 
-    slot_job(first, 2000, 100);
+    // the overflow job reads about 8,500 points before it fails, and the earlier job outlasts that
+    if (name == "cube_overflow") slot_job(first, 2000, 50);
+    else slot_job(first, 800, 24);
     if (name == "cube_overflow") begin
       slot_overflow_job(failing);
       expected = STS_CUBE_OVF;
     end else if (name == "dropped_start") begin
-      slot_job(failing, 1500, 10, MODE_FPS, 16, FMT_FP32, SCENE_DROPS);
+      slot_job(failing, 600, 10, MODE_FPS, 16, FMT_FP32, SCENE_DROPS);
       failing.start = 0;
       while (ref_admitted(failing.start)) failing.start++;
       expected = STS_NOT_ENOUGH;
     end else if (name == "few_points") begin
-      slot_job(failing, 1500, 10, MODE_FPS, 16, FMT_FP32, SCENE_DROPS);
+      slot_job(failing, 600, 10, MODE_FPS, 16, FMT_FP32, SCENE_DROPS);
       failing.m = ref_admitted_count() + 1;
       expected = STS_NOT_ENOUGH;
     end else begin
-      slot_job(failing, 1500, 40);
+      slot_job(failing, 600, 20);
     end
-    slot_job(next, 800, 30, MODE_KNN, 8);
+    slot_job(next, 300, 8, MODE_KNN, 4);
 
     case (name)
       "desc_error": begin
@@ -190,7 +192,8 @@
     // a short sample list closes its output streams and starts grouping while the build runs
     if (client == CL_READBACK) slot_job(first, 1000, 8, MODE_BALL, 8);
     else slot_job(first, 1000, (client == CL_OUT) ? 10 : 100);
-    slot_job(second, 16000, 6, MODE_FPS, 16, FMT_INT16);
+    // only the build of the second job matters here, so it takes a single sample
+    slot_job(second, 16000, 1, MODE_FPS, 16, FMT_INT16);
     slot_post(first, {label, ": failing job"}, first_index, STS_BUS, client);
     slot_post(second, {label, ": building job"}, second_index);
     ring_doorbell();

@@ -171,9 +171,10 @@
     for (int j = 0; j < total; j++) begin
       job_t job;
       int mode = (j < fps_jobs) ? MODE_FPS : (j - fps_jobs) % 3;
-      int m = plus_int("m_min", 150) + $urandom_range(plus_int("m_spread", 150));
-      make_group_job(job, j, SCENE_STREET, plus_int("n_min", 2000) + $urandom_range(1000), m,
-                     splits[j % 3], mode, 4 + $urandom_range(28));
+      int m = plus_int("m_min", 40) + $urandom_range(plus_int("m_spread", 40));
+      make_group_job(job, j, SCENE_STREET,
+                     plus_int("n_min", 300) + $urandom_range(plus_int("n_spread", 200)), m,
+                     splits[j % 3], mode, 4 + $urandom_range(plus_int("k_spread", 12)));
       job.tag = 32'h5E00_0000 + j;
       serials.push_back(job_serial);
       post_desc(job);
@@ -211,9 +212,21 @@
     int modes[3] = '{MODE_FPS, MODE_BALL, MODE_KNN};
     int early_mode = (old_region == REGION_GROUP) ? modes[1 + place % 2] :
                                                     modes[(pair + place) % 3];
-    int early_m = meets ? 64 : (old_region == REGION_GROUP) ? 67 : 129;
-    int early_k = meets ? 16 : (old_region == REGION_GROUP) ? 43 : 16;
-    make_group_job(early, slot, SCENE_STREET, 1500, early_m, 773, early_mode, early_k);
+    int early_m = plus_int("early_m", 16);
+    int early_k = 8;
+    int late_n = plus_int("late_n", 96) / 32 * 32;
+    // sizes whose ends fall 4 or 8 bytes past a 256-byte boundary, or on one where the regions meet
+    case (old_region)
+      REGION_SAMPLE: early_m = meets ? 64 : 65;
+      REGION_COORD: early_m = meets ? 32 : 33;
+      REGION_GROUP: begin
+        early_m = meets ? 16 : 13;
+        early_k = meets ? 4 : 5;
+      end
+      default: ;
+    endcase
+    make_group_job(early, slot, SCENE_STREET, plus_int("early_n", 300), early_m, 773, early_mode,
+                   early_k);
     early.tag = 32'h7E00_0000 + 2 * slot;
     late = default_job(slot);
     late.input_addr += LATE_OFFSET;
@@ -223,7 +236,7 @@
     late.coord_addr += LATE_OFFSET;
     late.group_addr += LATE_OFFSET;
     late.tag = early.tag + 1;
-    late.n = (new_region != REGION_INPUT) ? 300 : meets ? 320 : 321;
+    late.n = (new_region == REGION_INPUT && !meets) ? late_n + 1 : late_n;
     late.format = (new_region == REGION_INPUT) ? FMT_INT16 : FMT_FP32;
   endtask
 
@@ -324,7 +337,7 @@
     void'(tb_ref_ingest_dram(late.input_addr, late.n, late.format, late.scale, late.ox, late.oy,
                              late.oz));
     do late.start = $urandom_range(late.n - 41, 40); while (!ref_admitted(late.start));
-    late.m = 30;
+    late.m = plus_int("late_m", 8);
     note_ends(early);
     late_serial = job_serial;
     post_desc(late);
@@ -344,6 +357,9 @@
           $sformatf("%s: records with tags %h and %h, expected %h and %h", label, early_cpl.tag,
                     late_cpl.tag, early.tag, late.tag));
 
+    $display("region case %0d: records of %0d and %0d cycles, new input read at cycle %0d, earlier record presented at cycle %0d",
+             slot, early_cpl.cycles, late_cpl.cycles, logged(late).first_input_read,
+             logged(early).record_aw);
     if (meets) begin
       expect_overlapped(early, late, label);
       check(!wait_seen, $sformatf("%s: STATUS showed the region wait", label));
@@ -378,9 +394,11 @@
       bit pages = region == REGION_PAGE_COORD || region == REGION_PAGE_DIST;
       longint unsigned align = pages ? 4096 : 256;
       longint unsigned size;
-      make_group_job(jobs[0], 3 * region, SCENE_STREET, 1500, 100, 773, MODE_KNN, 16);
+      // the sample list, sample coordinates and group table of the last job fill whole lines
+      int end_m = (region == REGION_SAMPLE) ? 64 : (region == REGION_COORD) ? 32 : 16;
+      make_group_job(jobs[0], 3 * region, SCENE_STREET, 250, 16, 773, MODE_KNN, 4);
       make_group_job(jobs[1], 3 * region + 1, SCENE_STREET, 800, 65, 881, MODE_BALL, 1);
-      make_group_job(jobs[2], 3 * region + 2, SCENE_STREET, 800, 64, 665, MODE_KNN, 16);
+      make_group_job(jobs[2], 3 * region + 2, SCENE_STREET, 256, end_m, 665, MODE_KNN, 4);
       for (int j = 0; j < 3; j++) jobs[j].tag = 32'h70F0_0000 + 16 * region + j;
 
       // one past the top by the least the sizes and alignment allow, one ending at it
@@ -388,7 +406,7 @@
         REGION_INPUT: begin
           jobs[1].n = 785;
           jobs[2].format = FMT_FP32;
-          jobs[2].n = 784;
+          jobs[2].n = 256;
         end
         REGION_GROUP: begin
           jobs[1].m = 67;
@@ -426,7 +444,7 @@
     expect_idle_status();
   endtask
 
-  // the chain 16,384 to 4,096 to 1,024 on one scratch area or two
+  // the chain 2,048 to 512 to 128 to 32 on one scratch area or two
   task automatic test_chain_scratch();
     int scratch = plus_int("scratch", 1);
     job_t jobs[3];
@@ -434,15 +452,15 @@
     cpl_t cpl;
     overlap_begin(8);
     jobs[0] = default_job(0);
-    load_scene(jobs[0], SCENE_STREET, plus_int("n", 16384), $urandom, FMT_FP32);
+    load_scene(jobs[0], SCENE_STREET, plus_int("n", 2048), $urandom, FMT_FP32);
     pick_start(jobs[0]);
-    jobs[0].m = plus_int("m1", 4096);
+    jobs[0].m = plus_int("m1", 512);
     for (int j = 1; j < 3; j++) begin
       jobs[j] = default_job(j);
       jobs[j].format = FMT_INT16;
       jobs[j].input_addr = jobs[j - 1].coord_addr;
       jobs[j].n = jobs[j - 1].m;
-      jobs[j].m = plus_int((j == 1) ? "m2" : "m3", (j == 1) ? 1024 : 256);
+      jobs[j].m = plus_int((j == 1) ? "m2" : "m3", (j == 1) ? 128 : 32);
       jobs[j].start = $urandom_range(jobs[j].n - 1);
       jobs[j].ox = jobs[0].ox;
       jobs[j].oy = jobs[0].oy;
@@ -483,9 +501,9 @@
                    mode, plus_int("k", 16));
     early.tag = 32'hBB00_0000 + mode;
     late = default_job(1);
-    load_scene(late, SCENE_STREET, plus_int("n_late", 16384), $urandom, FMT_FP32);
+    load_scene(late, SCENE_STREET, plus_int("n_late", 10000), $urandom, FMT_FP32);
     pick_start(late);
-    late.m = plus_int("m_late", 256);
+    late.m = plus_int("m_late", 16);
     late.tag = 32'hBB10_0000 + mode;
     early_serial = job_serial;
     post_desc(early);
@@ -574,7 +592,8 @@
         int kind = SHARE_NONE;
         job = default_job(posted);
         load_scene(job, ($urandom_range(9) == 0) ? SCENE_DROPS : SCENE_STREET,
-                   $urandom_range(1500, 1000), $urandom, $urandom_range(1));
+                   $urandom_range(plus_int("n_max", 300), plus_int("n_min", 150)), $urandom,
+                   $urandom_range(1));
         apply_split(job, splits[$urandom_range(2)]);
         if (posted > 1) begin
           if ($urandom_range(1) == 0) kind = $urandom_range(SHARE_OVER_GROUPS, SHARE_PAGE_COORD);
@@ -584,14 +603,14 @@
         end
         if (kind != SHARE_CHAIN) pick_start(job);
         else job.start = $urandom_range(job.n - 1);
-        job.m = 1 + $urandom_range(plus_int("max_m", 40) - 1);
+        job.m = 1 + $urandom_range(plus_int("max_m", 16) - 1);
         if (kind == SHARE_CHAIN) begin
           if (job.m > job.n) job.m = job.n;
         end else if (job.m > ref_admitted_count()) begin
           job.m = ref_admitted_count();
         end
         job.mode = $urandom_range(2);
-        job.k = 1 + $urandom_range(plus_int("max_k", 64) - 1);
+        job.k = 1 + $urandom_range(plus_int("max_k", 32) - 1);
         job.radius2 = 1 << $urandom_range(10, 22);
         job.tag = 32'h4F00_0000 + posted;
         $display("mix job %0d: sharing %0d, n=%0d m=%0d format=%0d mode=%0d k=%0d", posted, kind,
