@@ -28,7 +28,7 @@ The block has one clock and one active-low reset. All inputs are sampled on the 
      - AXI4-Lite register slave, 12-bit address, 32-bit data. ``awprot`` and ``arprot`` are ignored
    * - ``m_axi_*``
      - master
-     - AXI4 memory master, 40-bit address, 256-bit data, 8-bit ID
+     - AXI4 memory master, 40-bit address, 256-bit data, 8-bit ID. It has no lock, QoS, region or user signals, so an interconnect that has them ties them to zero
    * - ``irq_o``
      - out
      - level interrupt, active high
@@ -54,20 +54,28 @@ The master issues INCR bursts of 32-byte beats (``arsize`` = ``awsize`` = 5) of 
 
    * - code
      - client
+     - regions addressed
    * - 0
      - descriptor fetch and debug reads
+     - descriptor ring, page distances
    * - 1
      - input read (ingest)
+     - input array
    * - 2
      - page build writes
+     - page coordinates, page distances
    * - 3
      - page cache fills
+     - page coordinates, page distances
    * - 4
      - page cache write-backs
+     - page distances
    * - 5
      - output writes and completion records
+     - sample list, sample coordinates, group table, completion ring
    * - 6
      - readback of the sample coordinates for grouping (ingest)
+     - sample coordinates
 
 A response of SLVERR or DECERR to any read or write of a job ends that job with the bus error status. The first such response of a job is kept with its client and the start address of its burst, also when it comes during the drain after an abort or another fault, or on the job's completion record write. The bus error registers show the job whose completion record was written last. They are loaded when the record's write response arrives, with the job's first error response, or with zero when the job had none. A job that fails its fetch or its descriptor check makes no other memory access and leaves them unchanged, also when its own completion record write fails, which is reported in ``CPL_ERR_TAG`` and ``CPL_ERR_STATUS``. Responses to descriptor fetches and debug reads (client 0) are not job faults and are never kept, because they are reported in the completion record and in ``DBG_STATUS``. With two jobs in flight, a response belongs to the job of the client's slot (section Two jobs in flight), so a fault of one job never ends the other. The block keeps accepting every read beat and write response, so an error never stalls the bus.
 
@@ -160,7 +168,7 @@ The slave holds one write and one read at a time. The address and data of a writ
      - ``STATUS``
      - RO
      - 0
-     - bit 0 a job runs, bit 1 paused, bit 2 queue halted by a completion write error, bits 6:4 phase of the oldest running job (see below), bit 8 debug read busy, bit 9 build slot holds a job, bit 10 sample slot holds a job, bit 11 the build slot's job waits under the region rule, bits 14:12 phase of the build slot
+     - bit 0 a job runs, bit 1 paused, bit 2 queue halted by a completion write error, bits 6:4 job phase (see below), bit 8 debug read busy, bit 9 build slot holds a job, bit 10 sample slot holds a job, bit 11 the build slot's job waits under the region rule, bits 14:12 phase of the build slot
    * - 0x060
      - ``ABORT``
      - WO
@@ -185,7 +193,7 @@ The slave holds one write and one read at a time. The address and data of a writ
      - ``CPL_ERR_STATUS``
      - RO
      - 0
-     - bits 7:0 status of that record, bits 10:8 its client field
+     - bits 7:0 status of that record, bits 10:8 its client field (word 1 bits 10:8)
    * - 0x080
      - ``BUSERR_INFO``
      - RO
@@ -252,9 +260,9 @@ The slave holds one write and one read at a time. The address and data of a writ
      - 0
      - performance counters of the job whose completion record was written last
 
-The interrupt ``irq_o`` is high when any bit of ``IRQ_STATUS`` is set together with its enable in ``IRQ_ENABLE``. It is registered, so it follows a change of either register one cycle later.
+The interrupt ``irq_o`` is high when any bit of ``IRQ_STATUS`` is set together with its enable in ``IRQ_ENABLE``. It is registered, so it follows a change of either register one cycle later. It is therefore still high in the cycle in which the response of a write that removes its last cause is presented, and a handler must tolerate an interrupt with nothing pending.
 
-``STATUS`` bits 6:4 give the phase of the oldest running job, which is the job in the sample slot if there is one and otherwise the job in the build slot. A paused job is still running, so ``STATUS`` bits 0 and 1 are then both set, and every rule below that applies while a job runs applies while it is paused. Bits 14:12 give the phase of the build slot with the same codes: 0 while it is empty, 1 and 2 while its job clears and builds, 6 while it drains after a fault or a halt, and 7 while its job waits, for the sample slot, for the queue to resume or under the region rule (bit 11). A job waiting in the build slot shows phase 2 in bits 6:4.
+``STATUS`` bits 6:4 give the phase of the job in the sample slot if there is one and otherwise that of the job in the build slot, which is the oldest running job once it has started. A paused job is still running, so ``STATUS`` bits 0 and 1 are then both set and bits 6:4 read 3, and every rule below that applies while a job runs applies while it is paused. Bits 14:12 give the phase of the build slot with the same codes: 0 while it is empty, 1 and 2 while its job clears and builds, 6 while it drains after a fault or a halt, and 7 while its job waits, for the sample slot, for the queue to resume or under the region rule (bit 11). A job waiting in the build slot while the sample slot is empty shows phase 2 in bits 6:4. That includes a job held under the region rule, which has not started, so bit 0 is then clear.
 
 .. list-table:: Job phases
    :header-rows: 1
@@ -285,7 +293,7 @@ The host writes descriptors into ring slots (slot i at ``DRING_BASE + 64 i``) an
 
 Both ring sizes must be set to 2 to 65,536 before the first doorbell, and a ring can later be resized only to a size above both of its indices, because the block's own index (``DRING_CONS``, ``CRING_PROD``) returns to zero only at reset. The host moves its index only forward and keeps it below the size, ``DRING_PROD`` over slots that hold descriptors and ``CRING_CONS`` over records that have been read, so never past ``CRING_PROD``. Any other size or index, including the reset size of zero, has an undefined outcome.
 
-.. list-table:: Descriptor, 16 words of 32 bits, word 0 at the lowest address
+.. list-table:: Descriptor, 16 little-endian words of 32 bits, word 0 at the lowest address
    :header-rows: 1
 
    * - word
@@ -378,7 +386,7 @@ Completion ring
 
 Each job produces exactly one 32-byte completion record, written as one beat to ``CRING_BASE + 32 CRING_PROD``. ``CRING_PROD`` advances by one, modulo ``CRING_SIZE``, when the record's write response is OKAY. Every output write of the job has its response before the record is written, so the host sees the outputs when it sees the record. A descriptor is fetched only while the completion ring has a free slot, so at most ``CRING_SIZE`` - 1 records are unread, and the host frees slots by advancing ``CRING_CONS``. ``CRING_BASE_*`` and ``CRING_SIZE`` may be rewritten only once every posted descriptor has its completion record, counting one whose write failed, and every record has been read (``CRING_CONS`` equals ``CRING_PROD``). The next record then goes to slot ``CRING_PROD`` of the new ring. A driver cannot use ``STATUS`` and ``DRING_CONS`` alone for this, because a fetched descriptor is in no slot from the advance of ``DRING_CONS`` until the sequencer takes it. A rewrite at any other time has an undefined outcome.
 
-.. list-table:: Completion record, 8 words of 32 bits
+.. list-table:: Completion record, 8 little-endian words of 32 bits, word 0 at the lowest address
    :header-rows: 1
 
    * - word
@@ -447,6 +455,10 @@ Words 2 to 4 are filled when the whole input has been read, so they sum to N. A 
 
 When a completion record's write gets SLVERR or DECERR, ``CRING_PROD`` does not advance, ``CPL_ERR_TAG`` and ``CPL_ERR_STATUS`` capture the record's tag and status, bit 1 of ``IRQ_STATUS`` is set and the queue halts (``STATUS`` bit 2). No descriptor is fetched while the queue is halted. Clearing bit 1 of ``IRQ_STATUS`` resumes the queue. The next record, of the job in the build slot (section Two jobs in flight) or else of the next descriptor, goes into the same completion slot. The failed record is not retried.
 
+Records are written in descriptor order and none is written while the queue is halted, so the failed record belongs to the oldest posted descriptor that has neither a record in the ring nor an earlier failed record. A driver that matches records to descriptors in posting order skips that descriptor, also when ``CPL_ERR_TAG`` reads zero for a descriptor fetch error. ``CPL_ERR_STATUS`` holds word 1 of the failed record, so bits 10:8 name the client of the job's own bus error, not that of the failed write. Words 2 to 7 are lost. The job's outputs were written before its record, as for any job, so its output arrays are valid when the status is 0 or 1. The performance counters, and unless the job failed its fetch or its descriptor check the bus error registers, show that job until the next record's write response, which comes after bit 1 is cleared.
+
+When the completion ring itself answers with an error, every later record fails in the same slot, and bit 1 must be cleared once for each posted descriptor. The bus error registers then name client 5 and the record's own address, unless the job had an earlier error response or failed its fetch or its descriptor check. The ring may still be moved only once every posted descriptor is accounted for, and a driver can shorten the remaining jobs by writing ``ABORT`` as section Abort, checkpoints and debug reads describes.
+
 Abort, checkpoints and debug reads
 ----------------------------------
 
@@ -454,9 +466,9 @@ Writing 1 to ``ABORT`` ends every running job with the aborted status, each with
 
 When an abort and a fault (bus error, cube or page overflow) meet in one job, the record carries the status of the one that reached the sequencer first, and the later one is ignored. A bus error reaches the sequencer some cycles after its response appears on the bus, so the order of an abort and a bus error that come close together is free. Because a bus error in the drain is still captured, ``BUSERR_INFO`` shows whether an aborted job also saw one.
 
-When ``CHECKPOINT`` is enabled with iteration number c, the job pauses after its c-th FPS iteration (the iteration that selects sample c, 1 to M - 1). Before it reports the pause, every modified distance record held on chip is written back to the page distance region. While paused, ``STATUS`` bit 1 and ``IRQ_STATUS`` bit 2 are set and the debug window may be used. ``ITERATION`` then reads c. Writing ``RESUME`` continues the job. ``CHECKPOINT`` is not changed by a job, so it applies to every following job until it is rewritten, and a value of c outside 1 to M - 1 never pauses a job. A checkpoint at the last iteration pauses before the job's distance records are discarded, so it shows the final state. Written while a job runs and is not paused, a value c pauses the job after iteration c if ``ITERATION`` was below c - 1 when the write took effect, and does not if it was c or more. With iteration c in progress (``ITERATION`` at c - 1) the outcome is undefined. A driver that reads ``ITERATION`` after the write's response and finds it below c - 1 can rely on the pause. These rules concern the job in the sample slot. A job that has not entered the sample slot when the write takes effect pauses after iteration c whenever c lies in 1 to M - 1.
+When ``CHECKPOINT`` is enabled with iteration number c, the job pauses after its c-th FPS iteration (the iteration that selects sample c, 1 to M - 1). Before it reports the pause, every modified distance record held on chip is written back to the page distance region. While paused, ``STATUS`` bit 1 and ``IRQ_STATUS`` bit 2 are set and the debug window may be used. ``ITERATION`` then reads c. Writing ``RESUME`` continues the job. Both bits stay set until a ``RESUME`` or ``ABORT`` write ends the pause, and a read issued after that write's response has been taken finds them clear. A handler that leaves the job paused therefore clears bit 2 of ``IRQ_ENABLE``, because ``irq_o`` otherwise stays high for the whole pause. ``CHECKPOINT`` is not changed by a job, so it applies to every following job until it is rewritten, and a value of c outside 1 to M - 1 never pauses a job. A checkpoint at the last iteration pauses before the job's distance records are discarded, so it shows the final state. Written while a job runs and is not paused, a value c pauses the job after iteration c if ``ITERATION`` was below c - 1 when the write took effect, and does not if it was c or more. With iteration c in progress (``ITERATION`` at c - 1) the outcome is undefined. A driver that reads ``ITERATION`` after the write's response and finds it below c - 1 can rely on the pause. These rules concern the job in the sample slot. A job that has not entered the sample slot when the write takes effect pauses after iteration c whenever c lies in 1 to M - 1.
 
-A debug read is started by any write to ``DBG_CTRL`` (whatever its strobes), after setting ``DBG_ADDR``. The select takes the strobed bytes of the write as in any register, and the read uses the select as updated, so a write with no strobed byte repeats the last select. It is served while no descriptor is being fetched and either both slots are empty or the job in the sample slot is paused, also while another job builds in the build slot. Otherwise it completes at once with the refused bit set. A descriptor is being fetched from the start of its read until the sequencer takes it into the build slot. The tables read are those of the sample slot's bank, which belongs to the job in the sample slot or to the last job that was there. A read that starts in the cycle in which a fetch would start is served, and the fetch waits until the read completes. Starting a read clears the done, refused and bus error bits of ``DBG_STATUS``, and at most one of bits 0 to 3 is set at a time. A write to ``DBG_CTRL`` while a read is busy updates the select but starts nothing. A write to ``DBG_ADDR`` while a read is busy does not change the busy read, which returns the data of the address it started with, and the new address is used by the next read. Selects 12 to 15 complete at once with the done bit set and zero data. A bus error on a page distance read sets only bit 3 of ``DBG_STATUS`` and ends no job. The data registers keep their values until a read completes with the done bit, and data are right-aligned in ``DBG_DATA0`` to ``DBG_DATA2``. The page distance read uses the page distance region of the job in the sample slot or of the last job that was there, and no region (address zero) when that job had a descriptor fetch error.
+A debug read is started by any write to ``DBG_CTRL`` (whatever its strobes), after setting ``DBG_ADDR``. The select takes the strobed bytes of the write as in any register, and the read uses the select as updated, so a write with no strobed byte repeats the last select. It is served while no descriptor is being fetched and either both slots are empty or the job in the sample slot is paused, also while another job builds in the build slot. Otherwise it completes at once with the refused bit set. A descriptor is being fetched from the start of its read until the sequencer takes it into the build slot. The tables read are those of the sample slot's bank, which belongs to the job in the sample slot or to the last job that was there. A read that starts in the cycle in which a fetch would start is served, and the fetch waits until the read completes. Starting a read clears the done, refused and bus error bits of ``DBG_STATUS``, and at most one of bits 0 to 3 is set at a time. A write to ``DBG_CTRL`` while a read is busy updates the select but starts nothing. A write to ``DBG_ADDR`` while a read is busy does not change the busy read, which returns the data of the address it started with, and the new address is used by the next read. Selects 12 to 15 complete at once with the done bit set and zero data. A bus error on a page distance read sets only bit 3 of ``DBG_STATUS`` and ends no job. The data registers keep their values until a read completes with the done bit, and data are right-aligned in ``DBG_DATA0`` to ``DBG_DATA2``. The page distance read uses the page distance region of the job in the sample slot or of the last job that was there, and no region (address zero) when that job had a descriptor fetch error. For a job that failed its descriptor check it is the page distance address of the rejected descriptor, which may give the bus error bit.
 
 ``DBG_ADDR`` must be below the number of entries of the selected table. Beyond it the data are undefined, and a page distance read goes to memory past the page distance region. ``RESUME`` and ``ABORT`` act at once also while a read is busy, and the read then completes with undefined data. A driver therefore starts a debug read only while the job is paused or once every descriptor it has posted has its completion record, and waits for ``DBG_STATUS`` bit 0 to clear before it writes ``RESUME`` or ``ABORT``. While a job is paused with the build slot empty, the next descriptor can be fetched, and a read refused then is served when started again once ``STATUS`` bit 9 is set.
 
@@ -554,7 +566,7 @@ The Q-Channel leaves reset in run. The controller must reset its side of the cha
 Input records and quantization
 ------------------------------
 
-Record i of the input array is at ``input + 16 i`` (fp32) or ``input + 8 i`` (int16). Every field is little-endian. The block reads the input array only while the job is in the build slot, so the host must keep it unchanged from the doorbell until the job has ended, or until a read of ``JOB_TAG`` returns the job's tag and a later read of ``STATUS`` shows bits 6:4 at 3, 4 or 5. The job has then left the build slot or ended. Phase 6 does not suffice, because a job stopped in the build slot by a halt shows it while it drains and reads its input again after the resume. Two jobs may read the same input array.
+Record i of the input array is at ``input + 16 i`` (fp32) or ``input + 8 i`` (int16). Every field is little-endian. The block reads the input array only while the job is in the build slot, so the host must keep it unchanged from the doorbell until the job has ended, or until a read of ``JOB_TAG`` returns the job's tag and a later read of ``STATUS`` shows bits 6:4 at 3, 4 or 5. The job has then left the build slot or ended. Phase 6 does not suffice, because a job stopped in the build slot by a halt shows it while it drains and reads its input again after the resume. The build slot's registers never show the end of the input read either. When bit 1 of ``IRQ_STATUS`` is cleared while such a job drains, it shows phase 7 in ``STATUS`` bits 14:12, with bits 2 and 11 clear, in the cycle before it builds again. The test holds only when no other job can show the same tag in ``JOB_TAG``, so the job's tag must not be zero, the tag shown for a descriptor fetch error, and must differ from the tag of every earlier job that had not ended at the doorbell and from the value ``JOB_TAG`` held then. A driver that reuses inputs this way therefore gives every job a tag of its own. Two jobs may read the same input array.
 
 .. list-table::
    :header-rows: 1
@@ -708,7 +720,7 @@ The two jobs share memory, so a job's build may start before the earlier job's c
      - group table address
      - 4 M K in ball and kNN modes, none in FPS
 
-Two regions overlap when each starts below the other's end, and regions that only meet, one ending at the byte where the other starts, do not. A region of size zero overlaps nothing. Every start is a multiple of 256 bytes and every size a multiple of 4, so the smallest overlap is 4 bytes. A descriptor whose region passes the top of the 40-bit address space (start plus size above 2^40) gets the descriptor error status, so every region is one interval. Otherwise, when any of the fifteen pairs overlaps, the new job waits in the build slot (``STATUS`` bit 11), issues no memory request and has not started until the earlier job's completion record has its write response. A chained job, which reads the earlier output as its input, and a driver that reuses one scratch area therefore run one after the other as in release 1.0, and a driver that alternates two scratch areas gets the overlap. The rule compares only with the job in flight when the new descriptor is checked. A job that fails its fetch or its descriptor check holds no region and is never held back. Two jobs may read the same input array.
+Two regions overlap when each starts below the other's end, and regions that only meet, one ending at the byte where the other starts, do not. A region of size zero overlaps nothing. Every start is a multiple of 256 bytes and every size a multiple of 4, so the smallest overlap is 4 bytes. A descriptor whose region passes the top of the 40-bit address space (start plus size above 2^40) gets the descriptor error status, so every region is one interval. Otherwise, when any of the fifteen pairs overlaps, the new job waits in the build slot (``STATUS`` bit 11), issues no memory request and has not started until the earlier job's completion record has its write response. A chained job, which reads the earlier output as its input, and a driver that reuses one scratch area therefore run one after the other as in release 1.0, and a driver that alternates two scratch areas gets the overlap. The held job starts also when the earlier job failed or was aborted, and it cannot be aborted before it starts, so a driver discards the result of a chained job whose earlier job did not complete with status 0 or 1. The rule compares only with the job in flight when the new descriptor is checked. A job that fails its fetch or its descriptor check holds no region and is never held back. Two jobs may read the same input array.
 
 The rule in three examples, with addresses in bytes and an earlier FPS job A with M = 1,000 whose sample list starts at 0x10_0000 (ending at 0x10_0FA0):
 
@@ -716,11 +728,11 @@ The rule in three examples, with addresses in bytes and an earlier FPS job A wit
 * Job B's input array (fp32, N = 4,096, 65,536 bytes) starts at 0x10_1000, above A's sample list end, and B's page regions lie elsewhere. No pair overlaps, and B builds while A samples.
 * Job B's page coordinate region starts at 0xFF_FFF0_0000. It would end 1 MiB above the top of the address space, so B is completed with the descriptor error status and makes no memory access.
 
-Faults belong to a slot. A bus error on the input read or a build write, a cube or page overflow and too few points end the job in the build slot. A bus error on the readback, a cache fill or write-back or an output write ends the job in the sample slot. The other job goes on. A job that fails in the build slot, or fails its fetch or its descriptor check, waits there until the sample slot is free and the queue is not halted. It then enters the sample slot with no clear, only to write its completion record after the earlier job's, so ``STATUS`` bit 10 is set and bits 6:4 read 5 while the record is written. The debug window afterwards reads that job's bank and page distance region, whose contents are undefined. Because the record can follow the earlier one within a few hundred cycles, it carries what a driver needs of a bus error: the client in word 1 and bits 31:0 of the failing burst's start address in word 7. With the descriptor's addresses these give the whole address.
+Faults belong to a slot. A bus error on the input read or a build write, a cube or page overflow and too few points end the job in the build slot. A bus error on the readback, a cache fill or write-back or an output write ends the job in the sample slot. The other job goes on. A job that fails in the build slot, or fails its fetch or its descriptor check, waits there until the sample slot is free and the queue is not halted. It then enters the sample slot with no clear, only to write its completion record after the earlier job's, so ``STATUS`` bit 10 is set and bits 6:4 read 5 while the record is written. The debug window afterwards reads that job's bank and page distance region, whose contents are undefined. Because the record can follow the earlier one within a few hundred cycles, it carries what a driver needs of a bus error: the client in word 1 and bits 31:0 of the failing burst's start address in word 7. Every burst starts inside one of the job's regions that the client addresses (table Client codes), and no region reaches 4 GiB, so the whole address lies in such a region and has bits 31:0 equal to word 7, also in a region that crosses a 4 GiB boundary.
 
 The bus error registers and the performance counters are loaded when each record's write response arrives, so the next record can replace them while an interrupt handler reads them. A handler that needs them reads ``CRING_PROD`` before them and ``CRING_PROD`` and ``IRQ_STATUS`` after them. When both ``CRING_PROD`` reads return P and ``IRQ_STATUS`` bit 1 is clear, no record was written between the reads, and the registers show the last record written. That is the record in slot P - 1, unless a record write has failed since it and the queue has been resumed. Otherwise the registers of a record may have been replaced, and a bus error that ended its job is still in the record itself (words 1 and 7).
 
-When a completion record's write fails, the queue halts as in release 1.0. A job that is building in the build slot is stopped and drains, with its outstanding bursts answered. When the host clears ``IRQ_STATUS`` bit 1, the job starts its build again from the copy of its descriptor taken at the fetch, and the ring slot is not read again. The restart is a new start, so the cycle count of its record, its performance counters and its bus error capture begin again there, and an error response in the drain is not kept. A job that has finished its build, failed, or waits under the region rule stays in the build slot and continues after the resume. ``BUILD_TAG`` names that job while the queue is halted. An abort during the halt ends the job in the build slot if it has started, also one stopped for the restart, and its record, with the aborted status or the status of its earlier failure, is written after the resume into the failed record's slot. A job taken in the cycle of the failing response has started but issued nothing. It builds after the resume with its cycle count begun again there, as for a restart, and when it is aborted during the halt its count covers the cycles since it was taken.
+When a completion record's write fails, the queue halts as in release 1.0. A job that is building in the build slot is stopped and drains, with its outstanding bursts answered. When the host clears ``IRQ_STATUS`` bit 1, the job starts its build again from the copy of its descriptor taken at the fetch, and the ring slot is not read again. Bit 1 may be cleared while the job still drains, and the build then starts again when the drain ends. The restart is a new start, so the cycle count of its record, its performance counters and its bus error capture begin again there, and an error response in the drain is not kept. A job that has finished its build, failed, or waits under the region rule stays in the build slot and continues after the resume. ``BUILD_TAG`` names that job while the queue is halted. Because a job held under the region rule starts as soon as bit 1 is cleared, a driver reads what it needs of the earlier job's outputs before it clears the bit. An abort during the halt ends the job in the build slot if it has started, also one stopped for the restart, and its record, with the aborted status or the status of its earlier failure, is written after the resume into the failed record's slot. A job taken in the cycle of the failing response has started but issued nothing. It builds after the resume with its cycle count begun again there, as for a restart, and when it is aborted during the halt its count covers the cycles since it was taken.
 
 A checkpoint pauses only the job in the sample slot, and the build slot goes on. The debug window then reads the tables of the paused job. A job's input array may be reused before its record under the rule of section Input records and quantization.
 
