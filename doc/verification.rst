@@ -139,7 +139,7 @@ From release 1.1 the next job's build runs while the job before it samples and g
 - a job that fails its fetch or its descriptor check makes no memory access, and a fetched job gets the descriptor error status exactly when a field is out of range or a region passes 2^40,
 - a completion record is presented only once every output write has its response, and no output write follows it before the record's own response.
 
-The slot tests (``slot_*``) keep a ledger of every job in ``tb_slots_ledger.svh``. Each burst is given to a job by its client and address region, and the ledger keeps each job's traffic, its first error response and its record. ``BUSERR_*`` and the performance counters are read after each record and checked against that job alone. ``BUSERR_*`` must hold the job's first error response or zero, and keep their value after a job that failed its fetch or its descriptor check. The job cycles must equal the sum of the phase cycles and fit between the fetch and the record, the written byte counters must equal the strobed bytes of the job's writes, and the read byte counters must not exceed its read beats and must equal them for a completed job. To give these reads time, every write response is held back by 3,000 cycles after each record. Every record is checked for its status, client and word 7, and every completed job against the C model. The exact pair of jobs that ends a round of the abort, reset and record error tests is a kNN job of 400 points and 8 samples (K = 4) followed by an FPS job of 300 points and 6 samples.
+The slot tests (``slot_*``) keep a ledger of every job in ``tb_slots_ledger.svh``. Each burst is given to a job by its client and address region, and the ledger keeps each job's traffic, its first error response and its record. ``BUSERR_*`` and the performance counters are read after each record and checked against that job alone. ``BUSERR_*`` must hold the job's first error response or zero, and keep their value after a job that failed its fetch or its descriptor check. The job cycles must equal the sum of the phase cycles and fit between the fetch and the record, the written byte counters must equal the strobed bytes of the job's writes, and the read byte counters must not exceed its read beats and must equal them for a completed job. To give these reads time, every write response is held back by 3,000 cycles after each record. Every record is checked for its status, client and word 7, and every completed job against the C model. The exact pair of jobs that follows each round of the abort and reset tests, and the last case of the record error test, is a kNN job of 400 points and 8 samples (K = 4) followed by an FPS job of 300 points and 6 samples.
 
 .. list-table:: Tests of two jobs in flight
    :header-rows: 1
@@ -149,9 +149,11 @@ The slot tests (``slot_*``) keep a ledger of every job in ``tb_slots_ledger.svh`
    * - ``overlap_stream``
      - three FPS jobs and then six jobs of all three modes, each of 300 to 500 street points and 40 to 80 samples (K of 4 to 16), with disjoint regions, behind one doorbell. Each job's input reads must start before the previous record is presented, and each record must follow the previous one within counters 1, 2 and 3 of its own job (read right after the record) plus 4,096 cycles
    * - ``region_rule_input``, ``region_rule_page_coord``, ``region_rule_page_dist``
-     - the five pairs of the new job's input array, page coordinate region and page distance region against the earlier job's regions, each in four placements: the smallest overlap at either end that the alignment allows (4, 8, 16, 256 or 4,096 bytes), and the two regions meeting at either end. Where the regions overlap, the new job must make no request before the earlier record's write response and ``STATUS`` bit 11 must be seen. Where they meet, the new job's input reads must start before the earlier record is presented and bit 11 must never be seen. The earlier job has 300 street points and 16 samples. Where its sample list, sample coordinates or group table is the region under test, it has 65, 33 or 13 samples (K = 5) for an overlap and 64, 32 or 16 samples (K = 4) where the regions meet, so that the region ends 4 or 8 bytes past a 256-byte boundary or on one. The new job has 96 points (97 for an input array that overlaps) and 8 samples. ``region_rule_page_coord`` runs with every memory channel at 70 % and reordering
+     - the five pairs of the new job's input array, page coordinate region and page distance region against the earlier job's regions, each in four placements: the smallest overlap at either end that the alignment allows (4, 8, 16, 256 or 4,096 bytes), and the two regions meeting at either end. Where the regions overlap, the new job must make no request before the earlier record's write response and ``STATUS`` bit 11 must be seen. Where they meet, the new job's input reads must start before the earlier record is presented and bit 11 must never be seen. The earlier job has 300 street points and 16 samples (K = 8 in the grouping modes). Where its sample list or sample coordinates are the region under test, it has 65 or 33 samples for an overlap and 64 or 32 where the regions meet. Where its group table is, it has 13 samples with K = 5 for an overlap and 16 with K = 4 where they meet. The region then ends 4 or 8 bytes past a 256-byte boundary or on one. The new job has 96 points (97 for an input array that overlaps) and 8 samples. ``region_rule_page_coord`` runs with every memory channel at 70 % and reordering
    * - ``region_top``
      - each of the six regions passing 2^40 by the least amount the sizes and alignment allow (descriptor error status and no memory access) and ending exactly at 2^40 (exact), each behind an exact kNN job. The kNN jobs have K = 4, 250 points and 16 samples ahead of the failing job and 256 points after it, with 64, 32 or 16 samples so that a sample list, sample coordinates or group table that ends at 2^40 fills whole 256-byte lines
+   * - ``cover_region_pairs``
+     - one held job for each of the new job's input array, page coordinate region and page distance region, placed so that it overlaps all five regions of the earlier job at once, which the testbench checks before the doorbell. The earlier job (1,500 street points and 40 samples, kNN or ball query with K = 16) has its outputs and then its page distance region placed after its page coordinate region, with a spare page before the page distances. The new region starts in the last 4 KiB of the earlier page coordinate region. An input array starts in its last 256 bytes instead and holds as many fp32 records as reach 1 KiB into the earlier page distances, and the start point is taken from the records between the earlier group table and page distances. The new job has 30 samples (and 300 points unless its input array is the region). It must be held with exactly those five pairs and make no request before the earlier record's write response, ``STATUS`` bit 11 must be seen, and both jobs must be exact
    * - ``chain_scratch1``, ``chain_scratch2``
      - the chain of 2,048 points to 512, 128 and 32 samples, with one scratch area for the page regions of all three jobs and with two. Each job must be held by the one before with exactly the pairs the rule gives, and every job must be exact
    * - ``readback_under_build_ball``, ``readback_under_build_knn``
@@ -385,7 +387,7 @@ Tests are selected by ``+test=NAME`` and listed one to a line in ``dv/tb/tests.l
      - FPS, ball and kNN jobs with a pause and debug reads, every burst of each client inside the areas of its job: client 0 in the descriptor ring or the page distance region, reads of clients 1 and 3 in the input array, the page regions or the sample coordinates, reads of client 5 in the sample coordinates, writes of clients 2 and 4 in the page regions, writes of client 5 in the output arrays or its completion slot
    * - ``iface_beat_errors``
      - an error on one beat of a burst: the second and the first beat of a descriptor fetch (bus error record with client 0 and tag zero, ``IRQ_STATUS`` bit 3, consumer index advanced, ``BUSERR_*`` and ``JOB_TAG`` as specified), the fourth beat of an input read and the second beat of a cache fill (``BUSERR_ADDR`` holding the start of the burst)
-   * - ``overlap_stream``, ``region_rule_input``, ``region_rule_page_coord``, ``region_rule_page_dist``, ``region_top``, ``chain_scratch1``, ``chain_scratch2``, ``readback_under_build_ball``, ``readback_under_build_knn``, ``mix40_overlap``, ``slot_build_faults_early``, ``slot_build_faults_bus``, ``slot_sample_faults_cache``, ``slot_sample_faults_out``, ``slot_both_faults``, ``slot_abort_pairs_early``, ``slot_abort_pairs_late``, ``slot_abort_held``, ``slot_reset_overlap``, ``slot_qchan``, ``slot_checkpoint``, ``slot_cpl_error``
+   * - ``overlap_stream``, ``region_rule_input``, ``region_rule_page_coord``, ``region_rule_page_dist``, ``region_top``, ``chain_scratch1``, ``chain_scratch2``, ``readback_under_build_ball``, ``readback_under_build_knn``, ``mix40_overlap``, ``slot_build_faults_early``, ``slot_build_faults_bus``, ``slot_sample_faults_cache``, ``slot_sample_faults_out``, ``slot_both_faults``, ``slot_abort_pairs_early``, ``slot_abort_pairs_late``, ``slot_abort_held``, ``slot_reset_overlap``, ``slot_qchan``, ``slot_checkpoint``, ``slot_cpl_error``, ``cover_region_pairs``
      - two jobs in flight, described in section Two jobs in flight
    * - ``perf_16k``, ``perf_street_120k``, ``perf_group_ball_120k``, ``perf_group_knn_120k``, ``perf_group_ball_16k``, ``perf_group_knn_16k``, ``perf_two_frames``
      - the performance targets below
@@ -415,6 +417,16 @@ The long list runs outside continuous integration under ``make long``:
      - the chain of 16,384 to 4,096 to 1,024 to 256 samples
    * - ``long_tiny_jobs_knn``
      - the jobs of ``tiny_jobs`` with kNN included, so K is often above the point count
+   * - ``long_overlap_stream``
+     - ``overlap_stream`` with jobs of 2,000 to 3,000 points and 150 to 300 samples (K of 4 to 32)
+   * - ``long_chain_scratch1_16k``, ``long_chain_scratch2_16k``
+     - ``chain_scratch1`` and ``chain_scratch2`` on the chain of 16,384 points to 4,096, 1,024 and 256 samples
+   * - ``long_readback_under_build_ball``
+     - ``readback_under_build_ball`` with a later job of 16,384 points and 256 samples
+   * - ``long_mix40_overlap``
+     - ``mix40_overlap`` with jobs of 1,000 to 1,500 points, M up to 40 and K up to 64
+
+The last five lines run tests of two jobs in flight with the job sizes that the continuous-integration lines of the same seeds had before their jobs were shortened.
 
 The tests of ``dv/formal_sim/tests.list`` (``formal_sim_fifo``, ``formal_sim_max``, ``formal_sim_max_b``, ``formal_sim_topk``, ``formal_sim_pwr``, ``formal_sim_regs``, ``formal_sim_regs_b``, ``formal_sim_mport``, ``formal_sim_mport_b``, ``formal_sim_mport_c``, ``formal_sim_seq`` and ``formal_sim_seq_b``) are described in ``formal.rst`` (sections Simulation counterpart and Sequencer) and those of ``dv/gate/tests.list`` in the section Gate-level simulation below. ``formal_sim_seq`` and ``formal_sim_seq_b`` check the four two-slot properties of the sequencer proofs under random traffic with the sequencer's own assertions switched off, so those assertions run only in the unit tests of ``dv/unit/seq``.
 
@@ -453,7 +465,7 @@ Each unit has its own testbench in ``dv/unit``, which drives the unit's ports an
    * - ``dist_random_state``, ``dist_gated``
      - the same sequence with other seeds, from a random state and on a gated clock
    * - ``ingest_mix_s1``, ``ingest_mix_s2``, ``ingest_mix_s3``
-     - directed record counts, scales from -128 to 127 and origins at the limits in both formats, a slow sink with bursty memory, a discard in mid-stream, error responses, a reset under traffic and six random commands, every output point and count against the C model. Readback commands (int16 at scale 0) go to the readback context, with its own command, read and output ports, and keep no counts
+     - directed record counts, scales from -128 to 127 and origins at the limits in both formats, a slow sink with bursty memory, a discard in mid-stream, error responses, a reset under traffic and six random commands, every output point and count against the C model. Readback commands (int16 at scale 0) go to the readback context, with its own command, read and output ports, and keep no counts. Two more discards, one on each context, are raised in the cycle in which a burst request is loaded. After every discard the context must offer no point and start no request, get back every beat it requested before its busy output falls, and stay idle
    * - ``ingest_rate``
      - 8,192 fp32 and 8,192 int16 records, each within 8,492 cycles with a 100-cycle memory
    * - ``ingest_dual_s1``, ``ingest_dual_s2``
@@ -504,6 +516,8 @@ Each unit has its own testbench in ``dv/unit``, which drives the unit's ports an
      - a page requested twice back to back is filled once, a page requested right behind the miss that evicts it misses, and a full round of new pages replaces every line
    * - ``pcache_hazard_back_to_back``, ``pcache_hazard_join_fill``, ``pcache_hazard_victim``, ``pcache_hazard_ret_same_cycle``, ``pcache_hazard_flush``, ``pcache_hazard_drop``, ``pcache_hazard_discard``, ``pcache_hazard_discard_stalled``, ``pcache_hazard_error_fill``, ``pcache_hazard_pin_count``, ``pcache_hazard_random``, ``pcache_hazard_random_wide``, ``pcache_hazard_phases``
      - the cases of the page cache pipeline review (``design_review.rst``), one to a test, against the testbench's own model of the cache on a gated clock: back-to-back pages, joins around the last fill beat, the only victim, a ret in the action cycle of a hit, flushes, drops and discards at every offset, a discard while a miss is stalled, an error on a fill with joins waiting, one page pinned by many requests, random streams over 80 and 130 pages and jobs of all phases
+   * - ``pcache_hazard_pin_full``
+     - one page requested 71 times with its rets held back by 300 cycles. The lanes must hold exactly 63 deliveries of it at once, the most one line can pin, so the 64th waits for a ret. The memory after a flush is compared with the model
    * - ``pcache_discard_wresp``
      - the drain rule of ``busy_o`` with write responses owed, on the testbench of the ``pcache_hazard_*`` tests: a flush's write-backs are answered 200 cycles after their last data beat, and discard rises once one to four of them are fully written. In every cycle of the drain ``busy_o`` must be high while a request is presented or a read beat, data beat or write response is owed, and low from the fourth cycle after the last of these, and a presented address is never withdrawn. Each drain ends with one clear, and a job of 24 pages follows (first pass all misses, second all hits, records as memory holds them, then a flush)
    * - ``pcache_discard_unissued``
@@ -528,6 +542,8 @@ Each unit has its own testbench in ``dv/unit``, which drives the unit's ports an
      - random strobes on the writable registers, the registers that show the sequencer and the counters, from a random status record, and an access held while the block is stopped
    * - ``regs_ring``, ``regs_ring_b``, ``regs_ring_full``
      - 40 jobs through rings of random sizes, and a full completion ring that stops the fetch until the host frees a slot
+   * - ``regs_ring_carry``
+     - three rounds of 16 jobs through a descriptor ring and a completion ring of six slots each, placed 1 to 4 slots below a 4 MiB and a 2 MiB boundary, where the slot offset carries into the upper base bits. Every fetch and record address is checked against the ring base and index, and every register is read back after each round
    * - ``regs_desc_checks``
      - every checked descriptor field at and past its limits, with reserved bits ignored
    * - ``regs_fetch_error``, ``regs_cpl_error``
@@ -563,11 +579,13 @@ Each unit has its own testbench in ``dv/unit``, which drives the unit's ports an
    * - ``seq_overlap``
      - builds beside a sampling job, with gaps of up to 10 cycles between descriptors, input reads of up to 400 cycles, pauses of up to 300 cycles and grouping jobs: the bank of each slot, handoffs only of a finished build into an empty sample slot, at least 5 builds waiting for the sample slot, and build progress while the other job is paused
    * - ``seq_region_wait``
-     - 70 % of the jobs offered while the sample slot is busy marked serial, with faults in 60 % of the jobs: no clear, start or command of a held job before the earlier record's response, the region wait in the status, at least 5 held jobs and at least 3 aborts while a job is held
+     - 200 jobs, 70 % of those offered while the sample slot is busy marked serial, with faults in 60 % of the jobs: no clear, start or command of a held job before the earlier record's response, the region wait in the status, at least 5 held jobs and at least 3 aborts while a job is held
    * - ``seq_slot_faults``, ``seq_slot_faults_few``
      - bus errors, build faults and aborts in one slot while the other runs, in 150 jobs with a second cause in half of the faulted ones (and 40 % of jobs with too few points in the second test): each fault drains and ends its own slot's job only, at least 5 faults of each slot while the other runs, 5 second causes and 3 aborts of two running jobs
    * - ``seq_halt_restart``
      - failed record writes in 30 % of the records, with input reads of up to 600 cycles: a building job is drained and starts its build again after the resume, a job that has built, failed or waits keeps its place, no start and no handoff while halted, at least 3 restarts and 2 jobs kept over a halt
+   * - ``seq_halt_abort``, ``seq_held_abort``
+     - 300 jobs (1,000 in ``seq_held_abort``) with input reads of up to 400 cycles and gaps of up to 800 cycles between descriptors, failed record writes in half of the records, a bus error, build fault or abort in a fifth of the jobs, and an abort around the commit in a fifth of the others. At six in ten failed record writes, a job is taken in the cycle of the failing response if the build slot is empty, and otherwise the building job is aborted in turn in that cycle, 0 to 8 cycles into its halt drain, 1 to 3 cycles after the drain's first quiet cycle (around its clear), or 5 to 80 cycles into the wait for the restart. A job taken with the failing response must start, be held while the queue is halted and start its build again after the resume, and no other build may start while halted. Every record must carry the status that the job's causes give, and its cycle count must lie within 4 cycles of the time from the job's take, or from its restart, to the record. At least 3 jobs taken with the failing response, one of them restarted, and at least 3 aborts of each kind (in the response cycle, in the drain, in the wait) are required. In ``seq_held_abort`` every job taken with the failing response is also aborted 0 to 30 cycles into its hold
    * - ``topk_random``, ``topk_random_s2``
      - directed rows (K of 1 and 64, short rows, more candidates than 64 entries, duplicates), 40 random rounds over several selectors with interleaved tags, a clear in mid-stream and a discard in mid-row. Every row is compared with a sorted model, and each published K-th key is checked to be no lower than the true one and exact once the chain has settled
 
