@@ -78,92 +78,106 @@ When the estimate misses the clock by more than about 15 %, synthesis stops buil
 Results, default configuration
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Measured by ``make synth`` on the release RTL. Area is in square micrometers and includes the SRAM macros. The target exits with status 1, because the late endpoints below remain, and its seconds are those of a machine shared with other runs.
+Measured by ``make synth`` on the release 1.1 RTL, which is that of commit a759f5c. Area is in square micrometers and includes the SRAM macros. The script behind the target exits with status 1 because of the late endpoints below, so ``make`` ends with an error. The run took 629 s on an eight-core machine shared with ``make synth-16k`` and other runs, so its seconds are only a guide.
 
 .. csv-table:: Synthesis, default configuration
    :header: block, cells, registers, area, estimated slack, worst path slack, late endpoints, seconds
 
-   ``hfps_top``, "647,142", "156,444", "529,406", 45, -24, 1, 692
-   ``hfps_regs``, "5,844", "1,413", 905, 98, 95, 0, 9
-   ``hfps_pwr``, "2,624", 547, 365, 95, 62, 0, 2
-   ``hfps_mport``, "27,942", "7,246", "4,113", 45, 119, 0, 34
-   ``hfps_ingest``, "6,694", "1,767", "2,133", 51, 136, 0, 7
-   ``hfps_build``, "34,929", "7,717", "339,908", 31, 50, 0, 56
-   ``hfps_cube``, "45,286", "10,448", "6,739", 7, 90, 0, 93
-   ``hfps_pcache``, "47,696", "11,105", "12,322", 6, -65, 185, 75
-   ``hfps_dist``, "87,582", "24,304", "13,788", 8, 73, 0, 80
-   ``hfps_max``, "234,533", "62,195", "125,979", 14, 103, 0, 125
-   ``hfps_topk``, "139,816", "26,297", "20,022", 147, 362, 0, 29
-   ``hfps_seq``, "6,263", "1,742", "1,051", 92, 74, 0, 3
-   ``hfps_out``, "9,481", "2,550", "2,350", 16, -25, 40, 3
+   ``hfps_top``, "665,893", "160,223", "867,760", 9, -123.6, 157, 413
+   ``hfps_regs``, "9,570", "2,487", "1,535", 216, 251.4, 0, 5
+   ``hfps_pwr``, "6,583", "1,450", "1,026", 188, 124.8, 0, 3
+   ``hfps_mport``, "28,668", "7,382", "4,211", 7, 81.3, 0, 14
+   ``hfps_ingest``, "10,500", "2,883", "3,673", 51, 175.5, 0, 5
+   ``hfps_build``, "40,070", "7,742", "675,451", 17, 65.5, 0, 29
+   ``hfps_cube``, "46,944", "10,506", "6,834", 24, 65.2, 0, 25
+   ``hfps_pcache``, "47,680", "11,220", "12,362", 3, 42.7, 0, 18
+   ``hfps_dist``, "87,582", "24,304", "13,788", 8, 72.9, 0, 27
+   ``hfps_max``, "234,533", "62,195", "125,979", 14, 102.7, 0, 64
+   ``hfps_topk``, "139,816", "26,297", "20,022", 147, 362.0, 0, 21
+   ``hfps_seq``, "9,242", "2,670", "1,570", 60, -93.8, 11, 2
+   ``hfps_out``, "9,279", "2,551", "2,350", 44, 28.9, 0, 3
 
 .. csv-table:: Synthesis, default configuration, units inside the top
    :header: unit, cells, area
 
-   ``hfps_build``, "35,397", "339,981"
-   ``hfps_cube``, "48,071", "6,874"
-   ``hfps_dist``, "86,297", "13,792"
-   ``hfps_ingest``, "6,696", "2,133"
-   ``hfps_max``, "233,942", "125,905"
-   ``hfps_mport``, "27,000", "3,978"
-   ``hfps_out``, "9,409", "2,312"
-   ``hfps_pcache``, "47,156", "12,320"
-   ``hfps_pwr``, "2,699", 386
-   ``hfps_regs``, "5,811", 902
-   ``hfps_seq``, "5,910", 987
-   ``hfps_topk``, "138,663", "19,824"
+   ``hfps_build``, "40,551", "675,472"
+   ``hfps_cube``, "48,730", "6,954"
+   ``hfps_dist``, "86,332", "13,791"
+   ``hfps_ingest``, "10,828", "3,677"
+   ``hfps_max``, "233,530", "125,742"
+   ``hfps_mport``, "25,618", "3,757"
+   ``hfps_out``, "9,353", "2,312"
+   ``hfps_pcache``, "46,939", "12,283"
+   ``hfps_pwr``, "6,673", "1,037"
+   ``hfps_regs``, "9,468", "1,515"
+   ``hfps_seq``, "8,738", "1,474"
+   ``hfps_topk``, "139,028", "19,735"
 
-The whole design meets the clock in the estimate (+45 ps), so synthesis keeps the given clock and the path-by-path list is meaningful. It leaves one late endpoint, and two units synthesized alone leave late endpoints at their own budget:
+The area of the whole design is 64 % above that of release 1.0 (529,406 square micrometers), and almost all of the growth is the builder's second table bank.
+
+The whole design meets the clock in the estimate by 9 ps, so synthesis keeps the given clock and the path-by-path list is meaningful. It leaves 157 late endpoints, worst -123.6 ps (total -6,155.5 ps). Of the units synthesized alone, only ``hfps_seq`` leaves late endpoints at its own budget. The thinnest of the others are ``hfps_pcache`` (+3 ps in the estimate), ``hfps_mport`` (+7 ps) and ``hfps_out`` (+28.9 ps path by path).
 
 .. csv-table:: Late paths, default configuration
    :header: block, from, to, slack, endpoints
 
-   ``hfps_top``, ``u_cube.block_bits_q``, ``u_cube.u_block.st_bypass_q``, -24, 1
-   ``hfps_pcache`` alone, input ``clear_i``, ``u_deliver.u_hit_fifo.mem_q`` (write enables), -65, 152
-   ``hfps_pcache`` alone, ``u_deliver.u_waiters.waiter_valid_q``, "``u_deliver.u_waiters.waiter_ready_q``, distance bank read address", -19, 25
-   ``hfps_pcache`` alone, input ``discard_i``, ``u_lines.line_pin_q``, -59, 8
-   ``hfps_out`` alone, ``u_burst_fifo.count_q``, ``burst_addr_q``, -25, 40
+   ``hfps_top``, ``u_regs.u_fetch.state_q``, "``u_pcache.u_mshr.sel_base_q``, ``sel_offset_q`` and ``sel_dist_q``", -123.6, 46
+   ``hfps_top``, ``u_ingest.u_out.count_q``, ``u_ingest.u_fetch.credit_q``, -56.6, 2
+   ``hfps_top``, ``u_out.cpl_state_q``, ``u_out.burst_room_q``, -41.4, 1
+   ``hfps_top``, ``u_mport.b_q``, ``u_seq.u_bslot.ing_cmd_q``, -26.5, 107
+   ``hfps_top``, ``u_seq.u_bslot.cycles_q``, ``u_seq.u_bslot.cycles_q``, -9.3, 1
+   ``hfps_seq`` alone, input ``retire_valid_i``, "``u_tags.tag_busy_q`` and retire counts, ``u_state`` job, query and walk states, ``walk_valid_q``", -93.8, 11
 
-The paths from ``clear_i`` and ``discard_i`` start at input ports, which a unit alone times with 500 ps of input delay, while in the whole design they come from registers of the sequencer, and none of them is late there. The whole design's path-by-path figures take wire loads from the area of the whole die, which is pessimistic for paths that stay inside one unit. The misses are still listed (``clock-full`` in ``doc/known_issues.txt``).
+The worst path crosses three units. The register block's descriptor fetch state drives its read request, the memory port's read arbitration turns that request into the ready of the cache's read port, and the ready enables the cache's miss select fields, which load whenever the select stage can take an entry. The ready leaves the memory port 909 ps after the clock edge. Synthesized alone, the cache times that ready as an input with 500 ps of input delay and meets by 42.7 ps or more, so the path shows only in the whole design. The memory port's write response register reaches the build slot's ingest command across two units as well. The ingest credit, the output unit's burst room and the build slot's cycle counter stay inside one unit, and each meets when its unit is synthesized alone. The late paths of ``hfps_seq`` alone start at its ``retire_valid_i`` port, which a unit alone times with 500 ps of input delay. In the whole design that signal comes from the retire register of the distance unit, and none of these endpoints is late there. The misses are listed in ``doc/known_issues.txt`` (``clock-full``).
 
-The first round registered the sequencer's commands and phase towards the other units, split the cache lookup into a registered tag match and an action stage, decoded the builder's split once per job, pipelined the address adds of the builder, the ingest unit and the cache, split the distance sums and the max tree's compares into chunks, and moved the cube unit's ring decode, reach and distance sums a stage earlier. It took the whole design from -323 ps in the estimate (clock given up, 29,526 late endpoints) to +18 ps with 420 late endpoints. The second round registered the cache victim one-hot, searched the memory port's free write entry from registers, cut the lane multiplies into 5-bit products within their two stages, and moved the cube unit's ring window and stop test off the ring register. That left 29 late endpoints: the performance counter adds of ``hfps_pwr`` (-42 ps) and the cache's fill address select from the write-back buffer's valid bits (-37 ps).
+Release 1.1 holds two jobs in flight, with a build slot and a sample slot in the sequencer, a region check in the register block and two table banks in the builder. The first runs of the whole design with two jobs in flight met the estimate by 30 ps and left one late endpoint (-9.6 ps) at the end of the region check's group table. Synthesized alone, ``hfps_regs`` left 17 late endpoints (-105 ps, from the debug window's page distance base at its input budget) and ``hfps_ingest`` left 2 (-65 ps, from the readback context's discard input into its credit). The state decode was then taken off the build slot's cycle counter, and the ingest credit was selected from sums of registers and later taken off the discard inputs. The region ends and the group product are now added in halves with a registered carry, and the debug, descriptor and record addresses are formed by carry select from registers. The last change before the release made the build slot's cycle counter count a job taken in the cycle of a failing record response from its take. The tables above are from the run on the RTL after all of these changes. Note that unrelated edits move individual paths of this synthesis by up to about 150 ps, as runs of nearly identical RTL showed, so a path that meets by a few tens of picoseconds can miss in another run.
 
-The third round registered each counter's step and split its add into a narrow add whose carry selects a prepared increment of the upper bits. The cache's miss select fields now load whenever the select stage can take an entry, a new write-back's wait mask is found a cycle after allocation from the table's own registers, the write-back copy takes the discard a cycle late, and the victim search keeps its round-robin start as a mask. Neither of the two earlier paths has been late since. The selectors' row output was given a second entry, so that the output unit's ready no longer reaches the chain, and the output unit keeps its ring slot end in a register. Runs of the whole design then showed other late paths, worst -98 ps with 107 endpoints, in the cube unit's block test, the top-k chain's key compare and the cache's fill beat into the waiter table.
+Release 1.0 was closed in four rounds. The first round registered the sequencer's commands and phase towards the other units, split the cache lookup into a registered tag match and an action stage, decoded the builder's split once per job, pipelined the address adds of the builder, the ingest unit and the cache, split the distance sums and the max tree's compares into chunks, and moved the cube unit's ring decode, reach and distance sums a stage earlier. It took the whole design from -323 ps in the estimate (clock given up, 29,526 late endpoints) to +18 ps with 420 late endpoints. The second round registered the cache victim one-hot, searched the memory port's free write entry from registers, cut the lane multiplies into 5-bit products within their two stages, and moved the cube unit's ring window and stop test off the ring register. That left 29 late endpoints: the performance counter adds of ``hfps_pwr`` (-42 ps) and the cache's fill address select from the write-back buffer's valid bits (-37 ps).
 
-The fourth round started the cube unit's long paths from registers (the center cube registered at the query, the block test's range held in blocks, the bit scan decoded byte by byte), compared each top-k cell's next key a cycle ahead with a one-hot emit tag, which costs about 28,000 cells, and announced the end of a fill one cycle after its last beat. The tables above are from the run of ``make synth`` on the RTL after this round. Note that unrelated edits move individual paths of this synthesis by up to about 150 ps, as runs of nearly identical RTL showed, so a path that meets by a few tens of picoseconds can miss in another run.
+The third round registered each counter's step and split its add into a narrow add whose carry selects a prepared increment of the upper bits. The cache's miss select fields now load whenever the select stage can take an entry, a new write-back's wait mask is found a cycle after allocation from the table's own registers, the write-back copy takes the discard a cycle late, and the victim search keeps its round-robin start as a mask. The selectors' row output was given a second entry, so that the output unit's ready no longer reaches the chain, and the output unit keeps its ring slot end in a register. Runs of the whole design then showed other late paths, worst -98 ps with 107 endpoints, in the cube unit's block test, the top-k chain's key compare and the cache's fill beat into the waiter table.
+
+The fourth round started the cube unit's long paths from registers (the center cube registered at the query, the block test's range held in blocks, the bit scan decoded byte by byte), compared each top-k cell's next key a cycle ahead with a one-hot emit tag, which costs about 28,000 cells, and announced the end of a fill one cycle after its last beat. The release 1.0 RTL then met the estimate by 45 ps with 647,142 cells and left one late endpoint (-24 ps) in the cube unit's block test.
 
 Results, 16K-point configuration
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Measured by ``make synth-16k`` on the release RTL, which exits with status 1 because of the late endpoints of ``hfps_out``. The first step of each unit's ``make pnr`` run gave the same figures.
+Measured by ``make synth-16k`` on the same release 1.1 RTL, side by side with ``make synth`` on the same shared machine, in 570 s. The script exits with status 1 because of the late endpoints of the whole design.
 
 .. csv-table:: Synthesis, 16K-point configuration
-   :header: block, cells, registers, area, estimated slack, worst path slack, late endpoints
+   :header: block, cells, registers, area, estimated slack, worst path slack, late endpoints, seconds
 
-   ``hfps_top``, "456,286", "106,642", "128,110", 55, 38, 0
-   ``hfps_regs``, "5,750", "1,413", 900, 2, 15, 0
-   ``hfps_pwr``, "2,624", 547, 365, 95, 62, 0
-   ``hfps_mport``, "27,942", "7,246", "4,113", 45, 119, 0
-   ``hfps_ingest``, "6,694", "1,767", "2,133", 51, 136, 0
-   ``hfps_build``, "29,528", "7,380", "46,228", 55, 118, 0
-   ``hfps_cube``, "44,890", "10,115", "6,559", 0, 73, 0
-   ``hfps_pcache``, "45,597", "10,682", "12,034", 10, 10, 0
-   ``hfps_dist``, "87,313", "24,268", "13,773", 1, 94, 0
-   ``hfps_max``, "50,850", "12,673", "18,560", 3, 43, 0
-   ``hfps_topk``, "139,816", "26,297", "20,022", 147, 362, 0
-   ``hfps_seq``, "6,086", "1,706", "1,025", 38, 87, 0
-   ``hfps_out``, "9,481", "2,550", "2,350", 16, -25, 40
+   ``hfps_top``, "472,808", "110,420", "173,302", 1, -35.3, 4, 376
+   ``hfps_regs``, "9,620", "2,499", "1,542", 234, 234.3, 0, 6
+   ``hfps_pwr``, "6,583", "1,450", "1,026", 188, 124.8, 0, 2
+   ``hfps_mport``, "28,668", "7,382", "4,211", 7, 81.3, 0, 10
+   ``hfps_ingest``, "10,500", "2,883", "3,673", 51, 175.5, 0, 3
+   ``hfps_build``, "31,197", "7,392", "88,224", 2, 114.9, 0, 16
+   ``hfps_cube``, "46,042", "10,173", "6,642", 1, 39.0, 0, 30
+   ``hfps_pcache``, "45,746", "10,797", "12,084", 18, 20.5, 0, 26
+   ``hfps_dist``, "87,313", "24,268", "13,773", 1, 94.0, 0, 33
+   ``hfps_max``, "50,850", "12,673", "18,560", 3, 42.6, 0, 21
+   ``hfps_topk``, "139,816", "26,297", "20,022", 147, 362.0, 0, 36
+   ``hfps_seq``, "9,064", "2,634", "1,544", 90, 53.3, 0, 4
+   ``hfps_out``, "9,279", "2,551", "2,350", 44, 28.9, 0, 5
 
-The late endpoints of ``hfps_out`` are those of the path from ``u_burst_fifo.count_q`` to ``burst_addr_q`` seen at full size. Its layout meets setup at the slow corner by 304 ps, because the extracted layout is timed with real wire loads.
+The whole design meets the estimate by 1 ps and leaves 4 late endpoints path by path (total -99.4 ps). Every unit synthesized alone meets, ``hfps_cube`` and ``hfps_dist`` by 1 ps in the estimate and ``hfps_pcache`` by 20.5 ps path by path.
+
+.. csv-table:: Late paths, 16K-point configuration
+   :header: block, from, to, slack, endpoints
+
+   ``hfps_top``, ``u_ingest.u_out.count_q``, ``u_ingest.u_fetch.credit_q``, -35.3, 1
+   ``hfps_top``, ``u_cube.u_bits.u_cube_fifo.count_q``, ``u_cube.u_block.u_block_fifo.count_q``, -33.4, 1
+   ``hfps_top``, ``u_regs.cring_prod_q``, ``u_regs.cpl_addr_q``, -15.3, 2
+
+Each of these paths stays inside one unit, and each unit meets when synthesized alone.
 
 Elaboration check
 ~~~~~~~~~~~~~~~~~
 
 ``make elab`` elaborates the default configuration as synthesis reads it and fails on a latch, a combinational loop, or an undriven or multiply driven net. The clock-gate wrapper ``hfps_clkgate`` stays a black box there, because its latch would be refused.
 
-A read of an array whose size is not a power of two is guarded by a compare of the index with the size and gives a fixed value past the end. This covers the queues of depth 10 in the cube unit, the one-word top level of the max hierarchy, the RAMs of a single macro row and the three tail strobes of the output unit. Every such index stays in range in operation, as assertions check in simulation, so the guard changes no behaviour and only keeps the netlist from depending on an index that cannot occur. One such read is left in the single-port RAM wrapper ``hfps_ram_sp``, whose row register is read without a guard when the RAM is one macro row deep, which happens only with the 16K-point tables. That register is loaded with zero on every read, so only the output before the first read after power-up depends on it, and that output is undefined for any macro. It was left as it is so that the 16K layouts of the builder and the max hierarchy stay those of the RTL that was laid out.
+A read of an array whose size is not a power of two is guarded by a compare of the index with the size and gives a fixed value past the end. This covers the queues of depth 10 in the cube unit, the one-word top level of the max hierarchy, the RAMs of a single macro row and the three tail strobes of the output unit. Every such index stays in range in operation, as assertions check in simulation, so the guard changes no behaviour and only keeps the netlist from depending on an index that cannot occur. The register block's region check (``rtl/hfps_regs_region.sv``) reads the new and held regions of the pair under compare, and the held region's used bit, without such a guard. Synthesis of the release 1.1 RTL warns about these three reads at both sizes, and ``make elab`` does at the default configuration. One more such read is left in the single-port RAM wrapper ``hfps_ram_sp``, whose row register is read without a guard when the RAM is one macro row deep, which happens only with the 16K-point tables. That register is loaded with zero on every read, so only the output before the first read after power-up depends on it, and that output is undefined for any macro. It was left as it is so that the 16K layouts of the builder and the max hierarchy stay those of the RTL that was laid out.
 
-The check passes with warnings that a register clocks logic which reads registers of the same edge (159 of them under ``make elab``). Each names a register whose output reaches the enable of a unit clock gate, and the check, which cannot see into the black box, takes the gated clock to follow that enable at once. The latch of the gate is closed while ``clk_i`` is high, so an enable that changes after a rising edge takes effect at the next rising edge, and there is no race in simulation or in the netlist. ``tools/README.rst`` lists the runs that show this.
+The check passes with warnings that a register clocks logic which reads registers of the same edge (177 of them under ``make elab`` on the release 1.1 RTL, where release 1.0 gave 159). On the release 1.0 RTL each named a register whose output reaches the enable of a unit clock gate, and the check, which cannot see into the black box, takes the gated clock to follow that enable at once. The latch of the gate is closed while ``clk_i`` is high, so an enable that changes after a rising edge takes effect at the next rising edge, and there is no race in simulation or in the netlist. ``tools/README.rst`` lists the runs that show this.
 
 Layout
 ------
@@ -252,7 +266,7 @@ A unit passes when every net is routed, the router reports no DRC violation, set
    ``hfps_seq``, "15,515", 240.7, 62.1, 530.6, 23.0, 0, 0, proved, 4
    ``hfps_out``, "13,292", 298.5, 32.3, 482.4, 15.2, 0, 0, proved, 2
 
-The rows come from ``tools/pnr.sh``, the script behind ``make pnr``, run on groups of units side by side with two cores each (``PNR_CORES=2``) and with the settings above. The groups were ``hfps_topk``, ``hfps_dist`` and ``hfps_mport`` in one, ``hfps_max``, ``hfps_pcache`` and ``hfps_cube`` in the second, ``hfps_build`` and ``hfps_pwr`` in the third, and ``hfps_regs``, ``hfps_ingest``, ``hfps_seq`` and ``hfps_out`` in the fourth. The fourth group read the RTL of revision 8d9796f. The third group read the same RTL but for ``rtl/hfps_seq_bslot.sv``, which its units do not contain, and the ``hfps_build`` row comes from a run of its own on that RTL with the final settings. The first two groups read the RTL of a8068a0, which differs from that of 8d9796f in the files of ``hfps_regs`` and ``hfps_ingest`` and in ``rtl/hfps_seq_bslot.sv``, none of them in these groups, and in cover points of ``rtl/hfps_pcache.sv``, which synthesis does not read. The ``hfps_cube`` row predates the change to ``rtl/hfps_cube_bits.sv`` made after 8d9796f. The equivalence column comes from the check that the layout script runs as its last step. The recipe of ``make eqcheck`` was then run on each group's folder with its units, through ``tools/eqcheck.sh``, and it exited 0 for every unit, after 435 and 552 seconds for the first two groups, 11 seconds for ``hfps_pwr``, 85 seconds for the ``hfps_build`` run of the row and 33 seconds for the fourth group. Cells count the instances after layout, macros, buffers and hold cells included, and the slack is that of the extracted layout. The minutes are those of the layout flow alone, on a machine shared with other runs.
+The rows come from ``tools/pnr.sh``, the script behind ``make pnr``, run on groups of units side by side with two cores each (``PNR_CORES=2``) and with the settings above. The groups were ``hfps_topk``, ``hfps_dist`` and ``hfps_mport`` in one, ``hfps_max``, ``hfps_pcache`` and ``hfps_cube`` in the second, ``hfps_build`` and ``hfps_pwr`` in the third, and ``hfps_regs``, ``hfps_ingest``, ``hfps_seq`` and ``hfps_out`` in the fourth. The fourth group read the RTL of revision 8d9796f. The third group read the same RTL but for ``rtl/hfps_seq_bslot.sv``, which its units do not contain, and the ``hfps_build`` row comes from a run of its own on that RTL with the final settings. The first two groups read the RTL of a8068a0, which differs from that of 8d9796f in the files of ``hfps_regs`` and ``hfps_ingest`` and in ``rtl/hfps_seq_bslot.sv``, none of them in these groups, and in cover points of ``rtl/hfps_pcache.sv``, which synthesis does not read. The RTL of every group is that of release 1.1 in the files of its units, because no RTL file changed after 8d9796f. The equivalence column comes from the check that the layout script runs as its last step. The recipe of ``make eqcheck`` was then run on each group's folder with its units, through ``tools/eqcheck.sh``, and it exited 0 for every unit, after 435 and 552 seconds for the first two groups, 11 seconds for ``hfps_pwr``, 85 seconds for the ``hfps_build`` run of the row and 33 seconds for the fourth group. Cells count the instances after layout, macros, buffers and hold cells included, and the slack is that of the extracted layout. The minutes are those of the layout flow alone, on a machine shared with other runs.
 
 Every unit but ``hfps_build`` meets every criterion. ``hfps_build`` misses setup at the slow corner by 107.3 ps, with 95 late endpoints and a total of -4,688.57 ps. Every late endpoint is an output port: 85 are reached from registers (worst -107.3 ps, from the row register of bank 0's page table to ``ptab_rdata_o[42]``) and 10 from the macros (worst -19.0 ps). The register's clock arrives 520 ps after the port, and the output budget is timed from an ideal clock at the port, so these paths lose the whole latency of the builder's tree. Its other figures meet. The floorplans tried for the builder are listed below with their worst setup slack at the slow corner. Where a run was stopped early, the figure is that of its last finished step.
 
