@@ -155,7 +155,7 @@ Limits
 
 Both models cover FPS mode only. Grouping reads no distance record and writes none back, so it adds no ordering. The pipeline model leaves out clear, discard and error responses, and both leave out query tags and slot masks, and the other clients of the memory port, whose IDs are kept apart by the client field. The message model sends a write-back's data beats in the step in which the port takes its address, and it obeys discard at once (rule 22). The pipeline model is cut down to finish within five minutes. Its queues hold one or two entries instead of the RTL's depths, the write-back buffer holds one record instead of four, and the request FIFO is a single register. Both records are one beat long, so a fill or a write-back never has a record half written. A run with the two-beat distance record of the RTL, before the victim and flush rules took their final form, found no error in 972,815 states but took six minutes. Flush and drop are checked only at the one-line size, so a flush never meets a second line's fill there. The message model keeps the lowest-index victim choice, because it has no pipeline stage in which a choice could be stale.
 
-Every run below finishes without error, and every seeded fault of `Findings`_ is reported. The times were taken by ``make model`` on the models of the release, with the checker's default threads on an eight-core machine that other jobs kept loaded, and the whole target took 474 seconds.
+Every run below finishes without error, and every seeded fault of `Findings`_ is reported. The times were taken by ``make model`` on the models and RTL of release 1.1, with the checker's default of eight threads on an eight-core machine that other jobs kept loaded at a load average of about 23, and the whole target took 478 seconds. The state counts are those of release 1.0, whose models are unchanged, and the release 1.0 run took 474 seconds.
 
 .. list-table::
    :header-rows: 1
@@ -165,13 +165,13 @@ Every run below finishes without error, and every seeded fault of `Findings`_ is
      - seconds
    * - ``pcache_msgs``
      - 198,044
-     - 20
+     - 18
    * - ``pcache_msgs_fatal``
      - 850,576
-     - 96
+     - 87
    * - ``pcache_pipe``
      - 460,949
-     - 118
+     - 97
    * - ``pcache_pipe_flush``
      - 261,801
-     - 41
+     - 40
