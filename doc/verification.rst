@@ -967,9 +967,11 @@ The performance targets below were measured by ``make perf`` (``perf_street_120k
 
 The second record came 1,029 cycles after the second frame's own sampling, grouping and finish, of the 4,096 allowed.
 
-``make long`` was run on the release RTL with three jobs side by side. Every test matched the model exactly. The run took 21 minutes on the wall clock and 22 minutes of processor time on a machine shared with other runs.
+``make long`` was run on the release 1.1 RTL with two jobs side by side (``JOBS=2``). Every test matched the model exactly. The run took 21 minutes on the wall clock and 51 minutes of processor time on a machine shared with other runs, with the simulator's build threads not yet limited to one.
 
-.. list-table:: Long list, release RTL (``make long``)
+The last five lines run the continuous-integration tests of two jobs in flight with the same seeds, at the sizes those tests had before they were shortened. In ``long_overlap_stream`` every one of the 8 later jobs overlapped the one before, and every record came 1,029 cycles after the previous record plus its own sampling, grouping and finish, as in the shortened test. In both chain lines the second and third jobs were held with exactly the pairs the rule gives. ``long_readback_under_build_ball`` had the readback and the next job's input reads open together for 104 cycles. ``long_mix40_overlap`` held 19 jobs and overlapped 18, and then showed no value change while idle. One of its jobs was posted with M = 0 and ended with the descriptor error status that the model expects, so that job did no work.
+
+.. list-table:: Long list, release 1.1 RTL (``make long``)
    :header-rows: 1
 
    * - test
@@ -977,46 +979,61 @@ The second record came 1,029 cycles after the second frame's own sampling, group
      - cycles
    * - ``long_fps_16k_773``
      - passed
-     - 1,027,592
+     - 1,046,817
    * - ``long_fps_16k_881``
      - passed
-     - 1,194,432
+     - 1,172,841
    * - ``long_fps_16k_665``
      - passed
-     - 1,079,562
+     - 1,070,176
    * - ``long_fps_131k``
      - passed
-     - 1,965,079
+     - 1,835,208
    * - ``long_fps_131k_881``
      - passed
-     - 1,934,522
+     - 1,986,785
    * - ``long_fps_131k_665``
      - passed
-     - 2,073,502
+     - 2,028,954
    * - ``long_fps_m_equals_n``
      - passed
-     - 747,860
+     - 765,423
    * - ``long_checkpoint_16k``
      - passed
-     - 1,168,171
+     - 1,249,009
    * - ``long_duplicates``
      - passed
-     - 169,078
+     - 162,580
    * - ``long_mix40``
      - passed
-     - 1,302,869
+     - 1,261,520
    * - ``long_ball_16k``
      - passed
-     - 2,079,688
+     - 2,115,165
    * - ``long_knn_16k``
      - passed
-     - 2,121,501
+     - 2,147,150
    * - ``long_chain_16k``
      - passed
-     - 1,514,856
+     - 1,561,489
    * - ``long_tiny_jobs_knn``
      - passed
-     - 1,408,424
+     - 452,719
+   * - ``long_overlap_stream``
+     - passed
+     - 1,344,019
+   * - ``long_chain_scratch1_16k``
+     - passed
+     - 1,535,001
+   * - ``long_chain_scratch2_16k``
+     - passed
+     - 1,546,873
+   * - ``long_readback_under_build_ball``
+     - passed
+     - 267,486
+   * - ``long_mix40_overlap``
+     - passed
+     - 1,552,750
 
 The cKDTree cross-check (``make test-model``) passed all 35 of its checks.
 
@@ -1505,7 +1522,7 @@ The table gives the run of ``make gate`` on the netlist of ``make synth`` from t
      - 10,331
      - 334 s
 
-The netlist was synthesized by ``make synth`` from commit 8bcdfa2 and holds 667,083 cells. ``dv/gate/run.sh`` ran the list in 14.5 minutes on the eight-core machine at a load average of about 30, and ``gate_overlap`` was run again alone after its last change, in the 105 s given. ``make gate`` has not yet been run on the netlist of the release 1.1 RTL. ``gate_overlap`` also passed on the RTL of commits 8bcdfa2 and 1880214 in 22,620 cycles, and every port event that it prints fell in the same cycle as on the netlist.
+The netlist was synthesized by ``make synth`` from commit 8bcdfa2 and holds 667,083 cells. ``dv/gate/run.sh`` ran the list in 14.5 minutes on the eight-core machine at a load average of about 30, and ``gate_overlap`` was run again alone after its last change, in the 105 s given. The release 1.1 netlist gave the same events, as below. ``gate_overlap`` also passed on the RTL of commits 8bcdfa2 and 1880214 in 22,620 cycles, and every port event that it prints fell in the same cycle as on the netlist.
 
 .. list-table:: Port events of ``gate_overlap``, in cycles from the start of the simulation
    :header-rows: 1
@@ -1539,6 +1556,36 @@ The netlist was synthesized by ``make synth`` from commit 8bcdfa2 and holds 667,
      - 19,578
 
 The later job's whole build, from its first input read to its last build write response, lies inside the earlier job's sampling, and its input reads began 9,458 cycles before the earlier record.
+
+.. list-table:: ``make gate`` on the netlist of the release 1.1 RTL
+   :header-rows: 1
+
+   * - test
+     - result
+     - cycles
+     - run time
+   * - ``gate_reset``
+     - passed
+     - 63
+     - 7 s
+   * - ``gate_reset_first_cycle``
+     - passed
+     - 63
+     - 8 s
+   * - ``gate_fps``
+     - passed
+     - 8,961
+     - 269 s
+   * - ``gate_ball``
+     - passed
+     - 10,331
+     - 302 s
+   * - ``gate_overlap``
+     - passed
+     - 22,620
+     - 53 s
+
+The table gives the run of ``make gate`` on the netlist that ``make synth`` wrote from the release 1.1 RTL (that of commit a759f5c). The netlist holds 665,893 cells, 652 of them memory macros, and 160,223 registers. The target took 10.7 minutes on the wall clock and 12.8 minutes of processor time on the eight-core machine while other runs shared it. Every test printed the same lines on the netlist as on the RTL built with ``dv/gate/rtl.f``, so the cycle counts, the checks and the port events of ``gate_overlap`` above are those of the RTL as well.
 
 Continuous integration time
 ---------------------------
