@@ -59,7 +59,7 @@ The list is drawn from such a run by ``dv/coverage/pick.py``. It counts as a poi
 
 A test that fails under Verilator leaves no coverage file, so the script cannot weigh it. When the list was drawn, seven tests failed under Verilator, ``mport_errors`` on the memory port's error capture after a clear, which has since been mended, and six on an assertion of the cube unit that has since been stated in sampled values. None of them is in the known issues any longer. For the choice they were run again with ``+verilator+error+limit+10000``, which reports every failed assertion and runs on, and their coverage files were weighed with the rest. Such a file only serves the choice, and ``run.py`` fails and leaves out a failing test. The list was then checked so that its passing tests alone reach every point that a passing test of the suite reaches. Of the seven the list holds ``drain_writeback`` alone, the only test besides ``bus_error_writeback`` that reaches ``cg_bus_error.client_resp.writeback_x_decerr``.
 
-The present list was drawn from a run of every line on the RTL of the revision that committed it, in which 161 of the 169 lines left a coverage file. ``grouping_faults``, ``irq``, ``fps_heavy_backpressure``, ``knn_backpressure``, ``ball_backpressure``, ``perf_16k``, ``drain_ingest`` and ``drain_build`` had not finished under Verilator when the list was drawn, so they were not weighed. The list holds 29 tests, 11 unit tests of nine models and 18 top-level tests.
+The present list was drawn from a run of every line on the RTL of the revision that committed it, in which 161 of the 169 lines left a coverage file. ``grouping_faults``, ``irq``, ``fps_heavy_backpressure``, ``knn_backpressure``, ``ball_backpressure``, ``perf_16k``, ``drain_ingest`` and ``drain_build`` had not finished under Verilator when the list was drawn, so they were not weighed. The list then held 29 tests, 11 unit tests of nine models and 18 top-level tests. Release 1.1 added nine tests by hand, each with the comment of its group, to reach the cover points of two jobs in flight and of the page cache's miss registers and the arms of the sequencer's halt and abort: ``pcache_random``, ``seq_halt_restart``, ``seq_halt_abort``, ``seq_held_abort``, ``slot_sample_faults_out``, ``slot_checkpoint``, ``cover_region_pairs``, ``slot_abort_held`` and ``slot_both_faults``. The list holds 38 tests, 15 unit tests of nine models and 23 top-level tests. It has not been drawn again by ``pick.py`` since.
 
 Figures
 -------

@@ -46,7 +46,7 @@ The architecture was reviewed before design work from the requirements and the p
      - Late iterations on a 120,000-point street scene touch one or two dense cubes but fetch about 22 pages each, and the loop takes about 10.4 million cycles.
      - critical
      - Each page has a bounding box, tested before the page is requested. Scenes are generated in scan order.
-     - ``cube_773``, ``cube_881``, ``cube_665`` (page box test against a brute-force page list), ``perf_street_120k`` in ``make perf`` (7,955,642 cycles)
+     - ``cube_773``, ``cube_881``, ``cube_665`` (page box test against a brute-force page list), ``perf_street_120k`` in ``make perf`` (7,956,599 cycles on the release 1.1 RTL)
    * - 8
      - The budget ignored the limit of 16 pages per round trip, the write-back beats of dirty victims, a two-cycle chain hop and the refresh time.
      - major
