@@ -133,7 +133,7 @@ Exclusions
 Results
 -------
 
-The figures below are those of ``make coverage`` in the continuous-integration run of the release (``verification.rst``, section Continuous integration time), with the 29 listed tests, all of which passed under Verilator.
+The figures below are those of ``make coverage`` in the continuous-integration run of the release 1.1 RTL (``verification.rst``, section Continuous integration time), with the 38 listed tests, all of which passed under Verilator.
 
 .. list-table:: Coverage by unit of the listed tests, excluded points left out
    :header-rows: 1
@@ -144,9 +144,9 @@ The figures below are those of ``make coverage`` in the continuous-integration r
      - branches
      - %
    * - build
-     - 519 / 519
+     - 514 / 514
      - 100.0
-     - 208 / 208
+     - 205 / 205
      - 100.0
    * - common
      - 62 / 62
@@ -154,9 +154,9 @@ The figures below are those of ``make coverage`` in the continuous-integration r
      - 35 / 38
      - 92.1
    * - cube
-     - 979 / 981
+     - 988 / 990
      - 99.8
-     - 344 / 346
+     - 348 / 350
      - 99.4
    * - dist
      - 333 / 333
@@ -164,9 +164,9 @@ The figures below are those of ``make coverage`` in the continuous-integration r
      - 108 / 108
      - 100.0
    * - ingest
-     - 248 / 248
+     - 335 / 335
      - 100.0
-     - 91 / 91
+     - 129 / 129
      - 100.0
    * - max
      - 237 / 239
@@ -174,49 +174,49 @@ The figures below are those of ``make coverage`` in the continuous-integration r
      - 108 / 113
      - 95.6
    * - mport
-     - 318 / 319
+     - 344 / 345
      - 99.7
-     - 122 / 123
-     - 99.2
+     - 136 / 137
+     - 99.3
    * - out
-     - 215 / 216
-     - 99.5
-     - 94 / 95
-     - 98.9
+     - 224 / 225
+     - 99.6
+     - 98 / 99
+     - 99.0
    * - pcache
-     - 516 / 516
+     - 615 / 615
      - 100.0
-     - 227 / 227
+     - 252 / 252
      - 100.0
    * - pwr
-     - 57 / 57
+     - 91 / 91
      - 100.0
-     - 35 / 35
+     - 40 / 40
      - 100.0
    * - regs
-     - 380 / 380
-     - 100.0
-     - 189 / 189
-     - 100.0
+     - 535 / 538
+     - 99.4
+     - 243 / 245
+     - 99.2
    * - seq
-     - 460 / 460
-     - 100.0
-     - 226 / 227
-     - 99.6
+     - 644 / 646
+     - 99.7
+     - 332 / 334
+     - 99.4
    * - topk
      - 196 / 196
      - 100.0
      - 76 / 76
      - 100.0
    * - total
-     - 4,520 / 4,526
-     - 99.9
-     - 1,863 / 1,876
-     - 99.3
+     - 5,118 / 5,129
+     - 99.8
+     - 2,110 / 2,126
+     - 99.2
 
 ``hfps_pkg`` and ``hfps_top`` hold no procedural code and no conditional operator, so they have no points. The goal is met.
 
-Of the 66 cover bins of the plan, 65 were hit. ``cg_record.status.page_overflow`` was missed for the reason given above.
+Of the 93 cover points and bins of the plan, 92 were hit. ``cg_record.status.page_overflow`` was missed for the reason given above.
 
 The points that no listed test reaches are these:
 
@@ -229,8 +229,8 @@ The points that no listed test reaches are these:
    * - ``hfps_max``
      - discard in the walk states and the debug request held while a refresh or walk runs
      - ``discard_i`` raised while an argmax walk is in flight, and a debug read of the hierarchy issued while a refresh or walk is running
-   * - ``hfps_cube_reach``
-     - the two early ``return`` arms of ``bit_length_next``
+   * - ``hfps_cube_reach``, ``hfps_regs``
+     - the two early ``return`` arms of ``bit_length_next`` and of the register block's ``ring_after``
      - arms that end in ``return`` inside a function, which Verilator 5.052 never counts (see Exclusions), and no exclusion names them yet
    * - ``hfps_mport_error``
      - the count-down of stale error flags after a clear
@@ -241,6 +241,9 @@ The points that no listed test reaches are these:
    * - ``hfps_seq_state``
      - completion record not taken in ``StCpl``
      - ``cpl_ready_i`` held low when the completion record is offered
+   * - ``hfps_seq_bslot``
+     - the default arm of the build slot's state case
+     - a state encoding outside the six states, which the state register never holds
    * - ``hfps_rst_sync``, ``hfps_ram_1r1w``, ``hfps_max_level``
      - reset bypass when ``test_en_i`` is high, and the guards of reads past the end
      - no test raises the scan enable, and the guarded indices stay in range

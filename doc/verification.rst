@@ -633,25 +633,41 @@ Release 1.1 changed the expected values of the unit tests below. The named secti
      - a readback command runs on the readback context under client 6, ends when that context's busy output falls and reports no counts
      - Memory master
 
-The unit lists of the changed units passed on the release 1.1 RTL in the runs made with each change, which were not repeated for this document. In those runs the 8,192 records of the dual tests beside the stalled readback took 8,313 cycles, against the limit of 8,492.
+Every line of every list of ``make test`` passed on the release 1.1 RTL in the continuous-integration run of section Continuous integration time. In the runs made with the changes of the builder's banks, the 8,192 records of the dual tests beside the stalled readback took 8,313 cycles, against the limit of 8,492.
 
-.. list-table:: Unit lists, release 1.1 RTL
+.. list-table:: Test lists of ``make test``, release 1.1 RTL
    :header-rows: 1
 
    * - list
      - passed
+   * - ``dv/tb/tests.list``
+     - 106 of 106
+   * - ``dv/formal_sim/tests.list``
+     - 12 of 12
    * - ``dv/unit/build/tests.list``
      - 10 of 10
+   * - ``dv/unit/cube/tests.list``
+     - 10 of 10
+   * - ``dv/unit/dist/tests.list``
+     - 5 of 5
    * - ``dv/unit/ingest/tests.list``
      - 6 of 6
+   * - ``dv/unit/max/tests.list``
+     - 9 of 9
    * - ``dv/unit/mport/tests.list``
      - 7 of 7
-   * - ``dv/unit/regs/tests.list``
-     - 20 of 20
    * - ``dv/unit/out/tests.list``
      - 5 of 5
+   * - ``dv/unit/pcache/tests.list``
+     - 32 of 32
    * - ``dv/unit/pwr/tests.list``
      - 10 of 10
+   * - ``dv/unit/regs/tests.list``
+     - 21 of 21
+   * - ``dv/unit/seq/tests.list``
+     - 17 of 17
+   * - ``dv/unit/topk/tests.list``
+     - 2 of 2
 
 Cover points
 ------------
@@ -861,7 +877,7 @@ A point whose label is missing from the build is reported as missed with the rea
 Performance targets
 -------------------
 
-``perf_16k`` runs in the continuous-integration list and ``perf_street_120k`` in ``dv/tb/perf.list``, both with the memory at full speed. ``perf_16k`` takes about 1.1 million cycles, as long as the longest tests already in that list, and ran in 161 seconds on a loaded machine. The 120,000-point run takes about 7.9 million cycles, so it stays outside. The testbench measures cycles from the doorbell to the completion record's response and bytes read from the two page regions at the memory port, and compares them with the block's counters.
+``perf_16k`` runs in the continuous-integration list and ``perf_street_120k`` in ``dv/tb/perf.list``, both with the memory at full speed. ``perf_16k`` takes about 1.1 million cycles, as long as the longest tests already in that list, and ran in 161 seconds on a loaded machine. The 120,000-point run takes about 8.0 million cycles, so it stays outside. The testbench measures cycles from the doorbell to the completion record's response and bytes read from the two page regions at the memory port, and compares them with the block's counters.
 
 .. list-table::
    :header-rows: 1
@@ -916,7 +932,7 @@ Distance evaluations cannot be seen at the ports, so that figure is the block's 
 Results
 -------
 
-The performance targets below were measured by ``make perf`` (``perf_street_120k``) and ``make test`` (``perf_16k``) on the release RTL. ``make perf`` ran with five jobs side by side and took 33 minutes on the wall clock and 34 minutes of processor time on a shared machine. The long-list and continuous-integration figures further down are from the runs of the revisions that added them, and every test of the continuous-integration list passed again on the final RTL.
+The performance targets below were measured by ``make perf`` (``perf_street_120k``) and ``make test`` (``perf_16k``) on the release 1.1 RTL. ``make perf`` ran the six tests of ``dv/tb/perf.list`` with three jobs side by side on a machine shared with other runs, and every test passed. It took 28 minutes on the wall clock and 63 minutes of processor time, with the simulator's build threads not yet limited to one. The ``perf_16k`` figures are from the continuous-integration run.
 
 .. list-table:: Performance targets
    :header-rows: 1
@@ -926,8 +942,8 @@ The performance targets below were measured by ``make perf`` (``perf_street_120k
      - measured
      - limit
    * - 120,000 to 30,000 samples
-     - cycles, doorbell to completion record (build 148,375, sampling 7,807,124)
-     - 7,955,642
+     - cycles, doorbell to completion record (build 149,313, sampling 7,807,124)
+     - 7,956,599
      - 9,000,000
    * - 120,000 to 30,000 samples
      - bytes read in the sampling loop
@@ -939,7 +955,7 @@ The performance targets below were measured by ``make perf`` (``perf_street_120k
      - 144,000,000
    * - 16,384 to 4,096 samples
      - cycles, doorbell to completion record
-     - 1,109,359
+     - 1,110,443
      -
    * - 16,384 to 4,096 samples
      - bytes read in the sampling loop (port and counter agree)
@@ -950,16 +966,16 @@ The performance targets below were measured by ``make perf`` (``perf_street_120k
      - 496,035 (0.74 % of NM)
      - 2,684,354
 
-``perf_two_frames`` was run by ``make perf`` on an earlier revision of the release 1.1 RTL than the final one, before its last fixes, and has not been run on the final RTL. It simulated 16.0 million cycles in 16 minutes of processor time.
+``perf_two_frames`` was run by ``make perf`` on the release 1.1 RTL. It simulated 16.0 million cycles in 14 minutes of processor time and 11 minutes on the wall clock.
 
-.. list-table:: Two frames, release 1.1 RTL before its last fixes
+.. list-table:: Two frames, release 1.1 RTL
    :header-rows: 1
 
    * - figure
      - measured
      - limit
    * - cycles, doorbell to the first record
-     - 8,076,640
+     - 8,076,361
      - 9,000,000
    * - cycles, first record to the second
      - 7,932,411
@@ -1355,9 +1371,9 @@ The grouping tests below run in ``make test`` and passed in the continuous-integ
      - passed
      - 718,011
 
-In every grouping run the sample list and the group table equal the model's. Cycles are counted from the end of the sampling phase to the completion record, and the phase counters and read counters were within the bounds seen at the ports in every run. The table gives the runs of ``make perf`` on the release RTL, in which kNN looks no ring ahead and cuts its rings to the box of the K-th distance. The sampling phase took 7,807,124 cycles on 120,000 points and 1,084,873 on 16,384. Before the third and fourth rounds of timing changes the four runs took 3,400,495, 8,770,791, 406,884 and 1,159,775 grouping cycles. The runs before the release took 3,405,840, 8,784,833, 407,623 and 1,162,734 cycles. Between those runs and the release the RTL changed only in comments, named widths and the split of the cube unit's file, while the testbench's memory model gained single-beat errors, so the differences of less than 0.1 % are put down to the testbench.
+In every grouping run the sample list and the group table equal the model's. Cycles are counted from the end of the sampling phase to the completion record, and the phase counters and read counters were within the bounds seen at the ports in every run. The table gives the runs of ``make perf`` on the release 1.1 RTL, in which kNN looks no ring ahead and cuts its rings to the box of the K-th distance. The sampling phase took 7,807,124 cycles on 120,000 points and 1,084,873 on 16,384. On the release 1.0 RTL the four runs took 3,404,636, 8,776,518, 407,728 and 1,163,341 grouping cycles, within 0.1 % of the figures below. Before the third and fourth rounds of timing changes of release 1.0 they took 3,400,495, 8,770,791, 406,884 and 1,159,775 cycles.
 
-.. list-table:: Grouping runs, K = 32, 7/7/3, release RTL
+.. list-table:: Grouping runs, K = 32, 7/7/3, release 1.1 RTL
    :header-rows: 1
 
    * - run
@@ -1366,24 +1382,24 @@ In every grouping run the sample list and the group table equal the model's. Cyc
      - bytes read in grouping (counter and port)
      - goal
    * - ``perf_group_ball_120k``, 120,000 to 30,000, ball query (r² = 9,307, median 32 points)
-     - 3,404,636
+     - 3,405,896
      - 113.5
-     - 50,567,040
+     - 50,569,088
      - 9,000,000
    * - ``perf_group_knn_120k``, 120,000 to 30,000, kNN
-     - 8,776,518
-     - 292.6
-     - 60,117,632
+     - 8,784,122
+     - 292.8
+     - 60,102,784
      - 9,000,000
    * - ``perf_group_ball_16k``, 16,384 to 4,096, ball query (r² = 93,645, median 32 points)
-     - 407,728
-     - 99.5
-     - 5,202,048
+     - 407,840
+     - 99.6
+     - 5,202,304
      -
    * - ``perf_group_knn_16k``, 16,384 to 4,096, kNN
-     - 1,163,341
-     - 284.0
-     - 8,176,896
+     - 1,162,725
+     - 283.9
+     - 8,175,744
      -
 
 Before the grouping changes the same runs took 3,405,967, 8,663,804, 401,864 and 1,115,248 grouping cycles. With one ring of kNN lookahead, which was tried and left off, kNN grouping of the 120,000-point scene took 15,720,441 cycles and read 121,050,240 bytes, over the goal, while the other three runs changed by less than 3 %. The sampling phase is about 120,000 cycles longer than before the timing changes (7,655,576 cycles), because the registered controls add cycles to every iteration.
@@ -1595,11 +1611,13 @@ Continuous integration runs ``bash .ci/run``, which installs NumPy and SciPy and
 The following keep the processor time down:
 
 - Coverage runs only the tests of ``dv/coverage/coverage.list``, chosen from a run of every line so that they reach every line, branch and cover bin that the whole suite reaches (``coverage.rst``, section Test selection). Every test still runs in the simulator.
-- The simulator runs each test on one thread, because the tests already run side by side. Its extra threads took 12 to 21 % more processor time in two top-level tests on the loaded machine.
+- The simulator runs each test with one simulation thread and one build thread, because the tests already run side by side. Its extra build threads took 45 to 65 % more processor time in single runs of ``qchan`` and ``region_top`` with and without them.
+- Coverage models are built without waves and with the testbench sources outside the counted code, and later models take the simulator runtime's objects from the first (``coverage.rst``, section Building and running).
+- The tests of two jobs in flight run jobs of a few hundred points, which reach the same phases and placements. Their former sizes run in ``make long``.
 
 The following keep the wall time down: the top-level lines start before the short unit tests, the formal proof files run side by side, and the mutant equivalence proofs start before the mutant tests.
 
-The run below was made in a fresh clone of the release with an empty ``HOME`` (``/usr/bin/time -v bash .ci/run``) on the eight-core machine, which was otherwise idle.
+The run below was made in a fresh clone of commit 74b080b, whose RTL and tests are those of the release, with an empty ``HOME`` (``/usr/bin/time -v bash .ci/run``) on the eight-core machine. For its first 3 minutes the last simulation of ``make perf`` ran beside it, and no other run after that.
 
 .. list-table::
    :header-rows: 1
@@ -1609,35 +1627,35 @@ The run below was made in a fresh clone of the release with an empty ``HOME`` (`
      - processor time
      - result
    * - ``make lint``
-     - 16 s
-     - 16 s
+     - 26 s
+     - 25 s
      - passed
    * - ``make test``
-     - 422 s
-     - 3,068 s
-     - 204 passed
+     - 768 s
+     - 5,853 s
+     - 252 passed
    * - ``make elab``
-     - 1 s
-     - 1 s
+     - 2 s
+     - 2 s
      - passed
    * - ``make formal``
-     - 28 s
-     - 149 s
-     - 33 passed
+     - 236 s
+     - 767 s
+     - 41 passed
    * - ``make mutants``
-     - 45 s
-     - 115 s
-     - 25 killed, 3 proved equivalent, 2 waived
+     - 108 s
+     - 256 s
+     - 31 killed, 3 proved equivalent, 2 waived
    * - ``make coverage``
-     - 682 s
-     - 2,759 s
-     - see below
+     - 1141 s
+     - 5017 s
+     - passed, 38 tests, 99.8 % of lines, 99.2 % of branches, 92 of 93 cover points
    * - ``bash .ci/run`` in all
-     - 19 minutes 58 seconds
-     - 6,113 s (102 minutes)
+     - 38 minutes 7 seconds
+     - 11,930 s (199 minutes)
      -
 
-The whole run took 19 minutes 58 seconds on eight cores and 102 minutes of processor time, the package install included, within the limits of 30 minutes and two hours. Every step passed. The coverage step ran every listed test, and every one passed, with 99.9 % of lines, 99.3 % of branches and 65 of 66 cover bins. An earlier run of the same RTL and tests, while two equivalence proofs shared the machine, passed in 28 minutes 6 seconds and 112 minutes of processor time.
+The whole run took 38 minutes 7 seconds on eight cores and 199 minutes of processor time, the package install included. Every step passed, but the run misses both limits, 30 minutes and two hours (``known_issues.txt``, line ci-time). The coverage step's model builds took 50 minutes of processor time, most of it the top-level model, and its tests 34 minutes. A run of commit 3145447, before the simulator's build threads were limited, took 38 minutes 27 seconds and 203 minutes of processor time, with 889 s and 6,856 s in its test step. Release 1.0 passed in 19 minutes 58 seconds and 102 minutes with fewer and shorter top-level tests.
 
 Known issues and limits
 -----------------------

@@ -1,6 +1,8 @@
 # Haslemere-FPS
 
-Haslemere-FPS is an exact farthest-point-sampling and neighbor-grouping engine for LiDAR point clouds, written in SystemVerilog for ASAP7 at 600 MHz. This revision holds release 1.0 and the first feature of release 1.1, two jobs in flight: the build tables have two banks, so the next job builds while the current one samples and groups. Its `VERSION` register reads 0x00010100. The release runs of 1.1 have not been made yet, so the implementation figures below are those of release 1.0 except where a row names this revision. It takes jobs from a descriptor ring, reads up to 131,072 points per job through a 256-bit AXI4 master, samples M points by exact FPS with 16 integer distance lanes, and writes the samples, their coordinates and, in ball-query and kNN modes, a table of K neighbors per sample. The algorithm follows "NS-FPS: Accelerating Farthest Point Sampling via Neighbor Search in Large-Scale Point Clouds" (sections IV and V) in exact integer arithmetic, so the output matches a brute-force model bit for bit.
+Haslemere-FPS is an exact farthest-point-sampling and neighbor-grouping engine for LiDAR point clouds, written in SystemVerilog for ASAP7 at 600 MHz. This is release 1.1, whose `VERSION` register reads 0x00010100. It takes jobs from a descriptor ring, reads up to 131,072 points per job through a 256-bit AXI4 master, samples M points by exact FPS with 16 integer distance lanes, and writes the samples, their coordinates and, in ball-query and kNN modes, a table of K neighbors per sample. The algorithm follows "NS-FPS: Accelerating Farthest Point Sampling via Neighbor Search in Large-Scale Point Clouds" (sections IV and V) in exact integer arithmetic, so the output matches a brute-force model bit for bit.
+
+Release 1.1 adds two jobs in flight. The build tables have two banks, so the next job reads its input and builds its tables while the current one samples and groups, and a stream of frames runs with the build of each frame hidden behind the sampling of the one before. Jobs that share memory regions, such as chained jobs, are held by a region rule and run one after the other, and completion records stay in descriptor order. The driver's rules for two jobs in flight are in `doc/interface.rst`, section Two jobs in flight.
 
 ```
           AXI4-Lite        irq    Q-Channel
@@ -80,24 +82,33 @@ make ci
 
 Outside CI, `make perf` and `make long` run the large scenes (`dv/tb/perf.list` and `dv/tb/long.list`, `doc/verification.rst`), `make model` runs the Murphi models of the page cache protocol (`doc/protocol_models.rst`), and the implementation targets below run synthesis, layout, the equivalence check and the netlist simulation. `make model` needs Rumur (Debian package `rumur`) and a C compiler.
 
-Each target that runs tests side by side takes `JOBS=N`, which defaults to the number of processors. Results go to `build/`, which `make clean` removes. `make mutants` keeps a copy of `rtl/` and a log for each mutant there, about 250 MB in all.
+Each target that runs tests side by side takes `JOBS=N`, which defaults to the number of processors. `make formal` starts every proof file at once and gives each up to `JOBS` solver tasks, so it uses more than `JOBS` cores while the files overlap. Results go to `build/`, which `make clean` removes. `make mutants` keeps a copy of `rtl/` and a log for each mutant there, about 250 MB in all. A plain `make` runs `make ci`.
+
+One list, or a list of chosen lines, runs through the test runner with the simulator script of `tools/tools.mk`. Every line of a list gives the test's name, top, file list, seed and plusargs, and the log goes to `BUILD_DIR/tests/NAME.log`:
+
+```
+grep '^perf_16k ' dv/tb/tests.list > my.list
+SIM_SCRIPT=tools/sim.sh BUILD_DIR=build JOBS=2 dv/run_tests.sh my.list
+```
+
+`make test TEST_LISTS=dv/unit/regs/tests.list` runs one list after the model cross-check, which needs a C compiler as well as NumPy and SciPy.
 
 ## Measured results
 
-Measured with the DRAM model at 100 cycles of read latency and full speed. Every run checks the sample list, the coordinates and, when grouping, the group table against the C model.
+Every figure below was measured on the release 1.1 RTL with the DRAM model at 100 cycles of read latency and full speed. Every run checks the sample list, the coordinates and, when grouping, the group table against the C model.
 
 | figure | result | limit or goal | measured by |
 | --- | --- | --- | --- |
-| 120,000-point street scene to 30,000 samples, build included | 7,956,598 cycles (a revision before the last timing changes) | 9,000,000 | `make perf` (`perf_street_120k`) |
-| two such frames with both doorbells written together: first record after the doorbell, and the second record after the first beyond the second frame's own sampling, grouping and finish cycles | 8,076,640 cycles and 1,029 cycles (a revision before the last timing changes) | 9,000,000 and 4,096 | `make perf` (`perf_two_frames`) |
+| 120,000-point street scene to 30,000 samples, build included | 7,956,599 cycles | 9,000,000 | `make perf` (`perf_street_120k`) |
+| two such frames with both doorbells written together: first record after the doorbell, and the second record after the first beyond the second frame's own sampling, grouping and finish cycles | 8,076,361 cycles and 1,029 cycles | 9,000,000 and 4,096 | `make perf` (`perf_two_frames`) |
 | 16,384 points to 4,096 samples, bytes read in the sampling loop | 10,525,824 | 24,159,191 (3% of 12NM) | `make test` (`perf_16k`) |
 | same run, distance evaluations | 496,035 | 2,684,354 (4% of NM) | `make test` (`perf_16k`) |
-| grouping of the street scene's 30,000 samples at K = 32, ball query | 3,404,636 cycles (114 per query, release 1.0) | 9,000,000 (architecture goal) | `make perf` (`perf_group_ball_120k`) |
-| the same in kNN mode | 8,776,518 cycles (293 per query, release 1.0) | 9,000,000 (architecture goal) | `make perf` (`perf_group_knn_120k`) |
-| grouping of 16,384 points to 4,096 samples at K = 32, ball query and kNN | 407,728 and 1,163,341 cycles (100 and 284 per query, release 1.0) | none | `make perf` (`perf_group_ball_16k`, `perf_group_knn_16k`) |
-| line and branch coverage of the RTL, cover points of the test plan | 99.9 % of lines, 99.3 % of branches, 65 of 66 cover points hit (the miss has a written reason), release 1.0 | 90 % each | `make coverage` |
+| grouping of the street scene's 30,000 samples at K = 32, ball query | 3,405,896 cycles (114 per query) | 9,000,000 (architecture goal) | `make perf` (`perf_group_ball_120k`) |
+| the same in kNN mode | 8,784,122 cycles (293 per query) | 9,000,000 (architecture goal) | `make perf` (`perf_group_knn_120k`) |
+| grouping of 16,384 points to 4,096 samples at K = 32, ball query and kNN | 407,840 and 1,162,725 cycles (100 and 284 per query) | none | `make perf` (`perf_group_ball_16k`, `perf_group_knn_16k`) |
+| line and branch coverage of the RTL, cover points of the test plan | 99.8 % of lines, 99.2 % of branches, 92 of 93 cover points hit (the miss has a written reason) | 90 % each | `make coverage` |
 
-The byte and evaluation figures of `perf_16k` are the same on this revision as in release 1.0. The byte figure is counted at the memory port by the testbench and checked against the block's own counter, and the evaluation figure is the block's distance evaluation counter, which the distance unit's tests check. Grouping is counted from the end of the sampling phase to the completion record.
+The byte figure of `perf_16k` is counted at the memory port by the testbench and checked against the block's own counter, and the evaluation figure is the block's distance evaluation counter, which the distance unit's tests check. Grouping is counted from the end of the sampling phase to the completion record.
 
 ## Implementation
 
@@ -111,38 +122,39 @@ These targets read the ASAP7 platform (libraries, LEF files and cell models) fro
 | `make synth-16k` | the same with the 16K-point tables |
 | `make pnr` | synthesis with the 16K-point tables, then layout of each unit as a block of its own under the stock OpenROAD-flow-scripts ASAP7 flow, every unit from the same configuration (`syn/config.mk`) and constraints, then the equivalence check of each routed netlist against its RTL, with one line per unit in `build/pnr/summary.txt` |
 | `make eqcheck` | the equivalence check of every routed netlist of `make pnr` against its RTL, in `build/eqcheck` |
-| `make gate` | the testbench on the full-size netlist of `make synth`: reset from unknown values, an access in the first cycle after reset, and an FPS and a ball-query job checked against the C model, with the results in `build/gate/summary.txt` |
+| `make gate` | the testbench on the full-size netlist of `make synth`: reset from unknown values, an access in the first cycle after reset, an FPS and a ball-query job, and two overlapping jobs, each checked against the C model, with the results in `build/gate/summary.txt` |
 
-The whole block is far more than one layout run takes (647,142 cells in the full-size netlist of `make synth`), so the layout is built unit by unit at 16K points, and the paths between units are timed by synthesis of the whole design.
+The whole block is far more than one layout run takes (665,893 cells in the full-size netlist of `make synth`), so the layout is built unit by unit at 16K points, and the paths between units are timed by synthesis of the whole design.
 
 | result | figure | measured by |
 | --- | --- | --- |
-| full-size design with two jobs in flight (this revision), synthesis estimate and path by path | +30 ps in the estimate, 667,083 cells; -9.6 ps, 1 late endpoint; units alone as listed in `doc/known_issues.txt` | `make synth` |
-| full-size design, synthesis estimate at the slow corner (release 1.0) | +45 ps slack, 647,142 cells | `make synth` |
-| full-size design, path-by-path worst slack (release 1.0) | -24 ps, 1 late endpoint | `make synth` |
-| each unit synthesized alone, full size (release 1.0) | no late endpoint, except `hfps_pcache` (-65 ps, 185 endpoints, most from its clear input at the unit's port budget) and `hfps_out` (-25 ps, 40 endpoints) | `make synth` |
-| 16K layout, every unit (release 1.0) | routed with no router violation and no unrouted net, setup and hold slack not negative at the slow and fast corners | `make pnr` |
-| routed netlists against RTL (release 1.0) | every unit proved equal | the last step of `make pnr`, which runs the check of `make eqcheck` |
-| netlist simulation from unknown values, reset and first access, FPS and ball-query jobs (release 1.0) | all four tests pass, every control output known after reset | `make gate` |
+| full-size design, synthesis estimate at the slow corner | +9 ps, 665,893 cells | `make synth` |
+| full-size design, path by path | -123.6 ps, 157 late endpoints (a missed target, see `doc/known_issues.txt`, line clock-full) | `make synth` |
+| each unit synthesized alone, full size | no late endpoint, but `hfps_seq` (-93.8 ps, 11 endpoints from its `retire_valid_i` port at the 500 ps input budget) | `make synth` |
+| 16K-point design, estimate and path by path | +1 ps, and -35.3 ps with 4 late endpoints; every unit alone meets | `make synth-16k` |
+| 16K layout, every unit | routed with no router violation and no unrouted net; setup and hold slack not negative at the slow and fast corners in every unit but `hfps_build`, which misses setup at the slow corner by 107.3 ps on its output ports (`doc/known_issues.txt`, line build-layout) | `make pnr` |
+| routed netlists against RTL | every unit proved equal | `make eqcheck`, and the last step of `make pnr` |
+| netlist simulation from unknown values: reset, first access, FPS and ball-query jobs, two overlapping jobs | all five tests pass, with the same results as the RTL | `make gate` |
 
 ## Release runs
 
-Every run below was made on the RTL of release 1.0 on an eight-core machine, and its figures stand in the document named. On this revision, `bash .ci/run` in a fresh clone with an empty `HOME` passed lint, the 248 tests, the elaboration check, the 41 proofs and the mutant table (25 rows killed, 3 proved equivalent, 2 waived), on the eight-core machine while other work loaded it. Its test step took 36 minutes and 192 minutes of processor time, above the 30 minutes and 2 hours that release 1.0 met for the whole run. `make coverage` passed on the same commit in a run of its own (99.6 % of lines, 99.0 % of branches, 68 of 69 cover bins, the miss with its written reason). `make synth` and the two `make perf` runs named in the results above were also run. `make synth-16k`, `make pnr`, `make eqcheck`, `make gate`, `make long`, the grouping runs of `make perf` and `make model` were not, and the page cache protocol that `make model` checks did not change.
+Every run below was made on the release 1.1 RTL on an eight-core machine, and its figures stand in the document named. Only `bash .ci/run` had the machine nearly to itself. The synthesis, layout and simulation runs shared it with one another.
 
 | run | result | figures in |
 | --- | --- | --- |
-| `bash .ci/run` in a fresh clone with an empty `HOME` | passed, 19 minutes 58 seconds and 102 minutes of processor time (limits 30 minutes and 2 hours) | `doc/verification.rst` |
-| `make perf` | the 5 runs pass, and the cycle target and both grouping goals are met | `doc/verification.rst` |
-| `make long` | the 14 runs match the model | `doc/verification.rst` |
-| `make synth`, `make synth-16k` | the figures below; both exit with status 1 on the late endpoints listed in `doc/known_issues.txt` | `doc/implementation.rst` |
-| `make pnr` | every unit routed clean at both corners and proved equal | `doc/implementation.rst` |
+| `bash .ci/run` in a fresh clone with an empty `HOME` | passed in 38 minutes 7 seconds and 199 minutes of processor time, over the limits of 30 minutes and 2 hours (a missed target) | `doc/verification.rst` |
+| `make perf` | the 6 runs pass, and the cycle targets and both grouping goals are met | `doc/verification.rst` |
+| `make long` | the 19 runs match the model | `doc/verification.rst` |
+| `make synth`, `make synth-16k` | the figures above; both exit with status 2 on the late endpoints listed in `doc/known_issues.txt` | `doc/implementation.rst` |
+| `make pnr` | every unit routed with no router violation and proved equal, and every unit but `hfps_build` met setup and hold at both corners | `doc/implementation.rst` |
 | `make eqcheck` | every routed netlist proved equal to its RTL | `doc/implementation.rst` |
-| `make gate` | the 4 netlist tests pass | `doc/verification.rst` |
+| `make gate` | the 5 netlist tests pass | `doc/verification.rst` |
 | `make model` | the 4 model runs finish without error and all 12 seeded faults are found | `doc/protocol_models.rst` |
-| `make coverage` (in `make ci`) | 99.9 % of lines, 99.3 % of branches, 65 of 66 cover points | `doc/coverage.rst` |
+| `make coverage` (in `make ci`) | 99.8 % of lines, 99.2 % of branches, 92 of 93 cover points hit (the miss has a written reason) | `doc/coverage.rst` |
+| `make mutants` (in `make ci`) | 31 rows killed, 3 proved equivalent and 2 waived, of 36 | `doc/mutants.rst` |
 
-`make pnr` and `make eqcheck` ran on groups of units side by side (`UNITS` names the group), and the cube unit's layout ran through the same script after the split of its file. The netlists that the layouts read are byte for byte those that `make synth-16k` gives from the release RTL.
+`make pnr` and `make eqcheck` ran on groups of units side by side (`UNITS` names the group), as `doc/implementation.rst` gives in its section Layout.
 
 ## Known issues
 
-Open issues, failing tests and missed targets are listed in `doc/known_issues.txt`, one line each with its reason.
+Design notes, missed targets with their best figures, and bounded weaknesses are listed in `doc/known_issues.txt`, one line each with its reason. No test is listed as failing. Release 1.1 misses three targets of the requirements: the clock of the full-size design path by path, the slow-corner setup of the builder's layout, and the time of continuous integration.
