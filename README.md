@@ -157,4 +157,4 @@ Every run below was made on the release 1.1 RTL on an eight-core machine, and it
 
 ## Known issues
 
-Design notes, missed targets with their best figures, and bounded weaknesses are listed in `doc/known_issues.txt`, one line each with its reason. No test is listed as failing. Release 1.1 misses three targets of the requirements: the clock of the full-size design path by path, the slow-corner setup of the builder's layout, and the time of continuous integration.
+Design notes, missed targets with their best figures, and bounded weaknesses are listed in `doc/known_issues.txt`, one line each with its reason. No test is listed as failing. Release 1.1 misses three targets of the requirements: the clock path by path in synthesis of the full-size and 16K-point designs, the slow-corner setup of the builder's layout, and the time of continuous integration.
