@@ -102,7 +102,7 @@ The slave holds one write and one read at a time. The address and data of a writ
    * - 0x004
      - ``VERSION``
      - RO
-     - 0x00010100
+     - 0x00010101
      - interface version
    * - 0x010
      - ``DRING_BASE_LO``

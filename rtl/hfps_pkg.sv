@@ -569,6 +569,6 @@ package hfps_pkg;
   localparam logic [11:0] RegPerfBase = 12'h100;
 
   localparam logic [31:0] IdValue = 32'h4846_5053;
-  localparam logic [31:0] VersionValue = 32'h0001_0100;
+  localparam logic [31:0] VersionValue = 32'h0001_0101;
 
 endpackage

@@ -41,7 +41,7 @@
 
 /* identification */
 #define HFPS_ID_VALUE          0x48465053u
-#define HFPS_VERSION_VALUE     0x00010100u
+#define HFPS_VERSION_VALUE     0x00010101u
 
 /* ring registers */
 #define HFPS_DRING_BASE_LO_MASK 0xFFFFFFC0u

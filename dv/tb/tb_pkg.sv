@@ -37,7 +37,7 @@ package tb_pkg;
   localparam logic [11:0] REG_PERF = 12'h100;
 
   localparam logic [31:0] ID_VALUE = 32'h4846_5053;
-  localparam logic [31:0] VERSION_VALUE = 32'h0001_0100;
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0101;
 
   // IRQ_STATUS and STATUS bits
   localparam int IRQ_CPL = 0;

@@ -277,7 +277,7 @@ module tb_hfps_regs;
     end
     case (a)
       RegId: return 32'h4846_5053;
-      RegVersion: return 32'h0001_0100;
+      RegVersion: return 32'h0001_0101;
       RegDringBaseLo: return m_dring_base_lo;
       RegDringBaseHi: return m_dring_base_hi;
       RegDringSize: return m_dring_size;
