@@ -227,10 +227,14 @@ module hfps_mport_fv
   logic               w_hs;
   logic               ar_hs;
   logic               r_hs;
+  logic [RdPorts-1:0] rd_accepted;
+  logic [RdPorts-1:0] rd_head_valid;
   logic [RdPorts-1:0] rd_taken;
   logic               rd_take;
   logic               rd_fire;
   logic               rd_done;
+  logic [WrPorts-1:0] wr_accepted;
+  logic [WrPorts-1:0] wr_head_valid;
   logic [WrPorts-1:0] wr_taken;
   logic               wr_take;
   logic [WrPorts-1:0] wd_hs;
@@ -241,11 +245,16 @@ module hfps_mport_fv
   assign w_hs = m_wvalid && m_wready_i;
   assign ar_hs = m_arvalid && m_arready_i;
   assign r_hs = m_rvalid && m_rready;
-  assign rd_taken = rd_req_valid & rd_req_ready;
+  // the clients hand requests to their slices, and the arbiters take them from the slice outputs
+  assign rd_accepted = rd_req_valid & rd_req_ready;
+  assign rd_head_valid = dut.rd_head_valid;
+  assign rd_taken = dut.rd_taken;
   assign rd_take = rd_taken != '0;
   assign rd_fire = (rd_rsp_valid & rd_rsp_ready_i) != '0;
   assign rd_done = rd_fire && rd_rsp.last;
-  assign wr_taken = wr_req_valid & wr_req_ready;
+  assign wr_accepted = wr_req_valid & wr_req_ready;
+  assign wr_head_valid = dut.wr_head_valid;
+  assign wr_taken = dut.wr_taken;
   assign wr_take = wr_taken != '0;
   assign wd_hs = wr_dat_valid & wr_dat_ready;
   assign wr_answer = wr_rsp_valid != '0;
@@ -494,8 +503,8 @@ module hfps_mport_fv
     for (int unsigned p = 0; p < WrPorts; p++) begin
       if (wr_taken[p]) begin
         take_port = PortBits'(p);
-        take_id   = {wr_client_of(p), wr_req_i[p].id};
-        take_req  = wr_req_i[p];
+        take_id   = {wr_client_of(p), dut.wr_head[p].id};
+        take_req  = dut.wr_head[p];
       end
     end
   end
@@ -749,7 +758,7 @@ module hfps_mport_fv
       rd_wait_ready_q <= '0;
     end else begin
       for (int unsigned p = 0; p < RdPorts; p++) begin
-        if (!rd_req_valid[p] || rd_taken[p] || smp_q) begin
+        if (!rd_head_valid[p] || rd_taken[p] || smp_q) begin
           rd_wait_ready_q[p] <= '0;
         end else if (bus_ready && rd_wait_ready_q[p] != '1) begin
           rd_wait_ready_q[p] <= rd_wait_ready_q[p] + 1'b1;
@@ -773,24 +782,24 @@ module hfps_mport_fv
       wr_class_passed_q <= '0;
     end else begin
       for (int unsigned p = 0; p < RdPorts; p++) begin
-        if (!rd_req_valid[p] || rd_taken[p] || smp_q) begin
+        if (!rd_head_valid[p] || rd_taken[p] || smp_q) begin
           rd_passed_q[p] <= '0;
         end else if (rd_take && rd_passed_q[p] != '1) begin
           rd_passed_q[p] <= rd_passed_q[p] + 1'b1;
         end
-        if (!rd_req_valid[p] || rd_taken[p] || !smp_q || !RdSample[p]) begin
+        if (!rd_head_valid[p] || rd_taken[p] || !smp_q || !RdSample[p]) begin
           rd_class_passed_q[p] <= '0;
         end else if (rd_take && rd_class_passed_q[p] != '1) begin
           rd_class_passed_q[p] <= rd_class_passed_q[p] + 1'b1;
         end
       end
       for (int unsigned p = 0; p < WrPorts; p++) begin
-        if (!wr_req_valid[p] || wr_taken[p] || smp_q) begin
+        if (!wr_head_valid[p] || wr_taken[p] || smp_q) begin
           wr_passed_q[p] <= '0;
         end else if (wr_take && wr_passed_q[p] != '1) begin
           wr_passed_q[p] <= wr_passed_q[p] + 1'b1;
         end
-        if (!wr_req_valid[p] || wr_taken[p] || !smp_q || !WrSample[p]) begin
+        if (!wr_head_valid[p] || wr_taken[p] || !smp_q || !WrSample[p]) begin
           wr_class_passed_q[p] <= '0;
         end else if (wr_take && wr_class_passed_q[p] != '1) begin
           wr_class_passed_q[p] <= wr_class_passed_q[p] + 1'b1;
@@ -821,7 +830,8 @@ module hfps_mport_fv
   a_rd_limit :
   assert property (@(posedge clk_i) !rst_ni || rd_open_q <= 3'(RdLimit));
   a_rd_pending :
-  assert property (@(posedge clk_i) !rst_ni || rd_pending == (rd_open_q != '0 || dut.err_inflight));
+  assert property (@(posedge clk_i) !rst_ni || rd_pending
+      == (rd_open_q != '0 || rd_head_valid != '0 || dut.err_inflight));
   c_rd_full :
   cover property (@(posedge clk_i) rst_ni && rd_open_q == 3'(RdLimit) && rd_done);
 `endif
@@ -888,7 +898,7 @@ module hfps_mport_fv
     assert property (@(posedge clk_i) !rst_ni || wr_port_count[p] == wr_port_open_q[p]);
     a_wr_pending :
     assert property (@(posedge clk_i) !rst_ni || wr_pending[p]
-        == (wr_port_open_q[p] != '0 || dut.err_inflight));
+        == (wr_port_open_q[p] != '0 || wr_head_valid[p] || dut.err_inflight));
   end
 `endif
 
@@ -951,19 +961,19 @@ module hfps_mport_fv
 
 `ifdef FV_RD_PRIO
   a_rd_prio :
-  assert property (@(posedge clk_i) !rst_ni || !smp_q || (rd_req_valid & RdSample) == '0
+  assert property (@(posedge clk_i) !rst_ni || !smp_q || (rd_head_valid & RdSample) == '0
       || (rd_taken & ~RdSample) == '0);
   c_rd_prio :
-  cover property (@(posedge clk_i) rst_ni && smp_q && rd_req_valid[RdPortIngest]
+  cover property (@(posedge clk_i) rst_ni && smp_q && rd_head_valid[RdPortIngest]
       && rd_taken[RdPortReadback]);
 `endif
 
 `ifdef FV_WR_PRIO
   a_wr_prio :
-  assert property (@(posedge clk_i) !rst_ni || !smp_q || (wr_req_valid & WrSample) == '0
+  assert property (@(posedge clk_i) !rst_ni || !smp_q || (wr_head_valid & WrSample) == '0
       || (wr_taken & ~WrSample) == '0);
   c_wr_prio :
-  cover property (@(posedge clk_i) rst_ni && smp_q && wr_req_valid[WrPortBuild]
+  cover property (@(posedge clk_i) rst_ni && smp_q && wr_head_valid[WrPortBuild]
       && wr_taken[WrPortOut]);
 `endif
 
@@ -980,7 +990,114 @@ module hfps_mport_fv
   c_ingest_cap :
   cover property (@(posedge clk_i) rst_ni && cap_armed_q && ing_open_q == ($clog2(
       RdLimit + 1
-  ))'(IngestLimit) && rd_req_valid[RdPortIngest] && rd_take);
+  ))'(IngestLimit) && rd_head_valid[RdPortIngest] && rd_take);
+`endif
+
+`ifdef FV_SLICE
+  // every slice against a queue of what its client handed over and the unit has not taken
+  typedef struct packed {
+    logic [1:0] count;
+    logic       room;
+    logic       head_valid;
+    logic       head_match;
+  } slice_view_t;
+
+  slice_view_t [RdPorts-1:0] rd_view;
+  slice_view_t [WrPorts-1:0] wr_view;
+  slice_view_t [WrPorts-1:0] wd_view;
+
+  for (genvar p = 0; p < RdPorts; p++) begin : g_rd_slice
+    fv_rd_req_t       model_q [2];
+    logic       [1:0] count_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        count_q <= '0;
+      end else begin
+        count_q <= count_q + 2'(rd_accepted[p]) - 2'(rd_taken[p]);
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (rd_taken[p]) begin
+        model_q[0] <= (rd_accepted[p] && count_q == 2'd1) ? rd_req_i[p] : model_q[1];
+        model_q[1] <= rd_req_i[p];
+      end else if (rd_accepted[p]) begin
+        model_q[count_q[0]] <= rd_req_i[p];
+      end
+    end
+
+    assign rd_view[p] = '{count_q, rd_req_ready[p], rd_head_valid[p], dut.rd_head[p] == model_q[0]};
+  end
+
+  for (genvar p = 0; p < WrPorts; p++) begin : g_wr_slice
+    fv_wr_req_t       model_q      [2];
+    fv_wr_dat_t       data_model_q [2];
+    logic       [1:0] count_q;
+    logic       [1:0] data_count_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        count_q      <= '0;
+        data_count_q <= '0;
+      end else begin
+        count_q <= count_q + 2'(wr_accepted[p]) - 2'(wr_taken[p]);
+        data_count_q <= data_count_q + 2'(wd_hs[p]) - 2'(dut.wd_head_ready[p] && dut.wd_head_valid[p]);
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (wr_taken[p]) begin
+        model_q[0] <= (wr_accepted[p] && count_q == 2'd1) ? wr_req_i[p] : model_q[1];
+        model_q[1] <= wr_req_i[p];
+      end else if (wr_accepted[p]) begin
+        model_q[count_q[0]] <= wr_req_i[p];
+      end
+      if (dut.wd_head_ready[p] && dut.wd_head_valid[p]) begin
+        data_model_q[0] <= (wd_hs[p] && data_count_q == 2'd1) ? wr_dat[p] : data_model_q[1];
+        data_model_q[1] <= wr_dat[p];
+      end else if (wd_hs[p]) begin
+        data_model_q[data_count_q[0]] <= wr_dat[p];
+      end
+    end
+
+    assign wr_view[p] = '{count_q, wr_req_ready[p], wr_head_valid[p], dut.wr_head[p] == model_q[0]};
+    assign wd_view[p] = '{
+            data_count_q,
+            wr_dat_ready[p],
+            dut.wd_head_valid[p],
+            dut.wd_head[p] == data_model_q[0]
+        };
+  end
+
+  slice_view_t [RdPorts+2*WrPorts-1:0] view;
+
+  assign view = {wd_view, wr_view, rd_view};
+
+  for (genvar i = 0; i < RdPorts + 2 * WrPorts; i++) begin : g_slice
+    a_slice_depth :
+    assert property (@(posedge clk_i) !rst_ni || view[i].count <= 2'd2);
+    a_slice_valid :
+    assert property (@(posedge clk_i) !rst_ni || view[i].head_valid == (view[i].count != '0));
+    a_slice_order :
+    assert property (@(posedge clk_i) !rst_ni || !view[i].head_valid || view[i].head_match);
+    a_slice_ready :
+    assert property (@(posedge clk_i) !rst_ni || !live_q || view[i].room == (view[i].count < 2'd2));
+
+    c_slice_full :
+    cover property (@(posedge clk_i) rst_ni && view[i].count == 2'd2 && view[i].head_match);
+  end
+
+  // a port streams one request per cycle through its slice
+  logic rd_stream_q;
+
+  always_ff @(posedge clk_i) begin
+    rd_stream_q <= rd_accepted[RdPortCache] && rd_taken[RdPortCache];
+  end
+
+  c_rd_stream :
+  cover property (@(posedge clk_i) rst_ni && live_q && rd_stream_q && rd_accepted[RdPortCache]
+      && rd_taken[RdPortCache]);
 `endif
 
 endmodule

@@ -17,9 +17,11 @@ wr_fair wr_fair bmc
 wr_prio wr_prio bmc
 error error bmc
 error_bus error_bus bmc
+slice slice bmc
 read_cover read_cover cover
 write_cover write_cover cover
 error_cover error_cover cover
+slice_cover slice_cover cover
 
 [options]
 bmc: mode bmc
@@ -50,9 +52,11 @@ wr_fair: read_slang -DSYNTHESIS -DFORMAL -DFV_WRITE -DFV_WR_FAIR --top hfps_mpor
 wr_prio: read_slang -DSYNTHESIS -DFORMAL -DFV_WRITE -DFV_WR_PRIO --top hfps_mport_fv hfps_pkg.sv hfps_fifo.sv hfps_mport_arb.sv hfps_mport_skid.sv hfps_mport_track.sv hfps_mport_data.sv hfps_mport_error.sv hfps_mport_slot.sv hfps_mport.sv hfps_fv_pkg.sv hfps_mport_fv.sv
 error: read_slang -DSYNTHESIS -DFORMAL -DFV_ERROR --top hfps_mport_fv hfps_pkg.sv hfps_fifo.sv hfps_mport_arb.sv hfps_mport_skid.sv hfps_mport_track.sv hfps_mport_data.sv hfps_mport_error.sv hfps_mport_slot.sv hfps_mport.sv hfps_fv_pkg.sv hfps_mport_fv.sv
 error_bus: read_slang -DSYNTHESIS -DFORMAL -DFV_ERROR_BUS --top hfps_mport_fv hfps_pkg.sv hfps_fifo.sv hfps_mport_arb.sv hfps_mport_skid.sv hfps_mport_track.sv hfps_mport_data.sv hfps_mport_error.sv hfps_mport_slot.sv hfps_mport.sv hfps_fv_pkg.sv hfps_mport_fv.sv
+slice: read_slang -DSYNTHESIS -DFORMAL -DFV_SLICE --top hfps_mport_fv hfps_pkg.sv hfps_fifo.sv hfps_mport_arb.sv hfps_mport_skid.sv hfps_mport_track.sv hfps_mport_data.sv hfps_mport_error.sv hfps_mport_slot.sv hfps_mport.sv hfps_fv_pkg.sv hfps_mport_fv.sv
 read_cover: read_slang -DSYNTHESIS -DFORMAL -DFV_READ -DFV_RD_ROUTE -DFV_RD_COUNT -DFV_RD_UNDERFLOW -DFV_RD_TRACKER -DFV_RD_FAIR -DFV_RD_PROGRESS -DFV_RD_PRIO -DFV_RD_CAP --top hfps_mport_fv hfps_pkg.sv hfps_fifo.sv hfps_mport_arb.sv hfps_mport_skid.sv hfps_mport_track.sv hfps_mport_data.sv hfps_mport_error.sv hfps_mport_slot.sv hfps_mport.sv hfps_fv_pkg.sv hfps_mport_fv.sv
 write_cover: read_slang -DSYNTHESIS -DFORMAL -DFV_WRITE -DFV_WR_ROUTE -DFV_WR_COUNT -DFV_WR_UNDERFLOW -DFV_WR_TRACKER -DFV_WR_ORDER -DFV_WR_SEQ -DFV_WR_FAIR -DFV_WR_PRIO --top hfps_mport_fv hfps_pkg.sv hfps_fifo.sv hfps_mport_arb.sv hfps_mport_skid.sv hfps_mport_track.sv hfps_mport_data.sv hfps_mport_error.sv hfps_mport_slot.sv hfps_mport.sv hfps_fv_pkg.sv hfps_mport_fv.sv
 error_cover: read_slang -DSYNTHESIS -DFORMAL -DFV_ERROR -DFV_ERROR_BUS --top hfps_mport_fv hfps_pkg.sv hfps_fifo.sv hfps_mport_arb.sv hfps_mport_skid.sv hfps_mport_track.sv hfps_mport_data.sv hfps_mport_error.sv hfps_mport_slot.sv hfps_mport.sv hfps_fv_pkg.sv hfps_mport_fv.sv
+slice_cover: read_slang -DSYNTHESIS -DFORMAL -DFV_SLICE --top hfps_mport_fv hfps_pkg.sv hfps_fifo.sv hfps_mport_arb.sv hfps_mport_skid.sv hfps_mport_track.sv hfps_mport_data.sv hfps_mport_error.sv hfps_mport_slot.sv hfps_mport.sv hfps_fv_pkg.sv hfps_mport_fv.sv
 prep -top hfps_mport_fv
 
 [files]

@@ -198,21 +198,39 @@ module hfps_mport
 
   // read path
 
-  logic                     rd_room;
-  logic   [    RdPorts-1:0] rd_grant;
-  logic                     rd_take;
-  burst_t                   ar_next;
-  logic                     ar_stage_valid_q;
-  burst_t                   ar_stage_q;
-  logic                     ar_skid_ready;
-  logic                     ar_push;
-  logic                     ar_move;
-  logic                     rd_track_ready;
-  burst_t                   ar_out;
-  logic   [RdCountBits-1:0] rd_count_q;
-  logic   [    RdPorts-1:0] rd_arb_req;
-  logic   [    RdPorts-1:0] rd_taken;
-  logic   [    RdPorts-1:0] rd_done;
+  logic                      rd_room;
+  logic    [    RdPorts-1:0] rd_grant;
+  logic                      rd_take;
+  burst_t                    ar_next;
+  logic                      ar_stage_valid_q;
+  burst_t                    ar_stage_q;
+  logic                      ar_skid_ready;
+  logic                      ar_push;
+  logic                      ar_move;
+  logic                      rd_track_ready;
+  burst_t                    ar_out;
+  logic    [RdCountBits-1:0] rd_count_q;
+  logic    [    RdPorts-1:0] rd_arb_req;
+  logic    [    RdPorts-1:0] rd_taken;
+  logic    [    RdPorts-1:0] rd_done;
+  logic    [    RdPorts-1:0] rd_head_valid;
+  rd_req_t [    RdPorts-1:0] rd_head;
+
+  // request slices
+  for (genvar p = 0; p < RdPorts; p++) begin : g_rd_slice
+    hfps_mport_skid #(
+        .T(rd_req_t)
+    ) u_slice (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .in_valid_i (rd_req_valid_i[p]),
+        .in_ready_o (rd_req_ready_o[p]),
+        .in_data_i  (rd_req_i[p]),
+        .out_valid_o(rd_head_valid[p]),
+        .out_ready_i(rd_taken[p]),
+        .out_data_o (rd_head[p])
+    );
+  end
 
   // read arbitration
   hfps_mport_arb #(
@@ -226,20 +244,20 @@ module hfps_mport
   );
 
   assign rd_room = (rd_count_q != RdCountBits'(RdLimit)) && (!ar_stage_valid_q || ar_move);
-  assign rd_req_ready_o = rd_grant & {RdPorts{rd_room}};
-  assign rd_taken = rd_req_valid_i & rd_req_ready_o;
-  assign rd_take = |rd_taken;
 
   always_comb begin
     ar_next = '0;
     for (int unsigned p = 0; p < RdPorts; p++) begin
       if (rd_grant[p]) begin
-        ar_next.id   = {rd_client(p), rd_req_i[p].id};
-        ar_next.addr = rd_req_i[p].addr;
-        ar_next.len  = rd_req_i[p].len;
+        ar_next.id   = {rd_client(p), rd_head[p].id};
+        ar_next.addr = rd_head[p].addr;
+        ar_next.len  = rd_head[p].len;
       end
     end
   end
+
+  assign rd_taken = rd_head_valid & rd_grant & {RdPorts{rd_room}};
+  assign rd_take  = |rd_taken;
 
   // read request stage
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -304,9 +322,8 @@ module hfps_mport
     r_in.first_err = r_bus_first;
   end
 
-  // response readies stay low until the first cycle after reset
+  // bready stays low until the first cycle after reset, as rready does in its skid buffer
   logic running_q;
-  logic r_skid_ready;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -316,16 +333,14 @@ module hfps_mport
     end
   end
 
-  assign m_rready_o = r_skid_ready && running_q;
-
   // rready comes from the skid register, never from a client's ready
   hfps_mport_skid #(
       .T(rbeat_t)
   ) u_r_skid (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (m_rvalid_i && running_q),
-      .in_ready_o (r_skid_ready),
+      .in_valid_i (m_rvalid_i),
+      .in_ready_o (m_rready_o),
       .in_data_i  (r_in),
       .out_valid_o(r_out_valid),
       .out_ready_i(r_fire),
@@ -397,29 +412,65 @@ module hfps_mport
       .empty_o    (rd_track_empty)
   );
 
-  assign rd_pending_o = (rd_count_q != '0) || err_inflight;
+  // a request in its slice counts as pending, because its client has already let it go
+  assign rd_pending_o = (rd_count_q != '0) || (rd_head_valid != '0) || err_inflight;
 
   // write path
 
-  logic                                        wr_room;
-  logic   [    WrPorts-1:0]                    wr_grant;
-  logic                                        wr_take;
-  burst_t                                      aw_next;
-  logic   [ WrPortBits-1:0]                    wr_grant_index;
-  logic                                        aw_stage_valid_q;
-  burst_t                                      aw_stage_q;
-  logic                                        aw_skid_ready;
-  logic                                        aw_push;
-  logic                                        aw_move;
-  logic                                        wr_track_ready;
-  burst_t                                      aw_out;
-  logic   [WrCountBits-1:0]                    wr_count_q;
-  logic   [WrCountBits-1:0]                    wr_port_count_q  [WrPorts];
-  logic                                        order_in_ready;
-  logic                                        data_busy;
-  logic   [    WrPorts-1:0]                    wr_arb_req;
-  logic   [    WrPorts-1:0]                    wr_open;
-  logic   [    WrPorts-1:0][ByteCountBits-1:0] wr_port_bytes;
+  logic                                         wr_room;
+  logic    [    WrPorts-1:0]                    wr_grant;
+  logic                                         wr_take;
+  burst_t                                       aw_next;
+  logic    [ WrPortBits-1:0]                    wr_grant_index;
+  logic                                         aw_stage_valid_q;
+  burst_t                                       aw_stage_q;
+  logic                                         aw_skid_ready;
+  logic                                         aw_push;
+  logic                                         aw_move;
+  logic                                         wr_track_ready;
+  burst_t                                       aw_out;
+  logic    [WrCountBits-1:0]                    wr_count_q;
+  logic    [WrCountBits-1:0]                    wr_port_count_q  [WrPorts];
+  logic                                         order_in_ready;
+  logic                                         data_busy;
+  logic    [    WrPorts-1:0]                    wr_arb_req;
+  logic    [    WrPorts-1:0]                    wr_open;
+  logic    [    WrPorts-1:0][ByteCountBits-1:0] wr_port_bytes;
+  logic    [    WrPorts-1:0]                    wr_taken;
+  logic    [    WrPorts-1:0]                    wr_head_valid;
+  wr_req_t [    WrPorts-1:0]                    wr_head;
+  logic    [    WrPorts-1:0]                    wd_head_valid;
+  logic    [    WrPorts-1:0]                    wd_head_ready;
+  wr_dat_t [    WrPorts-1:0]                    wd_head;
+
+  // request and data slices
+  for (genvar p = 0; p < WrPorts; p++) begin : g_wr_slice
+    hfps_mport_skid #(
+        .T(wr_req_t)
+    ) u_slice (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .in_valid_i (wr_req_valid_i[p]),
+        .in_ready_o (wr_req_ready_o[p]),
+        .in_data_i  (wr_req_i[p]),
+        .out_valid_o(wr_head_valid[p]),
+        .out_ready_i(wr_taken[p]),
+        .out_data_o (wr_head[p])
+    );
+
+    hfps_mport_skid #(
+        .T(wr_dat_t)
+    ) u_data_slice (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .in_valid_i (wr_dat_valid_i[p]),
+        .in_ready_o (wr_dat_ready_o[p]),
+        .in_data_i  (wr_dat_i[p]),
+        .out_valid_o(wd_head_valid[p]),
+        .out_ready_i(wd_head_ready[p]),
+        .out_data_o (wd_head[p])
+    );
+  end
 
   // write arbitration
   hfps_mport_arb #(
@@ -435,17 +486,17 @@ module hfps_mport
   assign wr_room = (wr_count_q != WrCountBits'(WrLimit))
                 && (!aw_stage_valid_q || aw_move)
                 && order_in_ready;
-  assign wr_req_ready_o = wr_grant & {WrPorts{wr_room}};
-  assign wr_take = |(wr_req_valid_i & wr_req_ready_o);
+  assign wr_taken = wr_head_valid & wr_grant & {WrPorts{wr_room}};
+  assign wr_take = |wr_taken;
 
   always_comb begin
     aw_next = '0;
     wr_grant_index = '0;
     for (int unsigned p = 0; p < WrPorts; p++) begin
       if (wr_grant[p]) begin
-        aw_next.id = {wr_client(p), wr_req_i[p].id};
-        aw_next.addr = wr_req_i[p].addr;
-        aw_next.len = wr_req_i[p].len;
+        aw_next.id = {wr_client(p), wr_head[p].id};
+        aw_next.addr = wr_head[p].addr;
+        aw_next.len = wr_head[p].len;
         wr_grant_index = WrPortBits'(p);
       end
     end
@@ -503,9 +554,9 @@ module hfps_mport
       .take_port_i   (wr_grant_index),
       .take_len_i    (aw_next.len),
       .take_ready_o  (order_in_ready),
-      .wr_dat_valid_i(wr_dat_valid_i),
-      .wr_dat_ready_o(wr_dat_ready_o),
-      .wr_dat_i      (wr_dat_i),
+      .wr_dat_valid_i(wd_head_valid),
+      .wr_dat_ready_o(wd_head_ready),
+      .wr_dat_i      (wd_head),
       .m_wvalid_o    (m_wvalid_o),
       .m_wready_i    (m_wready_i),
       .m_wdata_o     (m_wdata_o),
@@ -584,7 +635,7 @@ module hfps_mport
     logic taken;
     logic answered;
 
-    assign taken = wr_take && wr_grant[p];
+    assign taken = wr_taken[p];
     assign answered = wr_rsp_valid_o[p];
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -598,7 +649,7 @@ module hfps_mport
     end
 
     assign wr_open[p] = (wr_port_count_q[p] != '0);
-    assign wr_pending_o[p] = wr_open[p] || err_inflight;
+    assign wr_pending_o[p] = wr_open[p] || wr_head_valid[p] || err_inflight;
   end
 
   // error capture, one per slot
@@ -685,13 +736,13 @@ module hfps_mport
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .smp_active_i      (smp_active_i),
-      .rd_req_valid_i    (rd_req_valid_i),
-      .wr_req_valid_i    (wr_req_valid_i),
+      .rd_req_valid_i    (rd_head_valid),
+      .wr_req_valid_i    (wr_head_valid),
       .rd_arb_req_o      (rd_arb_req),
       .wr_arb_req_o      (wr_arb_req),
       .rd_taken_i        (rd_taken),
       .rd_done_i         (rd_done),
-      .wr_taken_i        (wr_req_valid_i & wr_req_ready_o),
+      .wr_taken_i        (wr_taken),
       .wr_open_i         (wr_open),
       .bld_err_inflight_i(bld_err_inflight),
       .smp_err_inflight_i(smp_err_inflight),
@@ -708,12 +759,19 @@ module hfps_mport
   );
 
   // idle for fatal drain
-  assign idle_o = (rd_count_q == '0) && (wr_count_q == '0) && !rd_take && !wr_take && !err_inflight;
+  assign idle_o = (rd_count_q == '0)
+               && (wr_count_q == '0)
+               && (rd_head_valid == '0)
+               && (wr_head_valid == '0)
+               && !err_inflight;
 
   // busy flag
 
   assign busy_o = (rd_count_q != '0)
                || (wr_count_q != '0)
+               || (rd_head_valid != '0)
+               || (wr_head_valid != '0)
+               || (wd_head_valid != '0)
                || ar_stage_valid_q
                || aw_stage_valid_q
                || m_arvalid_o

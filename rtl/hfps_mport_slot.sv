@@ -99,11 +99,11 @@ module hfps_mport_slot
   assign wr_arb_req_o = (smp_active_q && (wr_sample_req != '0)) ? wr_sample_req : wr_req_valid_i;
 
   // idle per slot
-  assign bld_idle_o = ((rd_open | rd_taken_i) & RdBuild) == '0
-                   && ((wr_open_i | wr_taken_i) & WrBuild) == '0
+  assign bld_idle_o = ((rd_open | rd_req_valid_i) & RdBuild) == '0
+                   && ((wr_open_i | wr_req_valid_i) & WrBuild) == '0
                    && !bld_err_inflight_i;
-  assign smp_idle_o = ((rd_open | rd_taken_i) & RdSample) == '0
-                   && ((wr_open_i | wr_taken_i) & WrSample) == '0
+  assign smp_idle_o = ((rd_open | rd_req_valid_i) & RdSample) == '0
+                   && ((wr_open_i | wr_req_valid_i) & WrSample) == '0
                    && !smp_err_inflight_i;
 
   // counting outputs, client 0 in neither

@@ -21,6 +21,7 @@ module hfps_mport_sva
     input logic                             rd_done,
     input logic                             rd_take,
     input logic                             rd_pending,
+    input logic                             rd_held,
     input logic                             err_inflight,
     input logic                             r_ret_valid,
     input logic                             rd_hit,
@@ -43,6 +44,7 @@ module hfps_mport_sva
     input logic       [   WrPorts-1:0][2:0] wr_port_open_q,
     input logic       [   WrPorts-1:0]      wr_taken,
     input logic       [   WrPorts-1:0]      wr_pending,
+    input logic       [   WrPorts-1:0]      wr_held,
     input logic                             b_valid,
     input logic                             wr_hit,
     input logic                             aw_current,
@@ -118,7 +120,7 @@ module hfps_mport_sva
   else fail("a_rd_limit");
   a_rd_pending :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    rd_pending == (rd_open_q != '0 || err_inflight))
+    rd_pending == (rd_open_q != '0 || rd_held || err_inflight))
   else fail("a_rd_pending");
   a_rd_no_underflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rd_done |-> rd_open_q != '0 || rd_take)
@@ -171,7 +173,7 @@ module hfps_mport_sva
     else fail("a_wr_port_no_underflow");
     a_wr_pending :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      wr_pending[p] == (wr_port_open_q[p] != '0 || err_inflight))
+      wr_pending[p] == (wr_port_open_q[p] != '0 || wr_held[p] || err_inflight))
     else fail("a_wr_pending");
     a_wr_fair :
     assert property (@(posedge clk_i) disable iff (!rst_ni) wr_passed_q[p] <= 3'(WrPorts - 1))

@@ -86,13 +86,14 @@ module tb_mport_sva;
       .rd_done          (rd_done),
       .rd_take          (rd_take),
       .rd_pending       (rd_pending),
+      .rd_held          (rd_head_valid != '0),
       .err_inflight     (dut.err_inflight),
       .r_ret_valid      (dut.r_ret_valid_q),
       .rd_hit           (dut.rd_hit),
       .rd_passed_q      (rd_passed_q),
       .rd_class_passed_q(rd_class_passed_q),
       .rd_wait_ready_q  (rd_wait_ready_q),
-      .rd_req_valid     (rd_req_valid),
+      .rd_req_valid     (rd_head_valid),
       .rd_taken         (rd_taken),
       .wr_rsp_valid     (wr_rsp_valid),
       .wr_rsp           (wr_rsp),
@@ -106,6 +107,7 @@ module tb_mport_sva;
       .wr_port_open_q   (wr_port_open_q),
       .wr_taken         (wr_taken),
       .wr_pending       (wr_pending),
+      .wr_held          (wr_head_valid),
       .b_valid          (dut.b_valid_q),
       .wr_hit           (dut.wr_hit),
       .aw_current       (aw_current),
@@ -130,7 +132,7 @@ module tb_mport_sva;
       .w_pending_q      (w_pending_q),
       .wr_passed_q      (wr_passed_q),
       .wr_class_passed_q(wr_class_passed_q),
-      .wr_req_valid     (wr_req_valid),
+      .wr_req_valid     (wr_head_valid),
       .smp_active_i     (smp_active_i),
       .smp_q            (smp_q),
       .cap_armed_q      (cap_armed_q),
@@ -161,8 +163,8 @@ module tb_mport_sva;
 
   // handshakes of the edge, taken before the flops move
   always @(posedge clk_i) begin
-    rd_taken_seen = u_mport.rd_taken;
-    wr_taken_seen = u_mport.wr_taken;
+    rd_taken_seen = u_mport.rd_accepted;
+    wr_taken_seen = u_mport.wr_accepted;
     wd_seen = u_mport.wd_hs;
     r_taken_seen = rvalid && u_mport.m_rready;
     b_taken_seen = bvalid && u_mport.m_bready;
@@ -302,8 +304,9 @@ module tb_mport_sva;
         wr_req[p].len   <= LenBits'($urandom_range(0, 2));
         wr_req[p].id    <= FvLidBits'($urandom);
       end
+      // data only for a burst whose address was taken, counting the beat that leaves at this edge
       if (!wr_dat_valid[p] || wd_seen[p]) begin
-        wr_dat_valid[p] <= ($urandom_range(0, 99) >= busy_bias / 2);
+        wr_dat_valid[p] <= client_len[p].size() != 0 && ($urandom_range(0, 99) >= busy_bias / 2);
         wr_strb[p]      <= FvStrbBits'($urandom);
       end
       wr_last[p] <= client_len[p].size() != 0 && client_beat[p] == client_len[p][0];

@@ -271,6 +271,7 @@ module tb_mport;
   cmd_t                      wr_on_bus          [           WrPorts] [$];
   wexp_t                     wr_expect          [WrPorts * LidCount] [$];
   int                        wr_dat_allowed     [           WrPorts];
+  wbeat_t                    wr_dat_early       [           WrPorts] [$];
   beat_t                     expected_mem       [            addr_t];
 
   // bus error model, in the order responses are taken from the bus
@@ -297,6 +298,8 @@ module tb_mport;
 
   // pending model, value after the previous cycle and the one prior
   int                        rd_model;
+  int                        rd_arb_model;
+  int                        rd_port_arb        [           RdPorts];
   int                        rd_model_prev1;
   int                        rd_model_prev2;
   int                        wr_model           [           WrPorts];
@@ -489,6 +492,8 @@ module tb_mport;
       rd_beat_index[slot] = 0;
       rd_model--;
       rd_port_model[port]--;
+      rd_arb_model--;
+      rd_port_arb[port]--;
     end else begin
       rd_beat_index[slot] = beat + 1;
     end
@@ -531,7 +536,8 @@ module tb_mport;
   endfunction
 
   // writes land in the order the port issued them, and the beats still
-  // queued for earlier bursts come first
+  // queued for earlier bursts come first. Beats taken ahead of their address were
+  // removed from the queue and wait in wr_dat_early.
   function automatic void expect_write(int unsigned port, cmd_t cmd);
     int first;
     first = wr_dat_allowed[port];
@@ -543,11 +549,14 @@ module tb_mport;
       addr = cmd.addr + addr_t'(b * BeatBytes);
       old = expected_mem.exists(addr) ? expected_mem[addr] : pattern(addr);
       position = first + int'(b);
-      if (wr_dat_todo[port].size() <= position) begin
+      if (position < 0) begin
+        beat = wr_dat_early[port].pop_front();
+      end else if (wr_dat_todo[port].size() <= position) begin
         fail($sformatf("write port %0d: data queue short", port));
         return;
+      end else begin
+        beat = wr_dat_todo[port][position];
       end
-      beat = wr_dat_todo[port][position];
       if (resp_of(addr) == Okay) begin
         expected_mem[addr] = merge(old, beat.data, beat.strb);
       end
@@ -661,9 +670,9 @@ module tb_mport;
     end
   endfunction
 
-  // idle must be low from the cycle a burst is taken until its last beat or response
-  // is handed over, and high otherwise once no error response is on its way to capture.
-  // Each slot's idle follows the same rule for the slot's own ports and errors.
+  // idle must be low from the cycle after a request is taken into its slice until its last
+  // beat or response is handed over, and high otherwise once no error response is on its way
+  // to capture. Each slot's idle follows the same rule for the slot's own ports and errors.
   longint idle_checks;
   longint slot_idle_checks[Slots];
 
@@ -677,50 +686,43 @@ module tb_mport;
   endfunction
 
   function automatic void check_idle();
-    bit taking;
     bit open;
     bit error_near;
-    taking = ((rd_req_valid & rd_req_ready) != '0) || ((wr_req_valid & wr_req_ready) != '0);
-    open   = rd_model > 0;
+    open = rd_model > 0;
     for (int unsigned p = 0; p < WrPorts; p++) begin
       open |= wr_model[p] > 0;
     end
     error_near = ((rd_rsp_valid & rd_rsp_ready) != '0 && rd_rsp.resp[1] === 1'b1)
               || (wr_rsp_valid != '0 && wr_rsp.resp[1] === 1'b1) || error_recent(all_err_events);
-    if ((open || taking) && idle !== 1'b0) begin
-      fail($sformatf("idle high with %0s", taking ? "a burst being taken" : "bursts outstanding"));
+    if (open && idle !== 1'b0) begin
+      fail("idle high with bursts outstanding");
     end
-    if (!open && !taking && !error_near && idle !== 1'b1) begin
+    if (!open && !error_near && idle !== 1'b1) begin
       fail("idle low with nothing outstanding");
     end
-    if (taking) begin
+    if (open && (dut.rd_head_valid != '0 || dut.wr_head_valid != '0)) begin
       idle_checks++;
     end
 
     for (int s = 0; s < Slots; s++) begin
-      taking = 1'b0;
       open = 1'b0;
       error_near = error_recent(slot_err_events[s]);
       for (int unsigned p = 0; p < RdPorts; p++) begin
         if (slot_of(rd_client_of(p)) == s) begin
-          taking |= rd_req_valid[p] && rd_req_ready[p];
           open |= rd_port_model[p] > 0;
           error_near |= rd_rsp_valid[p] && rd_rsp_ready[p] && rd_rsp.resp[1] === 1'b1;
         end
       end
       for (int unsigned p = 0; p < WrPorts; p++) begin
         if (slot_of(wr_client_of(p)) == s) begin
-          taking |= wr_req_valid[p] && wr_req_ready[p];
           open |= wr_model[p] > 0;
           error_near |= wr_rsp_valid[p] && wr_rsp.resp[1] === 1'b1;
         end
       end
-      if ((open || taking) && slot_idle[s] !== 1'b0) begin
-        fail($sformatf(
-             "slot %0d idle high with %0s", s, taking ? "a burst being taken" : "bursts outstanding"
-             ));
+      if (open && slot_idle[s] !== 1'b0) begin
+        fail($sformatf("slot %0d idle high with bursts outstanding", s));
       end
-      if (!open && !taking && !error_near && slot_idle[s] !== 1'b1) begin
+      if (!open && !error_near && slot_idle[s] !== 1'b1) begin
         fail($sformatf("slot %0d idle low with nothing outstanding", s));
       end
       if (open && !slot_idle[s]) begin
@@ -792,6 +794,73 @@ module tb_mport;
     end
   endfunction
 
+  // request and data slices: what a client handed over and the unit has not taken, per port
+  int rd_slice_count[RdPorts];
+  int wr_slice_count[WrPorts];
+  int wd_slice_count[WrPorts];
+  bit slices_awake;
+  longint slice_full_checks;
+
+  function automatic void check_slice(string name, int count, logic ready, logic head_valid);
+    if (count < 0 || count > 2) begin
+      fail($sformatf("%s slice holds %0d", name, count));
+    end
+    if (head_valid !== (count != 0)) begin
+      fail($sformatf("%s slice output valid %b while it holds %0d", name, head_valid, count));
+    end
+    // ready is low in the cycle after reset, before the first clock edge reaches the slices
+    if (slices_awake && ready !== (count < 2)) begin
+      fail($sformatf("%s slice ready %b while it holds %0d", name, ready, count));
+    end
+    if (count == 2) begin
+      slice_full_checks++;
+    end
+  endfunction
+
+  function automatic void check_slices();
+    for (int unsigned p = 0; p < RdPorts; p++) begin
+      check_slice($sformatf("read port %0d", p), rd_slice_count[p], rd_req_ready[p],
+                  dut.rd_head_valid[p]);
+    end
+    for (int unsigned p = 0; p < WrPorts; p++) begin
+      check_slice($sformatf("write port %0d", p), wr_slice_count[p], wr_req_ready[p],
+                  dut.wr_head_valid[p]);
+      check_slice($sformatf("write data port %0d", p), wd_slice_count[p], wr_dat_ready[p],
+                  dut.wd_head_valid[p]);
+    end
+    for (int unsigned p = 0; p < RdPorts; p++) begin
+      rd_slice_count[p] += int'(rd_req_valid[p] && rd_req_ready[p]) - int'(dut.rd_taken[p]);
+      slices_awake |= rd_req_valid[p] && rd_req_ready[p];
+    end
+    for (int unsigned p = 0; p < WrPorts; p++) begin
+      wr_slice_count[p] += int'(wr_req_valid[p] && wr_req_ready[p]) - int'(dut.wr_taken[p]);
+      wd_slice_count[p] += int'(wr_dat_valid[p] && wr_dat_ready[p])
+                         - int'(dut.wd_head_valid[p] && dut.wd_head_ready[p]);
+      slices_awake |= (wr_req_valid[p] && wr_req_ready[p]) || (wr_dat_valid[p] && wr_dat_ready[p]);
+    end
+  endfunction
+
+  // cycles in which a port's client handed a request to its slice
+  longint rd_accept_cycles[RdPorts][$];
+  longint wr_accept_cycles[WrPorts][$];
+  longint wd_accept_cycles[WrPorts][$];
+
+  function automatic void note_accepts();
+    for (int unsigned p = 0; p < RdPorts; p++) begin
+      if (rd_req_valid[p] && rd_req_ready[p]) begin
+        rd_accept_cycles[p].push_back(cycle);
+      end
+    end
+    for (int unsigned p = 0; p < WrPorts; p++) begin
+      if (wr_req_valid[p] && wr_req_ready[p]) begin
+        wr_accept_cycles[p].push_back(cycle);
+      end
+      if (wr_dat_valid[p] && wr_dat_ready[p]) begin
+        wd_accept_cycles[p].push_back(cycle);
+      end
+    end
+  endfunction
+
   // sample every handshake of the cycle that ends at this edge
   function automatic void sample ();
     bit progress;
@@ -800,22 +869,31 @@ module tb_mport;
     check_pending();
     check_idle();
     check_busy();
+    check_slices();
+    note_accepts();
 
-    // arbitration, with the priority the unit registered from the previous cycle
-    check_fair(1'b1, RdPorts, 4'(rd_req_valid), 4'(rd_req_ready), smp_active_prev);
-    check_fair(1'b0, WrPorts, 4'(wr_req_valid), 4'(wr_req_ready), smp_active_prev);
+    // arbitration among the slice outputs, with the priority the unit registered from the
+    // previous cycle
+    check_fair(1'b1, RdPorts, 4'(dut.rd_head_valid), 4'(dut.rd_taken), smp_active_prev);
+    check_fair(1'b0, WrPorts, 4'(dut.wr_head_valid), 4'(dut.wr_taken), smp_active_prev);
     prio_prev = smp_active_prev;
 
-    // ingest cap, from the testbench's own count of the port's bursts
-    if (smp_active_prev && rd_req_valid[RdPortIngest]) begin
-      if (rd_req_ready[RdPortIngest] && rd_port_model[RdPortIngest] >= int'(IngestLimit)) begin
+    // ingest cap, from the testbench's own count of the bursts the arbiter took
+    if (smp_active_prev && dut.rd_head_valid[RdPortIngest]) begin
+      if (dut.rd_taken[RdPortIngest] && rd_port_arb[RdPortIngest] >= int'(IngestLimit)) begin
         fail($sformatf(
              "ingest burst taken with %0d outstanding under the sample slot",
-             rd_port_model[RdPortIngest]
+             rd_port_arb[RdPortIngest]
              ));
       end
-      if (rd_port_model[RdPortIngest] >= int'(IngestLimit)) begin
+      if (rd_port_arb[RdPortIngest] >= int'(IngestLimit)) begin
         cap_checks++;
+      end
+    end
+    for (int unsigned p = 0; p < RdPorts; p++) begin
+      if (dut.rd_taken[p]) begin
+        rd_arb_model++;
+        rd_port_arb[p]++;
       end
     end
 
@@ -831,8 +909,8 @@ module tb_mport;
         progress = 1'b1;
       end
     end
-    if (smp_active_prev && rd_port_model[RdPortIngest] > ingest_peak) begin
-      ingest_peak = rd_port_model[RdPortIngest];
+    if (smp_active_prev && rd_port_arb[RdPortIngest] > ingest_peak) begin
+      ingest_peak = rd_port_arb[RdPortIngest];
     end
 
     // read data
@@ -865,12 +943,15 @@ module tb_mport;
       end
       if (wr_dat_valid[p] && wr_dat_ready[p]) begin
         wbeat_t beat;
-        if (wr_dat_allowed[p] == 0) begin
-          fail($sformatf("write port %0d: data taken prior its address", p));
-        end else begin
-          wr_dat_allowed[p]--;
+        // the data slice may take two beats ahead of their address
+        if (wr_dat_allowed[p] <= -2) begin
+          fail($sformatf("write port %0d: data taken too far ahead of its address", p));
         end
         beat = wr_dat_todo[p].pop_front();
+        if (wr_dat_allowed[p] <= 0) begin
+          wr_dat_early[p].push_back(beat);
+        end
+        wr_dat_allowed[p]--;
         client_bytes += longint'(popcount(beat.strb));
         client_slot_bytes[slot_of(wr_client_of(p))] += longint'(popcount(beat.strb));
         progress = 1'b1;
@@ -1295,6 +1376,36 @@ module tb_mport;
     end
   endfunction
 
+  // the accepts of a stream from its entry skip on must fall in consecutive cycles
+  function automatic void expect_stream(string name, longint cycles[$], int unsigned count,
+                                        int unsigned skip);
+    if (cycles.size() != count) begin
+      fail($sformatf("%s: %0d requests taken, expected %0d", name, cycles.size(), count));
+      return;
+    end
+    if (cycles[count-1] - cycles[skip] != longint'(count - 1 - skip)) begin
+      fail($sformatf(
+           "%s: %0d requests taken over %0d cycles",
+           name,
+           count - skip,
+           cycles[count-1] - cycles[skip] + 1
+           ));
+    end
+  endfunction
+
+  function automatic void clear_accepts();
+    foreach (rd_accept_cycles[p]) rd_accept_cycles[p].delete();
+    foreach (wr_accept_cycles[p]) wr_accept_cycles[p].delete();
+    foreach (wd_accept_cycles[p]) wd_accept_cycles[p].delete();
+  endfunction
+
+  // a client under discard keeps only the request it presents
+  function automatic void discard_reads(int unsigned port);
+    while (rd_todo[port].size() > (rd_req_valid[port] ? 1 : 0)) begin
+      void'(rd_todo[port].pop_back());
+    end
+  endfunction
+
   // directed and random sequences
   task automatic run_basic();
     cmd_t cmd;
@@ -1346,8 +1457,8 @@ module tb_mport;
            CFG.rd_outstanding
            ));
     end
-    if (rd_model != int'(CFG.rd_outstanding)) begin
-      fail($sformatf("%0d read requests taken at the limit", rd_model));
+    if (rd_arb_model != int'(CFG.rd_outstanding)) begin
+      fail($sformatf("%0d read requests taken at the limit", rd_arb_model));
     end
     r_hold = 1'b0;
     drain("read limit");
@@ -1588,10 +1699,10 @@ module tb_mport;
       push_read(RdPortIngest, make_cmd(ReadBase, i % 16, i % 4, i % 8));
     end
     repeat (100) @(negedge clk);
-    if (rd_port_model[RdPortIngest] != int'(IngestLimit)) begin
+    if (rd_port_arb[RdPortIngest] != int'(IngestLimit)) begin
       fail($sformatf(
            "%0d ingest bursts outstanding, expected the cap of %0d",
-           rd_port_model[RdPortIngest],
+           rd_port_arb[RdPortIngest],
            IngestLimit
            ));
     end
@@ -1602,12 +1713,12 @@ module tb_mport;
                 ReadBase, i % 16, i % 8, i % 4));
     end
     repeat (200) @(negedge clk);
-    if (rd_model != int'(CFG.rd_outstanding) || rd_port_model[RdPortIngest] != int'(IngestLimit))
+    if (rd_arb_model != int'(CFG.rd_outstanding) || rd_port_arb[RdPortIngest] != int'(IngestLimit))
     begin
       fail($sformatf(
            "%0d reads and %0d ingest reads outstanding at the limit",
-           rd_model,
-           rd_port_model[RdPortIngest]
+           rd_arb_model,
+           rd_port_arb[RdPortIngest]
            ));
     end
     r_hold = 1'b0;
@@ -1620,10 +1731,10 @@ module tb_mport;
       push_read(RdPortIngest, make_cmd(ReadBase, i % 16, 1, i % 8));
     end
     repeat (100) @(negedge clk);
-    if (rd_port_model[RdPortIngest] != 10) begin
+    if (rd_port_arb[RdPortIngest] != 10) begin
       fail($sformatf(
            "%0d ingest bursts outstanding without the sample slot, expected 10",
-           rd_port_model[RdPortIngest]
+           rd_port_arb[RdPortIngest]
            ));
     end
 
@@ -1634,11 +1745,10 @@ module tb_mport;
       push_read(RdPortIngest, make_cmd(ReadBase, i % 16, 1, i % 8));
     end
     repeat (100) @(negedge clk);
-    if (rd_port_model[RdPortIngest] != 10) begin
-      fail(
-          $sformatf(
-          "%0d ingest bursts outstanding, the cap let new ones through", rd_port_model[RdPortIngest]
-          ));
+    if (rd_port_arb[RdPortIngest] != 10) begin
+      fail($sformatf(
+           "%0d ingest bursts outstanding, the cap let new ones through", rd_port_arb[RdPortIngest]
+           ));
     end
     r_hold = 1'b0;
     drain("ingest over the cap");
@@ -1684,6 +1794,131 @@ module tb_mport;
   endtask
 
   // error capture and idle of each slot
+  task automatic run_slices();
+    int unsigned streams;
+
+    // a client that presents a request every cycle gets one taken every cycle
+    streams = 24;
+    set_knobs(100, 100, 0, 0);
+    drain("start");
+    for (int unsigned port = 0; port < RdPorts; port++) begin
+      clear_accepts();
+      for (int unsigned i = 0; i < streams; i++) begin
+        push_read(port, make_cmd(ReadBase, i % 16, 0, i % 4));
+      end
+      drain($sformatf("read stream on port %0d", port));
+      expect_stream($sformatf("read port %0d", port), rd_accept_cycles[port], streams, 0);
+    end
+    for (int unsigned port = 0; port < WrPorts; port++) begin
+      clear_accepts();
+      for (int unsigned i = 0; i < streams; i++) begin
+        push_write(port, make_cmd(WriteBase + RegionBytes * port, i % 16, 0, i % 4));
+      end
+      drain($sformatf("write stream on port %0d", port));
+      expect_stream($sformatf("write port %0d", port), wr_accept_cycles[port], streams, 0);
+      // the first beats fill the slice while their address passes the arbiter and the write
+      // data order, so the data stream is checked from its third beat
+      expect_stream($sformatf("write data port %0d", port), wd_accept_cycles[port], streams, 2);
+    end
+
+    // a stalled bus fills every slice, and ready stays low until a slice entry leaves
+    set_knobs(100, 0, 0, 0);
+    for (int unsigned i = 0; i < 24; i++) begin
+      push_read(i % RdPorts, make_cmd(ReadBase, i % 16, i % 4, i % 8));
+    end
+    for (int unsigned i = 0; i < 18; i++) begin
+      push_write(i % WrPorts, make_cmd(WriteBase + RegionBytes * (i % WrPorts), i % 16, i % 3, i % 4
+                 ));
+    end
+    repeat (60) @(negedge clk);
+    for (int unsigned p = 0; p < RdPorts; p++) begin
+      if (rd_slice_count[p] != 2 || rd_req_ready[p] !== 1'b0 || rd_req_valid[p] !== 1'b1) begin
+        fail($sformatf(
+             "read port %0d: slice holds %0d with ready %b under a stalled bus",
+             p,
+             rd_slice_count[p],
+             rd_req_ready[p]
+             ));
+      end
+    end
+    for (int unsigned p = 0; p < WrPorts; p++) begin
+      if (wr_slice_count[p] != 2 || wr_req_ready[p] !== 1'b0 || wr_req_valid[p] !== 1'b1) begin
+        fail($sformatf(
+             "write port %0d: slice holds %0d with ready %b under a stalled bus",
+             p,
+             wr_slice_count[p],
+             wr_req_ready[p]
+             ));
+      end
+    end
+    if (wd_slice_count[WrPortBuild] != 2 || wr_dat_ready[WrPortBuild] !== 1'b0) begin
+      fail($sformatf(
+           "write data port %0d: slice holds %0d with ready %b under a stalled bus",
+           WrPortBuild,
+           wd_slice_count[WrPortBuild],
+           wr_dat_ready[WrPortBuild]
+           ));
+    end
+    set_knobs(100, 100, 0, 0);
+    drain("stalled bus");
+
+    // a discard while requests wait in the ingest slice behind the cap: the slot stays busy
+    // until they have gone out and returned
+    smp_active_request = 1'b1;
+    repeat (3) @(negedge clk);
+    r_hold = 1'b1;
+    for (int unsigned i = 0; i < IngestLimit + 6; i++) begin
+      push_read(RdPortIngest, make_cmd(ReadBase, i % 16, 1, i % 8));
+    end
+    repeat (40) @(negedge clk);
+    discard_reads(RdPortIngest);
+    if (rd_port_arb[RdPortIngest] != int'(IngestLimit) || rd_slice_count[RdPortIngest] != 2) begin
+      fail($sformatf(
+           "ingest port: %0d bursts out and %0d in the slice at the cap",
+           rd_port_arb[RdPortIngest],
+           rd_slice_count[RdPortIngest]
+           ));
+    end
+    repeat (20) @(negedge clk);
+    if (slot_idle[SlotBld] !== 1'b0 || idle !== 1'b0 || rd_pending !== 1'b1) begin
+      fail($sformatf(
+           "idle %b, build slot idle %b, rd_pending %b with requests waiting in the ingest slice",
+           idle,
+           slot_idle[SlotBld],
+           rd_pending
+           ));
+    end
+    err_clear_request[SlotBld] = 1'b1;
+    repeat (20) @(negedge clk);
+    if (rd_slice_count[RdPortIngest] != 2 || slot_idle[SlotBld] !== 1'b0) begin
+      fail("the slot's clear emptied the ingest slice or raised the slot's idle");
+    end
+    r_hold = 1'b0;
+    drain("discard behind the cap");
+    if (rd_slice_count[RdPortIngest] != 0 || slot_idle[SlotBld] !== 1'b1) begin
+      fail($sformatf(
+           "ingest slice holds %0d and build slot idle %b after the drain",
+           rd_slice_count[RdPortIngest],
+           slot_idle[SlotBld]
+           ));
+    end
+    smp_active_request = 1'b0;
+
+    // random traffic for the slice checks
+    for (int unsigned phase = 0; phase < 3; phase++) begin
+      randomize_knobs();
+      for (int unsigned i = 0; i < 120; i++) begin
+        random_read($urandom_range(RdPorts - 1), 4, 0);
+        random_write($urandom_range(WrPorts - 1), 4, 0);
+      end
+      drain($sformatf("slice phase %0d", phase));
+    end
+    compare_memory();
+    if (slice_full_checks == 0) begin
+      fail("no slice was ever full");
+    end
+  endtask
+
   task automatic run_slots();
     cmd_t bld_cmd;
     cmd_t smp_cmd;
@@ -1820,6 +2055,7 @@ module tb_mport;
       "errors": run_errors();
       "priority": run_priority();
       "slots": run_slots();
+      "slices": run_slices();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
