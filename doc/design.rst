@@ -64,7 +64,7 @@ The memory clients belong to a slot by port. The build slot owns the input read 
    * - ``bld_bus_err_o``, ``smp_bus_err_o``
      - the first SLVERR or DECERR of the slot's clients since the slot's error clear, with client, response and burst address, timed as ``bus_err_o`` of release 1.0
    * - ``bld_idle_o``, ``smp_idle_o``
-     - no burst of the slot's clients outstanding or being taken and no error of the slot on its way to capture
+     - no request of the slot's clients in a request slice or outstanding, and no error of the slot on its way to capture
    * - ``rd_beat_bld_o``, ``rd_beat_smp_o``, ``wr_bytes_bld_o``, ``wr_bytes_smp_o``
      - the counting outputs of release 1.0 split by slot. Client 0 counts in neither
    * - ``smp_active_i``
@@ -111,31 +111,33 @@ The memory port serves four read ports (descriptor fetch and debug, ingest, cach
    * - ``rd_rsp``
      - one payload shared by every port, ``rd_rsp_valid`` is one-hot. Beats of one port and local ID arrive in request order. Beats of different local IDs may interleave. Every beat carries its response code, including beats after an error.
    * - ``wr_req``, ``wr_dat``
-     - a port presents the burst address and then exactly ``len + 1`` data beats, ``last`` on the final one. Data of a port are taken only after its address.
+     - a port presents the burst address and then exactly ``len + 1`` data beats, ``last`` on the final one. The port's data slice can take up to two beats ahead of their address, and they wait there until the write data order reaches their burst.
    * - ``wr_rsp``
      - one payload shared by every port, ``wr_rsp_valid`` is one-hot, always taken.
    * - ``wr_pending_o``
-     - per port, high while a burst of the port has no write response.
+     - per port, high while a request of the port waits in its slice or a burst of the port has no write response.
    * - ``rd_pending_o``
-     - high while any read burst has not returned its last beat.
+     - high while a read request waits in a slice or any read burst has not returned its last beat.
    * - ``idle_o``
-     - high when no read or write burst is outstanding, none is being taken in this cycle and no error response is on its way to capture.
+     - high when no request waits in a request slice, no read or write burst is outstanding and no error response is on its way to capture.
    * - ``bld_bus_err_o``, ``smp_bus_err_o``
      - the first SLVERR or DECERR of the slot's clients since the slot's error clear (``bld_err_clear_i``, ``smp_err_clear_i``), with client code, response and burst address.
 
 The slot of each port, the per-slot idle and counting outputs and the effect of ``smp_active_i`` are listed under "Two jobs in flight".
 
+Every client port takes its requests into a request slice of its own, a two-entry skid buffer whose ready is a register. ``rd_req_ready_o`` and ``wr_req_ready_o`` are therefore high exactly while the port's slice holds fewer than two requests, and they never depend on another port or on the bus in the same cycle. The write data of each port pass through a data slice of the same kind, which drives ``wr_dat_ready_o``. A request reaches the arbiter from the slice in the cycle after its client's handshake, so every request gains one cycle on its way to the bus. A port that presents a request in every cycle still has one taken in every cycle while the bus keeps up. The slices, and the R channel's skid buffer that drives ``m_rready_o``, hold their ready low in the first cycle after reset.
+
 At most 32 read bursts and 64 write bursts are outstanding. Write data follow the order of the write addresses across all ports, as AXI4 requires, so a port whose data arrive slowly holds up the others' data, and at most 8 accepted bursts may wait for their data before new write addresses stall. A burst's data may reach the bus before its address. The port generates ``WLAST`` from the burst length and asserts that the client's ``last`` agrees.
 
-Each direction has one round-robin pointer, which moves past every granted port. While ``smp_active_i`` is low every requesting port takes part. While it is high and a sample-slot port requests, only the sample-slot ports take part, so the round robin holds within the sample slot's ports and the other ports wait until none of them requests. The ingest port's read bursts are counted from the request handshake to the delivery of the last beat. While ``smp_active_i`` is high the port is left out of the read arbitration whenever it already has 4 bursts outstanding. Both rules act on registers loaded from ``smp_active_i`` and from the count, so they take effect one cycle after ``smp_active_i`` rises and the arbiters see only one AND and one select more than in release 1.0. A port that holds more than 4 bursts when ``smp_active_i`` rises keeps them, and it gets no new one until it is below 4. ``busy_o`` is high while ``smp_active_i`` differs from its register, because the gated clock must load a change even when no port requests.
+Each direction has one round-robin pointer, which moves past every granted port. The arbiters decide from the slice outputs, so a port requests while its slice holds a request. While ``smp_active_i`` is low every requesting port takes part. While it is high and a sample-slot port requests, only the sample-slot ports take part, so the round robin holds within the sample slot's ports and the other ports wait until none of them requests. The ingest port's read bursts are counted from the cycle the arbiter takes them from the slice to the delivery of the last beat. While ``smp_active_i`` is high the port is left out of the read arbitration whenever it already has 4 bursts outstanding. Both rules act on registers loaded from ``smp_active_i`` and from the count, so they take effect one cycle after ``smp_active_i`` rises and the arbiters see only one AND and one select more than in release 1.0. A port that holds more than 4 bursts when ``smp_active_i`` rises keeps them, and it gets no new one until it is below 4. ``busy_o`` is high while ``smp_active_i`` differs from its register, because the gated clock must load a change even when no port requests.
 
 The counting outputs (``rd_beat_bld_o``, ``rd_beat_smp_o``, ``wr_bytes_bld_o``, ``wr_bytes_smp_o``) follow the handshake they count by one cycle. A read beat is counted by the client code of its ID and a write beat by the port that the write data order names. ``rd_pending_o`` falls in the cycle after the last beat is delivered and ``wr_pending_o`` in the cycle after the write response.
 
 Each slot has its own error capture, which takes only its slot's client codes. The first error is chosen in the cycle its response is taken from the bus, because a read beat may wait in the skid buffer while its client holds ready low, and a later write response can reach its client first. Its burst address is looked up when it retires, and the slot's error output becomes valid two to three cycles after the failing response reaches the client. An error taken from the bus in the cycle of the slot's clear is kept as the new first error, and of a read and a write error of one slot taken in the same cycle the read is kept. A beat or response belongs to one slot, so it carries a single first-error flag for both captures.
 
-A burst counts as outstanding for ``idle_o``, ``bld_idle_o`` and ``smp_idle_o`` from the cycle its request is taken. ``rd_pending_o`` and ``wr_pending_o`` rise one cycle later. A response whose ID names no client is dropped so that the bus keeps moving, and an assertion reports it.
+A request counts for ``idle_o``, ``bld_idle_o``, ``smp_idle_o``, ``rd_pending_o`` and ``wr_pending_o`` from the cycle after its client's handshake, while it waits in its slice, until its last read beat is delivered or its write response is passed on. The client's own ``busy_o`` covers the handshake cycle, in which the client still presents the request. A slot's clear or discard never removes a request from a slice, so the slot's drain waits until the arbiter has taken it and its burst has completed. A response whose ID names no client is dropped so that the bus keeps moving, and an assertion reports it.
 
-``hfps_mport`` holds the request stages, the outstanding counts and the response routing of both directions, and connects these modules:
+``hfps_mport`` holds the slices, the request stages, the outstanding counts and the response routing of both directions, and connects these modules:
 
 .. list-table:: Memory port modules
    :header-rows: 1
@@ -145,7 +147,7 @@ A burst counts as outstanding for ``idle_o``, ``bld_idle_o`` and ``smp_idle_o`` 
    * - ``hfps_mport_arb``
      - round-robin choice among the ports of one direction
    * - ``hfps_mport_skid``
-     - two-entry skid buffer on the AR, AW, W and R channels
+     - two-entry skid buffer with a registered ready, used as the request and data slice of every client port and on the AR, AW, W and R channels
    * - ``hfps_mport_track``
      - outstanding bursts with their IDs and addresses, chained per ID, which give the address of an error
    * - ``hfps_mport_data``
