@@ -17,6 +17,9 @@ module hfps_mport_error
     input  logic                          b_bus_valid_i,
     input  logic                          b_bus_fail_i,
     input  logic     [ClientCodeBits-1:0] b_bus_client_i,
+    input  logic                          r_out_fire_i,
+    input  logic                          r_out_fail_i,
+    input  logic     [ClientCodeBits-1:0] r_out_client_i,
     input  logic                          r_ret_valid_i,
     input  logic     [ClientCodeBits-1:0] r_ret_client_i,
     input  logic     [               1:0] r_ret_resp_i,
@@ -46,6 +49,7 @@ module hfps_mport_error
   logic               b_bus_first;
   logic               r_err;
   logic               b_err;
+  logic               inflight_q;
   logic               r_first;
   logic               b_first;
   logic               err_open;
@@ -143,8 +147,19 @@ module hfps_mport_error
 
   assign bus_err_o = bus_err_q;
 
-  // an error response keeps the pending flags up until it is captured, so that no fence passes it
-  assign inflight_o = r_err || b_err || err_stage_valid_q;
+  // an error response keeps the pending flags up until it is captured, so that no fence passes it.
+  // The flag is loaded a cycle ahead from the beat that leaves the read skid buffer and the
+  // response taken from the bus, so that the idle and pending outputs start at registers.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inflight_q <= 1'b0;
+    end else begin
+      inflight_q <= (r_out_fire_i && r_out_fail_i && CLIENTS[r_out_client_i]) || b_bus_err
+                 || ((r_live || b_live) && err_open);
+    end
+  end
+
+  assign inflight_o = inflight_q;
   assign busy_o = err_stage_valid_q;
 
 `ifndef SYNTHESIS
@@ -152,6 +167,9 @@ module hfps_mport_error
   // reset sampled at clock
   /* verilator lint_off SYNCASYNCNET */
 
+  a_inflight_ahead :
+  assert property (@(posedge clk_i) disable iff (!$sampled(rst_ni))
+    inflight_q == (r_err || b_err || err_stage_valid_q));
   a_stale_flags :
   assert property (@(posedge clk_i) disable iff (!$sampled(rst_ni)) r_stale_q <= r_flags_q);
   a_slot_client :
