@@ -81,6 +81,7 @@ module hfps_ingest
   logic signed [             15:0] oy_q;
   logic signed [             15:0] oz_q;
   logic                            cmd_fire;
+  logic                            cmd_offer;
   logic                            running;
 
   // read requests and beat buffer
@@ -106,6 +107,11 @@ module hfps_ingest
   logic        [ OutCountBits-1:0] out_count;
   logic                            out_room;
   logic                            credit_ok;
+  logic                            room_q;
+  logic        [   OutCountBits:0] held;
+  logic                            record_drop;
+  logic                            pt_pop;
+  logic        [              2:0] room_step;
   logic        [             31:0] raw_x;
   logic        [             31:0] raw_y;
   logic        [             31:0] raw_z;
@@ -156,6 +162,8 @@ module hfps_ingest
   // command handshake
   assign cmd_ready_o = bld_discard_i || ((state_q == StIdle) && !fetch_busy && !done_q);
   assign cmd_fire = cmd_valid_i && cmd_ready_o && !bld_discard_i;
+  // the clears below give the discard priority, so they can take the offer without it
+  assign cmd_offer = cmd_valid_i && (state_q == StIdle) && !fetch_busy && !done_q;
   assign beats_total = int16_q ? BeatCountBits'(({2'b0, count_q} + 20'd3) >> 2)
                                : BeatCountBits'(({1'b0, count_q} + 19'd1) >> 1);
 
@@ -229,8 +237,32 @@ module hfps_ingest
       .busy_o        (fetch_busy)
   );
 
-  // record split
-  assign credit_ok = (in_pipe_q + out_count) < OutCountBits'(OutDepth);
+  // record room
+  // The room for one more record is registered from the next count of records held in the
+  // conversion pipeline and the output queue. The sum and its compares come from registers, and
+  // only the record issue and the two ways out select one, to keep the queue count off the
+  // beat buffer and its credit.
+  assign held = (OutCountBits + 1)'(in_pipe_q) + (OutCountBits + 1)'(out_count);
+  assign record_drop = x_valid && !admit;
+  assign pt_pop = out_valid && pt_ready_i;
+  assign room_step = {record_fire, record_drop, pt_pop};
+  assign credit_ok = room_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      room_q <= 1'b1;
+    end else if (bld_discard_i || cmd_offer) begin
+      room_q <= 1'b1;
+    end else begin
+      unique case (room_step)
+        3'b100: room_q <= held < (OutCountBits + 1)'(OutDepth - 1);
+        3'b000, 3'b110, 3'b101: room_q <= held < (OutCountBits + 1)'(OutDepth);
+        3'b010, 3'b001, 3'b111: room_q <= held < (OutCountBits + 1)'(OutDepth + 1);
+        default: room_q <= held < (OutCountBits + 1)'(OutDepth + 2);
+      endcase
+    end
+  end
+
   // beat split
   assign beat_valid = hold_valid_q || buf_read_q;
   assign beat = buf_read_q ? buf_rdata : hold_q;
@@ -257,7 +289,7 @@ module hfps_ingest
       slot_q       <= '0;
       issued_q     <= '0;
       rec_valid_q  <= 1'b0;
-    end else if (bld_discard_i || cmd_fire) begin
+    end else if (bld_discard_i || cmd_offer) begin
       hold_valid_q <= 1'b0;
       slot_q       <= '0;
       issued_q     <= '0;
@@ -373,15 +405,15 @@ module hfps_ingest
       admitted_q <= '0;
       crop_q     <= '0;
       nan_q      <= '0;
-    end else if (cmd_fire) begin
+    end else if (bld_discard_i) begin
+      in_pipe_q <= '0;
+      retired_q <= '0;
+    end else if (cmd_offer) begin
       in_pipe_q  <= '0;
       retired_q  <= '0;
       admitted_q <= '0;
       crop_q     <= '0;
       nan_q      <= '0;
-    end else if (bld_discard_i) begin
-      in_pipe_q <= '0;
-      retired_q <= '0;
     end else begin
       in_pipe_q <= in_pipe_q + PipeCountBits'(record_fire) - PipeCountBits'(x_valid);
       if (x_valid) begin
@@ -452,6 +484,10 @@ module hfps_ingest
   assert property (@(posedge clk_i) disable iff (!rst_ni) buf_read_q |-> !hold_valid_q);
   a_out_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) admit |-> out_room);
+  a_record_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    room_q == ((OutCountBits + 1)'(in_pipe_q) + (OutCountBits + 1)'(out_count)
+               < (OutCountBits + 1)'(OutDepth)));
   a_axes_aligned :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (x_valid == y_valid) && (x_valid == z_valid));

@@ -62,11 +62,15 @@ module hfps_ingest_fetch
   logic [   BufPtrBits-1:0] buf_wr_ptr_q;
   logic [   BufPtrBits-1:0] buf_rd_ptr_q;
   logic [   CreditBits-1:0] buf_count_q;
+  logic [   CreditBits-1:0] buf_count_up;
+  logic [   CreditBits-1:0] buf_count_down;
+  logic [              1:0] count_step;
   logic                     buf_read;
   logic                     buf_read_q;
   logic [   CreditBits-1:0] credit_load;
   logic [   CreditBits-1:0] credit_load_read;
   logic [   CreditBits-1:0] credit_read;
+  logic [              1:0] credit_step;
 
   // burst size
   assign to_boundary = 8'(PageBeats) - {1'b0, next_addr_q[11:BeatBytesLog]};
@@ -146,10 +150,14 @@ module hfps_ingest_fetch
     rd_req_o.id   = Lid'(0);
   end
 
-  // beat credit; the sums come from registers and the late request and read only select one
+  // beat credit
+  // A beat read returns its credit a cycle late, from the registered read, to keep the record
+  // issue and the output queue off the credit. The sums come from registers, and the late
+  // request only selects one.
   assign credit_load = credit_q - CreditBits'(burst_q);
   assign credit_load_read = credit_load + 1'b1;
   assign credit_read = credit_q + 1'b1;
+  assign credit_step = {req_load, buf_read_q};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -159,7 +167,7 @@ module hfps_ingest_fetch
       if (discard_i || start_i) begin
         credit_q <= CreditBits'(BUF_BEATS);
       end else begin
-        unique case ({req_load, buf_read})
+        unique case (credit_step)
           2'b11:   credit_q <= credit_load_read;
           2'b10:   credit_q <= credit_load;
           2'b01:   credit_q <= credit_read;
@@ -175,6 +183,9 @@ module hfps_ingest_fetch
   assign rd_rsp_ready_o = 1'b1;
   assign beat_take = rd_rsp_valid_i && run_i;
   assign buf_read = run_i && (buf_count_q != '0) && take_i;
+  assign count_step = {beat_take, buf_read};
+  assign buf_count_up = buf_count_q + 1'b1;
+  assign buf_count_down = buf_count_q - 1'b1;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -195,7 +206,11 @@ module hfps_ingest_fetch
       if (buf_read) begin
         buf_rd_ptr_q <= buf_rd_ptr_q + 1'b1;
       end
-      buf_count_q <= buf_count_q + CreditBits'(beat_take) - CreditBits'(buf_read);
+      unique case (count_step)
+        2'b10:   buf_count_q <= buf_count_up;
+        2'b01:   buf_count_q <= buf_count_down;
+        default: buf_count_q <= buf_count_q;
+      endcase
     end
   end
 
@@ -221,6 +236,10 @@ module hfps_ingest_fetch
   a_rsp_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     beat_take |-> buf_count_q < CreditBits'(BUF_BEATS));
+  a_credit_sum :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    run_i |-> 32'(credit_q) + 32'(buf_count_q) + 32'(outstanding_q) + 32'(buf_read_q)
+              + (req_valid_q ? 32'(req_len_q) + 1 : 0) == BUF_BEATS);
   a_rsp_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rd_rsp_valid_i |-> !$isunknown(rd_rsp_i));
   a_rsp_id :

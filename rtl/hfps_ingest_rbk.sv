@@ -76,6 +76,11 @@ module hfps_ingest_rbk
   logic        [PipeCountBits-1:0] in_pipe_q;
   logic        [ OutCountBits-1:0] out_count;
   logic                            credit_ok;
+  logic                            room_q;
+  logic        [   OutCountBits:0] held;
+  logic                            record_drop;
+  logic                            ctr_pop;
+  logic        [              2:0] room_step;
 
   // record and origin stages
   logic                            rec_valid_q;
@@ -165,8 +170,29 @@ module hfps_ingest_rbk
       .busy_o        (fetch_busy)
   );
 
+  // record room, registered as in the build context
+  assign held = (OutCountBits + 1)'(in_pipe_q) + (OutCountBits + 1)'(out_count);
+  assign record_drop = pos_valid_q && crop;
+  assign ctr_pop = out_valid && ctr_ready_i;
+  assign room_step = {record_fire, record_drop, ctr_pop};
+  assign credit_ok = room_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      room_q <= 1'b1;
+    end else if (discard_i || cmd_fire) begin
+      room_q <= 1'b1;
+    end else begin
+      unique case (room_step)
+        3'b100: room_q <= held < (OutCountBits + 1)'(OutDepth - 1);
+        3'b000, 3'b110, 3'b101: room_q <= held < (OutCountBits + 1)'(OutDepth);
+        3'b010, 3'b001, 3'b111: room_q <= held < (OutCountBits + 1)'(OutDepth + 1);
+        default: room_q <= held < (OutCountBits + 1)'(OutDepth + 2);
+      endcase
+    end
+  end
+
   // record split, four int16 records a beat
-  assign credit_ok = ({1'b0, in_pipe_q} + out_count) < OutCountBits'(OutDepth);
   assign beat_valid = hold_valid_q || buf_valid;
   assign beat = buf_valid ? buf_beat : hold_q;
   assign slot = buf_valid ? 2'd0 : slot_q;
@@ -287,6 +313,10 @@ module hfps_ingest_rbk
   assert property (@(posedge clk_i) disable iff (!rst_ni) buf_valid |-> !hold_valid_q);
   a_out_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) admit |-> out_room);
+  a_record_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    room_q == ((OutCountBits + 1)'(in_pipe_q) + (OutCountBits + 1)'(out_count)
+               < (OutCountBits + 1)'(OutDepth)));
   a_count_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni) retired_q <= issued_q);
   a_ctr_stable :
