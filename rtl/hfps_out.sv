@@ -150,6 +150,7 @@ module hfps_out #(
   logic        [ BurstCountBits-1:0]                    burst_count_held;
   logic                                                 burst_room_q;
   logic                                                 burst_room;
+  logic        [                1:0]                    room_step;
   logic                                                 burst_valid;
   logic                                                 burst_pop;
   burst_t                                               burst_head;
@@ -424,21 +425,24 @@ module hfps_out #(
   );
 
   // burst staging register
-  // the room for a closing beat is registered from the queue's next count, to keep the count
-  // out of the grant and the burst address
+  // The room for a closing beat is registered from the next count of the stage and the queue, to
+  // keep the count out of the grant and the burst address. The compares come from registers,
+  // and the push and the late pop only select one.
   assign burst_room = burst_room_q;
-  assign burst_count_held = burst_count + BurstCountBits'(burst_stage_valid_q && burst_in_ready)
-                          - BurstCountBits'(burst_pop);
+  assign burst_count_held = burst_count + BurstCountBits'(burst_stage_valid_q);
+  assign room_step = {burst_push, burst_pop};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       burst_room_q <= 1'b1;
     end else if (discard_i) begin
       burst_room_q <= 1'b1;
-    end else if (burst_push) begin
-      burst_room_q <= (32'(burst_count_held) + 1) < BurstFifoDepth;
     end else begin
-      burst_room_q <= 32'(burst_count_held) < BurstFifoDepth;
+      unique case (room_step)
+        2'b10:   burst_room_q <= 32'(burst_count_held) < BurstFifoDepth - 1;
+        2'b01:   burst_room_q <= 32'(burst_count_held) < BurstFifoDepth + 1;
+        default: burst_room_q <= 32'(burst_count_held) < BurstFifoDepth;
+      endcase
     end
   end
 
