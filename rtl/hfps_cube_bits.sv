@@ -62,6 +62,11 @@ module hfps_cube_bits #(
   logic scan_emit;
   logic scan_load;
   logic cube_credit;
+  logic cube_credit_q;
+  logic [CubeCountBits:0] cube_held;
+  logic cube_drop;
+  logic cube_pop;
+  logic [2:0] credit_step;
   logic [2:0][AxisBits-1:0] scan_cube;
   logic e_valid_q;
   scan_cube_t e_q;
@@ -155,8 +160,30 @@ module hfps_cube_bits #(
     end
   end
 
-  assign cube_credit = (CubeCountBits + 1)'(cube_count) + (CubeCountBits + 1)'(cube_inflight_q)
-      < (CubeCountBits + 1)'(CubeDepth);
+  // The credit is registered from the next count of cubes in the test and the queue. The sum and
+  // its compares come from registers, and the scan and the two ways out only select one, to keep
+  // the queue count off the scanner's ready.
+  assign cube_held = (CubeCountBits + 1)'(cube_count) + (CubeCountBits + 1)'(cube_inflight_q);
+  assign cube_drop = co_valid && !cube_fifo_push;
+  assign cube_pop = cube_out_valid && cube_ready_i;
+  assign credit_step = {scan_emit, cube_drop, cube_pop};
+  assign cube_credit = cube_credit_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cube_credit_q <= 1'b1;
+    end else if (flush_i) begin
+      cube_credit_q <= 1'b1;
+    end else begin
+      unique case (credit_step)
+        3'b100: cube_credit_q <= cube_held < (CubeCountBits + 1)'(CubeDepth - 1);
+        3'b000, 3'b110, 3'b101: cube_credit_q <= cube_held < (CubeCountBits + 1)'(CubeDepth);
+        3'b010, 3'b001, 3'b111: cube_credit_q <= cube_held < (CubeCountBits + 1)'(CubeDepth + 1);
+        default: cube_credit_q <= cube_held < (CubeCountBits + 1)'(CubeDepth + 2);
+      endcase
+    end
+  end
+
   // the scan steps on through a flush, which empties the stages behind it anyway
   assign scan_emit = scan_valid_q && cube_credit;
   // the last bit is known from the two levels of eight rather than from the cleared word
@@ -313,6 +340,9 @@ module hfps_cube_bits #(
 
   a_cube_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) cube_fifo_push |-> cube_room);
+  a_cube_credit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cube_credit_q == (cube_held < (CubeCountBits + 1)'(CubeDepth)));
   a_block_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     block_valid_i && !block_ready_o && !flush_i |=> flush_i || block_valid_i && $stable(
