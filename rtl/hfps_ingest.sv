@@ -82,6 +82,8 @@ module hfps_ingest
   logic signed [             15:0] oz_q;
   logic                            cmd_fire;
   logic                            cmd_offer;
+  logic                            cmd_idle;
+  logic                            cmd_ready_q;
   logic                            running;
 
   // read requests and beat buffer
@@ -160,10 +162,22 @@ module hfps_ingest
   assign pipe_flush = bld_discard_i;
 
   // command handshake
-  assign cmd_ready_o = bld_discard_i || ((state_q == StIdle) && !fetch_busy && !done_q);
-  assign cmd_fire = cmd_valid_i && cmd_ready_o && !bld_discard_i;
+  // The ready is a register, set a cycle after the context falls idle and from the second cycle
+  // of a discard. An idle context stays idle until a command is taken, so the register never
+  // shows a ready that the state does not allow.
+  assign cmd_idle = (state_q == StIdle) && !fetch_busy && !done_q;
+  assign cmd_ready_o = cmd_ready_q;
+  assign cmd_fire = cmd_valid_i && cmd_ready_q && !bld_discard_i;
   // the clears below give the discard priority, so they can take the offer without it
-  assign cmd_offer = cmd_valid_i && (state_q == StIdle) && !fetch_busy && !done_q;
+  assign cmd_offer = cmd_valid_i && cmd_ready_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cmd_ready_q <= 1'b0;
+    end else begin
+      cmd_ready_q <= bld_discard_i || (cmd_idle && !cmd_fire);
+    end
+  end
   assign beats_total = int16_q ? BeatCountBits'(({2'b0, count_q} + 20'd3) >> 2)
                                : BeatCountBits'(({1'b0, count_q} + 19'd1) >> 1);
 
@@ -488,6 +502,8 @@ module hfps_ingest
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     room_q == ((OutCountBits + 1)'(in_pipe_q) + (OutCountBits + 1)'(out_count)
                < (OutCountBits + 1)'(OutDepth)));
+  a_cmd_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cmd_fire |-> cmd_idle);
   a_axes_aligned :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (x_valid == y_valid) && (x_valid == z_valid));

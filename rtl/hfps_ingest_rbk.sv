@@ -48,6 +48,8 @@ module hfps_ingest_rbk
 
   state_e                          state_q;
   logic                            cmd_fire;
+  logic                            cmd_idle;
+  logic                            cmd_ready_q;
   logic                            running;
   logic                            finish;
   logic                            started_q;
@@ -105,8 +107,18 @@ module hfps_ingest_rbk
   assign running = (state_q == StRun);
 
   // command
-  assign cmd_ready_o = discard_i || ((state_q == StIdle) && !fetch_busy);
-  assign cmd_fire = cmd_valid_i && cmd_ready_o && !discard_i;
+  // the ready is registered as in the build context
+  assign cmd_idle = (state_q == StIdle) && !fetch_busy;
+  assign cmd_ready_o = cmd_ready_q;
+  assign cmd_fire = cmd_valid_i && cmd_ready_q && !discard_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cmd_ready_q <= 1'b0;
+    end else begin
+      cmd_ready_q <= discard_i || (cmd_idle && !cmd_fire);
+    end
+  end
   assign beats_total = CountBits'(({2'b0, count_q} + 20'd3) >> 2);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -309,6 +321,8 @@ module hfps_ingest_rbk
   a_cmd_int16 :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     cmd_fire |-> (cmd_i.format == FmtInt16) && (cmd_i.scale == '0));
+  a_cmd_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cmd_fire |-> cmd_idle);
   a_hold_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni) buf_valid |-> !hold_valid_q);
   a_out_room :
