@@ -633,6 +633,133 @@ module tb_ingest;
     if (busy) fail("busy after discard");
   endtask
 
+  // fetch state of a context, read from the unit for the room checks
+  typedef struct {
+    int credit;
+    int count;
+    int outstanding;
+    int burst;
+    bit burst_valid;
+    bit req_valid;
+    bit req_load;
+    bit running;
+    bit room;
+    int held;
+    int buf_beats;
+  } fetch_view_t;
+
+  function automatic fetch_view_t fetch_view(input int ctx);
+    fetch_view_t v;
+    if (ctx == Bld) begin
+      v.credit = int'(dut.u_fetch.credit_q);
+      v.count = int'(dut.u_fetch.buf_count_q);
+      v.outstanding = int'(dut.u_fetch.outstanding_q);
+      v.burst = int'(dut.u_fetch.burst_q);
+      v.burst_valid = dut.u_fetch.burst_valid_q;
+      v.req_valid = dut.u_fetch.req_valid_q;
+      v.req_load = dut.u_fetch.req_load;
+      v.running = dut.running;
+      v.room = dut.room_q;
+      v.held = int'(dut.in_pipe_q) + int'(dut.out_count);
+      v.buf_beats = 128;
+    end else begin
+      v.credit = int'(dut.u_rbk.u_fetch.credit_q);
+      v.count = int'(dut.u_rbk.u_fetch.buf_count_q);
+      v.outstanding = int'(dut.u_rbk.u_fetch.outstanding_q);
+      v.burst = int'(dut.u_rbk.u_fetch.burst_q);
+      v.burst_valid = dut.u_rbk.u_fetch.burst_valid_q;
+      v.req_valid = dut.u_rbk.u_fetch.req_valid_q;
+      v.req_load = dut.u_rbk.u_fetch.req_load;
+      v.running = dut.u_rbk.running;
+      v.room = dut.u_rbk.room_q;
+      v.held = int'(dut.u_rbk.in_pipe_q) + int'(dut.u_rbk.out_count);
+      v.buf_beats = 64;
+    end
+    return v;
+  endfunction
+
+  // A sized burst may wait for its beat credit at most one cycle after the buffer has room for
+  // all of its beats, because a read returns its credit a cycle late.
+  bit room_check;
+  bit burst_late[Contexts];
+  int bursts_at_room[Contexts];
+
+  always @(posedge clk) begin
+    for (int ctx = 0; ctx < Contexts; ctx++) begin
+      fetch_view_t v;
+      bit waiting;
+      v = fetch_view(ctx);
+      waiting = room_check && rst_n && !discard[ctx] && v.running && v.burst_valid && !v.req_valid;
+      if (waiting && (v.buf_beats - v.count - v.outstanding >= v.burst) && !v.req_load) begin
+        if (burst_late[ctx]) begin
+          fail($sformatf("%s burst of %0d beats waits with room for it", ctx_name(ctx), v.burst));
+        end
+        burst_late[ctx] <= 1'b1;
+      end else begin
+        burst_late[ctx] <= 1'b0;
+      end
+      if (waiting && v.req_load && (v.credit == v.burst)) bursts_at_room[ctx]++;
+    end
+  end
+
+  // both contexts stall on full output queues and full beat buffers, and then drain one record at
+  // a time across the room of each
+  task automatic run_room_boundary(input ingest_cmd_t b, input ingest_cmd_t r);
+    int done_before = done_count;
+    int settled;
+    fetch_view_t v[Contexts];
+    prepare(Bld, b, 0);
+    prepare(Rbk, r, 0);
+    sink_ready_pct = '{0, 0};
+    room_check = 1'b1;
+    bursts_at_room = '{0, 0};
+    fork
+      send_cmd(Bld, b);
+      send_cmd(Rbk, r);
+    join
+    settled = 0;
+    while (settled < 50 && cycle < 200000) begin
+      @(posedge clk);
+      v[Bld] = fetch_view(Bld);
+      v[Rbk] = fetch_view(Rbk);
+      if (v[Bld].held == 8 && v[Rbk].held == 8 && v[Bld].outstanding == 0
+          && v[Rbk].outstanding == 0 && v[Bld].burst_valid && v[Rbk].burst_valid
+          && !v[Bld].req_valid && !v[Rbk].req_valid) begin
+        settled++;
+      end else begin
+        settled = 0;
+      end
+    end
+    if (settled < 50) fail("contexts did not stall on their rooms");
+    for (int ctx = 0; ctx < Contexts; ctx++) begin
+      if (v[ctx].room) fail($sformatf("%s record room open with 8 records held", ctx_name(ctx)));
+      if (v[ctx].credit != v[ctx].buf_beats - v[ctx].count) begin
+        fail($sformatf("%s credit %0d with %0d of %0d beats buffered", ctx_name(ctx),
+                       v[ctx].credit, v[ctx].count, v[ctx].buf_beats));
+      end
+      if (v[ctx].credit >= v[ctx].burst) begin
+        fail($sformatf("%s burst of %0d beats held with credit %0d", ctx_name(ctx), v[ctx].burst,
+                       v[ctx].credit));
+      end
+      $display("%0t: %s stalled with %0d of %0d beats buffered, credit %0d, burst %0d", $time,
+               ctx_name(ctx), v[ctx].count, v[ctx].buf_beats, v[ctx].credit, v[ctx].burst);
+    end
+    sink_ready_pct = '{3, 3};
+    repeat (4000) @(posedge clk);
+    sink_ready_pct = '{100, 100};
+    fork
+      wait_end(Bld, done_before);
+      wait_end(Rbk, 0);
+    join
+    room_check = 1'b0;
+    if (bursts_at_room[Bld] == 0 || bursts_at_room[Rbk] == 0) begin
+      fail($sformatf("no burst issued with credit equal to its size (%0d, %0d)",
+                     bursts_at_room[Bld], bursts_at_room[Rbk]));
+    end
+    $display("%0t: room boundary, bursts issued at exact credit: %0d build, %0d readback", $time,
+             bursts_at_room[Bld], bursts_at_room[Rbk]);
+  endtask
+
   // both contexts at once, each checked against the model
   task automatic run_dual(input ingest_cmd_t b, input ingest_cmd_t r, input int mix);
     int done_before = done_count;
@@ -719,6 +846,7 @@ module tb_ingest;
   initial begin
     bit perf;
     bit dual;
+    bit boundary;
     errors = 0;
     cycle = 0;
     rst_n = 1'b0;
@@ -735,6 +863,9 @@ module tb_ingest;
     error_pct = 0;
     perf = $test$plusargs("perf");
     dual = $test$plusargs("dual");
+    boundary = $test$plusargs("boundary");
+    room_check = 1'b0;
+    burst_late = '{0, 0};
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     repeat (2) @(posedge clk);
@@ -758,6 +889,16 @@ module tb_ingest;
       run_cmd(c, 0);
       cycles = cycle - start;
       if (cycles > 8192 + 300) fail($sformatf("8192 int16 records took %0d cycles", cycles));
+    end else if (boundary) begin
+      req_ready_pct = 100;
+      rsp_valid_pct = 100;
+      latency_min = 20;
+      latency_max = 60;
+      run_room_boundary(new_cmd(40'h50_0000_0000, 3000, FmtFp32, 0, 0, 0, 0, 1'b0),
+                        new_rbk(40'h51_0000_0000, 3000, 0, 0, 0));
+      rsp_valid_pct = 70;
+      run_room_boundary(new_cmd(40'h52_0000_0A40, 2500, FmtInt16, 0, -9, -9, -9, 1'b0),
+                        new_rbk(40'h53_0000_0520, 2100, -3, -3, -3));
     end else if (dual) begin
       // independent random ready on pt and ctr
       for (int n = 0; n < 8; n++) begin
