@@ -104,6 +104,15 @@ module hfps_out #(
   logic                                                 row_open_q;
 
   logic                                                 cmd_take;
+  logic                                                 cmd_ready_q;
+  logic                                                 cpl_ready_q;
+  logic                                                 smp_ready_q;
+  logic                                                 row_ready_q;
+  logic                                                 unit_rest;
+  logic                                                 smp_open_next;
+  logic                                                 smp_close;
+  logic                                                 row_close;
+  logic                                                 row_open_next;
   logic                                                 idle;
 
   // beat assembly
@@ -123,6 +132,8 @@ module hfps_out #(
   logic        [        Streams-1:0][  ElemMaxBits-1:0] elem_data;
   logic        [        Streams-1:0]                    elem_final;
   logic        [        Streams-1:0]                    can_take;
+  logic        [        Streams-1:0]                    beat_done;
+  logic        [        Streams-1:0]                    full_next;
   logic        [        Streams-1:0]                    closes;
   logic        [        Streams-1:0]                    request;
   logic        [        Streams-1:0]                    grant;
@@ -190,13 +201,40 @@ module hfps_out #(
 
   // stream open
   assign job_open = smp_open_q || row_open_q;
-  assign cmd_ready_o = discard_i || (!job_open && idle);
+  assign cmd_ready_o = cmd_ready_q;
   assign cmd_take = cmd_valid_i && cmd_ready_o && !discard_i;
 
-  assign smp_ready_o = discard_i || (smp_open_q && can_take[StreamIndex] && can_take[StreamCoord]);
+  assign smp_ready_o = smp_ready_q;
   assign smp_take = smp_valid_i && smp_ready_o && !discard_i;
-  assign row_ready_o = discard_i || (row_open_q && can_take[StreamGroup]);
+  assign row_ready_o = row_ready_q;
   assign row_take = row_valid_i && row_ready_o && !discard_i;
+
+  // registered readies
+  // Each ready is loaded from the next state of what it waits for, and is set from the second
+  // cycle of a discard. A stream takes no element into a beat in the cycle in which the beat is
+  // granted, so that the grant stays off the ready.
+  assign unit_rest = !job_open && idle && !cmd_take && !cpl_take;
+  assign smp_close = smp_take && elem_final[StreamIndex];
+  assign row_close = row_take && elem_final[StreamGroup];
+  assign smp_open_next = !discard_i
+                      && (cmd_take ? (cmd_i.mode == ModeFps) : (smp_open_q && !smp_close));
+  assign row_open_next = !discard_i
+                      && (cmd_take ? (cmd_i.mode != ModeFps) : (row_open_q && !row_close));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cmd_ready_q <= 1'b0;
+      cpl_ready_q <= 1'b0;
+      smp_ready_q <= 1'b0;
+      row_ready_q <= 1'b0;
+    end else begin
+      cmd_ready_q <= discard_i || unit_rest;
+      cpl_ready_q <= !discard_i && unit_rest;
+      smp_ready_q <= discard_i || (smp_open_next && !full_next[StreamIndex]
+                                   && !full_next[StreamCoord]);
+      row_ready_q <= discard_i || (row_open_next && !full_next[StreamGroup]);
+    end
+  end
 
   assign elem_push[StreamIndex] = smp_take;
   assign elem_push[StreamCoord] = smp_take;
@@ -282,7 +320,7 @@ module hfps_out #(
     assign closes[s] = last_q[s] || slot_end_q[s];
     assign request[s] = full_q[s] && !discard_q && (ring_count_q[s] != RingCountBits'(RingDepth))
                      && (!closes[s] || burst_room);
-    assign can_take[s] = !full_q[s] || grant[s];
+    assign can_take[s] = !full_q[s];
   end
 
   always_comb begin
@@ -323,7 +361,9 @@ module hfps_out #(
     logic [ FillBits-1:0] position;
     logic [BeatBytes-1:0] fill_strb;
 
-    assign position = grant[s] ? '0 : fill_q[s];
+    assign position = fill_q[s];
+    assign beat_done[s] = elem_push[s] && ((position == FillBits'(Elems - 1)) || elem_final[s]);
+    assign full_next[s] = !cmd_take && !discard_i && (beat_done[s] || (full_q[s] && !grant[s]));
 
     always_comb begin
       for (int b = 0; b < BeatBytes; b++) begin
@@ -375,7 +415,7 @@ module hfps_out #(
         end
         if (elem_push[s]) begin
           fill_q[s] <= position + 1'b1;
-          if ((position == FillBits'(Elems - 1)) || elem_final[s]) begin
+          if (beat_done[s]) begin
             full_q[s] <= 1'b1;
             last_q[s] <= elem_final[s];
           end
@@ -589,7 +629,7 @@ module hfps_out #(
   end
 
   // completion record
-  assign cpl_ready_o = idle && !job_open && !discard_i;
+  assign cpl_ready_o = cpl_ready_q;
   assign cpl_take = cpl_valid_i && cpl_ready_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -707,6 +747,19 @@ module hfps_out #(
   a_skid_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     read_q |-> skid_count < SkidCountBits'(SkidDepth));
+  a_cmd_rest :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cmd_take |-> idle && !job_open);
+  a_cpl_rest :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cpl_take |-> idle && !job_open && !discard_i);
+  a_smp_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    smp_take |-> smp_open_q && !full_q[StreamIndex] && !full_q[StreamCoord]);
+  a_row_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    row_take |-> row_open_q && !full_q[StreamGroup]);
+  a_full_next :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) full_q == $past(full_next));
   a_smp_needs_job :
   assert property (@(posedge clk_i) disable iff (!rst_ni) smp_valid_i && !discard_i |-> smp_open_q);
   a_row_needs_job :

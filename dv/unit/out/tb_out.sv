@@ -289,12 +289,17 @@ module tb_out;
     end
   end
 
-  // dropping inputs is the rule while discarding
+  // dropping inputs is the rule while discarding, from the second cycle of the discard on, as
+  // the readies are registers
+  bit discard_seen;
+
   always @(posedge clk) begin
-    if (rst_n && discard) begin
+    discard_seen <= rst_n && discard;
+    if (rst_n && discard && discard_seen) begin
       if (!smp_ready || !row_ready || !cmd_ready) fail("input not ready during discard");
       if (cpl_ready) fail("completion ready during discard");
     end
+    if (rst_n && discard && cpl_valid && cpl_ready) fail("completion taken during discard");
     if (rst_n && cpl_ready && data_open != 0) fail("completion ready with data bursts unanswered");
     if (rst_n && cpl_ready && streams_open && !stop_drivers)
       fail("completion ready with a stream open");
