@@ -113,6 +113,11 @@ module hfps_cube #(
   logic flush;
   logic query_room;
   logic accept;
+  logic qry_ready_q;
+  logic [JobCountBits:0] job_held;
+  logic [CenterCountBits:0] center_held;
+  logic [1:0] job_step;
+  logic [2:0] center_step;
 
   // geometry of the split
   logic [2:0][3:0] split_axis;
@@ -287,12 +292,42 @@ module hfps_cube #(
   end
 
   // query intake
-  assign qry_ready_o = discard_i || (!clear_i && !clear_q && query_room);
-  assign query_room = ((JobCountBits + 1)'(job_count) + (JobCountBits + 1)'(q1_valid_q)
-          < (JobCountBits + 1)'(JobDepth))
-      && ((CenterCountBits + 1)'(center_count) + (CenterCountBits + 1)'(q1_valid_q)
-          < (CenterCountBits + 1)'(CenterDepth));
-  assign accept = qry_valid_i && query_room && !flush && !discard_i && !clear_i;
+  // The ready is a register, loaded with the room of the job and center queues in the next
+  // cycle. Each count with the query stage comes from registers, and the entries that move in
+  // and out this cycle only select one of its prepared compares.
+  assign qry_ready_o = qry_ready_q;
+  assign accept = qry_valid_i && qry_ready_q && !flush && !discard_i && !clear_i;
+
+  assign job_held = (JobCountBits + 1)'(job_count) + (JobCountBits + 1)'(q1_valid_q);
+  assign center_held = (CenterCountBits + 1)'(center_count) + (CenterCountBits + 1)'(q1_valid_q);
+  assign job_step = {accept || (ring_push_valid && ring_push_ready), job_valid && job_ready};
+  assign center_step = {accept, q1_valid_q && !center_fifo_push, center_queued && center_ready};
+
+  always_comb begin
+    logic job_room_next;
+    logic center_room_next;
+    unique case (job_step)
+      2'b10:   job_room_next = job_held < (JobCountBits + 1)'(JobDepth - 1);
+      2'b01:   job_room_next = job_held < (JobCountBits + 1)'(JobDepth + 1);
+      default: job_room_next = job_held < (JobCountBits + 1)'(JobDepth);
+    endcase
+    unique case (center_step)
+      3'b100: center_room_next = center_held < (CenterCountBits + 1)'(CenterDepth - 1);
+      3'b000, 3'b110, 3'b101: center_room_next = center_held < (CenterCountBits + 1)'(CenterDepth);
+      3'b010, 3'b001, 3'b111:
+      center_room_next = center_held < (CenterCountBits + 1)'(CenterDepth + 1);
+      default: center_room_next = center_held < (CenterCountBits + 1)'(CenterDepth + 2);
+    endcase
+    query_room = flush || (job_room_next && center_room_next);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      qry_ready_q <= 1'b1;
+    end else begin
+      qry_ready_q <= discard_i || (!clear_i && query_room);
+    end
+  end
 
   // The split's decode loads whenever a query is offered, which keeps it off the accept. The
   // split is stable for the job, so the decode only changes before the job's first query.
@@ -639,6 +674,13 @@ module hfps_cube #(
     qry_valid_i && !qry_ready_o |=> qry_valid_i && $stable(
       qry_i
   ));
+  a_query_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !discard_q |-> qry_ready_q == (!clear_q && (job_held < (JobCountBits + 1)'(JobDepth))
+                                  && (center_held < (CenterCountBits + 1)'(CenterDepth))));
+  a_no_query_in_clear :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    clear_i && !discard_i |-> !(qry_valid_i && qry_ready_o));
   a_tag_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     accept |-> !inflight_q[qry_i.tag]);
