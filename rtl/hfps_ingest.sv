@@ -167,9 +167,9 @@ module hfps_ingest
   // shows a ready that the state does not allow.
   assign cmd_idle = (state_q == StIdle) && !fetch_busy && !done_q;
   assign cmd_ready_o = cmd_ready_q;
-  assign cmd_fire = cmd_valid_i && cmd_ready_q && !bld_discard_i;
+  assign cmd_fire = cmd_valid_i && cmd_ready_o && !bld_discard_i;
   // the clears below give the discard priority, so they can take the offer without it
-  assign cmd_offer = cmd_valid_i && cmd_ready_q;
+  assign cmd_offer = cmd_valid_i && cmd_ready_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -278,9 +278,11 @@ module hfps_ingest
   end
 
   // beat split
+  // The held beat and its slot are selected by the hold register, which a read never meets, so
+  // that the wide selects stay off the read register.
   assign beat_valid = hold_valid_q || buf_read_q;
-  assign beat = buf_read_q ? buf_rdata : hold_q;
-  assign slot = buf_read_q ? 2'd0 : slot_q;
+  assign beat = hold_valid_q ? hold_q : buf_rdata;
+  assign slot = hold_valid_q ? slot_q : 2'd0;
   assign hold_last = (int16_q ? (slot == 2'd3) : (slot == 2'd1)) || (issued_q == last_record_q);
   assign record_fire = running && beat_valid && credit_ok;
   assign beat_free = !beat_valid || (record_fire && hold_last);
@@ -326,7 +328,7 @@ module hfps_ingest
   end
 
   always_ff @(posedge clk_i) begin
-    if (buf_read_q) begin
+    if (!hold_valid_q) begin
       hold_q <= buf_rdata;
     end
   end

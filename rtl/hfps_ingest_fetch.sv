@@ -62,9 +62,8 @@ module hfps_ingest_fetch
   logic [   BufPtrBits-1:0] buf_wr_ptr_q;
   logic [   BufPtrBits-1:0] buf_rd_ptr_q;
   logic [   CreditBits-1:0] buf_count_q;
-  logic [   CreditBits-1:0] buf_count_up;
-  logic [   CreditBits-1:0] buf_count_down;
-  logic [              1:0] count_step;
+  logic [   CreditBits-1:0] buf_count;
+  logic                     buf_filled;
   logic                     buf_read;
   logic                     buf_read_q;
   logic [   CreditBits-1:0] credit_load;
@@ -182,10 +181,12 @@ module hfps_ingest_fetch
   // beat buffer
   assign rd_rsp_ready_o = 1'b1;
   assign beat_take = rd_rsp_valid_i && run_i;
-  assign buf_read = run_i && (buf_count_q != '0) && take_i;
-  assign count_step = {beat_take, buf_read};
-  assign buf_count_up = buf_count_q + 1'b1;
-  assign buf_count_down = buf_count_q - 1'b1;
+  // The count takes each read a cycle late, from the registered read, so that the record issue
+  // does not reach its adder. The registered read selects which compare of the count tells that
+  // the buffer holds a beat.
+  assign buf_count = buf_count_q - CreditBits'(buf_read_q);
+  assign buf_filled = buf_read_q ? (buf_count_q > CreditBits'(1)) : (buf_count_q != '0);
+  assign buf_read = run_i && buf_filled && take_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -206,11 +207,7 @@ module hfps_ingest_fetch
       if (buf_read) begin
         buf_rd_ptr_q <= buf_rd_ptr_q + 1'b1;
       end
-      unique case (count_step)
-        2'b10:   buf_count_q <= buf_count_up;
-        2'b01:   buf_count_q <= buf_count_down;
-        default: buf_count_q <= buf_count_q;
-      endcase
+      buf_count_q <= buf_count_q + CreditBits'(beat_take) - CreditBits'(buf_read_q);
     end
   end
 
@@ -235,10 +232,10 @@ module hfps_ingest_fetch
   /* verilator lint_off SYNCASYNCNET */
   a_rsp_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    beat_take |-> buf_count_q < CreditBits'(BUF_BEATS));
+    beat_take |-> buf_count < CreditBits'(BUF_BEATS));
   a_credit_sum :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    run_i |-> 32'(credit_q) + 32'(buf_count_q) + 32'(outstanding_q) + 32'(buf_read_q)
+    run_i |-> 32'(credit_q) + 32'(buf_count) + 32'(outstanding_q) + 32'(buf_read_q)
               + (req_valid_q ? 32'(req_len_q) + 1 : 0) == BUF_BEATS);
   a_rsp_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rd_rsp_valid_i |-> !$isunknown(rd_rsp_i));

@@ -206,8 +206,8 @@ module hfps_ingest_rbk
 
   // record split, four int16 records a beat
   assign beat_valid = hold_valid_q || buf_valid;
-  assign beat = buf_valid ? buf_beat : hold_q;
-  assign slot = buf_valid ? 2'd0 : slot_q;
+  assign beat = hold_valid_q ? hold_q : buf_beat;
+  assign slot = hold_valid_q ? slot_q : 2'd0;
   assign hold_last = (slot == 2'd3) || (issued_q == last_record_q);
   assign record_fire = running && beat_valid && credit_ok;
   assign beat_free = !beat_valid || (record_fire && hold_last);
@@ -244,7 +244,7 @@ module hfps_ingest_rbk
   end
 
   always_ff @(posedge clk_i) begin
-    if (buf_valid) begin
+    if (!hold_valid_q) begin
       hold_q <= buf_beat;
     end
   end

@@ -652,7 +652,7 @@ module tb_ingest;
     fetch_view_t v;
     if (ctx == Bld) begin
       v.credit = int'(dut.u_fetch.credit_q);
-      v.count = int'(dut.u_fetch.buf_count_q);
+      v.count = int'(dut.u_fetch.buf_count);
       v.outstanding = int'(dut.u_fetch.outstanding_q);
       v.burst = int'(dut.u_fetch.burst_q);
       v.burst_valid = dut.u_fetch.burst_valid_q;
@@ -664,7 +664,7 @@ module tb_ingest;
       v.buf_beats = 128;
     end else begin
       v.credit = int'(dut.u_rbk.u_fetch.credit_q);
-      v.count = int'(dut.u_rbk.u_fetch.buf_count_q);
+      v.count = int'(dut.u_rbk.u_fetch.buf_count);
       v.outstanding = int'(dut.u_rbk.u_fetch.outstanding_q);
       v.burst = int'(dut.u_rbk.u_fetch.burst_q);
       v.burst_valid = dut.u_rbk.u_fetch.burst_valid_q;
