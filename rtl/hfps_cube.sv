@@ -607,15 +607,19 @@ module hfps_cube #(
     end else if (flush) begin
       inflight_q <= '0;
     end else begin
+      // The counts of a tag are cleared from the query stage, a cycle after the accept, to keep
+      // the query input off the counters. No page of the new query is requested or retired by
+      // then, and nothing reads the tag's counts in that cycle.
       for (int t = 0; t < Queries; t++) begin
         if (accept && qry_i.tag == qtag_t'(t)) begin
-          inflight_q[t]     <= 1'b1;
+          inflight_q[t] <= 1'b1;
+        end else if (marker_pop && page_item.last && page_item.tag == qtag_t'(t)) begin
+          inflight_q[t] <= 1'b0;
+        end
+        if (q1_valid_q && q1_tag_q == qtag_t'(t)) begin
           req_count_q[t]    <= '0;
           retire_count_q[t] <= '0;
         end else begin
-          if (marker_pop && page_item.last && page_item.tag == qtag_t'(t)) begin
-            inflight_q[t] <= 1'b0;
-          end
           if (req_take && page_item.tag == qtag_t'(t)) begin
             req_count_q[t] <= req_count_q[t] + CountWidth'(1);
           end
