@@ -109,6 +109,7 @@ module hfps_out #(
   logic                                                 smp_ready_q;
   logic                                                 row_ready_q;
   logic                                                 unit_rest;
+  logic                                                 ready_settling;
   logic                                                 smp_open_next;
   logic                                                 smp_close;
   logic                                                 row_close;
@@ -705,7 +706,12 @@ module hfps_out #(
     end
   end
 
-  assign busy_o = !idle;
+  // The unit stays busy until its readies have caught up with it, because the clock gate would
+  // otherwise hold a completion ready low that the sequencer waits on.
+  assign ready_settling = !discard_i && ((!job_open && idle && (!cmd_ready_q || !cpl_ready_q))
+                                       || (smp_ready_q && !smp_open_q)
+                                       || (row_ready_q && !row_open_q));
+  assign busy_o = !idle || ready_settling;
 
 `ifndef SYNTHESIS
   logic [$bits(row_i.tag)-1:0] row_tag_q;
