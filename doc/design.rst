@@ -162,11 +162,15 @@ The unit has two contexts that share only the read data payload ``rd_rsp_i``. Th
 
 A command names the input array, the record count N, the format, the scale exponent s and the origin. Records are read in bursts of up to 16 beats, with enough outstanding bursts to keep one beat per cycle. A context requests a burst only when its beat buffer has room for every beat of it (128 beats in the build context, 64 in the readback context), so read data never wait on the bus for a consumer and a stalled ``ctr`` cannot slow ``pt``.
 
+The room is kept as a beat credit, which a burst takes when its request loads and a beat read from the buffer returns in the following cycle, from the registered read. A sized burst therefore waits at most one cycle after the buffer has room for all of its beats. The buffer count takes each read a cycle late in the same way. A record is issued only while the conversion pipeline and the output queue together hold fewer than 8 records, and this room is a register loaded with the next cycle's count. These registers keep the output queue and the record issue off the credit, the count and the buffer read.
+
 An fp32 coordinate v becomes ``q = round(v * 2^s) - o``, rounded to the nearest integer with ties to even, computed exactly. An int16 coordinate becomes ``q = v - o``. The intensity field is ignored. A record with a NaN or infinite coordinate is a NaN drop. Any other record with x or y outside ``[0, 2^15)`` or z outside ``[0, 2^11)`` is a crop drop. A record's index is its position in the array, dropped records included.
 
 The readback context decodes int16 records at scale 0 only, in two stages, and an assertion checks the format and scale of its command. It drops a record outside the coordinate range without counting it. It has no ``done``, because ``hfps_seq`` counts the points it takes from ``ctr``.
 
 Admitted points leave on ``pt`` at up to one per cycle. ``done_o`` pulses once the last point of the build command has been taken downstream, and the three counts are valid from then until the next command.
+
+``cmd_ready_o`` and ``rbk_cmd_ready_o`` are registers. Each rises in the cycle after its context has fallen idle (no command running, no request or beat owed and, for the build context, no ``done`` pending) and falls with the command that it takes. When the unit's clock has stopped, the command's valid wakes it and the ready follows one cycle later. Under discard each is high from the second cycle on.
 
 Each context obeys its own discard (``bld_discard_i``, ``rbk_discard_i``). Under discard no new burst is sized or requested, and a request already presented is held until the memory port takes it. ``bld_busy_o`` and ``rbk_busy_o`` are high while their context runs, while it presents a request, while a requested beat has yet to arrive and while a point waits at its output, and ``busy_o`` is their OR. Once a context's busy is low under its discard, no read of it is presented or owed, and an assertion checks that none follows in the next cycle.
 
@@ -197,6 +201,8 @@ A query carries the tag, mode, center point, bound D and K. In FPS and ball mode
 Each visited page is requested once with its filled-slot mask (all sixteen for a page that is not the tail of its cube, the low ``fill`` slots for the tail). After the last request of a query has been taken, ``qdone`` pulses with the tag and the number of requests. The next query may be accepted while earlier queries' pages are still in flight.
 
 Tags in flight are distinct, and a tag is used again only after its ``qdone`` and, in grouping, after its row has left the selector. The split input stays stable for the whole job. Clear and discard reach the unit's queues one cycle after they arrive, and in that cycle the unit accepts no query and issues no page request or ``qdone``, so it looks cleared from outside while ``busy_o`` stays high for the extra cycle. The first page request of a query follows the query handshake by about 14 cycles, and pages of a neighbouring cube by about 30.
+
+``qry_ready_o`` is a register, loaded with the room of the job and center queues in the next cycle. It is low in the cycle after ``clear_i`` and high from the second cycle of a discard. A query must not be offered in the cycle of ``clear_i`` outside a discard, because the register cannot see the clear in its own cycle, and an assertion checks this. The request and retire counts of a tag are cleared from the query stage, one cycle after the accept. The bit scan's credit for the cube queue is a register as well, so the queue counts reach neither the scanner's ready nor the block queue.
 
 The next-page table addresses its own next read, so the chain walk takes one hop per cycle. When every page of a cube passes the box test and ``req_ready`` stays high, the pages of the cube are requested on consecutive cycles, and a cube of 76 pages takes 76 cycles from its first request to its last.
 
@@ -353,9 +359,11 @@ A completion record write error stops a job that is building: the build slot dis
 Output (hfps_out)
 -----------------
 
-The output unit writes the sample list (32-bit indices), the sample coordinates (int16 records ``{x + ox, y + oy, z + oz, 0}``) and the group table (K 32-bit indices per row), each coalesced into full beats and bursts. Bursts end at a 512-byte boundary or at the end of a stream. The completion record goes to the slot address given by ``hfps_regs`` once every earlier write of the unit has its response, and ``cpl_ready_o`` is high only in that state (every opened stream complete and answered, no discard). The record is written as ``hfps_seq`` gives it, word 7 included. ``cpl_done_o`` pulses on the record's write response, with ``cpl_err_o`` set if the response was an error and ``cpl_resp_o`` carrying the response code. ``discard_i`` is the sample slot's discard.
+The output unit writes the sample list (32-bit indices), the sample coordinates (int16 records ``{x + ox, y + oy, z + oz, 0}``) and the group table (K 32-bit indices per row), each coalesced into full beats and bursts. Bursts end at a 512-byte boundary or at the end of a stream. The completion record goes to the slot address given by ``hfps_regs`` once every earlier write of the unit has its response, and ``cpl_ready_o`` is high only in that state (every opened stream complete and answered). The record is written as ``hfps_seq`` gives it, word 7 included. ``cpl_done_o`` pulses on the record's write response, with ``cpl_err_o`` set if the response was an error and ``cpl_resp_o`` carrying the response code. ``discard_i`` is the sample slot's discard.
 
-Whether the burst queue has room for the burst that a beat closes is kept in a register, loaded from the queue's count in the next cycle. The grant and the burst address therefore do not depend on the count in the same cycle.
+The four readies are registers loaded with the next cycle's state. ``cmd_ready_o`` and ``cpl_ready_o`` rise in the cycle after the unit has fallen idle with no stream open. ``smp_ready_o`` and ``row_ready_o`` are high while their streams are open and their beat registers can take an element. A beat register takes no element in the cycle in which its full beat is granted, so a stream that arrives at one element per cycle loses one cycle per beat. Under discard ``cmd_ready_o``, ``smp_ready_o`` and ``row_ready_o`` are high and ``cpl_ready_o`` is low from the second cycle on. In the first cycle of a discard ``cpl_ready_o`` may still be high, and a record must not be offered then, which an assertion checks. Outside a discard ``busy_o`` stays high until every ready has reached the value that the unit's state gives it, which is one cycle after the unit falls idle. Without this the clock gate could stop the unit with ``cpl_ready_o`` still low, and ``hfps_seq`` offers the record only after it has seen that ready high.
+
+Whether the burst queue has room for the burst that a beat closes is kept in a register. Its next value is one of three compares of the count held in the staging register and the queue, selected by the push and the pop of that cycle. The grant and the burst address therefore do not depend on the count in the same cycle, and the completion state, which gates the pop through the address stage, reaches the register through one select.
 
 Register block (hfps_regs)
 --------------------------
