@@ -132,7 +132,6 @@ module hfps_out #(
   logic        [        Streams-1:0]                    elem_push;
   logic        [        Streams-1:0][  ElemMaxBits-1:0] elem_data;
   logic        [        Streams-1:0]                    elem_final;
-  logic        [        Streams-1:0]                    can_take;
   logic        [        Streams-1:0]                    beat_done;
   logic        [        Streams-1:0]                    full_next;
   logic        [        Streams-1:0]                    closes;
@@ -321,7 +320,6 @@ module hfps_out #(
     assign closes[s] = last_q[s] || slot_end_q[s];
     assign request[s] = full_q[s] && !discard_q && (ring_count_q[s] != RingCountBits'(RingDepth))
                      && (!closes[s] || burst_room);
-    assign can_take[s] = !full_q[s];
   end
 
   always_comb begin
