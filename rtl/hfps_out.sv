@@ -191,6 +191,9 @@ module hfps_out #(
 
   // completion record
   cpl_state_e                                           cpl_state_q;
+  // decoded phases of the record state, as registers, select the port outputs
+  logic                                                 cpl_addr_phase_q;
+  logic                                                 cpl_data_phase_q;
   logic        [          DataW-1:0]                    cpl_data_q;
   logic        [          AddrW-1:0]                    cpl_addr_q;
   logic                                                 cpl_take;
@@ -519,7 +522,7 @@ module hfps_out #(
   );
 
   // address stage
-  assign aw_take   = aw_valid_q && data_in_ready && wr_req_ready_i && (cpl_state_q != CplAddr);
+  assign aw_take   = aw_valid_q && data_in_ready && wr_req_ready_i && !cpl_addr_phase_q;
   assign burst_pop = burst_valid && !discard_i && (!aw_valid_q || aw_take);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -612,7 +615,7 @@ module hfps_out #(
       .count_o    (skid_count)
   );
 
-  assign skid_pop = skid_valid && wr_dat_ready_i && (cpl_state_q != CplData);
+  assign skid_pop = skid_valid && wr_dat_ready_i && !cpl_data_phase_q;
 
   // write responses of data bursts
   assign data_rsp = wr_rsp_valid_i && (wr_rsp_i.id == DataId);
@@ -634,23 +637,29 @@ module hfps_out #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cpl_state_q <= CplIdle;
-      cpl_addr_q  <= '0;
+      cpl_addr_phase_q <= 1'b0;
+      cpl_data_phase_q <= 1'b0;
+      cpl_addr_q <= '0;
     end else begin
       unique case (cpl_state_q)
         CplIdle: begin
           if (cpl_take) begin
             cpl_state_q <= CplAddr;
-            cpl_addr_q  <= cpl_addr_i;
+            cpl_addr_phase_q <= 1'b1;
+            cpl_addr_q <= cpl_addr_i;
           end
         end
         CplAddr: begin
           if (wr_req_ready_i) begin
             cpl_state_q <= CplData;
+            cpl_addr_phase_q <= 1'b0;
+            cpl_data_phase_q <= 1'b1;
           end
         end
         CplData: begin
           if (wr_dat_ready_i) begin
             cpl_state_q <= CplResp;
+            cpl_data_phase_q <= 1'b0;
           end
         end
         CplResp: begin
@@ -660,6 +669,8 @@ module hfps_out #(
         end
         default: begin
           cpl_state_q <= CplIdle;
+          cpl_addr_phase_q <= 1'b0;
+          cpl_data_phase_q <= 1'b0;
         end
       endcase
     end
@@ -678,7 +689,7 @@ module hfps_out #(
   // port outputs
   always_comb begin
     wr_req_o = '0;
-    if (cpl_state_q == CplAddr) begin
+    if (cpl_addr_phase_q) begin
       wr_req_valid_o = 1'b1;
       wr_req_o.addr = cpl_addr_q;
       wr_req_o.len = '0;
@@ -693,7 +704,7 @@ module hfps_out #(
 
   always_comb begin
     wr_dat_o = '0;
-    if (cpl_state_q == CplData) begin
+    if (cpl_data_phase_q) begin
       wr_dat_valid_o = 1'b1;
       wr_dat_o.data  = cpl_data_q;
       wr_dat_o.strb  = '1;
@@ -739,6 +750,9 @@ module hfps_out #(
   a_rsp_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     data_rsp |-> outstanding_q != '0 || aw_take);
+  a_cpl_phase :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cpl_addr_phase_q == (cpl_state_q == CplAddr) && cpl_data_phase_q == (cpl_state_q == CplData));
   a_cpl_rsp_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     wr_rsp_valid_i && wr_rsp_i.id == CplId |-> cpl_state_q == CplResp);
