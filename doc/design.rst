@@ -314,9 +314,11 @@ Each tag has a selector of up to 64 entries, allocated when a query of that tag 
 Sequencer (hfps_seq)
 --------------------
 
-The sequencer runs two controllers, one per slot. The build-slot controller (``hfps_seq_bslot``) takes a job, waits under the region rule when ``serial`` is set, clears the bitmap of its bank, sends the build command and then the ingest command, waits for both to finish and for every build write's response, decides too few points at that fence, and hands the job context over once the sample slot is empty and the queue is not halted. The sample-slot controller is the state machine of release 1.0 without its build states: the clear of the sampling state, iterations, grouping in ball and kNN modes, fences on the output writes, and completion. The build command is accepted before the ingest command is sent, so the builder never misses the end of an input that admits nothing. An FPS iteration sends a query with the newest sample as center and its D as bound, waits for ``qdone`` and for as many ``retire`` pulses of the tag as pages were requested, requests the walk and takes the new sample. It adds one cycle between the last retire and the walk request and one between the sample and the next query. The completion record is committed two cycles after the output writes and the output unit are first seen finished, because the commit reads only registered flags.
+The sequencer runs two controllers, one per slot. The build-slot controller (``hfps_seq_bslot``) takes a job, waits under the region rule when ``serial`` is set, clears the bitmap of its bank, sends the build command and then the ingest command, waits for both to finish and for every build write's response, decides too few points at that fence, and hands the job context over once the sample slot is empty and the queue is not halted. The sample-slot controller is the state machine of release 1.0 without its build states: the clear of the sampling state, iterations, grouping in ball and kNN modes, fences on the output writes, and completion. The build command is accepted before the ingest command is sent, so the builder never misses the end of an input that admits nothing. An FPS iteration sends a query with the newest sample as center and its D as bound, waits for ``qdone`` and for as many ``retire`` pulses of the tag as pages were requested, requests the walk and takes the new sample. It adds two cycles between the last retire and the walk request, because the retire is registered at the port before it is counted, and one between the sample and the next query. The completion record is committed two cycles after the output writes and the output unit are first seen finished, because the commit reads only registered flags.
 
 The handoff is decided a cycle ahead, so ``handoff_o`` is a register and falls in the last cycle of the old phases. ``smp_bank_o`` changes in the handoff cycle, and the context, the split for ``hfps_cube`` (``smp_split_o``) and the page distance region of the debug window a cycle later. The top level wakes the builder's clock on the handoff, because the builder registers ``smp_bank_i`` before the first cube read. ``bld_start_o`` also pulses for a job that failed its fetch or its descriptor check, so its counters start from zero.
+
+``job_ready_o`` is a register. It falls in the cycle after a failing record response together with ``halted_i``, and it rises one cycle after ``halted_i`` falls. The job and the ingest command of the build slot are loaded from registers and the state alone, so a record response or a bus error in the same cycle does not reach their enables. The build slot's cycle count adds one to its low eight bits, and their carry selects a registered increment of the upper bits.
 
 The build command (split in particular) stays stable for a build, and the cube unit takes the split of the sample slot's job from ``smp_split_o``. The cache command is sent at the start of sampling in FPS mode and again at the start of grouping with the job's mode. The output command is also sent per phase: the FPS command after the sampling state is clear opens the sample list and coordinates, and the grouping command opens the group table. The grouping command's handshake is the fence before the sample coordinates are read back through the readback context, because ``hfps_out`` accepts it only when the sample streams are complete and answered.
 

@@ -207,6 +207,8 @@ module hfps_seq #(
   logic                        pause_last_q;
 
   // query tags and rows
+  logic                        retire_valid_q;
+  seq_tag_t                    retire_tag_q;
   seq_tag_t                    next_tag;
   logic                        next_busy;
   logic                        cur_complete;
@@ -445,6 +447,18 @@ module hfps_seq #(
     end
   end
 
+  // A retire is registered before the tags count it, to keep the port off the completion and
+  // the state. One that arrives while the counts clear is dropped, as the clear would drop it.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      retire_valid_q <= 1'b0;
+      retire_tag_q   <= '0;
+    end else begin
+      retire_valid_q <= retire_valid_i && !job_start_q && (state_q != StDrainClear);
+      retire_tag_q   <= retire_tag_i;
+    end
+  end
+
   hfps_seq_tags #(
       .CFG    (CFG),
       .qdone_t(qdone_t)
@@ -463,8 +477,8 @@ module hfps_seq #(
       .fin_ready_i   (fin_ready_i),
       .qdone_valid_i (qdone_valid_i),
       .qdone_i       (qdone_i),
-      .retire_valid_i(retire_valid_i),
-      .retire_tag_i  (retire_tag_i),
+      .retire_valid_i(retire_valid_q),
+      .retire_tag_i  (retire_tag_q),
       .next_tag_o    (next_tag),
       .next_busy_o   (next_busy),
       .cur_complete_o(cur_complete),
@@ -846,6 +860,12 @@ module hfps_seq #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) drain_over |-> smp_idle_i);
   a_query_load :
   assert property (@(posedge clk_i) disable iff (!rst_ni) qry_load |-> !qry_valid_q && query_state);
+  // the register block moves the record address two cycles after the completion
+  a_record_after_done :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cpl_done_i |=> !cpl_take [* 3]);
+  a_retire_known_tag :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    retire_valid_i && !smp_discard_o |-> u_tags.tag_busy_q[retire_tag_i]);
   a_handoff_empty :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     handoff |-> state_q == StIdle && !halted_i && !cpl_valid_o);

@@ -54,6 +54,9 @@ module hfps_seq_bslot #(
   import hfps_pkg::*;
   import hfps_seq_pkg::*;
 
+  localparam int unsigned CyclesLowBits = 8;
+  localparam int unsigned CyclesHighBits = 32 - CyclesLowBits;
+
   typedef logic [BankW-1:0] slot_bank_t;
 
   bstate_e                     state_q;
@@ -61,6 +64,7 @@ module hfps_seq_bslot #(
 
   // job held by the slot
   job_t                        job_q;
+  logic        [         31:0] tag_q;
   slot_bank_t                  bank_q;
   slot_bank_t                  bank_next_q;
   status_e                     status_q;
@@ -87,6 +91,9 @@ module hfps_seq_bslot #(
   logic                        bld_clear_q;
   logic                        bld_discard_q;
   logic                        bld_err_clear_q;
+  logic                        idle_q;
+  logic                        clear_wait_q;
+  logic                        fence_q;
 
   // events and decodes
   logic                        job_take;
@@ -107,7 +114,7 @@ module hfps_seq_bslot #(
   status_e                     fatal_status;
   logic                        drained;
 
-  assign job_take = job_valid_i && job_ready_q && !halted_i;
+  assign job_take = job_valid_i && job_ready_q;
   assign building = (state_q == BClear) || (state_q == BClearWait) || (state_q == BBuild)
                  || (state_q == BFence);
   assign clearing = (state_q == BClear);
@@ -241,16 +248,24 @@ module hfps_seq_bslot #(
       bld_clear_q <= 1'b0;
       bld_discard_q <= 1'b0;
       bld_err_clear_q <= 1'b0;
+      idle_q <= 1'b1;
+      clear_wait_q <= 1'b0;
+      fence_q <= 1'b0;
     end else begin
       state_q <= state_d;
       handoff_q <= handoff_next;
-      job_ready_q <= (state_d == BIdle);
+      // The ready leaves as a register, so it takes the halt a cycle ahead from the failing
+      // record response that raises it. It rises a cycle late after the host clears the halt.
+      job_ready_q <= (state_d == BIdle) && !halted_i && !(cpl_done_i && cpl_err_i);
       bld_start_q <= start_event;
       // the start and handoff cycles are loaded a cycle late, to keep the state decode off the counter
       build_start_q <= start_event && ((state_d == BClear) || (state_d == BHold));
       bld_clear_q <= (state_d == BClear) || (state_d == BDrainClear);
       bld_discard_q <= (state_d == BDrain) || (state_d == BDrainClear);
       bld_err_clear_q <= (state_d == BClear);
+      idle_q <= (state_d == BIdle);
+      clear_wait_q <= (state_d == BClearWait);
+      fence_q <= (state_d == BFence);
     end
   end
 
@@ -278,6 +293,42 @@ module hfps_seq_bslot #(
     end
   end
 
+  // The job, the start point and the ingest command load under registered state decodes alone,
+  // so that neither the job handshake nor a record response reaches their wide enables. The job
+  // follows the offered one while the slot is idle, and only its tag, which the status shows,
+  // waits for the take. The command loads in every cycle of the clear wait, and its valid rises
+  // only in the build. A start point loaded in a fence that fails is never read.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      job_q <= '0;
+      tag_q <= '0;
+      start_q <= '0;
+      ing_cmd_q <= '0;
+    end else begin
+      if (idle_q) begin
+        job_q <= job_i;
+      end
+      if (job_take) begin
+        tag_q <= job_i.tag;
+      end
+      if (job_take || bld_err_clear_q) begin
+        start_q <= '0;
+      end else if (fence_q) begin
+        start_q <= bld_start_i;
+      end
+      if (clear_wait_q) begin
+        ing_cmd_q.addr <= job_q.input_addr;
+        ing_cmd_q.count <= job_q.n;
+        ing_cmd_q.format <= job_q.format;
+        ing_cmd_q.scale <= job_q.scale;
+        ing_cmd_q.ox <= job_q.ox;
+        ing_cmd_q.oy <= job_q.oy;
+        ing_cmd_q.oz <= job_q.oz;
+        ing_cmd_q.readback <= 1'b0;
+      end
+    end
+  end
+
   // A job taken in the cycle of a failing record response has started, so it counts while held
   // and after an abort there, and the count begins again when it leaves the hold to build.
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -289,6 +340,21 @@ module hfps_seq_bslot #(
   end
 
   // job cycles up to the handoff
+  // The low bits count alone, and their carry selects the increment of the upper bits, which is
+  // registered a cycle after they change. The next carry is always further away than that.
+  logic [CyclesLowBits:0] cycles_low_next;
+  logic [CyclesHighBits-1:0] cycles_high_up_q;
+
+  assign cycles_low_next = {1'b0, cycles_q[CyclesLowBits-1:0]} + 1'b1;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cycles_high_up_q <= CyclesHighBits'(1);
+    end else begin
+      cycles_high_up_q <= cycles_q[31:CyclesLowBits] + 1'b1;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cycles_q <= '0;
@@ -297,25 +363,25 @@ module hfps_seq_bslot #(
     end else if (build_start_q) begin
       cycles_q <= 32'd2;
     end else if ((started_q || held_start_q) && (state_q != BIdle)) begin
-      cycles_q <= cycles_q + 1'b1;
+      cycles_q[CyclesLowBits-1:0] <= cycles_low_next[CyclesLowBits-1:0];
+      if (cycles_low_next[CyclesLowBits]) begin
+        cycles_q[31:CyclesLowBits] <= cycles_high_up_q;
+      end
     end
   end
 
   // build sequence
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      job_q <= '0;
       status_q <= StatusOk;
       started_q <= 1'b0;
       restart_q <= 1'b0;
       admitted_q <= '0;
       crop_q <= '0;
       nan_q <= '0;
-      start_q <= '0;
       ing_done_q <= 1'b0;
       bld_done_q <= 1'b0;
       ing_cmd_valid_q <= 1'b0;
-      ing_cmd_q <= '0;
       bld_cmd_valid_q <= 1'b0;
     end else begin
       if (ing_cmd_valid_q && ing_cmd_ready_i) begin
@@ -346,14 +412,12 @@ module hfps_seq_bslot #(
         case (state_q)
           BIdle: begin
             if (job_take) begin
-              job_q <= job_i;
               status_q <= status_e'(job_i.status);
               started_q <= 1'b0;
               restart_q <= 1'b0;
               admitted_q <= '0;
               crop_q <= '0;
               nan_q <= '0;
-              start_q <= '0;
             end
           end
 
@@ -363,22 +427,11 @@ module hfps_seq_bslot #(
             admitted_q <= '0;
             crop_q <= '0;
             nan_q <= '0;
-            start_q <= '0;
             ing_done_q <= 1'b0;
             bld_done_q <= 1'b0;
           end
 
-          // the ingest command loads in every cycle of the wait while its valid is low, so
-          // that its wide enable waits for no input
           BClearWait: begin
-            ing_cmd_q.addr <= job_q.input_addr;
-            ing_cmd_q.count <= job_q.n;
-            ing_cmd_q.format <= job_q.format;
-            ing_cmd_q.scale <= job_q.scale;
-            ing_cmd_q.ox <= job_q.ox;
-            ing_cmd_q.oy <= job_q.oy;
-            ing_cmd_q.oz <= job_q.oz;
-            ing_cmd_q.readback <= 1'b0;
             if (!bld_clear_busy_i) begin
               bld_cmd_valid_q <= 1'b1;
             end
@@ -395,7 +448,6 @@ module hfps_seq_bslot #(
           end
 
           BFence: begin
-            start_q <= bld_start_i;
             if (fence_open && few_points) begin
               status_q <= StatusFewPoints;
             end
@@ -460,8 +512,8 @@ module hfps_seq_bslot #(
   assign handoff_next_o = handoff_next;
   assign handoff_o = handoff;
   assign cycles_o = cycles_q;
-  assign tag_o = job_q.tag;
-  assign job_ready_o = job_ready_q && !halted_i;
+  assign tag_o = tag_q;
+  assign job_ready_o = job_ready_q;
   assign bld_start_o = bld_start_q;
   assign bld_clear_o = bld_clear_q;
   assign bld_discard_o = bld_discard_q;
@@ -473,9 +525,14 @@ module hfps_seq_bslot #(
   assign bld_cmd_o = bld_cmd_q;
 
 `ifndef SYNTHESIS
+  a_ready_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) job_ready_q |-> state_q == BIdle);
+  a_ready_halted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) job_ready_q |-> !halted_i);
   a_controls_match :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    job_ready_q == (state_q == BIdle) && bld_err_clear_q == (state_q == BClear)
+    bld_err_clear_q == (state_q == BClear)
+    && idle_q == (state_q == BIdle) && clear_wait_q == (state_q == BClearWait) && fence_q == (state_q == BFence)
     && bld_clear_q == (state_q == BClear || state_q == BDrainClear)
     && bld_discard_q == (state_q == BDrain || state_q == BDrainClear));
   a_ing_cmd_stable :
@@ -511,6 +568,13 @@ module hfps_seq_bslot #(
     state_q == BHand && status_q != StatusOk |=> state_q != BHand || $stable(
       status_q
   ));
+  a_cycles_high_up :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cycles_q[CyclesLowBits-1:0] == '1 |-> cycles_high_up_q == cycles_q[31:CyclesLowBits] + 1'b1);
+  a_tag_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !idle_q |-> tag_q == job_q.tag);
+  a_take_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) job_take |-> state_q == BIdle && !fatal);
   a_drain_exact :
   assert property (@(posedge clk_i) disable iff (!rst_ni) state_q == BDrainClear |-> bld_idle_i);
 

@@ -2019,7 +2019,7 @@ module tb_seq;
     $display("aborts while a job waits under the region rule %0d", held_aborts);
     $display("jobs taken with a failing record response %0d, restarted %0d, aborts with the response %0d, in the drain %0d, held %0d",
              held_takes, held_restarts, restart_aborts, drain_aborts, hold_aborts);
-    if (walk_latency_max > 2) fail("walk request too late");
+    if (walk_latency_max > 3) fail("walk request too late");
     if (query_latency_max > 1) fail("next query too late");
     if (overlaps < jobs / 10) fail("too few builds while the sample slot runs");
     if (late_pct > 0) begin
