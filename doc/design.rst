@@ -368,7 +368,7 @@ A descriptor fetch starts when the descriptor ring is not empty, the build slot 
 
 ``hfps_regs_fetch`` reads the descriptor in one two-beat burst, checks every field and then runs the region check of ``hfps_regs_region`` before it offers the decoded job to the sequencer. A fetch error or a descriptor error ends the job at once with its status. The consumer index advances when the fetch completes, whatever its outcome. The completion ring's producer index advances on a record's OKAY response. An error response leaves it in place and halts the queue (``halted_o``) until the host clears the flag.
 
-The descriptor and record addresses add the ring index to the base bits beside it (bits 21:6 and 20:5), and the carry selects the upper base bits or their increment. The increment is registered, so it follows a write of the ring base one cycle late. No fetch can start in that cycle, because the doorbell is a write of its own, and no record is written then, because the completion ring base may be rewritten only while no job runs.
+The descriptor and record addresses add the ring index to the base bits beside it (bits 21:6 and 20:5), and the carry selects the upper base bits or their increment. The increment is registered, so it follows a write of the ring base one cycle late. No fetch can start in that cycle, because the doorbell is a write of its own, and no record is written then, because the completion ring base may be rewritten only while no job runs. The record address also registers its low sum before the select, so it follows the producer index two cycles late. The sequencer offers the next record at least four cycles after the response that advances the index, and an assertion in ``hfps_seq`` checks this.
 
 ``hfps_regs_region`` takes 19 cycles. The ends of the two page regions add a constant to the start. The end of a region whose size depends on the job (input, samples, coordinates and group table) is added in two steps, first the bits of the size with their carry and then the start's upper bits with that carry, so that no step holds an add wider than the 27 bits of the group table size. The group table size 4 M K is built by shift and add over seven cycles, one multiplier bit per cycle, with the two halves of the product added apart and the carry out of the lower half added into the upper half a cycle later. The fifteen pairs are compared one per cycle, the new job's page coordinate, page distance and input regions in turn against the page and output regions of the last job handed, each pair taken into a register before its two compares. The input region is paired last because its size is registered before its end is added. A region of a job with a descriptor or fetch error is not kept, and an FPS job's group table is empty. At the end of the check a region whose end passes 2^40 changes the status to the descriptor error, and otherwise ``serial`` is set when a pair overlapped and ``status_i.smp_busy`` is high. The last job handed is the only one the new job can meet, because the build slot is empty when the fetch starts.
 

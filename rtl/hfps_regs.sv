@@ -532,25 +532,28 @@ module hfps_regs
     end
   end
 
-  // Record address, with the carry select of the fetch address. The ring base is rewritten only
-  // while no job runs, so the increment is current long before the next record.
+  // Record address, with the carry select of the fetch address. The low sum is registered
+  // before the select, so the address follows the producer index two cycles late. The next
+  // record is taken at least four cycles after the completion that moves the index, and the ring
+  // base is rewritten only while no job runs.
   logic [BusAddrBits-1:CplLowBits] cring_upper;
   logic [BusAddrBits-1:CplLowBits] cring_upper_next_q;
-  logic [             IndexBits:0] cpl_low;
+  logic [             IndexBits:0] cpl_low_q;
 
   assign cring_upper = {cring_base_hi_q, cring_base_lo_q[31:CplLowBits]};
-  assign cpl_low = (IndexBits + 1)'(cring_base_lo_q[CplLowBits-1:CplShift])
-                 + (IndexBits + 1)'(cring_prod_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cring_upper_next_q <= (BusAddrBits - CplLowBits)'(1);
+      cpl_low_q          <= '0;
       cpl_addr_q         <= '0;
     end else begin
       cring_upper_next_q <= cring_upper + 1'b1;
+      cpl_low_q          <= (IndexBits + 1)'(cring_base_lo_q[CplLowBits-1:CplShift])
+                          + (IndexBits + 1)'(cring_prod_q);
       cpl_addr_q         <= {
-        cpl_low[IndexBits] ? cring_upper_next_q : cring_upper,
-        cpl_low[IndexBits-1:0],
+        cpl_low_q[IndexBits] ? cring_upper_next_q : cring_upper,
+        cpl_low_q[IndexBits-1:0],
         CplShift'(0)
       };
     end
