@@ -194,6 +194,7 @@ module hfps_seq #(
   query_t                      qry_q;
   logic                        walk_valid_q;
   logic                        smp_valid_q;
+  logic                        sample_ready_q;
   out_sample_t                 smp_q;
   logic                        fin_valid_q;
   logic                        fin_wait_q;
@@ -456,6 +457,17 @@ module hfps_seq #(
     end else begin
       retire_valid_q <= retire_valid_i && !job_start_q && (state_q != StDrainClear);
       retire_tag_q   <= retire_tag_i;
+    end
+  end
+
+  // The sample ready leaves as a register, loaded from the next state. A sample is set only by a
+  // take that also leaves the walk, so in the walk the ready waits only for the last sample to go.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sample_ready_q <= 1'b0;
+    end else begin
+      sample_ready_q <= ((state_d == StWalk) && !(smp_valid_q && !smp_take))
+                     || (state_d == StDrain) || (state_d == StDrainClear);
     end
   end
 
@@ -736,7 +748,7 @@ module hfps_seq #(
   assign qry_valid_o = qry_valid_q;
   assign qry_o = qry_q;
   assign walk_valid_o = walk_valid_q;
-  assign sample_ready_o = (walk_state && !smp_valid_q) || smp_discard_o;
+  assign sample_ready_o = sample_ready_q;
   assign smp_valid_o = smp_valid_q;
   assign smp_o = smp_q;
   assign ctr_ready_o = (group_state && !qry_valid_q && !next_busy && query_open) || smp_discard_o;
@@ -858,6 +870,9 @@ module hfps_seq #(
   // pending outputs also rise for an error of the other slot, so the slot's idle is used.
   a_drain_exact :
   assert property (@(posedge clk_i) disable iff (!rst_ni) drain_over |-> smp_idle_i);
+  a_sample_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sample_ready_q == ((walk_state && !smp_valid_q) || smp_discard_o));
   a_query_load :
   assert property (@(posedge clk_i) disable iff (!rst_ni) qry_load |-> !qry_valid_q && query_state);
   // the register block moves the record address two cycles after the completion
