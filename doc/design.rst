@@ -322,9 +322,11 @@ Each tag has a selector of up to 64 entries, allocated when a query of that tag 
 Sequencer (hfps_seq)
 --------------------
 
-The sequencer runs two controllers, one per slot. The build-slot controller (``hfps_seq_bslot``) takes a job, waits under the region rule when ``serial`` is set, clears the bitmap of its bank, sends the build command and then the ingest command, waits for both to finish and for every build write's response, decides too few points at that fence, and hands the job context over once the sample slot is empty and the queue is not halted. The sample-slot controller is the state machine of release 1.0 without its build states: the clear of the sampling state, iterations, grouping in ball and kNN modes, fences on the output writes, and completion. The build command is accepted before the ingest command is sent, so the builder never misses the end of an input that admits nothing. An FPS iteration sends a query with the newest sample as center and its D as bound, waits for ``qdone`` and for as many ``retire`` pulses of the tag as pages were requested, requests the walk and takes the new sample. It adds one cycle between the last retire and the walk request and one between the sample and the next query. The completion record is committed two cycles after the output writes and the output unit are first seen finished, because the commit reads only registered flags.
+The sequencer runs two controllers, one per slot. The build-slot controller (``hfps_seq_bslot``) takes a job, waits under the region rule when ``serial`` is set, clears the bitmap of its bank, sends the build command and then the ingest command, waits for both to finish and for every build write's response, decides too few points at that fence, and hands the job context over once the sample slot is empty and the queue is not halted. The sample-slot controller is the state machine of release 1.0 without its build states: the clear of the sampling state, iterations, grouping in ball and kNN modes, fences on the output writes, and completion. The build command is accepted before the ingest command is sent, so the builder never misses the end of an input that admits nothing. An FPS iteration sends a query with the newest sample as center and its D as bound, waits for ``qdone`` and for as many ``retire`` pulses of the tag as pages were requested, requests the walk and takes the new sample. It adds two cycles between the last retire and the walk request, because the retire is registered at the port before it is counted, and one between the sample and the next query. The completion record is committed two cycles after the output writes and the output unit are first seen finished, because the commit reads only registered flags.
 
 The handoff is decided a cycle ahead, so ``handoff_o`` is a register and falls in the last cycle of the old phases. ``smp_bank_o`` changes in the handoff cycle, and the context, the split for ``hfps_cube`` (``smp_split_o``) and the page distance region of the debug window a cycle later. The top level wakes the builder's clock on the handoff, because the builder registers ``smp_bank_i`` before the first cube read. ``bld_start_o`` also pulses for a job that failed its fetch or its descriptor check, so its counters start from zero.
+
+``job_ready_o`` is a register. It falls in the cycle after a failing record response together with ``halted_i``, and it rises one cycle after ``halted_i`` falls. ``sample_ready_o`` is registered from the sample slot's next state. The job and the ingest command of the build slot are loaded from registers and the state alone, so a record response or a bus error in the same cycle does not reach their enables. The build slot's cycle count adds one to its low eight bits, and their carry selects a registered increment of the upper bits.
 
 The build command (split in particular) stays stable for a build, and the cube unit takes the split of the sample slot's job from ``smp_split_o``. The cache command is sent at the start of sampling in FPS mode and again at the start of grouping with the job's mode. The output command is also sent per phase: the FPS command after the sampling state is clear opens the sample list and coordinates, and the grouping command opens the group table. The grouping command's handshake is the fence before the sample coordinates are read back through the readback context, because ``hfps_out`` accepts it only when the sample streams are complete and answered.
 
@@ -376,7 +378,7 @@ A descriptor fetch starts when the descriptor ring is not empty, the build slot 
 
 ``hfps_regs_fetch`` reads the descriptor in one two-beat burst, checks every field and then runs the region check of ``hfps_regs_region`` before it offers the decoded job to the sequencer. A fetch error or a descriptor error ends the job at once with its status. The consumer index advances when the fetch completes, whatever its outcome. The completion ring's producer index advances on a record's OKAY response. An error response leaves it in place and halts the queue (``halted_o``) until the host clears the flag.
 
-The descriptor and record addresses add the ring index to the base bits beside it (bits 21:6 and 20:5), and the carry selects the upper base bits or their increment. The increment is registered, so it follows a write of the ring base one cycle late. No fetch can start in that cycle, because the doorbell is a write of its own, and no record is written then, because the completion ring base may be rewritten only while no job runs.
+The descriptor and record addresses add the ring index to the base bits beside it (bits 21:6 and 20:5), and the carry selects the upper base bits or their increment. The increment is registered, so it follows a write of the ring base one cycle late. No fetch can start in that cycle, because the doorbell is a write of its own, and no record is written then, because the completion ring base may be rewritten only while no job runs. The record address also registers its low sum before the select, so it follows the producer index two cycles late. The sequencer offers the next record at least four cycles after the response that advances the index, and an assertion in ``hfps_seq`` checks this.
 
 ``hfps_regs_region`` takes 19 cycles. The ends of the two page regions add a constant to the start. The end of a region whose size depends on the job (input, samples, coordinates and group table) is added in two steps, first the bits of the size with their carry and then the start's upper bits with that carry, so that no step holds an add wider than the 27 bits of the group table size. The group table size 4 M K is built by shift and add over seven cycles, one multiplier bit per cycle, with the two halves of the product added apart and the carry out of the lower half added into the upper half a cycle later. The fifteen pairs are compared one per cycle, the new job's page coordinate, page distance and input regions in turn against the page and output regions of the last job handed, each pair taken into a register before its two compares. The input region is paired last because its size is registered before its end is added. A region of a job with a descriptor or fetch error is not kept, and an FPS job's group table is empty. At the end of the check a region whose end passes 2^40 changes the status to the descriptor error, and otherwise ``serial`` is set when a pair overlapped and ``status_i.smp_busy`` is high. The last job handed is the only one the new job can meet, because the build slot is empty when the fetch starts.
 

@@ -194,6 +194,7 @@ module hfps_seq #(
   query_t                      qry_q;
   logic                        walk_valid_q;
   logic                        smp_valid_q;
+  logic                        sample_ready_q;
   out_sample_t                 smp_q;
   logic                        fin_valid_q;
   logic                        fin_wait_q;
@@ -207,6 +208,8 @@ module hfps_seq #(
   logic                        pause_last_q;
 
   // query tags and rows
+  logic                        retire_valid_q;
+  seq_tag_t                    retire_tag_q;
   seq_tag_t                    next_tag;
   logic                        next_busy;
   logic                        cur_complete;
@@ -445,6 +448,29 @@ module hfps_seq #(
     end
   end
 
+  // A retire is registered before the tags count it, to keep the port off the completion and
+  // the state. One that arrives while the counts clear is dropped, as the clear would drop it.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      retire_valid_q <= 1'b0;
+      retire_tag_q   <= '0;
+    end else begin
+      retire_valid_q <= retire_valid_i && !job_start_q && (state_q != StDrainClear);
+      retire_tag_q   <= retire_tag_i;
+    end
+  end
+
+  // The sample ready leaves as a register, loaded from the next state. A sample is set only by a
+  // take that also leaves the walk, so in the walk the ready waits only for the last sample to go.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sample_ready_q <= 1'b0;
+    end else begin
+      sample_ready_q <= ((state_d == StWalk) && !(smp_valid_q && !smp_take))
+                     || (state_d == StDrain) || (state_d == StDrainClear);
+    end
+  end
+
   hfps_seq_tags #(
       .CFG    (CFG),
       .qdone_t(qdone_t)
@@ -463,8 +489,8 @@ module hfps_seq #(
       .fin_ready_i   (fin_ready_i),
       .qdone_valid_i (qdone_valid_i),
       .qdone_i       (qdone_i),
-      .retire_valid_i(retire_valid_i),
-      .retire_tag_i  (retire_tag_i),
+      .retire_valid_i(retire_valid_q),
+      .retire_tag_i  (retire_tag_q),
       .next_tag_o    (next_tag),
       .next_busy_o   (next_busy),
       .cur_complete_o(cur_complete),
@@ -722,7 +748,7 @@ module hfps_seq #(
   assign qry_valid_o = qry_valid_q;
   assign qry_o = qry_q;
   assign walk_valid_o = walk_valid_q;
-  assign sample_ready_o = (walk_state && !smp_valid_q) || smp_discard_o;
+  assign sample_ready_o = sample_ready_q;
   assign smp_valid_o = smp_valid_q;
   assign smp_o = smp_q;
   assign ctr_ready_o = (group_state && !qry_valid_q && !next_busy && query_open) || smp_discard_o;
@@ -844,8 +870,17 @@ module hfps_seq #(
   // pending outputs also rise for an error of the other slot, so the slot's idle is used.
   a_drain_exact :
   assert property (@(posedge clk_i) disable iff (!rst_ni) drain_over |-> smp_idle_i);
+  a_sample_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sample_ready_q == ((walk_state && !smp_valid_q) || smp_discard_o));
   a_query_load :
   assert property (@(posedge clk_i) disable iff (!rst_ni) qry_load |-> !qry_valid_q && query_state);
+  // the register block moves the record address two cycles after the completion
+  a_record_after_done :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cpl_done_i |=> !cpl_take [* 3]);
+  a_retire_known_tag :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    retire_valid_i && !smp_discard_o |-> u_tags.tag_busy_q[retire_tag_i]);
   a_handoff_empty :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     handoff |-> state_q == StIdle && !halted_i && !cpl_valid_o);
