@@ -7,27 +7,24 @@ jobs=${JOBS:-$(nproc)}
 known=${KNOWN_ISSUES:-doc/known_issues.txt}
 mkdir -p "$out"
 grep -hv '^\s*#' "$@" | grep -v '^\s*$' > "$out/list.txt"
+rm -f "$out/times.txt" "$out/results.txt" "$out/status.txt"
 
-run_one() {
-  local name=$1 top=$2 files=$3 seed=$4
-  shift 4
-  local log=$out/$name.log
-  if timeout "${TEST_TIMEOUT:-1800}" "$sim" "$out/$name" "$files" "$top" "$seed" "$@" > "$log" 2>&1 \
-      && grep -q "TEST PASSED" "$log" && ! grep -q "TEST FAILED" "$log"; then
+# the simulator script builds each testbench once for the lines that share its file list, top and
+# build options, runs every line on that build and prints NAME STATUS SECONDS for each line, where
+# STATUS is the exit code of the run; a failed build gives every line that needs it a failing status
+"$sim" --batch "$out" "$jobs" "${TEST_TIMEOUT:-1800}" "$out/list.txt" > "$out/status.txt"
+times > "$out/processor.times"
+
+while read -r name _; do
+  status=$(awk -v name="$name" '$1 == name { print $2 }' "$out/status.txt")
+  log=$out/$name.log
+  if [ "$status" = 0 ] && grep -q "TEST PASSED" "$log" && ! grep -q "TEST FAILED" "$log"; then
     echo "PASS $name"
   else
     echo "FAIL $name"
   fi
-  # processor time of the simulator; times runs in this shell, as a pipeline would see no children
-  times > "$out/$name.times"
-  tail -1 "$out/$name.times" | awk -v name="$name" '{ gsub(/[ms]/, " "); print name, $1 * 60 + $2 + $3 * 60 + $4 }' \
-    >> "$out/times.txt"
-}
-export -f run_one
-export sim out
-rm -f "$out/times.txt"
-
-xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _ < "$out/list.txt" | tee "$out/results.txt"
+  awk -v name="$name" '$1 == name { print name, $3 }' "$out/status.txt" >> "$out/times.txt"
+done < "$out/list.txt" | tee "$out/results.txt"
 
 passed=$(grep -c '^PASS' "$out/results.txt")
 failed=0
@@ -43,5 +40,7 @@ while read -r status name; do
   fi
 done < "$out/results.txt"
 echo "$passed passed, $failed failed, $known_failed known failures"
-awk '{ total += $2 } END { printf "processor time of the tests: %.1f min\n", total / 60 }' "$out/times.txt"
+
+# the whole simulator run is timed exactly, while the times of single tests are sampled
+tail -1 "$out/processor.times" | awk '{ gsub(/[ms]/, " "); printf "processor time of the tests: %.1f min\n", ($1 * 60 + $2 + $3 * 60 + $4) / 60 }'
 [ "$failed" -eq 0 ]
