@@ -213,7 +213,9 @@ def build(test, out, build_jobs):
                 shutil.copyfile(copy, os.path.join(directory, target))
         handle.write("runtime objects taken from earlier models: %s\n"
                      % (" ".join(sorted(target for target, copy in shared.items() if os.path.isfile(copy))) or "none"))
-        make += ["-j", str(build_jobs)]
+        # the large files take longest, so they start first and the rest fill the other jobs
+        largest = sorted(large, key=lambda source: -os.path.getsize(os.path.join(directory, source)))
+        make += ["-j", str(build_jobs)] + [source[:-4] + ".o" for source in largest] + ["default"]
         handle.write(" ".join(make) + "\n")
         handle.flush()
         code, make_seconds = measured(make, handle, None, None)
