@@ -47,6 +47,7 @@ module axi_dram #(
   localparam int MAX_READS = 32;
   localparam int MAX_WRITES = 64;
   localparam int W_BUFFER = 64;
+  localparam int SLOW_RANGES = 2;
 
   typedef struct {
     logic [ID_BITS-1:0] id;
@@ -91,6 +92,12 @@ module axi_dram #(
     int count;
   } error_rule_t;
 
+  typedef struct {
+    longint unsigned base;
+    longint unsigned size;
+    int extra;
+  } slow_range_t;
+
   // settings
   int latency = 100;
   int ar_ready_pct = 100;
@@ -105,6 +112,7 @@ module axi_dram #(
   bit check_protocol = 1;
   longint unsigned cring_low = 0;
   longint unsigned cring_high = 0;
+  slow_range_t slow_ranges[SLOW_RANGES];
 
   // state
   longint unsigned cycle = 0;
@@ -129,6 +137,7 @@ module axi_dram #(
   longint unsigned probe_low[4];
   longint unsigned probe_high[4];
   longint unsigned probe_read_bytes[4];
+  longint unsigned slow_read_bursts[SLOW_RANGES];
   int max_reads_open = 0;
   int max_writes_open = 0;
   int interleaved_beats = 0;
@@ -190,6 +199,26 @@ module axi_dram #(
     probe_high[index] = high;
     probe_read_bytes[index] = 0;
   endtask
+
+  // extra read latency for bursts that start inside a range, zero cycles or zero size to turn it off
+  task automatic set_slow_range(int index, longint unsigned base, longint unsigned size, int extra);
+    slow_ranges[index].base = base;
+    slow_ranges[index].size = size;
+    slow_ranges[index].extra = extra;
+    slow_read_bursts[index] = 0;
+  endtask
+
+  task automatic clear_slow_ranges();
+    for (int i = 0; i < SLOW_RANGES; i++) set_slow_range(i, 0, 0, 0);
+  endtask
+
+  function automatic int slow_range_of(longint unsigned addr);
+    for (int i = 0; i < SLOW_RANGES; i++)
+      if (slow_ranges[i].size != 0 && slow_ranges[i].extra != 0 && addr >= slow_ranges[i].base &&
+          addr - slow_ranges[i].base < slow_ranges[i].size)
+        return i;
+    return -1;
+  endfunction
 
   task automatic set_traffic(int ready_pct, int valid_pct, bit shuffle, int b_delay);
     ar_ready_pct = ready_pct;
@@ -410,11 +439,17 @@ module axi_dram #(
       // address handshakes
       if (arvalid && arready) begin
         read_t r;
+        int slow;
         r.id = arid;
         r.addr = longint'(araddr);
         r.len = int'(arlen);
         r.beat = 0;
         r.ready_at = cycle + longint'(latency);
+        slow = slow_range_of(r.addr);
+        if (slow >= 0) begin
+          r.ready_at += longint'(slow_ranges[slow].extra);
+          slow_read_bursts[slow]++;
+        end
         r.accepted_at = cycle;
         r.resp = pick_resp(1, r.addr, r.len, arid);
         r.resp_beat = -1;

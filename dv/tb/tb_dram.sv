@@ -6,6 +6,8 @@ module tb_dram;
   localparam int ADDR_BITS = 40;
   localparam longint unsigned BASE = 40'h10_0000_0000;
   localparam longint unsigned ERR_BASE = BASE + 40'h8000;
+  localparam longint unsigned SLOW_BASE = BASE + 40'h4_0000;
+  localparam int LATENCY = 100;
 
   logic clk = 0;
   logic rst_n = 0;
@@ -81,6 +83,23 @@ module tb_dram;
   int switches = 0;
   int read_error_beats = 0;
   int ready_pct = 100;
+
+  // cycles from each read address to its first beat, by ID, counted in one block to avoid races
+  longint unsigned edge_count = 0;
+  longint unsigned address_edge[int];
+  int first_beat_latency[int];
+
+  always @(posedge clk) begin
+    edge_count++;
+    if (rst_n && arvalid && arready) begin
+      address_edge[int'(arid)] = edge_count;
+      first_beat_latency.delete(int'(arid));
+    end
+    if (rst_n && rvalid && rready && address_edge.exists(int'(rid))) begin
+      first_beat_latency[int'(rid)] = int'(edge_count - address_edge[int'(rid)]);
+      address_edge.delete(int'(rid));
+    end
+  end
 
   task automatic fail(string message);
     errors++;
@@ -259,6 +278,47 @@ module tb_dram;
     wait_quiet();
     if (dram_read32(BASE + 40'h240) != shadow[BASE + 40'h240][31:0])
       fail("backdoor read differs from the bus write");
+
+    // extra read latency by address range
+    ready_pct = 100;
+    u_dram.full_speed();
+    u_dram.set_slow_range(0, SLOW_BASE, 40'h3000, 300);
+    u_dram.set_slow_range(1, SLOW_BASE + 40'h1_0000, 40'h1000, 57);
+    begin
+      longint unsigned addrs[$];
+      int lens[$];
+      int extras[$];
+      addrs = '{SLOW_BASE - 32, SLOW_BASE - 512, SLOW_BASE, SLOW_BASE + 40'h1800,
+                SLOW_BASE + 40'h3000 - 32, SLOW_BASE + 40'h3000, SLOW_BASE + 40'h1_0000 - 32,
+                SLOW_BASE + 40'h1_0000, SLOW_BASE + 40'h1_1000 - 128, SLOW_BASE + 40'h1_1000};
+      lens = '{0, 15, 15, 3, 0, 7, 0, 1, 3, 0};
+      extras = '{0, 0, 300, 300, 300, 0, 0, 57, 57, 0};
+      foreach (addrs[i]) begin
+        read_burst(8'(8'h40 + i), addrs[i], lens[i], 0);
+        wait_quiet();
+        if (first_beat_latency[8'h40 + i] != LATENCY + extras[i])
+          fail($sformatf("read at %h: first beat after %0d cycles, expected %0d", addrs[i],
+                         first_beat_latency[8'h40 + i], LATENCY + extras[i]));
+      end
+      if (u_dram.slow_read_bursts[0] != 3 || u_dram.slow_read_bursts[1] != 2)
+        fail($sformatf("%0d and %0d bursts counted in the slow ranges, expected 3 and 2",
+                       u_dram.slow_read_bursts[0], u_dram.slow_read_bursts[1]));
+
+      // a slow burst does not hold back a later one of another ID
+      read_burst(8'h50, SLOW_BASE + 40'h200, 7, 0);
+      read_burst(8'h51, SLOW_BASE + 40'h8000, 7, 0);
+      wait_quiet();
+      if (first_beat_latency[8'h50] != LATENCY + 300 || first_beat_latency[8'h51] != LATENCY)
+        fail($sformatf("slow and plain reads back to back: first beats after %0d and %0d cycles",
+                       first_beat_latency[8'h50], first_beat_latency[8'h51]));
+
+      u_dram.clear_slow_ranges();
+      read_burst(8'h52, SLOW_BASE, 0, 0);
+      wait_quiet();
+      if (first_beat_latency[8'h52] != LATENCY)
+        fail($sformatf("first beat after %0d cycles with the ranges cleared",
+                       first_beat_latency[8'h52]));
+    end
 
     // counters
     reads_before = u_dram.read_total();
