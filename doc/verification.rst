@@ -76,7 +76,7 @@ Testbench
    * - component
      - behavior
    * - ``axi_dram``
-     - AXI4 memory slave backed by a sparse store in C. The first read beat comes 100 cycles after the address handshake and at most one 32-byte beat moves per cycle across reads and writes. Ready and valid of every channel can be throttled by a percentage, read data of different IDs reordered and interleaved beat by beat, and write responses reordered across IDs. SLVERR or DECERR is injected by address range, by client, from a given cycle and for a given count, or on the first read beat or write response of a job client handed out from a given cycle. It counts beats and bursts per client, strobed bytes written and bytes read from probe ranges, and records the first error response it returns
+     - AXI4 memory slave backed by a sparse store in C. The first read beat comes 100 cycles after the address handshake and at most one 32-byte beat moves per cycle across reads and writes. Up to two address ranges, each given by a base, a size and a number of cycles, add those cycles to the latency of every read burst that starts inside them, so that one job's page regions can be served slower than another's. Ready and valid of every channel can be throttled by a percentage, read data of different IDs reordered and interleaved beat by beat, and write responses reordered across IDs. SLVERR or DECERR is injected by address range, by client, from a given cycle and for a given count, or on the first read beat or write response of a job client handed out from a given cycle. It counts beats and bursts per client, strobed bytes written and bytes read from probe ranges, and records the first error response it returns
    * - ``axil_host``
      - AXI4-Lite master with random delays between address, data and response, checking every response is OKAY and every read is free of unknown bits
    * - ``qchan_ctrl``
@@ -284,7 +284,7 @@ Tests are selected by ``+test=NAME`` and listed one to a line in ``dv/tb/tests.l
    * - test
      - checks
    * - ``dram_selftest``
-     - the memory model alone: data through reads and writes with strobes, the 100-cycle latency, ID order, reordering and interleaving under backpressure, error injection by range and by time, backdoor access and the byte counters
+     - the memory model alone: data through reads and writes with strobes, the 100-cycle latency, ID order, reordering and interleaving under backpressure, error injection by range and by time, backdoor access and the byte counters. Two ranges of extra read latency (300 and 57 cycles) are then set, and a single read at a time, at full speed, must get its first beat exactly 100 cycles after its address, or 100 plus the range's extra cycles when the burst starts inside a range: just below, at and just above each end of each range, and in the middle. A slow read followed at once by a plain one of another ID must leave the plain one at 100 cycles, and after the ranges are cleared a read at the start of a range must take 100 again
    * - ``regs``
      - reset value of every register, read and write masks, byte strobes, read-only, write-only and unlisted offsets, reset of the register state, and a read and a write presented in the first cycle after reset
    * - ``fps_smoke``, ``fps_street_773_fp32``, ``fps_street_881_int16``, ``fps_street_665_fp32``, ``fps_m_equals_n``, ``fps_m1``, ``fps_one_cube``, ``fps_duplicates``, ``fps_limits_fp32``, ``fps_limits_int16``, ``fps_radius_edge``
@@ -389,6 +389,12 @@ Tests are selected by ``+test=NAME`` and listed one to a line in ``dv/tb/tests.l
      - an error on one beat of a burst: the second and the first beat of a descriptor fetch (bus error record with client 0 and tag zero, ``IRQ_STATUS`` bit 3, consumer index advanced, ``BUSERR_*`` and ``JOB_TAG`` as specified), the fourth beat of an input read and the second beat of a cache fill (``BUSERR_ADDR`` holding the start of the burst)
    * - ``overlap_stream``, ``region_rule_input``, ``region_rule_page_coord``, ``region_rule_page_dist``, ``region_top``, ``chain_scratch1``, ``chain_scratch2``, ``readback_under_build_ball``, ``readback_under_build_knn``, ``mix40_overlap``, ``slot_build_faults_early``, ``slot_build_faults_bus``, ``slot_sample_faults_cache``, ``slot_sample_faults_out``, ``slot_both_faults``, ``slot_abort_pairs_early``, ``slot_abort_pairs_late``, ``slot_abort_held``, ``slot_reset_overlap``, ``slot_qchan``, ``slot_checkpoint``, ``slot_cpl_error``, ``cover_region_pairs``
      - two jobs in flight, described in section Two jobs in flight
+   * - ``stream_modes``
+     - six jobs with disjoint regions behind one doorbell: FPS, ball query and kNN in fp32 and then the same three modes in int16, each of 500 to 1,500 street points and 40 to 120 samples (K of 4 to 16) at all three splits. The records must come in ring order, every job must match the model, and counter 14 must equal the sum of counters 0 to 3. From the second job on, the counters are read right after each record, and the record's write response must come after the previous record's by at most the job's own counters 1, 2 and 3 plus 4,096 cycles. It must also come no earlier than those counters less 16 cycles, because a job enters the sample slot only after the previous record's write response
+   * - ``stream_short_between``
+     - a short job between two long ones, all with disjoint regions behind one doorbell: FPS on 3,000 fp32 points to 300 samples (A), ball query on 1,000 int16 points to 250 samples with K = 8 (B), and FPS on 3,000 fp32 points to 300 samples (C), with the checks of ``stream_modes``. The bound on C's record after B's requires C's build to be hidden under B's sampling and grouping. The test prints the cycle of C's first input read and the cycle at which A's record is presented, but does not require the first to come before the second. The block takes C into the build slot only when B enters the sample slot, which follows A's record, so the check cannot hold on this design
+   * - ``slow_pages``
+     - an FPS job of 1,500 fp32 points to 150 samples and a kNN job of 1,500 int16 points to 150 samples (K = 16), each run twice at the same addresses: first at the plain latency and then with both page regions served 300 cycles slower. Both runs must match the model, and every page-region read burst that the port shows in the second run must be one that the memory model slowed. A page-region read issued while no other is open starts a round trip that the next result waits on. The record's cycle count must therefore grow by at least 150 cycles for each such read of the first run, which is half of the 300 cycles that each adds
    * - ``perf_16k``, ``perf_street_120k``, ``perf_group_ball_120k``, ``perf_group_knn_120k``, ``perf_group_ball_16k``, ``perf_group_knn_16k``, ``perf_two_frames``
      - the performance targets below
 
@@ -417,6 +423,10 @@ The long list runs outside continuous integration under ``make long``:
      - the chain of 16,384 to 4,096 to 1,024 to 256 samples
    * - ``long_tiny_jobs_knn``
      - the jobs of ``tiny_jobs`` with kNN included, so K is often above the point count
+   * - ``long_stream_modes``
+     - ``stream_modes`` with nine jobs of 2,000 to 4,000 points and 200 to 500 samples (K of 4 to 32)
+   * - ``long_stream_short_between``
+     - ``stream_short_between`` with A of 16,384 points to 4,096 samples, B of 1,000 points to 250 and C of 16,384 points to 1,024
    * - ``long_overlap_stream``
      - ``overlap_stream`` with jobs of 2,000 to 3,000 points and 150 to 300 samples (K of 4 to 32)
    * - ``long_chain_scratch1_16k``, ``long_chain_scratch2_16k``
