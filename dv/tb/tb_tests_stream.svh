@@ -1,5 +1,3 @@
-  // streams of jobs with disjoint regions, and jobs whose page regions are served slowly
-
   localparam int STREAM_EDGE_SLACK = 16;
   localparam longint unsigned PAGE_COORD_BYTES = 128 * 16384;
   localparam longint unsigned PAGE_DIST_BYTES = 64 * 16384;
@@ -20,7 +18,7 @@
              job.radius2);
   endtask
 
-  // records in ring order, each exact, each within its own phases plus the slack of the previous one
+  // records in ring order, exact and within the stream bound
   task automatic stream_records(job_t jobs[$], int serials[$], string label,
                                 output longint unsigned gaps[$], output longint unsigned spent[$]);
     cpl_t cpl;
@@ -135,26 +133,30 @@
     return 0;
   endfunction
 
-  always @(posedge clk) begin
-    if (rst_n && m_axi_arvalid && m_axi_arready) begin
-      bit in_pages;
-      in_pages = watched(longint'(m_axi_araddr));
-      watch_inside[int'(m_axi_arid)].push_back(in_pages);
-      if (in_pages) begin
-        if (watch_open == 0) watch_alone++;
-        watch_bursts++;
-        watch_open++;
+  // started by the test, because a static process here would shift the random streams of every test
+  task automatic watch_port();
+    forever begin
+      @(posedge clk);
+      if (rst_n && m_axi_arvalid && m_axi_arready) begin
+        bit in_pages;
+        in_pages = watched(longint'(m_axi_araddr));
+        watch_inside[int'(m_axi_arid)].push_back(in_pages);
+        if (in_pages) begin
+          if (watch_open == 0) watch_alone++;
+          watch_bursts++;
+          watch_open++;
+        end
+      end
+      if (rst_n && m_axi_rvalid && m_axi_rready && m_axi_rlast &&
+          watch_inside.exists(int'(m_axi_rid)) && watch_inside[int'(m_axi_rid)].size() > 0) begin
+        if (watch_inside[int'(m_axi_rid)].pop_front()) watch_open--;
+      end
+      if (!rst_n) begin
+        watch_inside.delete();
+        watch_open = 0;
       end
     end
-    if (rst_n && m_axi_rvalid && m_axi_rready && m_axi_rlast &&
-        watch_inside.exists(int'(m_axi_rid)) && watch_inside[int'(m_axi_rid)].size() > 0) begin
-      if (watch_inside[int'(m_axi_rid)].pop_front()) watch_open--;
-    end
-    if (!rst_n) begin
-      watch_inside.delete();
-      watch_open = 0;
-    end
-  end
+  endtask
 
   task automatic watch_pages(job_t job);
     watch_low[0] = job.page_coord_addr;
@@ -178,6 +180,9 @@
     int extra = plus_int("slow_extra", 300);
     int modes[2] = '{MODE_FPS, MODE_KNN};
     overlap_begin(4);
+    fork
+      watch_port();
+    join_none
     foreach (modes[i]) begin
       job_t job;
       cpl_t plain_cpl, slow_cpl;
