@@ -1414,6 +1414,67 @@ In every grouping run the sample list and the group table equal the model's. Cyc
 
 Before the grouping changes the same runs took 3,405,967, 8,663,804, 401,864 and 1,115,248 grouping cycles. With one ring of kNN lookahead, which was tried and left off, kNN grouping of the 120,000-point scene took 15,720,441 cycles and read 121,050,240 bytes, over the goal, while the other three runs changed by less than 3 %. The sampling phase is about 120,000 cycles longer than before the timing changes (7,655,576 cycles), because the registered controls add cycles to every iteration.
 
+Stream tests
+------------
+
+The stream tests and the slow-page test were run on the RTL of commit b14bdf4 by ``SIM_SCRIPT=tools/sim.sh JOBS=2 dv/run_tests.sh`` on a list of their lines, together with ``dram_selftest``, ``overlap_stream`` and ``chain_scratch1``, which also passed. The long versions were run the same way from a list of their two lines of ``dv/tb/long.list``. Processor time is that of ``dv/run_tests.sh`` on a machine shared with other runs.
+
+.. list-table:: Stream tests on the RTL of commit b14bdf4
+   :header-rows: 1
+
+   * - test
+     - result
+     - cycles
+     - processor time
+   * - ``dram_selftest``
+     - passed
+     - memory model only
+     - 1 s
+   * - ``stream_modes``
+     - passed
+     - 392,819
+     - 69 s
+   * - ``stream_short_between``
+     - passed
+     - 341,445
+     - 59 s
+   * - ``slow_pages``
+     - passed
+     - 734,155
+     - 104 s
+   * - ``long_stream_modes``
+     - passed
+     - 2,132,771
+     - 272 s
+   * - ``long_stream_short_between``
+     - passed
+     - 1,561,249
+     - 207 s
+
+In all four stream runs every record came exactly 1,029 cycles beyond its own sampling, grouping and finish after the previous record, as in ``overlap_stream`` and ``perf_two_frames``, which leaves 3,067 of the 4,096 cycles. In ``stream_short_between`` the third job's first input read came 2,190 cycles after the first record was presented, in the short and the long version alike. A copy of the testbench with the 4,096 cycles cut to 1,000 failed ``stream_modes`` on five of its six records.
+
+.. list-table:: ``slow_pages``, page regions slowed by 300 cycles
+   :header-rows: 1
+
+   * - job
+     - cycles at the plain latency
+     - cycles slowed
+     - growth
+     - page reads issued with none open (plain run)
+     - growth required
+   * - FPS, 1,500 fp32 points to 150 samples
+     - 68,172
+     - 173,371
+     - 105,199
+     - 151
+     - 22,650
+   * - kNN, 1,500 int16 points to 150 samples, K = 16
+     - 148,491
+     - 343,302
+     - 194,811
+     - 408
+     - 61,200
+
 Gate-level simulation
 ---------------------
 
