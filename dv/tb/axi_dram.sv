@@ -103,6 +103,18 @@ module axi_dram #(
   bit reorder = 0;
   bit interleave = 0;
   bit check_protocol = 1;
+
+  // long stalls of one channel, chance per mille per cycle of starting one
+  localparam int STALL_AR = 0;
+  localparam int STALL_AW = 1;
+  localparam int STALL_W = 2;
+  localparam int STALL_R = 3;
+  localparam int STALL_B = 4;
+  int stall_permille[5] = '{default: 0};
+  int stall_min[5] = '{default: 0};
+  int stall_max[5] = '{default: 0};
+  int stall_left[5] = '{default: 0};
+  longint unsigned stall_cycles[5] = '{default: 0};
   longint unsigned cring_low = 0;
   longint unsigned cring_high = 0;
 
@@ -206,6 +218,21 @@ module axi_dram #(
   task automatic full_speed();
     set_traffic(100, 100, 0, 1);
   endtask
+
+  task automatic set_stall(int channel, int permille, int shortest, int longest);
+    stall_permille[channel] = permille;
+    stall_min[channel] = shortest;
+    stall_max[channel] = longest;
+    stall_left[channel] = 0;
+  endtask
+
+  task automatic clear_stalls();
+    for (int channel = 0; channel < 5; channel++) set_stall(channel, 0, 0, 0);
+  endtask
+
+  function automatic bit stalled(int channel);
+    return stall_left[channel] > 0;
+  endfunction
 
   task automatic add_error(longint unsigned low, longint unsigned high, longint unsigned from_cycle,
                            bit on_read, bit on_write, int client, int resp, int count);
@@ -407,6 +434,16 @@ module axi_dram #(
       int pick;
       cycle++;
 
+      // channel stalls
+      for (int channel = 0; channel < 5; channel++) begin
+        if (stall_left[channel] > 0) begin
+          stall_left[channel]--;
+          stall_cycles[channel]++;
+        end else if (stall_permille[channel] > 0 && $urandom_range(999) < stall_permille[channel]) begin
+          stall_left[channel] = $urandom_range(stall_max[channel], stall_min[channel]);
+        end
+      end
+
       // address handshakes
       if (arvalid && arready) begin
         read_t r;
@@ -526,7 +563,7 @@ module axi_dram #(
       if (r_hold) begin
         wready <= 1'b0;
       end else begin
-        pick = roll(r_valid_pct) ? choose_read(cycle + 1) : -1;
+        pick = (roll(r_valid_pct) && !stalled(STALL_R)) ? choose_read(cycle + 1) : -1;
         if (pick >= 0 && w_want && prefer_write) pick = -1;
         if (pick >= 0 || w_want) prefer_write = !prefer_write;
         if (pick >= 0) begin
@@ -547,14 +584,14 @@ module axi_dram #(
         end else begin
           rvalid <= 1'b0;
           rlast <= 1'b0;
-          wready <= roll(w_ready_pct) && (wbeats.size() < W_BUFFER);
+          wready <= roll(w_ready_pct) && !stalled(STALL_W) && (wbeats.size() < W_BUFFER);
         end
       end
 
       // write responses
       if (!bvalid || bready) begin
         int index;
-        index = roll(b_valid_pct) ? choose_response() : -1;
+        index = (roll(b_valid_pct) && !stalled(STALL_B)) ? choose_response() : -1;
         if (index >= 0) begin
           bvalid <= 1'b1;
           bid <= responses[index].id;
@@ -572,8 +609,8 @@ module axi_dram #(
         end
       end
 
-      arready <= roll(ar_ready_pct);
-      awready <= roll(aw_ready_pct);
+      arready <= roll(ar_ready_pct) && !stalled(STALL_AR);
+      awready <= roll(aw_ready_pct) && !stalled(STALL_AW);
     end
   end
 
