@@ -76,7 +76,7 @@ Testbench
    * - component
      - behavior
    * - ``axi_dram``
-     - AXI4 memory slave backed by a sparse store in C. The first read beat comes 100 cycles after the address handshake and at most one 32-byte beat moves per cycle across reads and writes. Ready and valid of every channel can be throttled by a percentage, read data of different IDs reordered and interleaved beat by beat, and write responses reordered across IDs. SLVERR or DECERR is injected by address range, by client, from a given cycle and for a given count, or on the first read beat or write response of a job client handed out from a given cycle. It counts beats and bursts per client, strobed bytes written and bytes read from probe ranges, and records the first error response it returns
+     - AXI4 memory slave backed by a sparse store in C. The first read beat comes 100 cycles after the address handshake and at most one 32-byte beat moves per cycle across reads and writes. Ready and valid of every channel can be throttled by a percentage, read data of different IDs reordered and interleaved beat by beat, and write responses reordered across IDs. SLVERR or DECERR is injected by address range, by client, from a given cycle and for a given count, or on the first read beat or write response of a job client handed out from a given cycle. It counts beats and bursts per client, strobed bytes written and bytes read from probe ranges, and records the first error response it returns. Each channel can also be stalled for long random stretches, independently of the others: the ready of AR, AW or W is held low, or no R beat or B response is presented
    * - ``axil_host``
      - AXI4-Lite master with random delays between address, data and response, checking every response is OKAY and every read is free of unknown bits
    * - ``qchan_ctrl``
@@ -92,7 +92,36 @@ These checks run in every test:
 - the completion record is written only when no other write of the block awaits its response,
 - no memory request starts while the Q-Channel is stopped, and a quiescence request is accepted only with no transfer outstanding and every job that has been doorbelled completed,
 - the Q-Channel handshake order, and no unknown value on a control output after reset,
-- the rules of two jobs in flight that the port monitor checks (section Two jobs in flight).
+- the rules of two jobs in flight that the port monitor checks (section Two jobs in flight),
+- the rules of the memory master that the memory port monitor checks (below).
+
+The memory port monitor of ``tb_mport_monitor.svh`` watches the AXI master's ports in every test of ``tb_top``, apart from the memory model's own checks, and fails the test on a broken rule. It reports the first four and counts the rest. It follows every burst from its address handshake to its last read beat or its write response, and takes the jobs in flight from the port monitor of section Two jobs in flight.
+
+.. list-table::
+   :header-rows: 1
+
+   * - check
+     - rule
+   * - payload held
+     - AR and AW keep valid and every payload field (ID, address, length, size, burst, cache and prot) until ready, and W keeps valid, data, strobes and ``wlast``. R and B of the memory model are checked the same way, so that a change of the model cannot hide a fault
+   * - write beats
+     - ``wlast`` comes on exactly beat AWLEN + 1 of each burst, also when the data comes before the address
+   * - 4 KiB
+     - no burst crosses a 4 KiB boundary
+   * - outstanding
+     - at most 32 read bursts, each open from its address handshake to its last beat, and 64 write bursts, each open from its address handshake to its response
+   * - client codes
+     - reads carry client 0, 1, 3 or 6 and writes client 2, 4 or 5 in ID bits 7:5 (interface specification, table Client codes). The specification gives no rule for the lower five bits, so they are not checked
+   * - responses
+     - every read beat and write response has an open burst of its ID and answers the oldest one, ``rlast`` comes on exactly the last beat, and a write response comes only after the burst's last data beat
+   * - completion record
+     - when a record's address is presented, no fill or readback and no write-back or output write is open, and no input read or build write either unless a later job has been fetched. From the record's address to its response no fill, readback or write-back starts. The output writes of that window are checked by the port monitor of two jobs in flight
+   * - no job in flight
+     - no fill, readback, write-back or output write starts while no job is in flight
+   * - responses taken
+     - no read beat or write response waits more than 20,000 cycles for its ready while the clock runs. The specification gives no bound, so this one is the testbench's
+
+At the end of a test the monitor prints the number of write bursts and records, the most reads and writes that were open at once, and the longest wait of a read beat and of a write response.
 
 Input and output arrays start at a random multiple of 256 bytes within their region, so the block must split bursts at 4 KiB boundaries. For a completed job the sample list, the sample coordinates and, in the grouping modes, the group table are compared word by word with the model, together with the record's tag, status, counts and sample count. The output arrays are filled with 0xDEADBEEF before the job, and the word after each array must keep it. The record's cycle count must lie within the cycles the testbench saw.
 
@@ -387,6 +416,14 @@ Tests are selected by ``+test=NAME`` and listed one to a line in ``dv/tb/tests.l
      - FPS, ball and kNN jobs with a pause and debug reads, every burst of each client inside the areas of its job: client 0 in the descriptor ring or the page distance region, reads of clients 1 and 3 in the input array, the page regions or the sample coordinates, reads of client 5 in the sample coordinates, writes of clients 2 and 4 in the page regions, writes of client 5 in the output arrays or its completion slot
    * - ``iface_beat_errors``
      - an error on one beat of a burst: the second and the first beat of a descriptor fetch (bus error record with client 0 and tag zero, ``IRQ_STATUS`` bit 3, consumer index advanced, ``BUSERR_*`` and ``JOB_TAG`` as specified), the fourth beat of an input read and the second beat of a cache fill (``BUSERR_ADDR`` holding the start of the burst)
+   * - ``mport_stream_random``, ``mport_stream_aw_stall``, ``mport_stream_ar_stall``, ``mport_stream_rwb_stall``
+     - six jobs behind one doorbell, in which small grouping jobs (600 points and 8 samples) and larger ones (1,500 and 2,500 points) alternate with FPS builds of 5,000 and 6,000 points, so that readbacks, fills, write-backs and output writes of one job meet the input reads and build writes of the next. Records in descriptor order and every output exact, at least three of the five later builds under the previous job, a readback open together with an input read, and a request of every client 0 to 6. The memory channels differ per line: each throttled on its own (AR 70 %, AW 50 %, W 60 %, R 60 %, B 40 % with responses delayed by up to 24 cycles), AW stalled for 200 to 3,000 cycles at a time with AR always ready, the reverse, and stalls of R, W and B with AR and AW at 80 %. Every line reorders and interleaves read data across IDs
+   * - ``mport_checkpoint_debug``
+     - a kNN job of 1,500 points paused at a random iteration from 3 to 8 while an FPS job of 10,000 points builds, with W and B stalled and the other channels throttled. The three invariants are checked in the pause with 200 page distance records read through the debug window, and the next job must make requests meanwhile. Both jobs and a ball query job after them must be exact
+   * - ``mport_bus_error_ingest``, ``mport_bus_error_build``, ``mport_bus_error_fill``, ``mport_bus_error_writeback``, ``mport_bus_error_output``, ``mport_bus_error_readback``
+     - one SLVERR or DECERR on the named client, armed once the later job has begun its input reads (and up to 1,500 cycles after, for clients 1 to 4), with one channel stalled and others throttled. An input read or build write fails the later job of 10,000 points, and the others fail the earlier job (a ball query of 2,000 points, of 600 points for the readback, or an FPS job of 4,000 points for the write-back). The failing job must have the bus error status, client and word 7 of its first failing burst, the other job must be exact, no further record may follow, and an exact job runs after
+   * - ``mport_abort``
+     - three rounds of ``ABORT`` written up to 3,000 cycles after the later job's first input read, with a grouping job sampling and an FPS job of 8,000 points building, AW and R stalled and AR, W and B throttled. The later job must be aborted and the earlier one aborted or exact, no further record may follow, and an exact job runs after each round
    * - ``overlap_stream``, ``region_rule_input``, ``region_rule_page_coord``, ``region_rule_page_dist``, ``region_top``, ``chain_scratch1``, ``chain_scratch2``, ``readback_under_build_ball``, ``readback_under_build_knn``, ``mix40_overlap``, ``slot_build_faults_early``, ``slot_build_faults_bus``, ``slot_sample_faults_cache``, ``slot_sample_faults_out``, ``slot_both_faults``, ``slot_abort_pairs_early``, ``slot_abort_pairs_late``, ``slot_abort_held``, ``slot_reset_overlap``, ``slot_qchan``, ``slot_checkpoint``, ``slot_cpl_error``, ``cover_region_pairs``
      - two jobs in flight, described in section Two jobs in flight
    * - ``perf_16k``, ``perf_street_120k``, ``perf_group_ball_120k``, ``perf_group_knn_120k``, ``perf_group_ball_16k``, ``perf_group_knn_16k``, ``perf_two_frames``

@@ -722,6 +722,7 @@ module tb_top;
   `include "tb_tests_iface.svh"
   `include "tb_tests_overlap.svh"
   `include "tb_tests_slots.svh"
+  `include "tb_tests_mport.svh"
   `include "tb_cover.svh"
 
   initial begin
@@ -742,6 +743,7 @@ module tb_top;
       if (!found) run_iface_test(test_name, found);
       if (!found) run_overlap_test(test_name, found);
       if (!found) run_slot_test(test_name, found);
+      if (!found) run_mport_test(test_name, found);
       if (!found) run_cover_test(test_name, found);
       if (!found) run_test(test_name);
     end
