@@ -14,6 +14,19 @@ foreach corner $::env(CORNERS) {
   puts "hfps_check hold_$corner [format %.1f [worst_slack -min -corner $corner]]"
 }
 
+# register the port delays count from, and the spread of the tree
+set sdc_path $::env(RESULTS_DIR)/6_1_fill.sdc
+if {[file exists $sdc_path]} {
+  set sdc_file [open $sdc_path r]
+  if {[regexp -- {-reference_pin \[get_pins (\{[^\}]+\}|[^ ]+)\]} [read $sdc_file] -> reference]} {
+    puts "hfps_check reference [string trim $reference {{}}]"
+  }
+  close $sdc_file
+}
+foreach corner $::env(CORNERS) {
+  report_clock_latency -corner $corner
+}
+
 # signal nets with two or more pins and no wire
 set opens 0
 foreach net [$block getNets] {

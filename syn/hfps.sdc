@@ -10,11 +10,18 @@ set_clock_uncertainty -setup 40 [get_clocks clk_i]
 set_clock_uncertainty -hold 10 [get_clocks clk_i]
 
 # port budget
+# Port delays count from the clock as it reaches a register of the block, not
+# from the clock port. After clock tree synthesis the inputs and the outputs then
+# carry the same insertion delay, at each corner and for setup and hold, and the
+# neighbour on the other side of the port is taken to have a tree like this one.
+# The tree is balanced, so the first register in name order stands for the rest.
 set data_inputs [all_inputs -no_clocks]
-set_input_delay -max $input_max -clock clk_i $data_inputs
-set_input_delay -min $input_min -clock clk_i $data_inputs
-set_output_delay -max $output_max -clock clk_i [all_outputs]
-set_output_delay -min $output_min -clock clk_i [all_outputs]
+set register_clocks [lsort -index 0 [lmap pin [all_registers -clock_pins] {list [get_full_name $pin] $pin}]]
+set clock_reference [lindex $register_clocks 0 1]
+set_input_delay -max $input_max -clock clk_i -reference_pin $clock_reference $data_inputs
+set_input_delay -min $input_min -clock clk_i -reference_pin $clock_reference $data_inputs
+set_output_delay -max $output_max -clock clk_i -reference_pin $clock_reference [all_outputs]
+set_output_delay -min $output_min -clock clk_i -reference_pin $clock_reference [all_outputs]
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 2.0 [all_outputs]
 
