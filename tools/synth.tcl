@@ -50,3 +50,4 @@ report_check_types > $out_dir/design_rules.txt
 report_checks -path_count 100000 -slack_max 0 -format end > $out_dir/failing_ends.txt
 report_checks -path_count 40 -slack_max 0 > $out_dir/failing_paths.txt
 report_checks -path_count 5 > $out_dir/worst_paths.txt
+report_checks -path_count 20 -format end > $out_dir/worst_ends.txt
