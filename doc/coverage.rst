@@ -23,7 +23,7 @@ Every testbench source in ``dv/tb`` and ``dv/unit`` opens with ``/* verilator co
 
 Models are built without ``--trace``. A test that calls ``$dumpvars`` on such a model prints the notice ``$dumpvar ignored, as Verilated without --trace``, and that run is dropped. The testbench is then built again with ``--trace`` as a model of its own (``NAME-waves``), and the test runs there. No test of the coverage list dumps waves. ``idle_toggle`` and ``mix40_overlap`` do, so ``run.py --all`` builds the top-level model twice.
 
-The C++ files are compiled with Verilator's own flags and with no machine-specific option such as ``-march=native``, so a model can be run on any x86-64 machine. A generated file above 4 MB is compiled like Verilator's slow files, without optimization. In practice these are the top-level test program and the larger unit testbenches, because Verilator inlines every task of a testbench into the initial block that calls it. The top-level program is five coroutines of about 1.6 million lines in all. They only drive the host side of the testbench, and at ``-Os`` they took most of the build. The objects of the Verilator runtime library (``verilated.o`` and the like) are the same for every model built with the same flags. The first models compile them, and later models copy them from ``obj/runtime``, which every run empties first. The log of a model names the objects that it copied.
+The C++ files are compiled with Verilator's own flags and with no machine-specific option such as ``-march=native``, so a model can be run on any x86-64 machine. A generated file above 4 MB is compiled like Verilator's slow files, without optimization. In practice these are the top-level test program and the larger unit testbenches, because Verilator inlines every task of a testbench into the initial block that calls it. The top-level program is five coroutines of about 1.6 million lines in all. They only drive the host side of the testbench, and at ``-Os`` they took most of the build. The make of a model starts these large files first, largest first, because the top-level test program is the longest compile of the whole step and would otherwise start behind the RTL files. The objects of the Verilator runtime library (``verilated.o`` and the like) are the same for every model built with the same flags. The first models compile them, and later models copy them from ``obj/runtime``, which every run empties first. The log of a model names the objects that it copied.
 
 The arguments of a test list line are mapped as follows.
 

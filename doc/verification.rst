@@ -1610,14 +1610,17 @@ Continuous integration runs ``bash .ci/run``, which installs NumPy and SciPy and
 
 The following keep the processor time down:
 
+- ``dv/run_tests.sh`` hands every line of its lists to the simulator script at once. The simulator builds each testbench once for all lines of the same file list, top and build options and runs every line from that build, with the seed and plusargs of the line chosen at run time. The 105 top-level lines of ``dv/tb/tests.list`` thus share two builds, one for the four-state lines and one for ``random_init``, whose random start state is a build option. A line with ``+define+`` gets a build of its own in the same way. A test passes as before when its run exits with status 0, prints ``TEST PASSED`` and does not print ``TEST FAILED``, and a failed build fails every line that needs it. The limit of ``TEST_TIMEOUT`` (1,800 s by default) applies to each build and to each run.
 - Coverage runs only the tests of ``dv/coverage/coverage.list``, chosen from a run of every line so that they reach every line, branch and cover bin that the whole suite reaches (``coverage.rst``, section Test selection). Every test still runs in the simulator.
 - The simulator runs each test with one simulation thread and one build thread, because the tests already run side by side. Its extra build threads took 45 to 65 % more processor time in single runs of ``qchan`` and ``region_top`` with and without them.
-- Coverage models are built without waves and with the testbench sources outside the counted code, and later models take the simulator runtime's objects from the first (``coverage.rst``, section Building and running).
+- Coverage models are built once for each testbench, file list and define set, without waves and with the testbench sources outside the counted code, and later models take the simulator runtime's objects from the first (``coverage.rst``, section Building and running).
 - The tests of two jobs in flight run jobs of a few hundred points, which reach the same phases and placements. Their former sizes run in ``make long``.
 
-The following keep the wall time down: the top-level lines start before the short unit tests, the formal proof files run side by side, and the mutant equivalence proofs start before the mutant tests.
+The following keep the wall time down: the top-level lines start before the short unit tests, the largest generated files of a coverage model compile first, the formal proof files run side by side, and the mutant equivalence proofs start before the mutant tests.
 
-The run below was made in a fresh clone of commit 74b080b, whose RTL and tests are those of the release, with an empty ``HOME`` (``/usr/bin/time -v bash .ci/run``) on the eight-core machine. For its first 3 minutes the last simulation of ``make perf`` ran beside it, and no other run after that.
+A run in the simulator keeps its file writes apart from the other runs of its build, where the C side of the testbench cannot read them back. ``idle_toggle`` and ``mix40_overlap`` dump waves and count their toggles from the dump, so the simulator script runs a line whose run wrote a file once more on its own, and only that run counts. Both tests therefore run twice in ``make test``. The processor time of each test in ``build/tests/times.txt`` is sampled once a second and counts a build with the first line that needs it, while the total that ``dv/run_tests.sh`` prints is exact.
+
+The run below was made before the simulator shared its builds, in a fresh clone of commit 74b080b, whose RTL and tests are those of the release, with an empty ``HOME`` (``/usr/bin/time -v bash .ci/run``) on the eight-core machine. For its first 3 minutes the last simulation of ``make perf`` ran beside it, and no other run after that.
 
 .. list-table::
    :header-rows: 1
@@ -1656,6 +1659,30 @@ The run below was made in a fresh clone of commit 74b080b, whose RTL and tests a
      -
 
 The whole run took 38 minutes 7 seconds on eight cores and 199 minutes of processor time, the package install included. Every step passed, but the run misses both limits, 30 minutes and two hours (``known_issues.txt``, line ci-time). The coverage step's model builds took 50 minutes of processor time, most of it the top-level model, and its tests 34 minutes. A run of commit 3145447, before the simulator's build threads were limited, took 38 minutes 27 seconds and 203 minutes of processor time, with 889 s and 6,856 s in its test step. Release 1.0 passed in 19 minutes 58 seconds and 102 minutes with fewer and shorter top-level tests.
+
+The shared builds were measured on six top-level lines (``regs``, ``fps_smoke``, ``bus_error_desc``, ``cpl_error``, ``desc_errors`` and ``qchan``), run by the runner and simulator script of commit b14bdf4 and by those of commit ccaa6de side by side with ``JOBS=2`` each. The machine was shared with other runs at a load average of 58 to 64 on eight cores, so the wall times are not those of a quiet machine. The processor time is the total of each ``dv/run_tests.sh`` run, taken by ``time``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - runner
+     - wall
+     - processor time
+     - result
+   * - one build for each line (b14bdf4)
+     - 1,201 s
+     - 227 s
+     - 6 passed
+   * - one build for the six lines (ccaa6de)
+     - 1,015 s
+     - 185 s
+     - 6 passed
+
+The shared build saves 18 % of the processor time of these lines. Even a batch of one line costs less than the same line as a single run of the simulator. ``fps_street_773_fp32`` took 41.7 s and 52.5 s of processor time as a single run of the simulator and 25.6 s and 39.3 s as the one line of a batch, measured twice in turn at load averages of 36 to 50, while ``regs`` took 7.7 s in a batch of two lines, 5.8 s of it for the build. The build of a batch writes the output of its first line, so the sampled times count it with that line.
+
+``make test`` with ``JOBS=4`` was started on a fresh clone of commit ccaa6de with an empty ``HOME`` at a load average of 49 to 68. It had finished 43 of its 252 lines after 45 minutes, all of them passing but ``idle_toggle``, whose batch run is replaced by its own run at the end, and it was still running when this section was written. The whole test step and ``bash .ci/run`` have not been measured with shared builds.
+
+The coverage step still builds its top-level model once, and that build is the larger part of the step's model time. Verilator took 304 s of processor time to write the model (978 s on the wall clock at a load average near 50), and it wrote 168.7 MB of C++ in 91 files. One file of 66 MB holds a single coroutine of 872,732 lines, the initial block at the end of ``dv/tb/tb_top.sv``, which dispatches every test and into which Verilator inlines every test task of the testbench. Verilator cannot keep these tasks apart with ``-fno-inline-funcs``, because they use variables of the testbench module (error IMPURE). That file is compiled without optimization already. Splitting the dispatch over several initial blocks of the testbench would split the coroutine and is not done.
 
 Known issues and limits
 -----------------------
