@@ -35,8 +35,8 @@ poppy batch --plain "${threads[@]}" -j "$jobs" --timeout "$timeout" --compile-ti
 batch=$!
 
 # the batch reports no processor time of a row, so its processes are sampled every second and each is
-# counted to the row whose output it writes; a build writes the output of the first row that needs it,
-# and a row may lose up to a second at its end
+# counted to the row whose output it writes; the process that holds a build and forks its rows writes
+# the output of the first row that needs it, and a row may lose up to a second at its end
 declare -A cpu
 while kill -0 "$batch" 2> /dev/null; do
   pids=$(ps -e -o pid= -o ppid= | awk -v root="$batch" '{ parent[$1] = $2 }
