@@ -1618,7 +1618,7 @@ The following keep the processor time down:
 
 The following keep the wall time down: the top-level lines start before the short unit tests, the largest generated files of a coverage model compile first, the formal proof files run side by side, and the mutant equivalence proofs start before the mutant tests.
 
-A run in the simulator keeps its file writes apart from the other runs of its build, where the C side of the testbench cannot read them back. ``idle_toggle`` and ``mix40_overlap`` dump waves and count their toggles from the dump, so the simulator script runs a line whose run wrote a file once more on its own, and only that run counts. Both tests therefore run twice in ``make test``. The processor time of each test in ``build/tests/times.txt`` is sampled once a second and counts a build with the first line that needs it, while the total that ``dv/run_tests.sh`` prints is exact.
+A run in the simulator keeps its file writes apart from the other runs of its build, where the C side of the testbench cannot read them back. ``idle_toggle`` and ``mix40_overlap`` dump waves and count their toggles from the dump, so the simulator script runs a line whose run wrote a file once more on its own, and only that run counts. Both tests therefore run twice in ``make test``. The processor time of each test in ``build/tests/times.txt`` is sampled once a second. The process that holds a build and forks its runs is counted with the first line that needs it, so ``regs`` carries the top-level build and its forks, while the total that ``dv/run_tests.sh`` prints is exact.
 
 The run below was made before the simulator shared its builds, in a fresh clone of commit 74b080b, whose RTL and tests are those of the release, with an empty ``HOME`` (``/usr/bin/time -v bash .ci/run``) on the eight-core machine. For its first 3 minutes the last simulation of ``make perf`` ran beside it, and no other run after that.
 
