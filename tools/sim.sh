@@ -1,13 +1,13 @@
 #!/usr/bin/env bash
 # usage: sim.sh BUILD_DIR FILELIST TOP SEED [ARGS...]
-#        sim.sh --batch OUT_DIR JOBS TIMEOUT LIST
+#        sim.sh --list OUT_DIR JOBS TIMEOUT LIST
 set -u
 
 # one simulation thread and one build thread, because tests run side by side and the extra threads
 # cost processor time under load (45 to 65 % more in two top-level tests)
 threads=(--threads 1 --build-threads 1)
 
-if [ "$1" != --batch ]; then
+if [ "$1" != --list ]; then
   build=$1 files=$2 top=$3 seed=$4
   shift 4
   mkdir -p "$build"
