@@ -1678,9 +1678,9 @@ The shared builds were measured on six top-level lines (``regs``, ``fps_smoke``,
      - 185 s
      - 6 passed
 
-The shared build saves 18 % of the processor time of these lines. Even a batch of one line costs less than the same line as a single run of the simulator. ``fps_street_773_fp32`` took 41.7 s and 52.5 s of processor time as a single run of the simulator and 25.6 s and 39.3 s as the one line of a batch, measured twice in turn at load averages of 36 to 50, while ``regs`` took 7.7 s in a batch of two lines, 5.8 s of it for the build. The build of a batch writes the output of its first line, so the sampled times count it with that line.
+The shared build saves 18 % of the processor time of these lines. Even a list of one line, built and run in this way, costs less than the same line as a single run of the simulator. ``fps_street_773_fp32`` took 41.7 s and 52.5 s of processor time as a single run of the simulator and 25.6 s and 39.3 s as the only line of such a list, measured twice in turn at load averages of 36 to 50, while ``regs`` took 7.7 s in a list of two lines, 5.8 s of it for the build.
 
-``make test`` with ``JOBS=4`` was started on a fresh clone of commit ccaa6de with an empty ``HOME`` at a load average of 49 to 68. It had finished 43 of its 252 lines after 45 minutes, all of them passing but ``idle_toggle``, whose batch run is replaced by its own run at the end, and it was still running when this section was written. The whole test step and ``bash .ci/run`` have not been measured with shared builds.
+``make test`` with ``JOBS=4`` was started on a fresh clone of commit ccaa6de with an empty ``HOME`` at a load average of 49 to 68. It had finished 43 of its 252 lines after 45 minutes, all of them passing but ``idle_toggle``, whose run on the shared build is replaced by its own run at the end, and it was still running when this section was written. The whole test step and ``bash .ci/run`` have not been measured with shared builds.
 
 The coverage step still builds its top-level model once, and that build is the larger part of the step's model time. Verilator took 304 s of processor time to write the model (978 s on the wall clock at a load average near 50), and it wrote 168.7 MB of C++ in 91 files. One file of 66 MB holds a single coroutine of 872,732 lines, the initial block at the end of ``dv/tb/tb_top.sv``, which dispatches every test and into which Verilator inlines every test task of the testbench. Verilator cannot keep these tasks apart with ``-fno-inline-funcs``, because they use variables of the testbench module (error IMPURE). That file is compiled without optimization already. Splitting the dispatch over several initial blocks of the testbench would split the coroutine and is not done.
 

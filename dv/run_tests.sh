@@ -12,7 +12,7 @@ rm -f "$out/times.txt" "$out/results.txt" "$out/status.txt"
 # the simulator script builds each testbench once for the lines that share its file list, top and
 # build options, runs every line on that build and prints NAME STATUS SECONDS for each line, where
 # STATUS is the exit code of the run; a failed build gives every line that needs it a failing status
-"$sim" --batch "$out" "$jobs" "${TEST_TIMEOUT:-1800}" "$out/list.txt" > "$out/status.txt"
+"$sim" --list "$out" "$jobs" "${TEST_TIMEOUT:-1800}" "$out/list.txt" > "$out/status.txt"
 times > "$out/processor.times"
 
 while read -r name _; do
