@@ -1,13 +1,13 @@
 #!/usr/bin/env bash
 # usage: sim.sh BUILD_DIR FILELIST TOP SEED [ARGS...]
-#        sim.sh --batch OUT_DIR JOBS TIMEOUT LIST
+#        sim.sh --list OUT_DIR JOBS TIMEOUT LIST
 set -u
 
 # one simulation thread and one build thread, because tests run side by side and the extra threads
 # cost processor time under load (45 to 65 % more in two top-level tests)
 threads=(--threads 1 --build-threads 1)
 
-if [ "$1" != --batch ]; then
+if [ "$1" != --list ]; then
   build=$1 files=$2 top=$3 seed=$4
   shift 4
   mkdir -p "$build"
@@ -35,8 +35,8 @@ poppy batch --plain "${threads[@]}" -j "$jobs" --timeout "$timeout" --compile-ti
 batch=$!
 
 # the batch reports no processor time of a row, so its processes are sampled every second and each is
-# counted to the row whose output it writes; a build writes the output of the first row that needs it,
-# and a row may lose up to a second at its end
+# counted to the row whose output it writes; the process that holds a build and forks its rows writes
+# the output of the first row that needs it, and a row may lose up to a second at its end
 declare -A cpu
 while kill -0 "$batch" 2> /dev/null; do
   pids=$(ps -e -o pid= -o ppid= | awk -v root="$batch" '{ parent[$1] = $2 }
