@@ -123,6 +123,8 @@ The memory port monitor of ``tb_mport_monitor.svh`` watches the AXI master's por
 
 At the end of a test the monitor prints the number of write bursts and records, the most reads and writes that were open at once, and the longest wait of a read beat and of a write response.
 
+Faults planted in a copy of the testbench, one per run of a short FPS job under 60 % traffic, were caught by these checks: a prot change while AR waited, an AW withdrawn while waiting, a write on client 3, a read moved to cross 4 KiB, ``wlast`` on the first beat of a two-beat burst, a read beat with a wrong ID, ``rready`` held low for 25,000 cycles, a fill read before the first job and, with the limits of the copy changed, a read limit of 8 and write-backs that are never counted as answered (record check). The check of the window between a record's address and its response was not seen to fire, because the copy found no read request in any such window of ``mport_stream_random``.
+
 Input and output arrays start at a random multiple of 256 bytes within their region, so the block must split bursts at 4 KiB boundaries. For a completed job the sample list, the sample coordinates and, in the grouping modes, the group table are compared word by word with the model, together with the record's tag, status, counts and sample count. The output arrays are filled with 0xDEADBEEF before the job, and the word after each array must keep it. The record's cycle count must lie within the cycles the testbench saw.
 
 Checkpoint invariants
@@ -417,13 +419,13 @@ Tests are selected by ``+test=NAME`` and listed one to a line in ``dv/tb/tests.l
    * - ``iface_beat_errors``
      - an error on one beat of a burst: the second and the first beat of a descriptor fetch (bus error record with client 0 and tag zero, ``IRQ_STATUS`` bit 3, consumer index advanced, ``BUSERR_*`` and ``JOB_TAG`` as specified), the fourth beat of an input read and the second beat of a cache fill (``BUSERR_ADDR`` holding the start of the burst)
    * - ``mport_stream_random``, ``mport_stream_aw_stall``, ``mport_stream_ar_stall``, ``mport_stream_rwb_stall``
-     - six jobs behind one doorbell, in which small grouping jobs (600 points and 8 samples) and larger ones (1,500 and 2,500 points) alternate with FPS builds of 5,000 and 6,000 points, so that readbacks, fills, write-backs and output writes of one job meet the input reads and build writes of the next. Records in descriptor order and every output exact, at least three of the five later builds under the previous job, a readback open together with an input read, and a request of every client 0 to 6. The memory channels differ per line: each throttled on its own (AR 70 %, AW 50 %, W 60 %, R 60 %, B 40 % with responses delayed by up to 24 cycles), AW stalled for 200 to 3,000 cycles at a time with AR always ready, the reverse, and stalls of R, W and B with AR and AW at 80 %. Every line reorders and interleaves read data across IDs
+     - six jobs behind one doorbell, in which small grouping jobs (600 points and 8 samples) and larger ones (1,500 and 2,500 points) alternate with FPS builds of 5,000 and 6,000 points, so that readbacks, fills, write-backs and output writes of one job meet the input reads and build writes of the next. Records in descriptor order and every output exact, at least three of the five later builds under the previous job, a readback open together with an input read, and a request of every client 0 to 6. The memory channels differ per line: each throttled on its own (AR 70 %, AW 50 %, W 60 %, R 60 %, B 40 % with responses delayed by up to 24 cycles), AW stalled for 200 to 3,000 cycles at a time with AR always ready, AR stalled for 200 to 2,000 cycles with AW always ready, and stalls of R, W and B with AR and AW at 80 %. Every line reorders and interleaves read data across IDs
    * - ``mport_checkpoint_debug``
      - a kNN job of 1,500 points paused at a random iteration from 3 to 8 while an FPS job of 10,000 points builds, with W and B stalled and the other channels throttled. The three invariants are checked in the pause with 200 page distance records read through the debug window, and the next job must make requests meanwhile. Both jobs and a ball query job after them must be exact
    * - ``mport_bus_error_ingest``, ``mport_bus_error_build``, ``mport_bus_error_fill``, ``mport_bus_error_writeback``, ``mport_bus_error_output``, ``mport_bus_error_readback``
      - one SLVERR or DECERR on the named client, armed once the later job has begun its input reads (and up to 1,500 cycles after, for clients 1 to 4), with one channel stalled and others throttled. An input read or build write fails the later job of 10,000 points, and the others fail the earlier job (a ball query of 2,000 points, of 600 points for the readback, or an FPS job of 4,000 points for the write-back). The failing job must have the bus error status, client and word 7 of its first failing burst, the other job must be exact, no further record may follow, and an exact job runs after
    * - ``mport_abort``
-     - three rounds of ``ABORT`` written up to 3,000 cycles after the later job's first input read, with a grouping job sampling and an FPS job of 8,000 points building, AW and R stalled and AR, W and B throttled. The later job must be aborted and the earlier one aborted or exact, no further record may follow, and an exact job runs after each round
+     - three rounds of ``ABORT`` written up to 3,000 cycles after the later job's first input read (in the second round once ``ITERATION`` reads 3 or more), with a grouping job sampling and an FPS job of 8,000 points building, AW and R stalled and AR, W and B throttled. The later job must be aborted and the earlier one aborted or exact, no further record may follow, and an exact job runs after each round
    * - ``overlap_stream``, ``region_rule_input``, ``region_rule_page_coord``, ``region_rule_page_dist``, ``region_top``, ``chain_scratch1``, ``chain_scratch2``, ``readback_under_build_ball``, ``readback_under_build_knn``, ``mix40_overlap``, ``slot_build_faults_early``, ``slot_build_faults_bus``, ``slot_sample_faults_cache``, ``slot_sample_faults_out``, ``slot_both_faults``, ``slot_abort_pairs_early``, ``slot_abort_pairs_late``, ``slot_abort_held``, ``slot_reset_overlap``, ``slot_qchan``, ``slot_checkpoint``, ``slot_cpl_error``, ``cover_region_pairs``
      - two jobs in flight, described in section Two jobs in flight
    * - ``perf_16k``, ``perf_street_120k``, ``perf_group_ball_120k``, ``perf_group_knn_120k``, ``perf_group_ball_16k``, ``perf_group_knn_16k``, ``perf_two_frames``

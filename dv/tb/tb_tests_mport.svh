@@ -268,7 +268,7 @@
     for (int round = 0; round < rounds; round++) begin
       job_t sampling, building;
       int sampling_serial, building_serial;
-      logic [31:0] value;
+      logic [31:0] value, status;
       cpl_t cpl;
       if (round == 0) mport_begin();
       mport_job(sampling, 3 * round, 1500, 40, (round % 2) ? MODE_BALL : MODE_KNN, 16);
@@ -281,9 +281,21 @@
       post_desc(building);
       ring_doorbell();
       mport_wait_build(building, "abort");
-      wait_cycles($urandom_range(plus_int("abort_delay", 3000)));
+
+      // odd rounds abort once the earlier job has sampled a few points
+      if (round % 2) begin
+        int guard = 0;
+        do begin
+          reg_read(REG_ITERATION, value);
+          guard++;
+        end while (value < 3 && guard < 100000);
+      end else begin
+        wait_cycles($urandom_range(plus_int("abort_delay", 3000)));
+      end
       reg_read(REG_ITERATION, value);
-      $display("abort %0d written at cycle %0d, iteration %0d", round, cycle, value);
+      reg_read(REG_STATUS, status);
+      $display("abort %0d written at cycle %0d, iteration %0d, STATUS %h", round, cycle, value,
+               status);
       reg_write(REG_ABORT, 1);
       wait_record(cpl);
       if (cpl.status < 0) return;
