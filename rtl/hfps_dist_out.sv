@@ -42,6 +42,7 @@ module hfps_dist_out
 );
 
   localparam int unsigned RecCountBits = $clog2(DEPTH + 1);
+  localparam int unsigned SecondSlot = (DEPTH > 1) ? 1 : 0;
 
   typedef logic [IdxBits-1:0] index_t;
 
@@ -66,10 +67,11 @@ module hfps_dist_out
     key_t key;
   } item_t;
 
-  // serializer steering fields
+  // serializer steering fields, single marks a cand of at most one bit
   typedef struct packed {
     logic  fps;
     logic  write;
+    logic  single;
     mask_t cand;
   } head_t;
 
@@ -114,9 +116,15 @@ module hfps_dist_out
   // read from its first slot and not through the read pointer of the records
   head_t [       DEPTH-1:0] head_q;
   head_t [       DEPTH-1:0] head_moved;
+  head_t                    head_in;
+  logic                     head_second;
+  mask_t                    next_cand;
+  logic                     next_single;
   logic                     head_push;
   logic  [RecCountBits-1:0] head_slot;
+  logic                     head_load;
 
+  assign head_in = '{fps: fps_i, write: write_i, single: at_most_one(cand_i), cand: cand_i};
   assign head_push = push_i && ready_o && !clear_i;
   assign head_slot = rec_count - rec_pop;
   assign head_moved = rec_pop ? head_q >> $bits(head_t) : head_q;
@@ -125,12 +133,19 @@ module hfps_dist_out
   always_ff @(posedge clk_i) begin
     for (int unsigned i = 0; i < DEPTH; i++) begin
       if (head_push && (head_slot == RecCountBits'(i))) begin
-        head_q[i] <= '{fps: fps_i, write: write_i, cand: cand_i};
+        head_q[i] <= head_in;
       end else begin
         head_q[i] <= head_moved[i];
       end
     end
   end
+
+  // the next head is the second entry if there is one and the input otherwise,
+  // whether or not this cycle pops, so that the pop only enables the load
+  assign head_second = DEPTH > 1 && rec_count > RecCountBits'(1);
+  assign head_load = rec_pop || rec_count == '0;
+  assign next_cand = head_second ? head_q[SecondSlot].cand : head_in.cand;
+  assign next_single = head_second ? head_q[SecondSlot].single : head_in.single;
 
   // head record ret and upd
   logic ret_done_q;
@@ -155,11 +170,11 @@ module hfps_dist_out
   item_t                item_q;
   logic                 out_valid_q;
   item_t                out_q;
-  mask_t                picked_q;
-  mask_t                remaining;
+  mask_t                remaining_q;
+  logic                 last_q;
   mask_t                pick_bit;
+  mask_t                pick_rest;
   logic  [LaneBits-1:0] pick_lane;
-  logic                 pick_last;
   logic                 group_pick;
   logic                 group_pop;
   logic                 item_free;
@@ -170,22 +185,23 @@ module hfps_dist_out
   logic                 ser_retire;
   logic                 thresh_hit;
 
+  // the head's unpicked lanes and whether the next pick is its last are kept as
+  // registers, so that the pop and the head shift do not wait for the encoder
   always_comb begin
-    remaining = head.cand & ~picked_q;
     pick_lane = '0;
     for (int i = Lanes - 1; i >= 0; i--) begin
-      if (remaining[i]) begin
+      if (remaining_q[i]) begin
         pick_lane = LaneBits'(i);
       end
     end
-    pick_bit  = remaining & (mask_t'(1) << pick_lane);
-    pick_last = (remaining & ~pick_bit) == '0;
+    pick_bit  = remaining_q & (mask_t'(1) << pick_lane);
+    pick_rest = remaining_q & ~pick_bit;
   end
 
   // the last item of a page waits for its ret so that retire follows both, and
   // an FPS page waits for the serializer to empty so that pages retire in order
-  assign group_pick = rec_valid && !head.fps && item_free && (!pick_last || ret_ok);
-  assign group_pop = group_pick && pick_last;
+  assign group_pick = rec_valid && !head.fps && item_free && (!last_q || ret_ok);
+  assign group_pop = group_pick && last_q;
   assign fps_pop = rec_valid && head.fps && ret_ok && upd_ok && !item_valid_q && !out_valid_q;
   assign rec_pop = fps_pop || group_pop;
 
@@ -207,20 +223,21 @@ module hfps_dist_out
     if (!rst_ni) begin
       ret_done_q <= 1'b0;
       upd_done_q <= 1'b0;
-      picked_q <= '0;
+      remaining_q <= '0;
+      last_q <= 1'b1;
       item_valid_q <= 1'b0;
       out_valid_q <= 1'b0;
     end else if (clear_i) begin
       ret_done_q <= 1'b0;
       upd_done_q <= 1'b0;
-      picked_q <= '0;
+      remaining_q <= '0;
+      last_q <= 1'b1;
       item_valid_q <= 1'b0;
       out_valid_q <= 1'b0;
     end else begin
       if (rec_pop) begin
         ret_done_q <= 1'b0;
         upd_done_q <= 1'b0;
-        picked_q   <= '0;
       end else begin
         if (ret_fire) begin
           ret_done_q <= 1'b1;
@@ -228,9 +245,14 @@ module hfps_dist_out
         if (upd_fire) begin
           upd_done_q <= 1'b1;
         end
-        if (group_pick) begin
-          picked_q <= picked_q | pick_bit;
-        end
+      end
+
+      if (head_load) begin
+        remaining_q <= next_cand;
+        last_q <= next_single;
+      end else if (group_pick) begin
+        remaining_q <= pick_rest;
+        last_q <= at_most_one(pick_rest);
       end
 
       if (group_pick) begin
@@ -249,8 +271,8 @@ module hfps_dist_out
 
   always_ff @(posedge clk_i) begin
     if (group_pick) begin
-      item_q.real_cand <= remaining != '0;
-      item_q.last <= pick_last;
+      item_q.real_cand <= remaining_q != '0;
+      item_q.last <= last_q;
       item_q.tag <= rec.tag;
       item_q.key <= '{dval: rec.dval[pick_lane], nindex: rec.index[pick_lane]};
     end
@@ -283,6 +305,21 @@ module hfps_dist_out
   assign retire_valid_o = retire_q;
   assign retire_tag_o = retire_tag_q;
   assign busy_o = rec_count != '0 || item_valid_q || out_valid_q || retire_q;
+
+  // at most one bit set, as a tree
+  function automatic logic at_most_one(mask_t mask);
+    logic [Lanes-1:0] any;
+    logic [Lanes-1:0] many;
+    any  = mask;
+    many = '0;
+    for (int width = Lanes / 2; width >= 1; width = width / 2) begin
+      for (int i = 0; i < width; i++) begin
+        many[i] = many[2*i] || many[2*i+1] || (any[2*i] && any[2*i+1]);
+        any[i]  = any[2*i] || any[2*i+1];
+      end
+    end
+    return !many[0];
+  endfunction
 
   localparam int unsigned ChunkBits = 7;
   localparam int unsigned Chunks = ($bits(key_t) + ChunkBits - 1) / ChunkBits;
@@ -324,7 +361,12 @@ module hfps_dist_out
   a_upd_needs_write: assert property (@(posedge clk_i) disable iff (!rst_ni)
     upd_valid_o |-> rec.write && rec.fps);
   a_heads_match: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    rec_valid |-> head == head_t'{fps: rec.fps, write: rec.write, cand: rec.cand});
+    rec_valid |-> head.fps == rec.fps && head.write == rec.write && head.cand == rec.cand
+                  && head.single == ($countones(rec.cand) <= 1));
+  a_remaining_in_head: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rec_valid |-> (remaining_q & ~head.cand) == '0);
+  a_last_matches: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rec_valid |-> last_q == ($countones(remaining_q) <= 1));
   a_push_room: assert property (@(posedge clk_i) disable iff (!rst_ni)
     push_i |-> ready_o);
   a_record_room: assert property (@(posedge clk_i) disable iff (!rst_ni)
