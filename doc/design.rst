@@ -302,7 +302,7 @@ Level 0 holds the block maximum key of every page, 16 keys to a word. Each highe
 
 A key is ``{D, ~index}``, 49 bits. There is no separate sampled flag, because a sampled point has D = 0 and an empty slot has key zero, so neither can beat a live point.
 
-Level-0 words are refreshed into level 1 while updates still arrive, and a word written again after its refresh has read it is queued again. A higher level refreshes only once every level below it has drained, so a continuous stream of level-0 updates delays the upper levels until a gap. Under discard updates and walks are accepted and dropped, and a sample already presented is held until it is taken.
+Level-0 words are refreshed into level 1 while updates still arrive, and a word written again after its refresh has read it is queued again. A higher level refreshes only once every level below it has drained, so a continuous stream of level-0 updates delays the upper levels until a gap. Each level's idle output is a register loaded with the level's idle state of the next cycle, which is exact because a busy level can be idle in the next cycle only when its change FIFO is empty and takes no push. The refresh enable of the levels above, and with it their pop and bank read address, therefore comes from registers, and the refresh takes no extra cycle. Under discard updates and walks are accepted and dropped, and a sample already presented is held until it is taken.
 
 ``walk`` is requested once every update of an iteration has been taken. The unit then finishes the refresh of every level, walks from the top down to the page whose key equals the top key and answers on ``sample`` with the key, the coordinates from the leaf point table and the page.
 

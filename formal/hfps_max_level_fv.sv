@@ -137,12 +137,20 @@ module hfps_max_level_fv
   a_pop_queued :
   assert property (@(posedge clk_i) !rst_ni || !popped || copies_q == 2'd1);
 
+  // the registered idle equals the state it stands for
+  a_idle_exact :
+  assert property (@(posedge clk_i) !rst_ni || idle == (dut.queue_empty && !dut.read_valid_q
+                   && !dut.keys_valid_q && !dut.half_valid_q && !dut.quarter_valid_q
+                   && !dut.pair_valid_q && !dut.clearing_q));
+
   c_repush :
   cover property (@(posedge clk_i) rst_ni && written && popped);
   c_write_queued :
   cover property (@(posedge clk_i) rst_ni && written && copies_q == 2'd1 && !popped);
   c_stale_popped :
   cover property (@(posedge clk_i) rst_ni && stale_q && popped && !written);
+  c_idle_returns :
+  cover property (@(posedge clk_i) rst_ni && !idle && dut.idle_next);
   c_all_queued :
   cover property (@(posedge clk_i) rst_ni && dut.queued_q == '1 && written);
 

@@ -252,8 +252,28 @@ module hfps_max_level
   assign up_word_o = pair_word_q;
   assign up_key_o = max_key(pair_q[0], pair_q[1]);
 
-  assign idle_o = queue_empty && !read_valid_q && !keys_valid_q && !half_valid_q
-               && !quarter_valid_q && !pair_valid_q && !clearing_q;
+  // idle register
+  logic idle_q;
+  logic idle_next;
+
+  // idle is registered from next-state terms so that the levels above take their
+  // refresh enable, and so their pop and bank address, from a register. A level can
+  // only be idle next cycle with an empty queue, no push, and at most its pair stage
+  // or the last clear word left.
+  assign idle_next = queue_empty && !push && !read_valid_q && !keys_valid_q && !half_valid_q
+                  && !quarter_valid_q && (!clearing_q || clear_word_q == word_t'(WORDS - 1));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      idle_q <= 1'b1;
+    end else if (clear_i) begin
+      idle_q <= 1'b0;
+    end else begin
+      idle_q <= idle_next;
+    end
+  end
+
+  assign idle_o = idle_q;
 
 `ifndef SYNTHESIS
   // verilog_format: off
@@ -273,6 +293,9 @@ module hfps_max_level
     wr_valid_i && !clearing_q |-> ahead_queued_q == queued_q[wr_word_i]);
   a_queued_matches: assert property (@(posedge clk_i) disable iff (!rst_ni)
     queue_empty |-> queued_q == '0);
+  a_idle_exact: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    idle_q == (queue_empty && !read_valid_q && !keys_valid_q && !half_valid_q
+               && !quarter_valid_q && !pair_valid_q && !clearing_q));
   a_pop_known: assert property (@(posedge clk_i) disable iff (!rst_ni)
     !$isunknown({pop, push, wr_valid_i, rd_valid_i, refresh_en_i}));
   // verilog_format: on
