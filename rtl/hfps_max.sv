@@ -469,13 +469,22 @@ module hfps_max
   // shared level read port
   always_comb begin
     level_rd_valid = '0;
-    level_rd_word  = '0;
     if (walk_read) begin
       level_rd_valid[walk_read_level] = 1'b1;
-      level_rd_word = walk_start ? '0 : walk_path_next;
     end else if (dbg_level_read) begin
       level_rd_valid[dbg_level] = 1'b1;
+    end
+  end
+
+  // the word follows the walk state alone, which agrees with every read, so that
+  // the bank address does not wait for all_idle and the discard
+  always_comb begin
+    if (walk_state_q == WalkIdle) begin
       level_rd_word = path_t'(dbg_addr_q) >> LaneBits;
+    end else if (walk_state_q == WalkWait) begin
+      level_rd_word = '0;
+    end else begin
+      level_rd_word = walk_path_next;
     end
   end
 
@@ -635,6 +644,10 @@ module hfps_max
     $onehot0({write_valid_q, walk_leaf_read, dbg_leaf_read}));
   a_read_alone: assert property (@(posedge clk_i) disable iff (!rst_ni)
     !(walk_read && dbg_level_read));
+  a_walk_read_state: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    walk_read |-> walk_state_q inside {WalkWait, WalkPick});
+  a_dbg_read_state: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    dbg_level_read |-> walk_state_q == WalkIdle);
   a_sample_stable: assert property (@(posedge clk_i) disable iff (!rst_ni)
     sample_valid_o && !sample_ready_i && !clear_i |=> sample_valid_o && $stable(sample_o));
   a_sample_known: assert property (@(posedge clk_i) disable iff (!rst_ni)
