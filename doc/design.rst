@@ -291,7 +291,7 @@ In FPS the new value of a slot's D is ``d + 1`` where ``d + 1 < D``, zero where 
 
 In grouping each filled slot becomes a candidate. In ball mode a slot is a candidate when ``d < D`` and its key is ``{0, index}``. In kNN mode every filled slot is a candidate with key ``{d, index}``. Note that in ``cand_t`` the index field holds the index itself, not its complement. A candidate is dropped when the threshold of its tag is valid and the candidate's key is not below it. ``evals_o`` counts the filled slots of each page processed in FPS.
 
-The candidates of a page leave the serializer one a cycle, lowest lane first. A page with no candidate sends one empty item, which only carries its retire. The last item of a page waits for the page's ``ret`` so that ``retire`` follows both, and an FPS page waits until the serializer is empty so that pages retire in order. The lanes still to be sent from the head page and a flag that the next pick is its last are registers. They are loaded when a page becomes the head, from a flag set as the page is queued when it has at most one candidate, and updated at every pick. The pop of a page and the shift of the head queue therefore never wait for the lane search, and the serializer adds no cycle.
+The candidates of a page leave the serializer one a cycle, lowest lane first. A grouping page with no candidate sends one empty item, which only carries its retire. The last item of a page waits for the page's ``ret`` so that ``retire`` follows both, and an FPS page waits until the serializer is empty so that pages retire in order. The lanes still to be sent from the head page and a flag that the next pick is its last are registers. They are loaded when a page becomes the head, from a flag set as the page is queued when it has at most one candidate, and updated at every pick. The pop of a page and the shift of the head queue therefore never wait for the lane search, and the serializer adds no cycle.
 
 Under discard every delivered page still returns its line (``write`` clear) and pulses ``retire``, so the cache unpins it, but no new ``upd`` or candidate leaves. An update already queued before discard rose is sent and dropped by ``hfps_max``. A page is never delivered in the cycle its query is accepted, and a tag's query is not replaced while pages of that tag are in flight.
 
