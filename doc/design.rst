@@ -299,6 +299,8 @@ In FPS the new value of a slot's D is ``d + 1`` where ``d + 1 < D``, zero where 
 
 In grouping each filled slot becomes a candidate. In ball mode a slot is a candidate when ``d < D`` and its key is ``{0, index}``. In kNN mode every filled slot is a candidate with key ``{d, index}``. Note that in ``cand_t`` the index field holds the index itself, not its complement. A candidate is dropped when the threshold of its tag is valid and the candidate's key is not below it. ``evals_o`` counts the filled slots of each page processed in FPS.
 
+The candidates of a page leave the serializer one a cycle, lowest lane first. A grouping page with no candidate sends one empty item, which only carries its retire. The last item of a page waits for the page's ``ret`` so that ``retire`` follows both, and an FPS page waits until the serializer is empty so that pages retire in order. The lanes still to be sent from the head page and a flag that the next pick is its last are registers. They are loaded when a page becomes the head, from a flag set as the page is queued when it has at most one candidate, and updated at every pick. The pop of a page and the shift of the head queue therefore never wait for the lane search, and the serializer adds no cycle.
+
 Under discard every delivered page still returns its line (``write`` clear) and pulses ``retire``, so the cache unpins it, but no new ``upd`` or candidate leaves. An update already queued before discard rose is sent and dropped by ``hfps_max``. A page is never delivered in the cycle its query is accepted, and a tag's query is not replaced while pages of that tag are in flight.
 
 Max hierarchy (hfps_max)
@@ -308,7 +310,7 @@ Level 0 holds the block maximum key of every page, 16 keys to a word. Each highe
 
 A key is ``{D, ~index}``, 49 bits. There is no separate sampled flag, because a sampled point has D = 0 and an empty slot has key zero, so neither can beat a live point.
 
-Level-0 words are refreshed into level 1 while updates still arrive, and a word written again after its refresh has read it is queued again. A higher level refreshes only once every level below it has drained, so a continuous stream of level-0 updates delays the upper levels until a gap. Under discard updates and walks are accepted and dropped, and a sample already presented is held until it is taken.
+Level-0 words are refreshed into level 1 while updates still arrive, and a word written again after its refresh has read it is queued again. A higher level refreshes only once every level below it has drained, so a continuous stream of level-0 updates delays the upper levels until a gap. Each level's idle output is a register loaded with the level's idle state of the next cycle, which is exact because a busy level can be idle in the next cycle only when its change FIFO is empty and takes no push. The refresh enable of the levels above, and with it their pop and bank read address, therefore comes from registers, and the refresh takes no extra cycle. Under discard updates and walks are accepted and dropped, and a sample already presented is held until it is taken.
 
 ``walk`` is requested once every update of an iteration has been taken. The unit then finishes the refresh of every level, walks from the top down to the page whose key equals the top key and answers on ``sample`` with the key, the coordinates from the leaf point table and the page.
 
