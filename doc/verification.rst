@@ -198,7 +198,7 @@ The slot tests (``slot_*``) keep a ledger of every job in ``tb_slots_ledger.svh`
    * - ``slot_sample_faults_cache``, ``slot_sample_faults_out``
      - SLVERR and DECERR on a cache fill and a write-back, and on an output write and a readback, of the sample slot's job while a job of 16,000 points and one sample builds. The first error must be the failing client's, and the build must go on across it
    * - ``slot_both_faults``
-     - error responses in both slots within 1,000 cycles of each other, in three rounds (a fill with an input read, a fill with a build write, a readback with an input read), each job with its own status and client, then an exact job
+     - error responses in both slots within 1,000 cycles of each other, in three rounds (a fill with an input read, a fill with a build write, a readback with an input read), each job with its own status and client, then an exact job. The build-slot job has 16,000 int16 points, and when the two error rules are armed it must have started its input reads and not yet requested the last beat of its input, or the test fails. In the readback round the sample-slot job is a ball query of 1,000 points and two samples (K = 8) that pauses at a checkpoint after iteration 1 and is resumed once the build job has issued its first input read. Its 16,000 records take at least 16,000 cycles at one record per cycle, while the resumed job only ends its sampling before the readback
    * - ``slot_abort_pairs_early``, ``slot_abort_pairs_late``
      - ``ABORT`` written with the build slot clearing, building or waiting and the sample slot clearing, sampling, grouping or in its finish phase, each pair found by polling ``STATUS``. The sample slot's job is a ball query of 1,000 points and 40 samples (K = 16). Both jobs must be aborted (a job in its finish phase may complete instead), no further record may follow within 1,000 cycles, and an exact pair of jobs follows. The build slot cannot build or wait while the sample slot clears, because a job enters the build slot only after the handoff that starts that clear and its own bitmap clear outlasts it, so those two pairs are not run
    * - ``slot_abort_held``

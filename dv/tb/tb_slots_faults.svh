@@ -254,6 +254,11 @@
     expect_idle_status();
   endtask
 
+  function automatic bit slot_input_pending(job_t job);
+    longint unsigned last_beat = (job.input_addr + slot_input_bytes(job) - 1) & ~longint'(31);
+    return slot_watched_reach < last_beat;
+  endfunction
+
   // bus errors in both slots within a few cycles of each other
   task automatic slot_both_case(int round);
     job_t first, second, next;
@@ -267,20 +272,33 @@
                              build_client);
     $display("%s at cycle %0d", label, cycle);
     u_dram.clear_errors();
-    if (round == 2) slot_job(first, 1000, 20, MODE_BALL, 8);
+    if (round == 2) slot_job(first, 1000, 2, MODE_BALL, 8);
     else slot_job(first, 1500, 100);
     slot_job(second, 16000, 6, MODE_FPS, 16, FMT_INT16);
     slot_job(next, 800, 30, MODE_BALL, 8);
     slot_post(first, {label, ": sample-slot job"}, first_index, STS_BUS, sample_client);
     slot_post(second, {label, ": build-slot job"}, second_index, STS_BUS, build_client);
     slot_post(next, {label, ": next job"}, next_index);
-    if (round == 2)
+    slot_watched_ingest.delete();
+    slot_watched_reach = 0;
+    slot_watched = second_index;
+
+    // The readback job pauses after its single iteration and resumes only once the build job has
+    // begun its input reads. The 16,000 records take at least 16,000 cycles at one record per
+    // cycle, while the resumed job only closes its sampling before the readback.
+    if (round == 2) begin
       u_dram.add_error(first.coord_addr, first.coord_addr + 8 * longint'(first.m) - 1, 0, 1, 0,
                        CL_READBACK, sample_resp, 1);
+      reg_write(REG_CHECKPOINT, 32'h8000_0000 | 1);
+    end
     ring_doorbell();
 
     // both rules are armed in one cycle, so the next request of each client fails
     if (round == 2) begin
+      wait_paused(1, timeout_cycles);
+      reg_write(REG_CHECKPOINT, 0);
+      slot_wait_requests(second_index, CL_INGEST, 400_000);
+      reg_write(REG_RESUME, 1);
       slot_wait_requests(first_index, CL_READBACK, 1_000_000);
     end else begin
       slot_wait_requests(second_index, CL_INGEST, 400_000);
@@ -295,6 +313,12 @@
     else
       u_dram.add_error(second.page_coord_addr, second.page_dist_addr + 64 * PAGES - 1, 0, 0, 1,
                        CL_BUILD, build_resp, 1);
+
+    // the build job must still have input to request when its rule is armed
+    check(slot_ledger[second_index].first_request[CL_INGEST] != 0 && slot_input_pending(second),
+          $sformatf("%s: cannot set up the faults, the build-slot job had requested its input up to %h of %h when the rules were armed at %0d",
+                    label, slot_watched_reach, second.input_addr + slot_input_bytes(second), cycle));
+    slot_watched = -1;
 
     slot_next_record(first_index);
     slot_next_record(second_index);

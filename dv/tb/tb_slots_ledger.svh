@@ -68,6 +68,7 @@
   // ingest burst addresses of one job, for the restart after a halted queue
   int slot_watched = -1;
   longint unsigned slot_watched_ingest[$];
+  longint unsigned slot_watched_reach = 0;
 
   // register snapshots at each record
   int slot_snap_queue[$];
@@ -234,8 +235,11 @@
           end
         end
         slot_request(burst.entry, burst.client);
-        if (burst.entry >= 0 && burst.entry == slot_watched && burst.client == CL_INGEST)
+        if (burst.entry >= 0 && burst.entry == slot_watched && burst.client == CL_INGEST) begin
           slot_watched_ingest.push_back(burst.addr);
+          if (burst.addr + 32 * longint'(m_axi_arlen) > slot_watched_reach)
+            slot_watched_reach = burst.addr + 32 * longint'(m_axi_arlen);
+        end
         slot_reads[int'(m_axi_arid)].push_back(burst);
       end
       if (m_axi_rvalid === 1'b1 && m_axi_rready === 1'b1 && slot_reads.exists(int'(m_axi_rid)) &&
