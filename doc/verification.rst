@@ -415,7 +415,7 @@ Tests are selected by ``+test=NAME`` and listed one to a line in ``dv/tb/tests.l
    * - ``iface_input_release``
      - FPS, ball and kNN jobs whose input array is overwritten as soon as ``STATUS`` shows phase 3, with exact outputs, no input read after that in FPS, and the phases seen in increasing order without drain
    * - ``iface_client_map``
-     - FPS, ball and kNN jobs with a pause and debug reads, every burst of each client inside the areas of its job: client 0 in the descriptor ring or the page distance region, reads of clients 1 and 3 in the input array, the page regions or the sample coordinates, reads of client 5 in the sample coordinates, writes of clients 2 and 4 in the page regions, writes of client 5 in the output arrays or its completion slot
+     - FPS, ball and kNN jobs with a pause and debug reads, every burst of each client inside the areas of its job: client 0 in the descriptor ring or the page distance region, reads of client 1 in the input array, of client 3 in the page regions and of clients 5 and 6 in the sample coordinates, writes of clients 2 and 4 in the page regions, writes of client 5 in the output arrays or its completion slot
    * - ``iface_beat_errors``
      - an error on one beat of a burst: the second and the first beat of a descriptor fetch (bus error record with client 0 and tag zero, ``IRQ_STATUS`` bit 3, consumer index advanced, ``BUSERR_*`` and ``JOB_TAG`` as specified), the fourth beat of an input read and the second beat of a cache fill (``BUSERR_ADDR`` holding the start of the burst)
    * - ``mport_stream_random``, ``mport_stream_aw_stall``, ``mport_stream_ar_stall``, ``mport_stream_rwb_stall``
