@@ -664,7 +664,7 @@ module hfps_cube #(
   );
 
   assign busy_o = (|inflight_q) || discard_q || clear_q || q1_valid_q || q2_valid_q || (job_count != '0) || (center_count != '0)
-      || block_busy || bits_busy || walk_busy || qdone_valid_q || ring_busy;
+      || block_busy || bits_busy || walk_busy || qdone_valid_q || ring_busy || !qry_ready_q;
 
 `ifndef SYNTHESIS
   // discard ends a held page request in its own cycle and clear one cycle later, and the cache drops both

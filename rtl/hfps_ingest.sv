@@ -83,6 +83,7 @@ module hfps_ingest
   logic                            cmd_fire;
   logic                            cmd_offer;
   logic                            cmd_idle;
+  logic                            ready_settling;
   logic                            cmd_ready_q;
   logic                            running;
 
@@ -491,7 +492,10 @@ module hfps_ingest
       .busy_o        (rbk_busy_o)
   );
 
-  assign busy_o = bld_busy_o || rbk_busy_o;
+  // The clock runs on until both command readies have caught up with an idle context, so a command
+  // is taken in the same cycle after every idle stretch, whether the clock stopped or not.
+  assign ready_settling = (cmd_idle && !cmd_ready_q) || (!rbk_busy_o && !rbk_cmd_ready_o);
+  assign busy_o = bld_busy_o || rbk_busy_o || ready_settling;
 
 `ifndef SYNTHESIS
   // reset sampled by disable iff
