@@ -404,6 +404,17 @@ begin
       line[l].copying := exists w: wb_t do wb[w].state = WbCopy & wb[w].line = l end;
     end;
   end;
+
+  -- the slot's records left in the banks are never read again
+  for l: line_t do
+    if !isundefined(line[l].data_slot) & !line[l].copying then
+      if line[l].data_slot = s then
+        undefine line[l].data_slot;
+        undefine line[l].data_page;
+        undefine line[l].data_fresh;
+      end;
+    end;
+  end;
   for m: mshr_t do
     if mshr[m].busy & mshr[m].slot = s then
       mshr_free(m);
