@@ -18,7 +18,7 @@ const
   -- what the younger job may hold while the older one samples or groups
   YOUNG_MSHRS: 1;
   YOUNG_LINES: 1;
-  -- pages and requests in flight of the older slot, which the younger's caps do not need in full
+  -- pages and requests in flight of the older slot, fewer than the younger's to save states
   OLDER_PAGES: 3;
   OLDER_REQUESTS: 2;
   -- set to true to leave the older slot idle, so the younger runs alone without caps
@@ -923,8 +923,11 @@ ruleset req_in: req_t; ret_in: ret_in_t; bus_ready: boolean; beat_in: beat_in_t;
     end;
     next_flush_valid := false;
     undefine next_flush_line;
+    -- a slot whose flush starts in this cycle takes part in the choice
     for l: line_t do
-      if !next_flush_valid & is_flush_candidate(l) & !(flush_next.valid & l = flush_next.line) then
+      if !next_flush_valid & line[l].valid & line[l].dirty & !line[l].filling & !line[l].copying
+          & (flushing[line[l].slot] | (other = OtherFlush & target = line[l].slot))
+          & !(flush_next.valid & l = flush_next.line) then
         next_flush_valid := true;
         next_flush_line := l;
       end;
