@@ -19,7 +19,7 @@ build() {
 msgs_slots="s/^  JOB_SLOTS: 1;/  JOB_SLOTS: 2;/;s/^  PAGES: 3;/  PAGES: 1;/;s/^  REQUESTS: 3;/  REQUESTS: 1;/"
 msgs_two="$msgs_slots;s/^  JOBS_LEAVE: false;/  JOBS_LEAVE: true;/"
 msgs_fatal_two="$msgs_slots;s/^  FATAL: false;/  FATAL: true;/;s/^  WBS: 2;/  WBS: 1;/;s/^  FLUSH: true;/  FLUSH: false;/"
-pipe_two="s/^  JOB_SLOTS: 1;/  JOB_SLOTS: 2;/;s/^  PAGES: 3;/  PAGES: 1;/;s/^  OLDER_PAGES: 3;/  OLDER_PAGES: 1;/;s/^  REQUESTS: 2;/  REQUESTS: 1;/;s/^  OLDER_REQUESTS: 2;/  OLDER_REQUESTS: 1;/;s/^  FLUSH_DROP: false;/  FLUSH_DROP: true;/"
+pipe_two="s/^  JOB_SLOTS: 1;/  JOB_SLOTS: 2;/;s/^  PAGES: 3;/  PAGES: 1;/;s/^  OLDER_PAGES: 3;/  OLDER_PAGES: 1;/"
 pipe_caps="s/^  JOB_SLOTS: 1;/  JOB_SLOTS: 2;/;s/^  PAGES: 3;/  PAGES: 2;/;s/^  OLDER_PAGES: 3;/  OLDER_PAGES: 1;/;s/^  OLDER_REQUESTS: 2;/  OLDER_REQUESTS: 1;/;s/^  WBS: 2;/  WBS: 1;/;s/^  LANES_DEPTH: 2;/  LANES_DEPTH: 1;/;s/^  OUT_DEPTH: 2;/  OUT_DEPTH: 1;/;s/^  COPY_DEPTH: 2;/  COPY_DEPTH: 1;/;s/^  BUS_BACKPRESSURE: true;/  BUS_BACKPRESSURE: false;/"
 
 # name, model, sed expression for the size (none for the size in the file), sed expression that
@@ -46,7 +46,7 @@ faults=(
   "pipe_slots_young_ignores_cap|pcache_pipe.m|$pipe_caps|/^function may_miss/,/^end;/s/^  return .*/  return true;/|the younger slot keeps within its MSHRs"
   "pipe_slots_shared_stall|pcache_pipe.m|$pipe_caps|s/^      look_park := JOB_SLOTS > 1 \& /      look_park := JOB_SLOTS > 1 \& look_slot = 0 \& /|a request that cannot proceed holds the shared action stage"
   "pipe_slots_wb_charged_to_evictor|pcache_pipe.m|$pipe_caps|s/wb_alloc(new_wb, victim, line\[victim\].slot,/wb_alloc(new_wb, victim, look_slot,/|write-back copies another page's record"
-  "pipe_slots_drop_takes_other_lines|pcache_pipe.m|$pipe_two|s/if line\[l\].valid \& line\[l\].slot = target \& !line\[l\].filling then/if line[l].valid \& !line[l].filling then/|a request holds a line of its own slot"
+  "pipe_slots_drop_takes_other_lines|pcache_pipe.m|$pipe_two;s/^  FLUSH_DROP: false;/  FLUSH_DROP: true;/|s/if line\[l\].valid \& line\[l\].slot = target \& !line\[l\].filling then/if line[l].valid \& !line[l].filling then/|a request holds a line of its own slot"
 )
 
 # name, model, sed expression for another size (none for the size in the file)
