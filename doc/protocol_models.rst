@@ -1,7 +1,7 @@
 Page cache protocol models
 ==========================
 
-The page cache (``hfps_pcache``) and its traffic through the memory port are model-checked in Murphi. Two models are kept in ``model/``. ``pcache_msgs.m`` describes the cache one message at a time: request lookup, MSHR allocation, fills, secondary requests, pins and rets, victim write-back, flush and drop, the memory's responses with and without errors, and the discard and drain that follow a fatal cause. ``pcache_pipe.m`` describes the cache pipeline cycle by cycle, with the tables and stage registers of ``hfps_pcache`` and only the stalls and bypasses listed under `Decisions`_. Both models also have a two-slot form for the two jobs that will share the cache, described under `Two job slots`_. Both are run by ``model/run.sh`` (``make model``), which is not part of CI. ``MODEL_ONLY`` may name a regular expression that picks runs and seeded faults by name.
+The page cache (``hfps_pcache``) and its traffic through the memory port are model-checked in Murphi. Two models are kept in ``model/``. ``pcache_msgs.m`` describes the cache one message at a time: request lookup, MSHR allocation, fills, secondary requests, pins and rets, victim write-back, flush and drop, the memory's responses with and without errors, and the discard and drain that follow a fatal cause. ``pcache_pipe.m`` describes the cache pipeline cycle by cycle, with the tables and stage registers of ``hfps_pcache`` and only the stalls and bypasses listed under `Decisions`_. Both models also have a two-slot form for the two jobs that will share the cache, described under `Two job slots`_. Both are run by ``model/run.sh`` (``make model``), which is not part of CI. ``MODEL_ONLY`` may name a regular expression that picks runs and seeded faults by name, and ``MODEL_JOBS`` runs that many checks side by side.
 
 Model contents
 --------------
@@ -298,7 +298,7 @@ Both models cover FPS mode only. Grouping reads no distance record and writes no
 
 With two slots the message model lets the two slots' steps interleave in every order, so it covers every priority between them, and the older-first choices of rules 27 and 29 are checked only by the pipeline model. The pipeline model with two slots still leaves out discard, clear and error responses, so rules 33 to 37 are checked only by ``pcache_msgs_fatal_two``. A pipeline run with two slots, one page and one request in flight per slot, and flush and drop did not finish within 900 seconds, so rules 31 and 32 are checked in the pipeline model only by the seeded fault of rule 32, which that size reports at once. The caps are reached only in ``pcache_pipe_caps``, and the message model checks them only as an invariant that its sizes cannot break. The lanes, the selectors of grouping and the page requests of ``hfps_cube`` are outside both models, so the stalls of grouping pages in front of a selector are left to the RTL tests.
 
-Every run below finishes without error, and every seeded fault of `Findings`_ and of `Cases for the unit tests`_ is reported. The one-slot runs keep the state counts of release 1.0, so the two-slot form of the models leaves them unchanged. The figures were taken by ``make model`` with ``MODEL_JOBS=4`` and ``MODEL_TIMEOUT=900``, with the checker's default of eight threads, on an eight-core machine that other jobs kept loaded at a load average of 35 to 65. ``pcache_pipe_flush`` was run again alone (``MODEL_ONLY``) after a correction of the two-slot flush line choice, and ``pcache_pipe_two`` with its two seeded faults after its size was cut as above, and their figures are from those runs. The whole target took 27 minutes. At this load ``pcache_msgs_fatal``, ``pcache_pipe`` and ``pcache_pipe_caps`` took longer than the 300 seconds that ``MODEL_TIMEOUT`` allows by default, so ``make model`` without the longer limit fails them at such a load. At the load of the release 1.1 figures (a load average of about 23) the first two took 87 and 97 seconds.
+Every run below finishes without error, and every seeded fault of `Findings`_ and of `Cases for the unit tests`_ is reported. The one-slot runs keep the state counts of release 1.0, so the two-slot form changed none of them. The figures were taken by ``make model`` with ``MODEL_JOBS=4`` and the default time limit of 300 seconds, with the checker's default of eight threads, on an eight-core machine at a load average of about 30 to 40, and the whole target took 11 minutes. In that run ``pcache_msgs_fatal`` did not finish within 300 seconds, and its figure is from a run of it alone (``MODEL_ONLY``) at a load average below 10. An earlier ``make model`` with ``MODEL_JOBS=4`` and ``MODEL_TIMEOUT=900`` at a load average of 35 to 65 reported the same state counts but took 861 seconds for ``pcache_msgs_fatal``, 403 for ``pcache_pipe`` and 540 for ``pcache_pipe_caps``, so the 300-second limit holds only on a machine that is not that loaded.
 
 .. list-table::
    :header-rows: 1
@@ -308,25 +308,25 @@ Every run below finishes without error, and every seeded fault of `Findings`_ an
      - seconds
    * - ``pcache_msgs``
      - 198,044
-     - 298
+     - 178
    * - ``pcache_msgs_fatal``
      - 850,576
-     - 861
+     - 78
    * - ``pcache_pipe``
      - 460,949
-     - 403
+     - 253
    * - ``pcache_pipe_flush``
      - 261,801
-     - 87
+     - 133
    * - ``pcache_msgs_two``
      - 145,363
-     - 46
+     - 24
    * - ``pcache_msgs_fatal_two``
      - 49,305
-     - 14
+     - 4
    * - ``pcache_pipe_two``
      - 35,245
-     - 10
+     - 17
    * - ``pcache_pipe_caps``
      - 312,637
-     - 540
+     - 181
