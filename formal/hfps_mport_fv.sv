@@ -1088,6 +1088,14 @@ module hfps_mport_fv
     cover property (@(posedge clk_i) rst_ni && view[i].count == 2'd2 && view[i].head_match);
   end
 
+  // readies up before the clock may stop
+  a_idle_readies :
+  assert property (@(posedge clk_i) !rst_ni || busy || ((&rd_req_ready) && (&wr_req_ready)
+      && (&wr_dat_ready) && m_rready && m_bready && dut.ar_skid_ready && dut.aw_skid_ready));
+
+  c_idle :
+  cover property (@(posedge clk_i) rst_ni && !busy);
+
   // a port streams one request per cycle through its slice
   logic rd_stream_q;
 

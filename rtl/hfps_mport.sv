@@ -772,8 +772,10 @@ module hfps_mport
                && !err_inflight;
 
   // busy flag
-
-  assign busy_o = (rd_count_q != '0)
+  // stay busy for the first edge after reset, which raises every slice and skid ready. Otherwise
+  // the first request after reset would wait a cycle longer than any later one.
+  assign busy_o = !running_q
+               || (rd_count_q != '0)
                || (wr_count_q != '0)
                || (rd_head_valid != '0)
                || (wr_head_valid != '0)
@@ -857,6 +859,12 @@ module hfps_mport
   assert property (@(posedge clk_i) disable iff (!$sampled(rst_ni)) r_ret_valid_q |-> rd_hit);
   a_b_tracked :
   assert property (@(posedge clk_i) disable iff (!$sampled(rst_ni)) b_valid_q |-> wr_hit);
+  // readies settled before the clock may stop
+  a_idle_readies :
+  assert property (@(posedge clk_i) disable iff (!$sampled(rst_ni))
+    !busy_o |-> (&rd_req_ready_o) && (&wr_req_ready_o) && (&wr_dat_ready_o) && m_rready_o
+      && m_bready_o && ar_skid_ready && aw_skid_ready);
+
   a_rd_rsp_onehot :
   assert property (@(posedge clk_i) disable iff (!$sampled(rst_ni)) $onehot0(rd_rsp_valid_o));
   a_wr_rsp_onehot :

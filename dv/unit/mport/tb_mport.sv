@@ -845,7 +845,17 @@ module tb_mport;
   longint wr_accept_cycles[WrPorts][$];
   longint wd_accept_cycles[WrPorts][$];
 
+  // cycles in which a burst was taken on the bus
+  longint ar_cycles[$];
+  longint aw_cycles[$];
+
   function automatic void note_accepts();
+    if (m_arvalid && m_arready) begin
+      ar_cycles.push_back(cycle);
+    end
+    if (m_awvalid && m_awready) begin
+      aw_cycles.push_back(cycle);
+    end
     for (int unsigned p = 0; p < RdPorts; p++) begin
       if (rd_req_valid[p] && rd_req_ready[p]) begin
         rd_accept_cycles[p].push_back(cycle);
@@ -1397,6 +1407,8 @@ module tb_mport;
     foreach (rd_accept_cycles[p]) rd_accept_cycles[p].delete();
     foreach (wr_accept_cycles[p]) wr_accept_cycles[p].delete();
     foreach (wd_accept_cycles[p]) wd_accept_cycles[p].delete();
+    ar_cycles.delete();
+    aw_cycles.delete();
   endfunction
 
   // a client under discard keeps only the request it presents
@@ -1919,6 +1931,62 @@ module tb_mport;
     end
   endtask
 
+  // one request per port from a stopped clock
+  task automatic wake_round(output longint latency[$]);
+    longint start;
+    latency.delete();
+    if (busy !== 1'b0) begin
+      fail("busy high before a wake round");
+    end
+    clear_accepts();
+    start = cycle;
+    for (int unsigned port = 0; port < RdPorts; port++) begin
+      push_read(port, make_cmd(ReadBase, port, 0, 0));
+    end
+    for (int unsigned port = 0; port < WrPorts; port++) begin
+      push_write(port, make_cmd(WriteBase + RegionBytes * port, port, 1, 0));
+    end
+    drain("wake round");
+    for (int unsigned port = 0; port < RdPorts; port++) begin
+      latency.push_back(
+          rd_accept_cycles[port].size() == 1 ? rd_accept_cycles[port][0] - start : -1);
+    end
+    for (int unsigned port = 0; port < WrPorts; port++) begin
+      latency.push_back(
+          wr_accept_cycles[port].size() == 1 ? wr_accept_cycles[port][0] - start : -1);
+      latency.push_back(
+          wd_accept_cycles[port].size() == 2 ? wd_accept_cycles[port][0] - start : -1);
+    end
+    latency.push_back(ar_cycles.size() == RdPorts ? ar_cycles[0] - start : -1);
+    latency.push_back(aw_cycles.size() == WrPorts ? aw_cycles[0] - start : -1);
+  endtask
+
+  task automatic run_wake();
+    longint first[$];
+    longint again[$];
+
+    // first requests after reset against later ones
+    set_knobs(100, 100, 0, 0);
+    repeat (6) @(negedge clk);
+    wake_round(first);
+    for (int unsigned round = 0; round < 3; round++) begin
+      repeat (10) @(negedge clk);
+      wake_round(again);
+      for (int unsigned i = 0; i < first.size(); i++) begin
+        if (first[i] < 0 || again[i] != first[i]) begin
+          fail($sformatf(
+               "wake round %0d, handshake %0d: %0d cycles after reset, %0d later",
+               round,
+               i,
+               first[i],
+               again[i]
+               ));
+        end
+      end
+    end
+    compare_memory();
+  endtask
+
   task automatic run_slots();
     cmd_t bld_cmd;
     cmd_t smp_cmd;
@@ -2056,6 +2124,7 @@ module tb_mport;
       "priority": run_priority();
       "slots": run_slots();
       "slices": run_slices();
+      "wake": run_wake();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
