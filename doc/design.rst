@@ -125,7 +125,7 @@ The memory port serves four read ports (descriptor fetch and debug, ingest, cach
 
 The slot of each port, the per-slot idle and counting outputs and the effect of ``smp_active_i`` are listed under "Two jobs in flight".
 
-Every client port takes its requests into a request slice of its own, a two-entry skid buffer whose ready is a register. ``rd_req_ready_o`` and ``wr_req_ready_o`` are therefore high exactly while the port's slice holds fewer than two requests, and they never depend on another port or on the bus in the same cycle. The write data of each port pass through a data slice of the same kind, which drives ``wr_dat_ready_o``. A request reaches the arbiter from the slice in the cycle after its client's handshake, so every request gains one cycle on its way to the bus. A port that presents a request in every cycle still has one taken in every cycle while the bus keeps up. The slices, and the R channel's skid buffer that drives ``m_rready_o``, hold their ready low in the first cycle after reset. The idle and pending outputs are decoded from registers alone, because each slot's flag for an error on its way to capture is loaded a cycle ahead, from the beat leaving the R skid buffer and the response taken from the bus.
+Every client port takes its requests into a request slice of its own, a two-entry skid buffer whose ready is a register. ``rd_req_ready_o`` and ``wr_req_ready_o`` are therefore high exactly while the port's slice holds fewer than two requests, and they never depend on another port or on the bus in the same cycle. The write data of each port pass through a data slice of the same kind, which drives ``wr_dat_ready_o``. A request reaches the arbiter from the slice in the cycle after its client's handshake, so every request gains one cycle on its way to the bus. A port that presents a request in every cycle still has one taken in every cycle while the bus keeps up. The slices, and the R channel's skid buffer that drives ``m_rready_o``, hold their ready low in the first cycle after reset. ``busy_o`` is high in that cycle, so the unit's clock runs for one edge after reset and every ready is high before the clock first stops. The latency of a request through the port therefore does not depend on earlier traffic or on whether the unit's clock was stopped, and a request presented to an idle port is taken at the first edge. The idle and pending outputs are decoded from registers alone, because each slot's flag for an error on its way to capture is loaded a cycle ahead, from the beat leaving the R skid buffer and the response taken from the bus.
 
 At most 32 read bursts and 64 write bursts are outstanding. Write data follow the order of the write addresses across all ports, as AXI4 requires, so a port whose data arrive slowly holds up the others' data, and at most 8 accepted bursts may wait for their data before new write addresses stall. A burst's data may reach the bus before its address. The port generates ``WLAST`` from the burst length and asserts that the client's ``last`` agrees.
 

@@ -235,6 +235,16 @@ Proof files
      - ``smtbmc`` cover
      - 16
      - ``c_err_first``, ``c_err_write``, ``c_err_clear_held``, ``c_err_retired``, ``c_err_hold``, ``c_err_other_clear``, for each slot
+   * - ``mport.sby``
+     - ``slice``
+     - ``abc bmc3``
+     - 12
+     - ``a_slice_depth``, ``a_slice_valid``, ``a_slice_order``, ``a_slice_ready``, for each request and data slice, and ``a_idle_readies``
+   * - ``mport.sby``
+     - ``slice_cover``
+     - ``smtbmc`` cover
+     - 16
+     - ``c_slice_full``, for each request and data slice, ``c_rd_stream`` and ``c_idle``
    * - ``pwr.sby``
      - ``prove``
      - ``abc pdr``

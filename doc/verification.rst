@@ -488,6 +488,10 @@ Each unit has its own testbench in ``dv/unit``, which drives the unit's ports an
      - with ``smp_active_i`` high, the ingest port stops at its cap of 4 bursts while the other read ports still reach the limit of 32, and takes no new burst while it is over the cap after the sample slot starts. Without the sample slot it reaches 10. Every port then requests on a slow bus, and the priority is switched on and off under random traffic. The test fails unless both the priority and the cap were met
    * - ``mport_slots``
      - an error of each slot in its own capture, the clear of one slot leaving the other's, errors of both slots in flight together, a descriptor error in neither, the idle output of each slot with reads and writes of either slot and a descriptor read outstanding, and random traffic with errors and clears of either slot
+   * - ``mport_slices``
+     - a stream of 24 requests on every port taken one per cycle, every slice full with its ready low under a stalled bus, requests held in the ingest slice behind the cap across the build slot's discard and clear, and random traffic in three phases
+   * - ``mport_wake``
+     - one request on every port and two data beats on every write port, each round started with the unit's clock stopped. The cycles of every client handshake and of the first AR and AW handshakes in the first round after reset must equal those of three later rounds
    * - ``out_basic``
      - 30 jobs of sample, coordinate and group streams and their completion records, every byte in memory against the expected bytes, and one ``cpl_done`` per job
    * - ``out_discard_cplerr``, ``out_discard_heavy``
