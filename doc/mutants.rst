@@ -1,7 +1,7 @@
 Mutation testing
 ================
 
-Thirty-six one-line faults of the RTL are kept in ``dv/mutants/mutants.tsv``, one row each with the file, line, old text, new text and the test that must catch it. ``dv/mutants/mutate.py draw`` drew the first thirty lines once with ``shuf`` across the units, half of them in control logic (lines that name a state, a valid, ready, busy, done, pending, count or pointer, or a condition) and half in data paths, and took each line's fault from a fixed list of operators, the first that applies: ``==`` and ``!=`` swapped, ``&&`` and ``||`` swapped, ``<`` to ``<=``, ``>`` to ``>=``, ``+`` and ``-`` swapped, ``1'b1`` and ``1'b0`` swapped, a ``!`` or ``~`` removed, ``&`` and ``|`` swapped. The table was committed before any run. The draw names the first test of the unit's list. Rows 7 and 14 were later given another test of their unit that catches them (``out_discard_heavy`` and ``pcache_random_s7``, below), and row 33 was added with ``regs_controls``. Row 26 names the ingest unit's build-context discard, ``bld_discard_i``, since the unit's discard input was split per read context. The statement and its operator are unchanged. Rows 34 to 39 were drawn later on the lines of two jobs in flight (section Rows of two jobs in flight).
+Thirty-four one-line faults of the RTL are kept in ``dv/mutants/mutants.tsv``, one row each with the file, line, old text, new text and the test that must catch it. ``dv/mutants/mutate.py draw`` drew the first thirty lines once with ``shuf`` across the units, half of them in control logic (lines that name a state, a valid, ready, busy, done, pending, count or pointer, or a condition) and half in data paths, and took each line's fault from a fixed list of operators, the first that applies: ``==`` and ``!=`` swapped, ``&&`` and ``||`` swapped, ``<`` to ``<=``, ``>`` to ``>=``, ``+`` and ``-`` swapped, ``1'b1`` and ``1'b0`` swapped, a ``!`` or ``~`` removed, ``&`` and ``|`` swapped. The table was committed before any run. The draw names the first test of the unit's list. Rows 7 and 14 were later given another test of their unit that catches them (``out_discard_heavy`` and ``pcache_random_s7``, below), and row 33 was added with ``regs_controls``. Row 26 names the ingest unit's build-context discard, ``bld_discard_i``, since the unit's discard input was split per read context. The statement and its operator are unchanged. Rows 34 to 39 were drawn later on the lines of two jobs in flight (section Rows of two jobs in flight). Two rows left the table in release 1.1.1 because their lines are gone: row 21, whose compare of the cube unit's queue count became a credit register loaded from prepared compares, and row 39, whose count of the output unit's burst queue became a register chosen from prepared compares of the push and the pop. Row 22 now names ``remaining_q``, since the serializer of the distance lanes keeps its remaining lanes in a register. The statement and its operator are unchanged.
 
 ``make mutants`` applies each row to a copy of ``rtl/`` and runs the row's test there. A row is found by its old text at the recorded line or the nearest line that holds it. A mutant is killed when the test fails: the testbench reports a failure or its cycle watchdog, or an assertion fails, which makes the simulator exit with an error even after ``TEST PASSED``. A build error is not a kill. The simulation has no wall-clock limit, so only the testbench's watchdog ends a hang.
 
@@ -124,12 +124,6 @@ Every row and its result in a run of ``make mutants JOBS=2`` on the RTL of this 
      - data
      - ``out_basic``
      - killed
-   * - 21
-     - cube
-     - ``hfps_cube_bits.sv``
-     - data
-     - ``cube_773``
-     - killed
    * - 22
      - dist
      - ``hfps_dist_out.sv``
@@ -226,12 +220,6 @@ Every row and its result in a run of ``make mutants JOBS=2`` on the RTL of this 
      - data
      - ``mport_basic``
      - killed
-   * - 39
-     - out
-     - ``hfps_out.sv``
-     - data
-     - ``out_backpressure``
-     - killed
 
 A row leaves the table only when it does not build or its line is gone, and each replacement is drawn the same way and added with a new number:
 
@@ -294,7 +282,7 @@ The draw numbers its rows from 1, and they were appended as rows 34 to 39 in the
      - a burst leaving the address queue is added to the queue's next count instead of subtracted
      - assertion ``a_burst_room_early`` in ``hfps_out``, in one cycle of the test, after ``TEST PASSED``
 
-Row 39 can only lower the room for a closing beat. In ``out_backpressure`` the address queue held one burst at every pop, so the room came out low only in a cycle in which one burst left the queue, the next entered it and a third closed. The closing beat then waits a cycle and the data and addresses are unchanged, so no port check can see it. ``out_basic``, ``out_discard_cplerr``, ``out_long_streams`` and ``out_discard_heavy`` pass, and ``out_backpressure`` reaches the case once. Twelve other settings of the output testbench's seed, ready rate, response delay, job count and job size reached it in no cycle. A change of that test's random stream can therefore lose the kill, which ``make mutants`` would then report as ``SURVIVED``.
+Row 39 was killed in this way in release 1.1, in one cycle of ``out_backpressure``. It left the table in release 1.1.1 with its line.
 
 Equivalence proofs
 ------------------
