@@ -295,7 +295,7 @@ Distance lanes (hfps_dist)
 
 The lanes keep the query of each tag as it is accepted by ``hfps_cube``. For each delivered page and each filled slot, the squared distance ``d`` to the center is computed exactly.
 
-In FPS the new value of a slot's D is ``d + 1`` where ``d + 1 < D``, zero where the slot's index equals the center's index, and D otherwise. The write mask marks the slots whose value changed. The block maximum is the largest key ``{D, ~index}`` over the filled slots (empty slots count as key zero), with the coordinates of its point. A page with a non-zero write mask sends its block maximum on ``upd`` and returns its line with ``write`` set. Every page then pulses ``retire`` with its tag, after its ``upd`` (if any) and its ``ret`` have both been taken.
+In FPS the new value of a slot's D is ``d + 1`` where ``d + 1 < D``, zero where the slot's index equals the center's index, and D otherwise. The write mask marks the slots whose value changed. The block maximum is the largest key ``{D, ~index}`` over the filled slots (empty slots count as key zero), with the coordinates of its point. It is found by a tree of four stages (16 to 8, 4, 2 and 1). Besides its own select, each stage compares the keys of the four pairs of its input nodes that can meet in the next stage, and the next stage takes its select from those registered results and the registered winner bits, so only the first stage holds a key compare in front of a select. Ties go to the lower lane at every stage. A page with a non-zero write mask sends its block maximum on ``upd`` and returns its line with ``write`` set. Every page then pulses ``retire`` with its tag, after its ``upd`` (if any) and its ``ret`` have both been taken.
 
 In grouping each filled slot becomes a candidate. In ball mode a slot is a candidate when ``d < D`` and its key is ``{0, index}``. In kNN mode every filled slot is a candidate with key ``{d, index}``. Note that in ``cand_t`` the index field holds the index itself, not its complement. A candidate is dropped when the threshold of its tag is valid and the candidate's key is not below it. ``evals_o`` counts the filled slots of each page processed in FPS.
 

@@ -136,6 +136,8 @@ module hfps_dist
     coord_t pos;
   } node_t;
 
+  typedef logic [3:0] cross_t;
+
   // new D or candidate distance
   typedef struct packed {
     page_info_t            info;
@@ -200,6 +202,16 @@ module hfps_dist
 
   function automatic node_t max_node(node_t a, node_t b);
     return greater(b.key, a.key) ? b : a;
+  endfunction
+
+  // bit {w1, w0} tells whether the winner of (c, d) beats the winner of (a, b)
+  function automatic cross_t cross_greater(key_t a, key_t b, key_t c, key_t d);
+    cross_t result;
+    result[0] = greater(c, a);
+    result[1] = greater(c, b);
+    result[2] = greater(d, a);
+    result[3] = greater(d, b);
+    return result;
   endfunction
 
   function automatic logic [LaneBits:0] popcount(mask_t m);
@@ -512,15 +524,68 @@ module hfps_dist
   end
 
   // block maximum tree
+  // each stage also compares the nodes that can meet in the next stage, and
+  // that stage picks the result with its registered winner bits, so the wide
+  // select waits on no key compare after stage 1
   logic                     tree1_valid_q;
   result_t                  tree1_q;
   node_t   [NumLanes/2-1:0] tree1_node_q;
+  logic    [NumLanes/2-1:0] tree1_pick_q;
+  cross_t  [NumLanes/4-1:0] tree1_cross_q;
   logic                     tree2_valid_q;
   result_t                  tree2_q;
   node_t   [NumLanes/4-1:0] tree2_node_q;
+  logic    [NumLanes/4-1:0] tree2_pick_q;
+  cross_t  [NumLanes/8-1:0] tree2_cross_q;
   logic                     tree3_valid_q;
   result_t                  tree3_q;
   node_t   [NumLanes/8-1:0] tree3_node_q;
+  logic    [NumLanes/8-1:0] tree3_pick_q;
+  cross_t                   tree3_cross_q;
+
+  logic    [NumLanes/2-1:0] tree1_pick;
+  node_t   [NumLanes/2-1:0] tree1_node_next;
+  cross_t  [NumLanes/4-1:0] tree1_cross_next;
+  logic    [NumLanes/4-1:0] tree2_pick;
+  node_t   [NumLanes/4-1:0] tree2_node_next;
+  cross_t  [NumLanes/8-1:0] tree2_cross_next;
+  logic    [NumLanes/8-1:0] tree3_pick;
+  node_t   [NumLanes/8-1:0] tree3_node_next;
+  cross_t                   tree3_cross_next;
+  logic                     best_pick;
+
+  always_comb begin
+    for (int i = 0; i < NumLanes / 2; i++) begin
+      tree1_pick[i] = greater(cmp_node_q[2*i+1].key, cmp_node_q[2*i].key);
+      tree1_node_next[i] = tree1_pick[i] ? cmp_node_q[2*i+1] : cmp_node_q[2*i];
+    end
+    for (int i = 0; i < NumLanes / 4; i++) begin
+      tree1_cross_next[i] = cross_greater(cmp_node_q[4*i].key, cmp_node_q[4*i+1].key,
+                                          cmp_node_q[4*i+2].key, cmp_node_q[4*i+3].key);
+    end
+
+    for (int i = 0; i < NumLanes / 4; i++) begin
+      tree2_pick[i] = tree1_cross_q[i][{tree1_pick_q[2*i+1], tree1_pick_q[2*i]}];
+      tree2_node_next[i] = tree2_pick[i] ? tree1_node_q[2*i+1] : tree1_node_q[2*i];
+    end
+    for (int i = 0; i < NumLanes / 8; i++) begin
+      tree2_cross_next[i] = cross_greater(
+        tree1_node_q[4*i].key,
+        tree1_node_q[4*i+1].key,
+        tree1_node_q[4*i+2].key,
+        tree1_node_q[4*i+3].key
+      );
+    end
+
+    for (int i = 0; i < NumLanes / 8; i++) begin
+      tree3_pick[i] = tree2_cross_q[i][{tree2_pick_q[2*i+1], tree2_pick_q[2*i]}];
+      tree3_node_next[i] = tree3_pick[i] ? tree2_node_q[2*i+1] : tree2_node_q[2*i];
+    end
+    tree3_cross_next = cross_greater(tree2_node_q[0].key, tree2_node_q[1].key, tree2_node_q[2].key,
+                                     tree2_node_q[3].key);
+
+    best_pick = tree3_cross_q[{tree3_pick_q[1], tree3_pick_q[0]}];
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -541,21 +606,21 @@ module hfps_dist
   always_ff @(posedge clk_i) begin
     if (run && cmp_valid_q) begin
       tree1_q <= cmp_q;
-      for (int i = 0; i < NumLanes / 2; i++) begin
-        tree1_node_q[i] <= max_node(cmp_node_q[2*i], cmp_node_q[2*i+1]);
-      end
+      tree1_node_q <= tree1_node_next;
+      tree1_pick_q <= tree1_pick;
+      tree1_cross_q <= tree1_cross_next;
     end
     if (run && tree1_valid_q) begin
       tree2_q <= tree1_q;
-      for (int i = 0; i < NumLanes / 4; i++) begin
-        tree2_node_q[i] <= max_node(tree1_node_q[2*i], tree1_node_q[2*i+1]);
-      end
+      tree2_node_q <= tree2_node_next;
+      tree2_pick_q <= tree2_pick;
+      tree2_cross_q <= tree2_cross_next;
     end
     if (run && tree2_valid_q) begin
       tree3_q <= tree2_q;
-      for (int i = 0; i < NumLanes / 8; i++) begin
-        tree3_node_q[i] <= max_node(tree2_node_q[2*i], tree2_node_q[2*i+1]);
-      end
+      tree3_node_q <= tree3_node_next;
+      tree3_pick_q <= tree3_pick;
+      tree3_cross_q <= tree3_cross_next;
     end
   end
 
@@ -566,7 +631,7 @@ module hfps_dist
   node_t best;
 
   assign fps_page = tree3_q.info.mode == ModeFps;
-  assign best = max_node(tree3_node_q[0], tree3_node_q[1]);
+  assign best = best_pick ? tree3_node_q[1] : tree3_node_q[0];
 
   hfps_dist_out #(
       .page_ret_t(page_ret_t),
@@ -658,6 +723,21 @@ module hfps_dist
     !rst_ni |-> !dlv_ready_o);
   a_evals_range: assert property (@(posedge clk_i) disable iff (!rst_ni)
     evals_o <= (LaneBits + 1)'(NumLanes));
+
+  for (genvar i = 0; i < NumLanes / 2; i++) begin : g_tree1_check
+    a_tree1_max: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cmp_valid_q |-> tree1_node_next[i] == max_node(cmp_node_q[2*i], cmp_node_q[2*i+1]));
+  end
+  for (genvar i = 0; i < NumLanes / 4; i++) begin : g_tree2_check
+    a_tree2_max: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      tree1_valid_q |-> tree2_node_next[i] == max_node(tree1_node_q[2*i], tree1_node_q[2*i+1]));
+  end
+  for (genvar i = 0; i < NumLanes / 8; i++) begin : g_tree3_check
+    a_tree3_max: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      tree2_valid_q |-> tree3_node_next[i] == max_node(tree2_node_q[2*i], tree2_node_q[2*i+1]));
+  end
+  a_best_max: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    tree3_valid_q |-> best == max_node(tree3_node_q[0], tree3_node_q[1]));
   // verilog_format: on
 `endif
 
