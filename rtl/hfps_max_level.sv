@@ -205,10 +205,22 @@ module hfps_max_level
     end
   end
 
-  // the quarter stage also compares every key that can win one quarter with every key
-  // that can win its neighbour, so the pair stage only selects a registered result.
+  // the half and quarter stages also compare every key that can win one node of the
+  // next stage with every key that can win its neighbour, so the quarter and pair
+  // stages only select a registered result.
+  logic [Lanes/2-1:0] half_pick_q;
+  logic [Lanes/4-1:0][1:0][1:0] half_cross_q;
+  logic [Lanes/4-1:0] quarter_pick;
+  key_t [Lanes/4-1:0] quarter_next;
   logic [Lanes/4-1:0] quarter_pick_q;
   logic [Lanes/8-1:0][1:0][1:0] cross_q;
+
+  always_comb begin
+    for (int i = 0; i < Lanes / 4; i++) begin
+      quarter_pick[i] = half_cross_q[i][half_pick_q[2*i]][half_pick_q[2*i+1]];
+      quarter_next[i] = quarter_pick[i] ? half_q[2*i+1] : half_q[2*i];
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     if (pop) begin
@@ -221,14 +233,22 @@ module hfps_max_level
     if (keys_valid_q) begin
       half_word_q <= keys_word_q;
       for (int i = 0; i < Lanes / 2; i++) begin
+        half_pick_q[i] <= greater(keys_q[2*i+1], keys_q[2*i]);
         half_q[i] <= max_key(keys_q[2*i], keys_q[2*i+1]);
+      end
+      for (int i = 0; i < Lanes / 4; i++) begin
+        for (int left = 0; left < 2; left++) begin
+          for (int right = 0; right < 2; right++) begin
+            half_cross_q[i][left][right] <= greater(keys_q[4*i+2+right], keys_q[4*i+left]);
+          end
+        end
       end
     end
     if (half_valid_q) begin
       quarter_word_q <= half_word_q;
       for (int i = 0; i < Lanes / 4; i++) begin
-        quarter_pick_q[i] <= greater(half_q[2*i+1], half_q[2*i]);
-        quarter_q[i] <= max_key(half_q[2*i], half_q[2*i+1]);
+        quarter_pick_q[i] <= quarter_pick[i];
+        quarter_q[i] <= quarter_next[i];
       end
       for (int i = 0; i < Lanes / 8; i++) begin
         for (int left = 0; left < 2; left++) begin
@@ -296,6 +316,10 @@ module hfps_max_level
   a_idle_exact: assert property (@(posedge clk_i) disable iff (!rst_ni)
     idle_q == (queue_empty && !read_valid_q && !keys_valid_q && !half_valid_q
                && !quarter_valid_q && !pair_valid_q && !clearing_q));
+  for (genvar i = 0; i < Lanes / 4; i++) begin : g_quarter_check
+    a_quarter_max: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      half_valid_q |-> quarter_next[i] == max_key(half_q[2*i], half_q[2*i+1]));
+  end
   a_pop_known: assert property (@(posedge clk_i) disable iff (!rst_ni)
     !$isunknown({pop, push, wr_valid_i, rd_valid_i, refresh_en_i}));
   // verilog_format: on
