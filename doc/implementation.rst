@@ -18,15 +18,23 @@ Constraints
    * - clock uncertainty
      - 40 ps for setup, 10 ps for hold
    * - input delay, every input but ``clk_i``
-     - 500 ps maximum, 50 ps minimum
+     - 500 ps maximum, 50 ps minimum, from the clock at the reference register
    * - output delay, every output
-     - 500 ps maximum, -50 ps minimum
+     - 500 ps maximum, -50 ps minimum, from the clock at the reference register
+   * - reference register
+     - the first register of the block in name order, given by its clock pin (``-reference_pin``)
    * - input drive
      - ``BUFx2_ASAP7_75t_R``
    * - output load
      - 2 fF
 
 The setup uncertainty covers clock jitter and what the extracted layout loses against the estimates of synthesis. The port budget gives the logic outside the block 500 ps on each side of the boundary, which leaves 667 ps for a path that runs straight from an input to an output. The minimum output delay of -50 ps is the hold time that a receiving register outside may need. A unit synthesized or laid out alone has the same budget on its own ports, although most of them face another unit inside the block, so a path that fails only at a unit's port is checked again in the whole design.
+
+The port delays count from the clock as it arrives at the reference register, not from the edge at ``clk_i``. The logic across a port clocks its registers through a tree of about the same depth, so a budget that starts at the clock port charges every output with the whole insertion delay of the block's own tree and credits every input with the same amount. In release 1.1, whose budget started at the port, ``hfps_build`` missed setup at the slow corner by 107.3 ps on 95 outputs whose registers see the clock about 520 ps after the port. With the reference register, inputs and outputs carry the same insertion delay. The timer follows the arrival at that pin, so this holds at both corners, for setup and hold alike, and after every change of the tree. Before clock tree synthesis the clock is ideal and the reference adds nothing. The tree is balanced, so the first register in name order stands for the others within the skew of the tree, which the layout table gives for every unit.
+
+A virtual clock with a fixed source latency per unit was not used, because one latency cannot match both corners. The builder's tree, for example, reaches the median register 522 ps after the port at the slow corner and 286 ps after it at the fast one, so a latency measured at the slow corner would ask for about 236 ps more hold time on every output at the fast corner than the tree gives. A measured figure would also go stale with every change of the tree.
+
+Inputs now lose the time that an ideal clock at the port gave them. An output that a register drives with little logic between needs hold buffers, because the -50 ps minimum output delay asks that it change no earlier than 50 ps after the clock at the registers. Synthesis builds no clock tree and times the port delays from the clock port with its own estimate of the tree, as before, so its slack at the ports is that of the earlier budget (``tools/README.rst``).
 
 .. list-table:: Timing exceptions
    :header-rows: 1
@@ -251,38 +259,51 @@ Before placement the synchronized reset is a single unbuffered net to every regi
 A unit passes when every net is routed, the router reports no DRC violation, setup and hold slack are not negative at both corners after extraction, and the routed netlist is proved equal to the RTL.
 
 .. csv-table:: Layout, 16K-point configuration (slack in ps)
-   :header: block, cells, setup WC, hold WC, setup BC, hold BC, router violations, unrouted nets, equivalence, minutes
+   :header: block, commit, cells, setup WC, hold WC, setup BC, hold BC, router violations, unrouted nets, equivalence, minutes
 
-   ``hfps_regs``, "13,882", 418.2, 39.3, 557.9, 21.5, 0, 0, proved, 4
-   ``hfps_pwr``, "7,668", 456.7, 56.6, 547.2, 20.7, 0, 0, proved, 8
-   ``hfps_mport``, "37,592", 106.7, 71.1, 379.9, 29.5, 0, 0, proved, 11
-   ``hfps_ingest``, "17,091", 117.7, 48.5, 402.5, 16.1, 0, 0, proved, 8
-   ``hfps_build``, "52,696", -107.3, 51.0, 275.6, 17.3, 0, 0, proved, 32
-   ``hfps_cube``, "51,594", 179.2, 50.6, 498.0, 16.0, 0, 0, proved, 16
-   ``hfps_pcache``, "63,253", 145.7, 65.8, 400.8, 17.4, 0, 0, proved, 23
-   ``hfps_dist``, "109,446", 283.1, 46.8, 540.2, 16.1, 0, 0, proved, 26
-   ``hfps_max``, "57,440", 161.2, 58.8, 391.0, 8.3, 0, 0, proved, 20
-   ``hfps_topk``, "146,372", 211.0, 77.8, 555.1, 31.3, 0, 0, proved, 53
-   ``hfps_seq``, "15,515", 240.7, 62.1, 530.6, 23.0, 0, 0, proved, 4
-   ``hfps_out``, "13,292", 298.5, 32.3, 482.4, 15.2, 0, 0, proved, 2
+   ``hfps_regs``, 8d9796f, "13,882", 418.2, 39.3, 557.9, 21.5, 0, 0, proved, 4
+   ``hfps_pwr``, 862a933, "8,197", 440.2, 26.2, 539.7, 12.8, 0, 0, proved, 4
+   ``hfps_mport``, a8068a0, "37,592", 106.7, 71.1, 379.9, 29.5, 0, 0, proved, 11
+   ``hfps_ingest``, 8d9796f, "17,091", 117.7, 48.5, 402.5, 16.1, 0, 0, proved, 8
+   ``hfps_build``, 862a933, "43,087", 168.1, 58.1, 342.5, 16.4, 0, 0, proved, 22
+   ``hfps_cube``, a8068a0, "51,594", 179.2, 50.6, 498.0, 16.0, 0, 0, proved, 16
+   ``hfps_pcache``, 862a933, "56,929", 434.6, 45.7, 530.3, 13.5, 0, 0, proved, 20
+   ``hfps_dist``, 862a933, "94,869", 307.2, 41.2, 532.6, 15.9, 0, 0, proved, 28
+   ``hfps_max``, 862a933, "56,695", 329.3, 52.3, 507.3, 14.7, 0, 0, proved, 16
+   ``hfps_topk``, 862a933, "145,692", 355.9, 72.0, 524.9, 24.7, 0, 0, proved, 53
+   ``hfps_seq``, 8d9796f, "15,515", 240.7, 62.1, 530.6, 23.0, 0, 0, proved, 4
+   ``hfps_out``, 8d9796f, "13,292", 298.5, 32.3, 482.4, 15.2, 0, 0, proved, 2
 
-The rows come from ``tools/pnr.sh``, the script behind ``make pnr``, run on groups of units side by side with two cores each (``PNR_CORES=2``) and with the settings above. The groups were ``hfps_topk``, ``hfps_dist`` and ``hfps_mport`` in one, ``hfps_max``, ``hfps_pcache`` and ``hfps_cube`` in the second, ``hfps_build`` and ``hfps_pwr`` in the third, and ``hfps_regs``, ``hfps_ingest``, ``hfps_seq`` and ``hfps_out`` in the fourth. The fourth group read the RTL of revision 8d9796f. The third group read the same RTL but for ``rtl/hfps_seq_bslot.sv``, which its units do not contain, and the ``hfps_build`` row comes from a run of its own on that RTL with the final settings. The first two groups read the RTL of a8068a0, which differs from that of 8d9796f in the files of ``hfps_regs`` and ``hfps_ingest`` and in ``rtl/hfps_seq_bslot.sv``, none of them in these groups, and in cover points of ``rtl/hfps_pcache.sv``, which synthesis does not read. The RTL of every group is that of release 1.1 in the files of its units, because no RTL file changed after 8d9796f. The equivalence column comes from the check that the layout script runs as its last step. The recipe of ``make eqcheck`` was then run on each group's folder with its units, through ``tools/eqcheck.sh``, and it exited 0 for every unit, after 435 and 552 seconds for the first two groups, 11 seconds for ``hfps_pwr``, 85 seconds for the ``hfps_build`` run of the row and 33 seconds for the fourth group. Cells count the instances after layout, macros, buffers and hold cells included, and the slack is that of the extracted layout. The minutes are those of the layout flow alone, on a machine shared with other runs.
+The rows come from ``tools/pnr.sh``, the script behind ``make pnr``, with the settings above, and each row names the commit of the sources that its run read. The rows of commit 862a933 have the port delays counted from the reference register. Their RTL is that of release 1.1.1 (b14bdf4), which differs from release 1.1 only in the version constant of the package. They were laid out as four groups side by side with two cores each (``PNR_CORES=2``): ``hfps_build`` alone, ``hfps_pwr`` alone, ``hfps_topk`` then ``hfps_max``, and ``hfps_dist`` then ``hfps_pcache``. The other rows are those of release 1.1, laid out with the port budget at the clock port, with their RTL at 8d9796f or a8068a0, which are the same in the files of these units. The equivalence column comes from the check that the layout script runs as its last step. The recipe of ``make eqcheck`` was then run on the folder of each run of 862a933 through ``tools/eqcheck.sh``, and it exited 0 for every unit, after 88 seconds for ``hfps_build``, 23 for ``hfps_pwr``, 292 for ``hfps_topk``, 297 for ``hfps_dist``, 170 for ``hfps_pcache`` and 113 for ``hfps_max``. Cells count the instances after layout, macros, buffers and hold cells included, and the slack is that of the extracted layout. The minutes are those of the layout flow alone, on a machine shared with other runs.
 
-Every unit but ``hfps_build`` meets every criterion. ``hfps_build`` misses setup at the slow corner by 107.3 ps, with 95 late endpoints and a total of -4,688.57 ps. Every late endpoint is an output port: 85 are reached from registers (worst -107.3 ps, from the row register of bank 0's page table to ``ptab_rdata_o[42]``) and 10 from the macros (worst -19.0 ps). The register's clock arrives 520 ps after the port, and the output budget is timed from an ideal clock at the port, so these paths lose the whole latency of the builder's tree. Its other figures meet. The floorplans tried for the builder are listed below with their worst setup slack at the slow corner. Where a run was stopped early, the figure is that of its last finished step.
+.. csv-table:: Clock latency after layout, 16K-point configuration (ps after the clock port)
+   :header: block, reference register, reference WC, median WC, reference BC, median BC
+
+   ``hfps_pwr``, ``bld_q[0]``, 98.7, 99.4, 51.4, 52.6
+   ``hfps_build``, ``coord_base_q[0]``, 526.3, 521.6, 293.2, 285.6
+   ``hfps_pcache``, ``clear_q``, 224.2, 220.4, 122.1, 120.5
+   ``hfps_dist``, ``alive_q``, 226.1, 223.6, 121.1, 122.5
+   ``hfps_max``, ``alive_q``, 230.1, 233.7, 124.1, 126.3
+   ``hfps_topk``, ``alloc_k_q[0]``, 284.1, 284.8, 156.5, 158.9
+
+The latencies are read by ``syn/final_checks.tcl`` at the end of ``make pnr``, the slow corner as the latest arrival over both corners and the fast corner as the earliest. The median is taken over every register clock pin of the unit. The runs of ``hfps_build`` and ``hfps_pwr`` ended before the script printed latencies, so the same script was run again on their routed and extracted layouts. In every unit the reference register lies within 8 ps of the median at both corners.
+
+Every unit laid out at 862a933 meets every criterion, as the release 1.1 rows did under the earlier budget. ``hfps_build`` now meets setup at the slow corner by 168.1 ps, where the port budget at the clock port had left it 107.3 ps short on 95 outputs. Its worst setup path at the slow corner now starts at the input ``ptr_re_i`` and ends at a page-table macro of bank 0, so the table reads and writes from its ports still set its figure, but with the same latency at both ends. The worst hold path at the fast corner ends at the output ``dbg_rsp_o[47]`` (16.4 ps), one of the outputs that the minimum output delay now asks to hold past the clock at the registers. The floorplans tried for the builder are listed below with their worst setup slack at the slow corner. Where a run was stopped early, the figure is that of its last finished step.
 
 .. csv-table:: Builder floorplans tried (slack in ps)
-   :header: die, macro columns, ports, clock tree, last step, setup WC
+   :header: die, macro columns, ports, clock tree, port budget, last step, setup WC
 
-   "474 um by 474 um (40 % utilization)", right, free, default, clock tree, -664.3
-   "310 um by 692 um", right, free, default, placement (ideal clock), -398.5
-   "310 um by 692 um", right, left edge, default, clock tree, -268.7
-   "310 um by 692 um", both sides, free, default, clock tree, -315.0
-   "310 um by 692 um", both sides, left and right edges, leaves up to 40 registers, routed and extracted, -124.1
-   "310 um by 692 um", both sides, left and right edges, "leaves up to 40 registers, 75 ps slew", routed and extracted, -107.3
-   "310 um by 692 um", both sides, left and right edges, "leaves up to 64 registers, 100 ps slew", clock tree, -192.7
-   "390 um by 512 um", both sides, left and right edges, "leaves up to 64 registers, 100 ps slew", clock tree, -304.0
+   "474 um by 474 um (40 % utilization)", right, free, default, clock port, clock tree, -664.3
+   "310 um by 692 um", right, free, default, clock port, placement (ideal clock), -398.5
+   "310 um by 692 um", right, left edge, default, clock port, clock tree, -268.7
+   "310 um by 692 um", both sides, free, default, clock port, clock tree, -315.0
+   "310 um by 692 um", both sides, left and right edges, leaves up to 40 registers, clock port, routed and extracted, -124.1
+   "310 um by 692 um", both sides, left and right edges, "leaves up to 40 registers, 75 ps slew", clock port, routed and extracted, -107.3
+   "310 um by 692 um", both sides, left and right edges, "leaves up to 64 registers, 100 ps slew", clock port, clock tree, -192.7
+   "390 um by 512 um", both sides, left and right edges, "leaves up to 64 registers, 100 ps slew", clock port, clock tree, -304.0
+   "310 um by 692 um", both sides, left and right edges, "leaves up to 40 registers, 75 ps slew", reference register, routed and extracted, 168.1
 
-The fifth run also ended 9.7 ps short of hold at the fast corner, which the sixth, with the final settings, meets by 17.3 ps. At the end of placement, with an ideal clock, the floorplan with columns on both sides left 8 late endpoints (worst -91.4 ps), where the single row of columns on the tall die left 16 (worst -164.2 ps). The clock tree is what the builder now loses. In every run that reached it, the latest register clock came 527 ps or more after the port.
+The fifth run also ended 9.7 ps short of hold at the fast corner, which the sixth meets by 17.3 ps. At the end of placement, with an ideal clock, the floorplan with columns on both sides left 8 late endpoints (worst -91.4 ps), where the single row of columns on the tall die left 16 (worst -164.2 ps). In every run that reached the clock tree, the latest register clock came 527 ps or more after the port, so no floorplan brought the outputs within a budget that starts at the clock port. The last run keeps the floorplan and tree of the sixth and counts the port delays from the reference register.
 
 The builder's earlier routing violations at the page-table macros are gone with ``MACRO_ROWS_HALO_X`` at 6 um. A placement blockage on the pin side of the macros alone was tried and failed the detailed placement check, because it covered the fixed end caps of the rows. The mirrored columns on the left of the builder were routed without a violation as well.
 
