@@ -34,7 +34,7 @@ The port delays count from the clock as it arrives at the reference register, no
 
 A virtual clock with a fixed source latency per unit was not used, because one latency cannot match both corners. The builder's tree, for example, reaches the median register 522 ps after the port at the slow corner and 286 ps after it at the fast one, so a latency measured at the slow corner would ask for about 236 ps more hold time on every output at the fast corner than the tree gives. A measured figure would also go stale with every change of the tree.
 
-Inputs now lose the time that an ideal clock at the port gave them. An output that a register drives with little logic between needs hold buffers, because the -50 ps minimum output delay asks that it change no earlier than 50 ps after the clock at the registers. Synthesis builds no clock tree and times the port delays from the clock port with its own estimate of the tree, as before, so its slack at the ports is that of the earlier budget (``tools/README.rst``).
+Inputs now lose the time that an ideal clock at the port gave them. An output that a register drives with little logic between needs hold buffers, because the -50 ps minimum output delay asks that it change no earlier than 50 ps after the clock at the registers. Synthesis builds no clock tree. Its path-by-path timing takes the clock as ideal, so there the reference adds nothing and a port has the same budget as in layout. Its estimate times the port delays from the clock port with its own model of the tree, as before, so the estimated slack at a port follows the earlier budget (``tools/README.rst``).
 
 .. list-table:: Timing exceptions
    :header-rows: 1
@@ -76,10 +76,12 @@ Each unit is synthesized alone with its default parameters, and the top is synth
      - every endpoint with negative slack, one line each with its worst startpoint
    * - ``failing_paths.txt``
      - the 40 worst of them in full
+   * - ``worst_ends.txt``
+     - the 20 endpoints of least path-by-path slack, late or not, one line each with its worst startpoint
    * - ``cells.txt``, ``memories.txt``, ``design_rules.txt``
      - cell usage by module, inferred memories, slew, capacitance and fan-out limits
 
-Two slack figures are reported, and they answer different questions. The estimated slack comes from a rough placement with a modeled clock tree and layout repair, and is the figure that synthesis optimizes against. The worst path slack is a path-by-path timing of the netlist with an ideal clock and wire loads estimated from the total area, which is pessimistic for local paths on a large die and for port paths, which get no credit for the clock tree. A path counts as late when its path-by-path slack is negative.
+Two slack figures are reported, and they answer different questions. The estimated slack comes from a rough placement with a modeled clock tree and layout repair, and is the figure that synthesis optimizes against. The worst path slack is a path-by-path timing of the netlist with an ideal clock and wire loads estimated from the total area, which is pessimistic for local paths on a large die. A path counts as late when its path-by-path slack is negative.
 
 When the estimate misses the clock by more than about 15 %, synthesis stops building for the given clock and aims at the period it can reach, so every other path of that netlist may come out late by as much as the worst one. Only the paths that cause the miss are then meaningful, and the rest of the list must be read again once they are fixed.
 
