@@ -64,7 +64,7 @@ The memory clients belong to a slot by port. The build slot owns the input read 
    * - ``bld_bus_err_o``, ``smp_bus_err_o``
      - the first SLVERR or DECERR of the slot's clients since the slot's error clear, with client, response and burst address, timed as ``bus_err_o`` of release 1.0
    * - ``bld_idle_o``, ``smp_idle_o``
-     - no burst of the slot's clients outstanding or being taken and no error of the slot on its way to capture
+     - no request of the slot's clients in a request slice or outstanding, and no error of the slot on its way to capture
    * - ``rd_beat_bld_o``, ``rd_beat_smp_o``, ``wr_bytes_bld_o``, ``wr_bytes_smp_o``
      - the counting outputs of release 1.0 split by slot. Client 0 counts in neither
    * - ``smp_active_i``
@@ -111,31 +111,33 @@ The memory port serves four read ports (descriptor fetch and debug, ingest, cach
    * - ``rd_rsp``
      - one payload shared by every port, ``rd_rsp_valid`` is one-hot. Beats of one port and local ID arrive in request order. Beats of different local IDs may interleave. Every beat carries its response code, including beats after an error.
    * - ``wr_req``, ``wr_dat``
-     - a port presents the burst address and then exactly ``len + 1`` data beats, ``last`` on the final one. Data of a port are taken only after its address.
+     - a port presents the burst address and then exactly ``len + 1`` data beats, ``last`` on the final one. The port's data slice can take up to two beats ahead of their address, and they wait there until the write data order reaches their burst.
    * - ``wr_rsp``
      - one payload shared by every port, ``wr_rsp_valid`` is one-hot, always taken.
    * - ``wr_pending_o``
-     - per port, high while a burst of the port has no write response.
+     - per port, high while a request of the port waits in its slice or a burst of the port has no write response.
    * - ``rd_pending_o``
-     - high while any read burst has not returned its last beat.
+     - high while a read request waits in a slice or any read burst has not returned its last beat.
    * - ``idle_o``
-     - high when no read or write burst is outstanding, none is being taken in this cycle and no error response is on its way to capture.
+     - high when no request waits in a request slice, no read or write burst is outstanding and no error response is on its way to capture.
    * - ``bld_bus_err_o``, ``smp_bus_err_o``
      - the first SLVERR or DECERR of the slot's clients since the slot's error clear (``bld_err_clear_i``, ``smp_err_clear_i``), with client code, response and burst address.
 
 The slot of each port, the per-slot idle and counting outputs and the effect of ``smp_active_i`` are listed under "Two jobs in flight".
 
+Every client port takes its requests into a request slice of its own, a two-entry skid buffer whose ready is a register. ``rd_req_ready_o`` and ``wr_req_ready_o`` are therefore high exactly while the port's slice holds fewer than two requests, and they never depend on another port or on the bus in the same cycle. The write data of each port pass through a data slice of the same kind, which drives ``wr_dat_ready_o``. A request reaches the arbiter from the slice in the cycle after its client's handshake, so every request gains one cycle on its way to the bus. A port that presents a request in every cycle still has one taken in every cycle while the bus keeps up. The slices, and the R channel's skid buffer that drives ``m_rready_o``, hold their ready low in the first cycle after reset. The idle and pending outputs are decoded from registers alone, because each slot's flag for an error on its way to capture is loaded a cycle ahead, from the beat leaving the R skid buffer and the response taken from the bus.
+
 At most 32 read bursts and 64 write bursts are outstanding. Write data follow the order of the write addresses across all ports, as AXI4 requires, so a port whose data arrive slowly holds up the others' data, and at most 8 accepted bursts may wait for their data before new write addresses stall. A burst's data may reach the bus before its address. The port generates ``WLAST`` from the burst length and asserts that the client's ``last`` agrees.
 
-Each direction has one round-robin pointer, which moves past every granted port. While ``smp_active_i`` is low every requesting port takes part. While it is high and a sample-slot port requests, only the sample-slot ports take part, so the round robin holds within the sample slot's ports and the other ports wait until none of them requests. The ingest port's read bursts are counted from the request handshake to the delivery of the last beat. While ``smp_active_i`` is high the port is left out of the read arbitration whenever it already has 4 bursts outstanding. Both rules act on registers loaded from ``smp_active_i`` and from the count, so they take effect one cycle after ``smp_active_i`` rises and the arbiters see only one AND and one select more than in release 1.0. A port that holds more than 4 bursts when ``smp_active_i`` rises keeps them, and it gets no new one until it is below 4. ``busy_o`` is high while ``smp_active_i`` differs from its register, because the gated clock must load a change even when no port requests.
+Each direction has one round-robin pointer, which moves past every granted port. The arbiters decide from the slice outputs, so a port requests while its slice holds a request. While ``smp_active_i`` is low every requesting port takes part. While it is high and a sample-slot port requests, only the sample-slot ports take part, so the round robin holds within the sample slot's ports and the other ports wait until none of them requests. The ingest port's read bursts are counted from the cycle the arbiter takes them from the slice to the delivery of the last beat. While ``smp_active_i`` is high the port is left out of the read arbitration whenever it already has 4 bursts outstanding. Both rules act on registers loaded from ``smp_active_i`` and from the count, so they take effect one cycle after ``smp_active_i`` rises and the arbiters see only one AND and one select more than in release 1.0. A port that holds more than 4 bursts when ``smp_active_i`` rises keeps them, and it gets no new one until it is below 4. ``busy_o`` is high while ``smp_active_i`` differs from its register, because the gated clock must load a change even when no port requests.
 
 The counting outputs (``rd_beat_bld_o``, ``rd_beat_smp_o``, ``wr_bytes_bld_o``, ``wr_bytes_smp_o``) follow the handshake they count by one cycle. A read beat is counted by the client code of its ID and a write beat by the port that the write data order names. ``rd_pending_o`` falls in the cycle after the last beat is delivered and ``wr_pending_o`` in the cycle after the write response.
 
 Each slot has its own error capture, which takes only its slot's client codes. The first error is chosen in the cycle its response is taken from the bus, because a read beat may wait in the skid buffer while its client holds ready low, and a later write response can reach its client first. Its burst address is looked up when it retires, and the slot's error output becomes valid two to three cycles after the failing response reaches the client. An error taken from the bus in the cycle of the slot's clear is kept as the new first error, and of a read and a write error of one slot taken in the same cycle the read is kept. A beat or response belongs to one slot, so it carries a single first-error flag for both captures.
 
-A burst counts as outstanding for ``idle_o``, ``bld_idle_o`` and ``smp_idle_o`` from the cycle its request is taken. ``rd_pending_o`` and ``wr_pending_o`` rise one cycle later. A response whose ID names no client is dropped so that the bus keeps moving, and an assertion reports it.
+A request counts for ``idle_o``, ``bld_idle_o``, ``smp_idle_o``, ``rd_pending_o`` and ``wr_pending_o`` from the cycle after its client's handshake, while it waits in its slice, until its last read beat is delivered or its write response is passed on. The client's own ``busy_o`` covers the handshake cycle, in which the client still presents the request. A slot's clear or discard never removes a request from a slice, so the slot's drain waits until the arbiter has taken it and its burst has completed. A response whose ID names no client is dropped so that the bus keeps moving, and an assertion reports it.
 
-``hfps_mport`` holds the request stages, the outstanding counts and the response routing of both directions, and connects these modules:
+``hfps_mport`` holds the slices, the request stages, the outstanding counts and the response routing of both directions, and connects these modules:
 
 .. list-table:: Memory port modules
    :header-rows: 1
@@ -145,7 +147,7 @@ A burst counts as outstanding for ``idle_o``, ``bld_idle_o`` and ``smp_idle_o`` 
    * - ``hfps_mport_arb``
      - round-robin choice among the ports of one direction
    * - ``hfps_mport_skid``
-     - two-entry skid buffer on the AR, AW, W and R channels
+     - two-entry skid buffer with a registered ready, used as the request and data slice of every client port and on the AR, AW, W and R channels
    * - ``hfps_mport_track``
      - outstanding bursts with their IDs and addresses, chained per ID, which give the address of an error
    * - ``hfps_mport_data``
@@ -162,11 +164,15 @@ The unit has two contexts that share only the read data payload ``rd_rsp_i``. Th
 
 A command names the input array, the record count N, the format, the scale exponent s and the origin. Records are read in bursts of up to 16 beats, with enough outstanding bursts to keep one beat per cycle. A context requests a burst only when its beat buffer has room for every beat of it (128 beats in the build context, 64 in the readback context), so read data never wait on the bus for a consumer and a stalled ``ctr`` cannot slow ``pt``.
 
+The room is kept as a beat credit, which a burst takes when its request loads and a beat read from the buffer returns in the following cycle, from the registered read. A sized burst therefore waits at most one cycle after the buffer has room for all of its beats. The buffer count takes each read a cycle late in the same way. A record is issued only while the conversion pipeline and the output queue together hold fewer than 8 records, and this room is a register loaded with the next cycle's count. These registers keep the output queue and the record issue off the credit, the count and the buffer read.
+
 An fp32 coordinate v becomes ``q = round(v * 2^s) - o``, rounded to the nearest integer with ties to even, computed exactly. An int16 coordinate becomes ``q = v - o``. The intensity field is ignored. A record with a NaN or infinite coordinate is a NaN drop. Any other record with x or y outside ``[0, 2^15)`` or z outside ``[0, 2^11)`` is a crop drop. A record's index is its position in the array, dropped records included.
 
 The readback context decodes int16 records at scale 0 only, in two stages, and an assertion checks the format and scale of its command. It drops a record outside the coordinate range without counting it. It has no ``done``, because ``hfps_seq`` counts the points it takes from ``ctr``.
 
 Admitted points leave on ``pt`` at up to one per cycle. ``done_o`` pulses once the last point of the build command has been taken downstream, and the three counts are valid from then until the next command.
+
+``cmd_ready_o`` and ``rbk_cmd_ready_o`` are registers. Each rises in the cycle after its context has fallen idle (no command running, no request or beat owed and, for the build context, no ``done`` pending) and falls with the command that it takes. When the unit's clock has stopped, the command's valid wakes it and the ready follows one cycle later. Under discard each is high from the second cycle on.
 
 Each context obeys its own discard (``bld_discard_i``, ``rbk_discard_i``). Under discard no new burst is sized or requested, and a request already presented is held until the memory port takes it. ``bld_busy_o`` and ``rbk_busy_o`` are high while their context runs, while it presents a request, while a requested beat has yet to arrive and while a point waits at its output, and ``busy_o`` is their OR. Once a context's busy is low under its discard, no read of it is presented or owed, and an assertion checks that none follows in the next cycle.
 
@@ -197,6 +203,8 @@ A query carries the tag, mode, center point, bound D and K. In FPS and ball mode
 Each visited page is requested once with its filled-slot mask (all sixteen for a page that is not the tail of its cube, the low ``fill`` slots for the tail). After the last request of a query has been taken, ``qdone`` pulses with the tag and the number of requests. The next query may be accepted while earlier queries' pages are still in flight.
 
 Tags in flight are distinct, and a tag is used again only after its ``qdone`` and, in grouping, after its row has left the selector. The split input stays stable for the whole job. Clear and discard reach the unit's queues one cycle after they arrive, and in that cycle the unit accepts no query and issues no page request or ``qdone``, so it looks cleared from outside while ``busy_o`` stays high for the extra cycle. The first page request of a query follows the query handshake by about 14 cycles, and pages of a neighbouring cube by about 30.
+
+``qry_ready_o`` is a register, loaded with the room of the job and center queues in the next cycle. It is low in the cycle after ``clear_i`` and high from the second cycle of a discard. A query must not be offered in the cycle of ``clear_i`` outside a discard, because the register cannot see the clear in its own cycle, and an assertion checks this. The request and retire counts of a tag are cleared from the query stage, one cycle after the accept. The bit scan's credit for the cube queue is a register as well, so the queue counts reach neither the scanner's ready nor the block queue.
 
 The next-page table addresses its own next read, so the chain walk takes one hop per cycle. When every page of a cube passes the box test and ``req_ready`` stays high, the pages of the cube are requested on consecutive cycles, and a cube of 76 pages takes 76 cycles from its first request to its last.
 
@@ -291,6 +299,8 @@ In FPS the new value of a slot's D is ``d + 1`` where ``d + 1 < D``, zero where 
 
 In grouping each filled slot becomes a candidate. In ball mode a slot is a candidate when ``d < D`` and its key is ``{0, index}``. In kNN mode every filled slot is a candidate with key ``{d, index}``. Note that in ``cand_t`` the index field holds the index itself, not its complement. A candidate is dropped when the threshold of its tag is valid and the candidate's key is not below it. ``evals_o`` counts the filled slots of each page processed in FPS.
 
+The candidates of a page leave the serializer one a cycle, lowest lane first. A grouping page with no candidate sends one empty item, which only carries its retire. The last item of a page waits for the page's ``ret`` so that ``retire`` follows both, and an FPS page waits until the serializer is empty so that pages retire in order. The lanes still to be sent from the head page and a flag that the next pick is its last are registers. They are loaded when a page becomes the head, from a flag set as the page is queued when it has at most one candidate, and updated at every pick. The pop of a page and the shift of the head queue therefore never wait for the lane search, and the serializer adds no cycle.
+
 Under discard every delivered page still returns its line (``write`` clear) and pulses ``retire``, so the cache unpins it, but no new ``upd`` or candidate leaves. An update already queued before discard rose is sent and dropped by ``hfps_max``. A page is never delivered in the cycle its query is accepted, and a tag's query is not replaced while pages of that tag are in flight.
 
 Max hierarchy (hfps_max)
@@ -300,7 +310,7 @@ Level 0 holds the block maximum key of every page, 16 keys to a word. Each highe
 
 A key is ``{D, ~index}``, 49 bits. There is no separate sampled flag, because a sampled point has D = 0 and an empty slot has key zero, so neither can beat a live point.
 
-Level-0 words are refreshed into level 1 while updates still arrive, and a word written again after its refresh has read it is queued again. A higher level refreshes only once every level below it has drained, so a continuous stream of level-0 updates delays the upper levels until a gap. Under discard updates and walks are accepted and dropped, and a sample already presented is held until it is taken.
+Level-0 words are refreshed into level 1 while updates still arrive, and a word written again after its refresh has read it is queued again. A higher level refreshes only once every level below it has drained, so a continuous stream of level-0 updates delays the upper levels until a gap. Each level's idle output is a register loaded with the level's idle state of the next cycle, which is exact because a busy level can be idle in the next cycle only when its change FIFO is empty and takes no push. The refresh enable of the levels above, and with it their pop and bank read address, therefore comes from registers, and the refresh takes no extra cycle. Under discard updates and walks are accepted and dropped, and a sample already presented is held until it is taken.
 
 ``walk`` is requested once every update of an iteration has been taken. The unit then finishes the refresh of every level, walks from the top down to the page whose key equals the top key and answers on ``sample`` with the key, the coordinates from the leaf point table and the page.
 
@@ -314,9 +324,11 @@ Each tag has a selector of up to 64 entries, allocated when a query of that tag 
 Sequencer (hfps_seq)
 --------------------
 
-The sequencer runs two controllers, one per slot. The build-slot controller (``hfps_seq_bslot``) takes a job, waits under the region rule when ``serial`` is set, clears the bitmap of its bank, sends the build command and then the ingest command, waits for both to finish and for every build write's response, decides too few points at that fence, and hands the job context over once the sample slot is empty and the queue is not halted. The sample-slot controller is the state machine of release 1.0 without its build states: the clear of the sampling state, iterations, grouping in ball and kNN modes, fences on the output writes, and completion. The build command is accepted before the ingest command is sent, so the builder never misses the end of an input that admits nothing. An FPS iteration sends a query with the newest sample as center and its D as bound, waits for ``qdone`` and for as many ``retire`` pulses of the tag as pages were requested, requests the walk and takes the new sample. It adds one cycle between the last retire and the walk request and one between the sample and the next query. The completion record is committed two cycles after the output writes and the output unit are first seen finished, because the commit reads only registered flags.
+The sequencer runs two controllers, one per slot. The build-slot controller (``hfps_seq_bslot``) takes a job, waits under the region rule when ``serial`` is set, clears the bitmap of its bank, sends the build command and then the ingest command, waits for both to finish and for every build write's response, decides too few points at that fence, and hands the job context over once the sample slot is empty and the queue is not halted. The sample-slot controller is the state machine of release 1.0 without its build states: the clear of the sampling state, iterations, grouping in ball and kNN modes, fences on the output writes, and completion. The build command is accepted before the ingest command is sent, so the builder never misses the end of an input that admits nothing. An FPS iteration sends a query with the newest sample as center and its D as bound, waits for ``qdone`` and for as many ``retire`` pulses of the tag as pages were requested, requests the walk and takes the new sample. It adds two cycles between the last retire and the walk request, because the retire is registered at the port before it is counted, and one between the sample and the next query. The completion record is committed two cycles after the output writes and the output unit are first seen finished, because the commit reads only registered flags.
 
 The handoff is decided a cycle ahead, so ``handoff_o`` is a register and falls in the last cycle of the old phases. ``smp_bank_o`` changes in the handoff cycle, and the context, the split for ``hfps_cube`` (``smp_split_o``) and the page distance region of the debug window a cycle later. The top level wakes the builder's clock on the handoff, because the builder registers ``smp_bank_i`` before the first cube read. ``bld_start_o`` also pulses for a job that failed its fetch or its descriptor check, so its counters start from zero.
+
+``job_ready_o`` is a register. It falls in the cycle after a failing record response together with ``halted_i``, and it rises one cycle after ``halted_i`` falls. ``sample_ready_o`` is registered from the sample slot's next state. The job and the ingest command of the build slot are loaded from registers and the state alone, so a record response or a bus error in the same cycle does not reach their enables. The build slot's cycle count adds one to its low eight bits, and their carry selects a registered increment of the upper bits.
 
 The build command (split in particular) stays stable for a build, and the cube unit takes the split of the sample slot's job from ``smp_split_o``. The cache command is sent at the start of sampling in FPS mode and again at the start of grouping with the job's mode. The output command is also sent per phase: the FPS command after the sampling state is clear opens the sample list and coordinates, and the grouping command opens the group table. The grouping command's handshake is the fence before the sample coordinates are read back through the readback context, because ``hfps_out`` accepts it only when the sample streams are complete and answered.
 
@@ -353,9 +365,11 @@ A completion record write error stops a job that is building: the build slot dis
 Output (hfps_out)
 -----------------
 
-The output unit writes the sample list (32-bit indices), the sample coordinates (int16 records ``{x + ox, y + oy, z + oz, 0}``) and the group table (K 32-bit indices per row), each coalesced into full beats and bursts. Bursts end at a 512-byte boundary or at the end of a stream. The completion record goes to the slot address given by ``hfps_regs`` once every earlier write of the unit has its response, and ``cpl_ready_o`` is high only in that state (every opened stream complete and answered, no discard). The record is written as ``hfps_seq`` gives it, word 7 included. ``cpl_done_o`` pulses on the record's write response, with ``cpl_err_o`` set if the response was an error and ``cpl_resp_o`` carrying the response code. ``discard_i`` is the sample slot's discard.
+The output unit writes the sample list (32-bit indices), the sample coordinates (int16 records ``{x + ox, y + oy, z + oz, 0}``) and the group table (K 32-bit indices per row), each coalesced into full beats and bursts. Bursts end at a 512-byte boundary or at the end of a stream. The completion record goes to the slot address given by ``hfps_regs`` once every earlier write of the unit has its response, and ``cpl_ready_o`` is high only in that state (every opened stream complete and answered). The record is written as ``hfps_seq`` gives it, word 7 included. ``cpl_done_o`` pulses on the record's write response, with ``cpl_err_o`` set if the response was an error and ``cpl_resp_o`` carrying the response code. ``discard_i`` is the sample slot's discard.
 
-Whether the burst queue has room for the burst that a beat closes is kept in a register, loaded from the queue's count in the next cycle. The grant and the burst address therefore do not depend on the count in the same cycle.
+The four readies are registers loaded with the next cycle's state. ``cmd_ready_o`` and ``cpl_ready_o`` rise in the cycle after the unit has fallen idle with no stream open. ``smp_ready_o`` and ``row_ready_o`` are high while their streams are open and their beat registers can take an element. A beat register takes no element in the cycle in which its full beat is granted, so a stream that arrives at one element per cycle loses one cycle per beat. Under discard ``cmd_ready_o``, ``smp_ready_o`` and ``row_ready_o`` are high and ``cpl_ready_o`` is low from the second cycle on. In the first cycle of a discard ``cpl_ready_o`` may still be high, and a record must not be offered then, which an assertion checks. Outside a discard ``busy_o`` stays high until every ready has reached the value that the unit's state gives it, which is one cycle after the unit falls idle. Without this the clock gate could stop the unit with ``cpl_ready_o`` still low, and ``hfps_seq`` offers the record only after it has seen that ready high.
+
+Whether the burst queue has room for the burst that a beat closes is kept in a register. Its next value is one of three compares of the count held in the staging register and the queue, selected by the push and the pop of that cycle. The grant and the burst address therefore do not depend on the count in the same cycle, and the completion state, which gates the pop through the address stage, reaches the register through one select.
 
 Register block (hfps_regs)
 --------------------------
@@ -366,7 +380,7 @@ A descriptor fetch starts when the descriptor ring is not empty, the build slot 
 
 ``hfps_regs_fetch`` reads the descriptor in one two-beat burst, checks every field and then runs the region check of ``hfps_regs_region`` before it offers the decoded job to the sequencer. A fetch error or a descriptor error ends the job at once with its status. The consumer index advances when the fetch completes, whatever its outcome. The completion ring's producer index advances on a record's OKAY response. An error response leaves it in place and halts the queue (``halted_o``) until the host clears the flag.
 
-The descriptor and record addresses add the ring index to the base bits beside it (bits 21:6 and 20:5), and the carry selects the upper base bits or their increment. The increment is registered, so it follows a write of the ring base one cycle late. No fetch can start in that cycle, because the doorbell is a write of its own, and no record is written then, because the completion ring base may be rewritten only while no job runs.
+The descriptor and record addresses add the ring index to the base bits beside it (bits 21:6 and 20:5), and the carry selects the upper base bits or their increment. The increment is registered, so it follows a write of the ring base one cycle late. No fetch can start in that cycle, because the doorbell is a write of its own, and no record is written then, because the completion ring base may be rewritten only while no job runs. The record address also registers its low sum before the select, so it follows the producer index two cycles late. The sequencer offers the next record at least four cycles after the response that advances the index, and an assertion in ``hfps_seq`` checks this.
 
 ``hfps_regs_region`` takes 19 cycles. The ends of the two page regions add a constant to the start. The end of a region whose size depends on the job (input, samples, coordinates and group table) is added in two steps, first the bits of the size with their carry and then the start's upper bits with that carry, so that no step holds an add wider than the 27 bits of the group table size. The group table size 4 M K is built by shift and add over seven cycles, one multiplier bit per cycle, with the two halves of the product added apart and the carry out of the lower half added into the upper half a cycle later. The fifteen pairs are compared one per cycle, the new job's page coordinate, page distance and input regions in turn against the page and output regions of the last job handed, each pair taken into a register before its two compares. The input region is paired last because its size is registered before its end is added. A region of a job with a descriptor or fetch error is not kept, and an FPS job's group table is empty. At the end of the check a region whose end passes 2^40 changes the status to the descriptor error, and otherwise ``serial`` is set when a pair overlapped and ``status_i.smp_busy`` is high. The last job handed is the only one the new job can meet, because the build slot is empty when the fetch starts.
 

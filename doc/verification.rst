@@ -76,7 +76,7 @@ Testbench
    * - component
      - behavior
    * - ``axi_dram``
-     - AXI4 memory slave backed by a sparse store in C. The first read beat comes 100 cycles after the address handshake and at most one 32-byte beat moves per cycle across reads and writes. Ready and valid of every channel can be throttled by a percentage, read data of different IDs reordered and interleaved beat by beat, and write responses reordered across IDs. SLVERR or DECERR is injected by address range, by client, from a given cycle and for a given count, or on the first read beat or write response of a job client handed out from a given cycle. It counts beats and bursts per client, strobed bytes written and bytes read from probe ranges, and records the first error response it returns
+     - AXI4 memory slave backed by a sparse store in C. The first read beat comes 100 cycles after the address handshake and at most one 32-byte beat moves per cycle across reads and writes. Up to two address ranges, each given by a base, a size and a number of cycles, add those cycles to the latency of every read burst that starts inside them, so that one job's page regions can be served slower than another's. Ready and valid of every channel can be throttled by a percentage, read data of different IDs reordered and interleaved beat by beat, and write responses reordered across IDs. SLVERR or DECERR is injected by address range, by client, from a given cycle and for a given count, or on the first read beat or write response of a job client handed out from a given cycle. It counts beats and bursts per client, strobed bytes written and bytes read from probe ranges, and records the first error response it returns Each channel can also be stalled for long random stretches, independently of the others: the ready of AR, AW or W is held low, or no R beat or B response is presented
    * - ``axil_host``
      - AXI4-Lite master with random delays between address, data and response, checking every response is OKAY and every read is free of unknown bits
    * - ``qchan_ctrl``
@@ -92,7 +92,38 @@ These checks run in every test:
 - the completion record is written only when no other write of the block awaits its response,
 - no memory request starts while the Q-Channel is stopped, and a quiescence request is accepted only with no transfer outstanding and every job that has been doorbelled completed,
 - the Q-Channel handshake order, and no unknown value on a control output after reset,
-- the rules of two jobs in flight that the port monitor checks (section Two jobs in flight).
+- the rules of two jobs in flight that the port monitor checks (section Two jobs in flight),
+- the rules of the memory master that the memory port monitor checks (below).
+
+The memory port monitor of ``tb_mport_monitor.svh`` watches the AXI master's ports in every test of ``tb_top``, apart from the memory model's own checks, and fails the test on a broken rule. It reports the first four and counts the rest. It follows every burst from its address handshake to its last read beat or its write response, and takes the jobs in flight from the port monitor of section Two jobs in flight.
+
+.. list-table::
+   :header-rows: 1
+
+   * - check
+     - rule
+   * - payload held
+     - AR and AW keep valid and every payload field (ID, address, length, size, burst, cache and prot) until ready, and W keeps valid, data, strobes and ``wlast``. R and B of the memory model are checked the same way, so that a change of the model cannot hide a fault
+   * - write beats
+     - ``wlast`` comes on exactly beat AWLEN + 1 of each burst, also when the data comes before the address
+   * - 4 KiB
+     - no burst crosses a 4 KiB boundary
+   * - outstanding
+     - at most 32 read bursts, each open from its address handshake to its last beat, and 64 write bursts, each open from its address handshake to its response
+   * - client codes
+     - reads carry client 0, 1, 3 or 6 and writes client 2, 4 or 5 in ID bits 7:5 (interface specification, table Client codes). The specification gives no rule for the lower five bits, so they are not checked
+   * - responses
+     - every read beat and write response has an open burst of its ID and answers the oldest one, ``rlast`` comes on exactly the last beat, and a write response comes only after the burst's last data beat
+   * - completion record
+     - when a record's address is presented, no fill or readback and no write-back or output write is open, and no input read or build write either unless a later job has been fetched. From the record's address to its response no fill, readback or write-back starts. The output writes of that window are checked by the port monitor of two jobs in flight
+   * - no job in flight
+     - no fill, readback, write-back or output write starts while no job is in flight
+   * - responses taken
+     - no read beat or write response waits more than 20,000 cycles for its ready while the clock runs. The specification gives no bound, so this one is the testbench's
+
+At the end of a test the monitor prints the number of write bursts and records, the most reads and writes that were open at once, and the longest wait of a read beat and of a write response.
+
+Faults planted in a copy of the testbench, one per run of a short FPS job under 60 % traffic, were caught by these checks: a prot change while AR waited, an AW withdrawn while waiting, a write on client 3, a read moved to cross 4 KiB, ``wlast`` on the first beat of a two-beat burst, a read beat with a wrong ID, ``rready`` held low for 25,000 cycles, a fill read before the first job and, with the limits of the copy changed, a read limit of 8 and write-backs that are never counted as answered (record check). The check of the window between a record's address and its response was not seen to fire, because the copy found no read request in any such window of ``mport_stream_random``.
 
 Input and output arrays start at a random multiple of 256 bytes within their region, so the block must split bursts at 4 KiB boundaries. For a completed job the sample list, the sample coordinates and, in the grouping modes, the group table are compared word by word with the model, together with the record's tag, status, counts and sample count. The output arrays are filled with 0xDEADBEEF before the job, and the word after each array must keep it. The record's cycle count must lie within the cycles the testbench saw.
 
@@ -167,7 +198,7 @@ The slot tests (``slot_*``) keep a ledger of every job in ``tb_slots_ledger.svh`
    * - ``slot_sample_faults_cache``, ``slot_sample_faults_out``
      - SLVERR and DECERR on a cache fill and a write-back, and on an output write and a readback, of the sample slot's job while a job of 16,000 points and one sample builds. The first error must be the failing client's, and the build must go on across it
    * - ``slot_both_faults``
-     - error responses in both slots within 1,000 cycles of each other, in three rounds (a fill with an input read, a fill with a build write, a readback with an input read), each job with its own status and client, then an exact job
+     - error responses in both slots within 1,000 cycles of each other, in three rounds (a fill with an input read, a fill with a build write, a readback with an input read), each job with its own status and client, then an exact job. The build-slot job has 16,000 int16 points, and when the two error rules are armed it must have started its input reads and not yet requested the last beat of its input, or the test fails. In the readback round the sample-slot job is a ball query of 1,000 points and two samples (K = 8) that pauses at a checkpoint after iteration 1 and is resumed once the build job has issued its first input read. Its 16,000 records take at least 16,000 cycles at one record per cycle, while the resumed job only ends its sampling before the readback
    * - ``slot_abort_pairs_early``, ``slot_abort_pairs_late``
      - ``ABORT`` written with the build slot clearing, building or waiting and the sample slot clearing, sampling, grouping or in its finish phase, each pair found by polling ``STATUS``. The sample slot's job is a ball query of 1,000 points and 40 samples (K = 16). Both jobs must be aborted (a job in its finish phase may complete instead), no further record may follow within 1,000 cycles, and an exact pair of jobs follows. The build slot cannot build or wait while the sample slot clears, because a job enters the build slot only after the handoff that starts that clear and its own bitmap clear outlasts it, so those two pairs are not run
    * - ``slot_abort_held``
@@ -284,7 +315,7 @@ Tests are selected by ``+test=NAME`` and listed one to a line in ``dv/tb/tests.l
    * - test
      - checks
    * - ``dram_selftest``
-     - the memory model alone: data through reads and writes with strobes, the 100-cycle latency, ID order, reordering and interleaving under backpressure, error injection by range and by time, backdoor access and the byte counters
+     - the memory model alone: data through reads and writes with strobes, the 100-cycle latency, ID order, reordering and interleaving under backpressure, error injection by range and by time, backdoor access and the byte counters. Two ranges of extra read latency (300 and 57 cycles) are then set, and a single read at a time, at full speed, must get its first beat exactly 100 cycles after its address, or 100 plus the range's extra cycles when the burst starts inside a range: just below, at and just above each end of each range, and in the middle. A slow read followed at once by a plain one of another ID must leave the plain one at 100 cycles, and after the ranges are cleared a read at the start of a range must take 100 again
    * - ``regs``
      - reset value of every register, read and write masks, byte strobes, read-only, write-only and unlisted offsets, reset of the register state, and a read and a write presented in the first cycle after reset
    * - ``fps_smoke``, ``fps_street_773_fp32``, ``fps_street_881_int16``, ``fps_street_665_fp32``, ``fps_m_equals_n``, ``fps_m1``, ``fps_one_cube``, ``fps_duplicates``, ``fps_limits_fp32``, ``fps_limits_int16``, ``fps_radius_edge``
@@ -384,11 +415,25 @@ Tests are selected by ``+test=NAME`` and listed one to a line in ``dv/tb/tests.l
    * - ``iface_input_release``
      - FPS, ball and kNN jobs whose input array is overwritten as soon as ``STATUS`` shows phase 3, with exact outputs, no input read after that in FPS, and the phases seen in increasing order without drain
    * - ``iface_client_map``
-     - FPS, ball and kNN jobs with a pause and debug reads, every burst of each client inside the areas of its job: client 0 in the descriptor ring or the page distance region, reads of clients 1 and 3 in the input array, the page regions or the sample coordinates, reads of client 5 in the sample coordinates, writes of clients 2 and 4 in the page regions, writes of client 5 in the output arrays or its completion slot
+     - FPS, ball and kNN jobs with a pause and debug reads, every burst of each client inside the areas of its job: client 0 in the descriptor ring or the page distance region, reads of client 1 in the input array, of client 3 in the page regions and of clients 5 and 6 in the sample coordinates, writes of clients 2 and 4 in the page regions, writes of client 5 in the output arrays or its completion slot
    * - ``iface_beat_errors``
      - an error on one beat of a burst: the second and the first beat of a descriptor fetch (bus error record with client 0 and tag zero, ``IRQ_STATUS`` bit 3, consumer index advanced, ``BUSERR_*`` and ``JOB_TAG`` as specified), the fourth beat of an input read and the second beat of a cache fill (``BUSERR_ADDR`` holding the start of the burst)
+   * - ``mport_stream_random``, ``mport_stream_aw_stall``, ``mport_stream_ar_stall``, ``mport_stream_rwb_stall``
+     - six jobs behind one doorbell, in which small grouping jobs (600 points and 8 samples) and larger ones (1,500 and 2,500 points) alternate with FPS builds of 5,000 and 6,000 points, so that readbacks, fills, write-backs and output writes of one job meet the input reads and build writes of the next. Records in descriptor order and every output exact, at least three of the five later builds under the previous job, a readback open together with an input read, and a request of every client 0 to 6. The memory channels differ per line: each throttled on its own (AR 70 %, AW 50 %, W 60 %, R 60 %, B 40 % with responses delayed by up to 24 cycles), AW stalled for 200 to 3,000 cycles at a time with AR always ready, AR stalled for 200 to 2,000 cycles with AW always ready, and stalls of R, W and B with AR and AW at 80 %. Every line reorders and interleaves read data across IDs
+   * - ``mport_checkpoint_debug``
+     - a kNN job of 1,500 points paused at a random iteration from 3 to 8 while an FPS job of 10,000 points builds, with W and B stalled and the other channels throttled. The three invariants are checked in the pause with 200 page distance records read through the debug window, and the next job must make requests meanwhile. Both jobs and a ball query job after them must be exact
+   * - ``mport_bus_error_ingest``, ``mport_bus_error_build``, ``mport_bus_error_fill``, ``mport_bus_error_writeback``, ``mport_bus_error_output``, ``mport_bus_error_readback``
+     - one SLVERR or DECERR on the named client, armed once the later job has begun its input reads (and up to 1,500 cycles after, for clients 1 to 4), with one channel stalled and others throttled. An input read or build write fails the later job of 10,000 points, and the others fail the earlier job (a ball query of 2,000 points, of 600 points for the readback, or an FPS job of 4,000 points for the write-back). The failing job must have the bus error status, client and word 7 of its first failing burst, the other job must be exact, no further record may follow, and an exact job runs after
+   * - ``mport_abort``
+     - three rounds of ``ABORT`` written up to 3,000 cycles after the later job's first input read (in the second round once ``ITERATION`` reads 3 or more), with a grouping job sampling and an FPS job of 8,000 points building, AW and R stalled and AR, W and B throttled. The later job must be aborted and the earlier one aborted or exact, no further record may follow, and an exact job runs after each round
    * - ``overlap_stream``, ``region_rule_input``, ``region_rule_page_coord``, ``region_rule_page_dist``, ``region_top``, ``chain_scratch1``, ``chain_scratch2``, ``readback_under_build_ball``, ``readback_under_build_knn``, ``mix40_overlap``, ``slot_build_faults_early``, ``slot_build_faults_bus``, ``slot_sample_faults_cache``, ``slot_sample_faults_out``, ``slot_both_faults``, ``slot_abort_pairs_early``, ``slot_abort_pairs_late``, ``slot_abort_held``, ``slot_reset_overlap``, ``slot_qchan``, ``slot_checkpoint``, ``slot_cpl_error``, ``cover_region_pairs``
      - two jobs in flight, described in section Two jobs in flight
+   * - ``stream_modes``
+     - six jobs with disjoint regions behind one doorbell: FPS, ball query and kNN in fp32 and then the same three modes in int16, each of 500 to 1,500 street points and 40 to 120 samples (K of 4 to 16) at all three splits. The records must come in ring order, every job must match the model, and counter 14 must equal the sum of counters 0 to 3. From the second job on, the counters are read right after each record, and the record's write response must come after the previous record's by at most the job's own counters 1, 2 and 3 plus 4,096 cycles. It must also come no earlier than those counters less 16 cycles, because a job enters the sample slot only after the previous record's write response
+   * - ``stream_short_between``
+     - a short job between two long ones, all with disjoint regions behind one doorbell: FPS on 3,000 fp32 points to 300 samples (A), ball query on 1,000 int16 points to 250 samples with K = 8 (B), and FPS on 3,000 fp32 points to 300 samples (C), with the checks of ``stream_modes``. The bound on C's record after B's requires C's build to be hidden under B's sampling and grouping. The test prints the cycle of C's first input read and the cycle at which A's record is presented, but does not require the first to come before the second. The block takes C into the build slot only when B enters the sample slot, which follows A's record, so the check cannot hold on this design
+   * - ``slow_pages``
+     - an FPS job of 1,500 fp32 points to 150 samples and a kNN job of 1,500 int16 points to 150 samples (K = 16), each run twice at the same addresses: first at the plain latency and then with both page regions served 300 cycles slower. Both runs must match the model, and every page-region read burst that the port shows in the second run must be one that the memory model slowed. A page-region read issued while no other is open starts a round trip that the next result waits on. The record's cycle count must therefore grow by at least 150 cycles for each such read of the first run, which is half of the 300 cycles that each adds
    * - ``perf_16k``, ``perf_street_120k``, ``perf_group_ball_120k``, ``perf_group_knn_120k``, ``perf_group_ball_16k``, ``perf_group_knn_16k``, ``perf_two_frames``
      - the performance targets below
 
@@ -417,6 +462,10 @@ The long list runs outside continuous integration under ``make long``:
      - the chain of 16,384 to 4,096 to 1,024 to 256 samples
    * - ``long_tiny_jobs_knn``
      - the jobs of ``tiny_jobs`` with kNN included, so K is often above the point count
+   * - ``long_stream_modes``
+     - ``stream_modes`` with nine jobs of 2,000 to 4,000 points and 200 to 500 samples (K of 4 to 32)
+   * - ``long_stream_short_between``
+     - ``stream_short_between`` with A of 16,384 points to 4,096 samples, B of 1,000 points to 250 and C of 16,384 points to 1,024
    * - ``long_overlap_stream``
      - ``overlap_stream`` with jobs of 2,000 to 3,000 points and 150 to 300 samples (K of 4 to 32)
    * - ``long_chain_scratch1_16k``, ``long_chain_scratch2_16k``
@@ -1404,6 +1453,67 @@ In every grouping run the sample list and the group table equal the model's. Cyc
 
 Before the grouping changes the same runs took 3,405,967, 8,663,804, 401,864 and 1,115,248 grouping cycles. With one ring of kNN lookahead, which was tried and left off, kNN grouping of the 120,000-point scene took 15,720,441 cycles and read 121,050,240 bytes, over the goal, while the other three runs changed by less than 3 %. The sampling phase is about 120,000 cycles longer than before the timing changes (7,655,576 cycles), because the registered controls add cycles to every iteration.
 
+Stream tests
+------------
+
+The stream tests and the slow-page test were run on the RTL of commit b14bdf4 by ``SIM_SCRIPT=tools/sim.sh JOBS=2 dv/run_tests.sh`` on a list of their lines, together with ``dram_selftest``, ``overlap_stream`` and ``chain_scratch1``, which also passed. The long versions were run the same way from a list of their two lines of ``dv/tb/long.list``. Processor time is that of ``dv/run_tests.sh`` on a machine shared with other runs.
+
+.. list-table:: Stream tests on the RTL of commit b14bdf4
+   :header-rows: 1
+
+   * - test
+     - result
+     - cycles
+     - processor time
+   * - ``dram_selftest``
+     - passed
+     - memory model only
+     - 1 s
+   * - ``stream_modes``
+     - passed
+     - 392,819
+     - 69 s
+   * - ``stream_short_between``
+     - passed
+     - 341,445
+     - 59 s
+   * - ``slow_pages``
+     - passed
+     - 734,155
+     - 104 s
+   * - ``long_stream_modes``
+     - passed
+     - 2,132,771
+     - 272 s
+   * - ``long_stream_short_between``
+     - passed
+     - 1,561,249
+     - 207 s
+
+In all four stream runs every record came exactly 1,029 cycles beyond its own sampling, grouping and finish after the previous record, as in ``overlap_stream`` and ``perf_two_frames``, which leaves 3,067 of the 4,096 cycles. In ``stream_short_between`` the third job's first input read came 2,190 cycles after the first record was presented, in the short and the long version alike. A copy of the testbench with the 4,096 cycles cut to 1,000 failed ``stream_modes`` on five of its six records.
+
+.. list-table:: ``slow_pages``, page regions slowed by 300 cycles
+   :header-rows: 1
+
+   * - job
+     - cycles at the plain latency
+     - cycles slowed
+     - growth
+     - page reads issued with none open (plain run)
+     - growth required
+   * - FPS, 1,500 fp32 points to 150 samples
+     - 68,172
+     - 173,371
+     - 105,199
+     - 151
+     - 22,650
+   * - kNN, 1,500 int16 points to 150 samples, K = 16
+     - 148,491
+     - 343,302
+     - 194,811
+     - 408
+     - 61,200
+
 Gate-level simulation
 ---------------------
 
@@ -1610,14 +1720,17 @@ Continuous integration runs ``bash .ci/run``, which installs NumPy and SciPy and
 
 The following keep the processor time down:
 
+- ``dv/run_tests.sh`` hands every line of its lists to the simulator script at once. The simulator builds each testbench once for all lines of the same file list, top and build options and runs every line from that build, with the seed and plusargs of the line chosen at run time. The 105 top-level lines of ``dv/tb/tests.list`` thus share two builds, one for the four-state lines and one for ``random_init``, whose random start state is a build option. A line with ``+define+`` gets a build of its own in the same way. A test passes as before when its run exits with status 0, prints ``TEST PASSED`` and does not print ``TEST FAILED``, and a failed build fails every line that needs it. The limit of ``TEST_TIMEOUT`` (1,800 s by default) applies to each build and to each run.
 - Coverage runs only the tests of ``dv/coverage/coverage.list``, chosen from a run of every line so that they reach every line, branch and cover bin that the whole suite reaches (``coverage.rst``, section Test selection). Every test still runs in the simulator.
 - The simulator runs each test with one simulation thread and one build thread, because the tests already run side by side. Its extra build threads took 45 to 65 % more processor time in single runs of ``qchan`` and ``region_top`` with and without them.
-- Coverage models are built without waves and with the testbench sources outside the counted code, and later models take the simulator runtime's objects from the first (``coverage.rst``, section Building and running).
+- Coverage models are built once for each testbench, file list and define set, without waves and with the testbench sources outside the counted code, and later models take the simulator runtime's objects from the first (``coverage.rst``, section Building and running).
 - The tests of two jobs in flight run jobs of a few hundred points, which reach the same phases and placements. Their former sizes run in ``make long``.
 
-The following keep the wall time down: the top-level lines start before the short unit tests, the formal proof files run side by side, and the mutant equivalence proofs start before the mutant tests.
+The following keep the wall time down: the top-level lines start before the short unit tests, the largest generated files of a coverage model compile first, the formal proof files run side by side, and the mutant equivalence proofs start before the mutant tests.
 
-The run below was made in a fresh clone of commit 74b080b, whose RTL and tests are those of the release, with an empty ``HOME`` (``/usr/bin/time -v bash .ci/run``) on the eight-core machine. For its first 3 minutes the last simulation of ``make perf`` ran beside it, and no other run after that.
+A run in the simulator keeps its file writes apart from the other runs of its build, where the C side of the testbench cannot read them back. ``idle_toggle`` and ``mix40_overlap`` dump waves and count their toggles from the dump, so the simulator script runs a line whose run wrote a file once more on its own, and only that run counts. Both tests therefore run twice in ``make test``. The processor time of each test in ``build/tests/times.txt`` is sampled once a second. The process that holds a build and forks its runs is counted with the first line that needs it, so ``regs`` carries the top-level build and its forks, while the total that ``dv/run_tests.sh`` prints is exact.
+
+The run below was made before the simulator shared its builds, in a fresh clone of commit 74b080b, whose RTL and tests are those of the release, with an empty ``HOME`` (``/usr/bin/time -v bash .ci/run``) on the eight-core machine. For its first 3 minutes the last simulation of ``make perf`` ran beside it, and no other run after that.
 
 .. list-table::
    :header-rows: 1
@@ -1656,6 +1769,30 @@ The run below was made in a fresh clone of commit 74b080b, whose RTL and tests a
      -
 
 The whole run took 38 minutes 7 seconds on eight cores and 199 minutes of processor time, the package install included. Every step passed, but the run misses both limits, 30 minutes and two hours (``known_issues.txt``, line ci-time). The coverage step's model builds took 50 minutes of processor time, most of it the top-level model, and its tests 34 minutes. A run of commit 3145447, before the simulator's build threads were limited, took 38 minutes 27 seconds and 203 minutes of processor time, with 889 s and 6,856 s in its test step. Release 1.0 passed in 19 minutes 58 seconds and 102 minutes with fewer and shorter top-level tests.
+
+The shared builds were measured on six top-level lines (``regs``, ``fps_smoke``, ``bus_error_desc``, ``cpl_error``, ``desc_errors`` and ``qchan``), run by the runner and simulator script of commit b14bdf4 and by those of commit ccaa6de side by side with ``JOBS=2`` each. The machine was shared with other runs at a load average of 58 to 64 on eight cores, so the wall times are not those of a quiet machine. The processor time is the total of each ``dv/run_tests.sh`` run, taken by ``time``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - runner
+     - wall
+     - processor time
+     - result
+   * - one build for each line (b14bdf4)
+     - 1,201 s
+     - 227 s
+     - 6 passed
+   * - one build for the six lines (ccaa6de)
+     - 1,015 s
+     - 185 s
+     - 6 passed
+
+The shared build saves 18 % of the processor time of these lines. Even a list of one line, built and run in this way, costs less than the same line as a single run of the simulator. ``fps_street_773_fp32`` took 41.7 s and 52.5 s of processor time as a single run of the simulator and 25.6 s and 39.3 s as the only line of such a list, measured twice in turn at load averages of 36 to 50, while ``regs`` took 7.7 s in a list of two lines, 5.8 s of it for the build.
+
+``make test`` with ``JOBS=4`` was started on a fresh clone of commit ccaa6de with an empty ``HOME`` at a load average of 49 to 68. It had finished 43 of its 252 lines after 45 minutes, all of them passing but ``idle_toggle``, whose run on the shared build is replaced by its own run at the end, and it was still running when this section was written. The whole test step and ``bash .ci/run`` have not been measured with shared builds.
+
+The coverage step still builds its top-level model once, and that build is the larger part of the step's model time. Verilator took 304 s of processor time to write the model (978 s on the wall clock at a load average near 50), and it wrote 168.7 MB of C++ in 91 files. One file of 66 MB holds a single coroutine of 872,732 lines, the initial block at the end of ``dv/tb/tb_top.sv``, which dispatches every test and into which Verilator inlines every test task of the testbench. Verilator cannot keep these tasks apart with ``-fno-inline-funcs``, because they use variables of the testbench module (error IMPURE). That file is compiled without optimization already. Splitting the dispatch over several initial blocks of the testbench would split the coroutine and is not done.
 
 Known issues and limits
 -----------------------

@@ -81,6 +81,10 @@ module hfps_ingest
   logic signed [             15:0] oy_q;
   logic signed [             15:0] oz_q;
   logic                            cmd_fire;
+  logic                            cmd_offer;
+  logic                            cmd_idle;
+  logic                            ready_settling;
+  logic                            cmd_ready_q;
   logic                            running;
 
   // read requests and beat buffer
@@ -106,6 +110,11 @@ module hfps_ingest
   logic        [ OutCountBits-1:0] out_count;
   logic                            out_room;
   logic                            credit_ok;
+  logic                            room_q;
+  logic        [   OutCountBits:0] held;
+  logic                            record_drop;
+  logic                            pt_pop;
+  logic        [              2:0] room_step;
   logic        [             31:0] raw_x;
   logic        [             31:0] raw_y;
   logic        [             31:0] raw_z;
@@ -154,8 +163,22 @@ module hfps_ingest
   assign pipe_flush = bld_discard_i;
 
   // command handshake
-  assign cmd_ready_o = bld_discard_i || ((state_q == StIdle) && !fetch_busy && !done_q);
+  // The ready is a register, set a cycle after the context falls idle and from the second cycle
+  // of a discard. An idle context stays idle until a command is taken, so the register never
+  // shows a ready that the state does not allow.
+  assign cmd_idle = (state_q == StIdle) && !fetch_busy && !done_q;
+  assign cmd_ready_o = cmd_ready_q;
   assign cmd_fire = cmd_valid_i && cmd_ready_o && !bld_discard_i;
+  // the clears below give the discard priority, so they can take the offer without it
+  assign cmd_offer = cmd_valid_i && cmd_ready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cmd_ready_q <= 1'b0;
+    end else begin
+      cmd_ready_q <= bld_discard_i || (cmd_idle && !cmd_fire);
+    end
+  end
   assign beats_total = int16_q ? BeatCountBits'(({2'b0, count_q} + 20'd3) >> 2)
                                : BeatCountBits'(({1'b0, count_q} + 19'd1) >> 1);
 
@@ -229,12 +252,38 @@ module hfps_ingest
       .busy_o        (fetch_busy)
   );
 
-  // record split
-  assign credit_ok = (in_pipe_q + out_count) < OutCountBits'(OutDepth);
+  // record room
+  // The room for one more record is registered from the next count of records held in the
+  // conversion pipeline and the output queue. The sum and its compares come from registers, and
+  // only the record issue and the two ways out select one, to keep the queue count off the
+  // beat buffer and its credit.
+  assign held = (OutCountBits + 1)'(in_pipe_q) + (OutCountBits + 1)'(out_count);
+  assign record_drop = x_valid && !admit;
+  assign pt_pop = out_valid && pt_ready_i;
+  assign room_step = {record_fire, record_drop, pt_pop};
+  assign credit_ok = room_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      room_q <= 1'b1;
+    end else if (bld_discard_i || cmd_offer) begin
+      room_q <= 1'b1;
+    end else begin
+      unique case (room_step)
+        3'b100: room_q <= held < (OutCountBits + 1)'(OutDepth - 1);
+        3'b000, 3'b110, 3'b101: room_q <= held < (OutCountBits + 1)'(OutDepth);
+        3'b010, 3'b001, 3'b111: room_q <= held < (OutCountBits + 1)'(OutDepth + 1);
+        default: room_q <= held < (OutCountBits + 1)'(OutDepth + 2);
+      endcase
+    end
+  end
+
   // beat split
+  // The held beat and its slot are selected by the hold register, which a read never meets, so
+  // that the wide selects stay off the read register.
   assign beat_valid = hold_valid_q || buf_read_q;
-  assign beat = buf_read_q ? buf_rdata : hold_q;
-  assign slot = buf_read_q ? 2'd0 : slot_q;
+  assign beat = hold_valid_q ? hold_q : buf_rdata;
+  assign slot = hold_valid_q ? slot_q : 2'd0;
   assign hold_last = (int16_q ? (slot == 2'd3) : (slot == 2'd1)) || (issued_q == last_record_q);
   assign record_fire = running && beat_valid && credit_ok;
   assign beat_free = !beat_valid || (record_fire && hold_last);
@@ -257,7 +306,7 @@ module hfps_ingest
       slot_q       <= '0;
       issued_q     <= '0;
       rec_valid_q  <= 1'b0;
-    end else if (bld_discard_i || cmd_fire) begin
+    end else if (bld_discard_i || cmd_offer) begin
       hold_valid_q <= 1'b0;
       slot_q       <= '0;
       issued_q     <= '0;
@@ -280,7 +329,7 @@ module hfps_ingest
   end
 
   always_ff @(posedge clk_i) begin
-    if (buf_read_q) begin
+    if (!hold_valid_q) begin
       hold_q <= buf_rdata;
     end
   end
@@ -373,15 +422,15 @@ module hfps_ingest
       admitted_q <= '0;
       crop_q     <= '0;
       nan_q      <= '0;
-    end else if (cmd_fire) begin
+    end else if (bld_discard_i) begin
+      in_pipe_q <= '0;
+      retired_q <= '0;
+    end else if (cmd_offer) begin
       in_pipe_q  <= '0;
       retired_q  <= '0;
       admitted_q <= '0;
       crop_q     <= '0;
       nan_q      <= '0;
-    end else if (bld_discard_i) begin
-      in_pipe_q <= '0;
-      retired_q <= '0;
     end else begin
       in_pipe_q <= in_pipe_q + PipeCountBits'(record_fire) - PipeCountBits'(x_valid);
       if (x_valid) begin
@@ -443,7 +492,10 @@ module hfps_ingest
       .busy_o        (rbk_busy_o)
   );
 
-  assign busy_o = bld_busy_o || rbk_busy_o;
+  // The clock runs on until both command readies have caught up with an idle context, so a command
+  // is taken in the same cycle after every idle stretch, whether the clock stopped or not.
+  assign ready_settling = (cmd_idle && !cmd_ready_q) || (!rbk_busy_o && !rbk_cmd_ready_o);
+  assign busy_o = bld_busy_o || rbk_busy_o || ready_settling;
 
 `ifndef SYNTHESIS
   // reset sampled by disable iff
@@ -452,6 +504,12 @@ module hfps_ingest
   assert property (@(posedge clk_i) disable iff (!rst_ni) buf_read_q |-> !hold_valid_q);
   a_out_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) admit |-> out_room);
+  a_record_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    room_q == ((OutCountBits + 1)'(in_pipe_q) + (OutCountBits + 1)'(out_count)
+               < (OutCountBits + 1)'(OutDepth)));
+  a_cmd_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cmd_fire |-> cmd_idle);
   a_axes_aligned :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (x_valid == y_valid) && (x_valid == z_valid));

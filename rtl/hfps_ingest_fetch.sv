@@ -62,11 +62,14 @@ module hfps_ingest_fetch
   logic [   BufPtrBits-1:0] buf_wr_ptr_q;
   logic [   BufPtrBits-1:0] buf_rd_ptr_q;
   logic [   CreditBits-1:0] buf_count_q;
+  logic [   CreditBits-1:0] buf_count;
+  logic                     buf_filled;
   logic                     buf_read;
   logic                     buf_read_q;
   logic [   CreditBits-1:0] credit_load;
   logic [   CreditBits-1:0] credit_load_read;
   logic [   CreditBits-1:0] credit_read;
+  logic [              1:0] credit_step;
 
   // burst size
   assign to_boundary = 8'(PageBeats) - {1'b0, next_addr_q[11:BeatBytesLog]};
@@ -146,10 +149,14 @@ module hfps_ingest_fetch
     rd_req_o.id   = Lid'(0);
   end
 
-  // beat credit; the sums come from registers and the late request and read only select one
+  // beat credit
+  // A beat read returns its credit a cycle late, from the registered read, to keep the record
+  // issue and the output queue off the credit. The sums come from registers, and the late
+  // request only selects one.
   assign credit_load = credit_q - CreditBits'(burst_q);
   assign credit_load_read = credit_load + 1'b1;
   assign credit_read = credit_q + 1'b1;
+  assign credit_step = {req_load, buf_read_q};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -159,7 +166,7 @@ module hfps_ingest_fetch
       if (discard_i || start_i) begin
         credit_q <= CreditBits'(BUF_BEATS);
       end else begin
-        unique case ({req_load, buf_read})
+        unique case (credit_step)
           2'b11:   credit_q <= credit_load_read;
           2'b10:   credit_q <= credit_load;
           2'b01:   credit_q <= credit_read;
@@ -174,7 +181,12 @@ module hfps_ingest_fetch
   // beat buffer
   assign rd_rsp_ready_o = 1'b1;
   assign beat_take = rd_rsp_valid_i && run_i;
-  assign buf_read = run_i && (buf_count_q != '0) && take_i;
+  // The count takes each read a cycle late, from the registered read, so that the record issue
+  // does not reach its adder. The registered read selects which compare of the count tells that
+  // the buffer holds a beat.
+  assign buf_count = buf_count_q - CreditBits'(buf_read_q);
+  assign buf_filled = buf_read_q ? (buf_count_q > CreditBits'(1)) : (buf_count_q != '0);
+  assign buf_read = run_i && buf_filled && take_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -195,7 +207,7 @@ module hfps_ingest_fetch
       if (buf_read) begin
         buf_rd_ptr_q <= buf_rd_ptr_q + 1'b1;
       end
-      buf_count_q <= buf_count_q + CreditBits'(beat_take) - CreditBits'(buf_read);
+      buf_count_q <= buf_count_q + CreditBits'(beat_take) - CreditBits'(buf_read_q);
     end
   end
 
@@ -220,7 +232,11 @@ module hfps_ingest_fetch
   /* verilator lint_off SYNCASYNCNET */
   a_rsp_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    beat_take |-> buf_count_q < CreditBits'(BUF_BEATS));
+    beat_take |-> buf_count < CreditBits'(BUF_BEATS));
+  a_credit_sum :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    run_i |-> 32'(credit_q) + 32'(buf_count) + 32'(outstanding_q) + 32'(buf_read_q)
+              + (req_valid_q ? 32'(req_len_q) + 1 : 0) == BUF_BEATS);
   a_rsp_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rd_rsp_valid_i |-> !$isunknown(rd_rsp_i));
   a_rsp_id :

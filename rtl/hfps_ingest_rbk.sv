@@ -48,6 +48,8 @@ module hfps_ingest_rbk
 
   state_e                          state_q;
   logic                            cmd_fire;
+  logic                            cmd_idle;
+  logic                            cmd_ready_q;
   logic                            running;
   logic                            finish;
   logic                            started_q;
@@ -76,6 +78,11 @@ module hfps_ingest_rbk
   logic        [PipeCountBits-1:0] in_pipe_q;
   logic        [ OutCountBits-1:0] out_count;
   logic                            credit_ok;
+  logic                            room_q;
+  logic        [   OutCountBits:0] held;
+  logic                            record_drop;
+  logic                            ctr_pop;
+  logic        [              2:0] room_step;
 
   // record and origin stages
   logic                            rec_valid_q;
@@ -100,8 +107,18 @@ module hfps_ingest_rbk
   assign running = (state_q == StRun);
 
   // command
-  assign cmd_ready_o = discard_i || ((state_q == StIdle) && !fetch_busy);
-  assign cmd_fire = cmd_valid_i && cmd_ready_o && !discard_i;
+  // the ready is registered as in the build context
+  assign cmd_idle = (state_q == StIdle) && !fetch_busy;
+  assign cmd_ready_o = cmd_ready_q;
+  assign cmd_fire = cmd_valid_i && cmd_ready_q && !discard_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cmd_ready_q <= 1'b0;
+    end else begin
+      cmd_ready_q <= discard_i || (cmd_idle && !cmd_fire);
+    end
+  end
   assign beats_total = CountBits'(({2'b0, count_q} + 20'd3) >> 2);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -165,11 +182,32 @@ module hfps_ingest_rbk
       .busy_o        (fetch_busy)
   );
 
+  // record room, registered as in the build context
+  assign held = (OutCountBits + 1)'(in_pipe_q) + (OutCountBits + 1)'(out_count);
+  assign record_drop = pos_valid_q && crop;
+  assign ctr_pop = out_valid && ctr_ready_i;
+  assign room_step = {record_fire, record_drop, ctr_pop};
+  assign credit_ok = room_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      room_q <= 1'b1;
+    end else if (discard_i || cmd_fire) begin
+      room_q <= 1'b1;
+    end else begin
+      unique case (room_step)
+        3'b100: room_q <= held < (OutCountBits + 1)'(OutDepth - 1);
+        3'b000, 3'b110, 3'b101: room_q <= held < (OutCountBits + 1)'(OutDepth);
+        3'b010, 3'b001, 3'b111: room_q <= held < (OutCountBits + 1)'(OutDepth + 1);
+        default: room_q <= held < (OutCountBits + 1)'(OutDepth + 2);
+      endcase
+    end
+  end
+
   // record split, four int16 records a beat
-  assign credit_ok = ({1'b0, in_pipe_q} + out_count) < OutCountBits'(OutDepth);
   assign beat_valid = hold_valid_q || buf_valid;
-  assign beat = buf_valid ? buf_beat : hold_q;
-  assign slot = buf_valid ? 2'd0 : slot_q;
+  assign beat = hold_valid_q ? hold_q : buf_beat;
+  assign slot = hold_valid_q ? slot_q : 2'd0;
   assign hold_last = (slot == 2'd3) || (issued_q == last_record_q);
   assign record_fire = running && beat_valid && credit_ok;
   assign beat_free = !beat_valid || (record_fire && hold_last);
@@ -206,7 +244,7 @@ module hfps_ingest_rbk
   end
 
   always_ff @(posedge clk_i) begin
-    if (buf_valid) begin
+    if (!hold_valid_q) begin
       hold_q <= buf_beat;
     end
   end
@@ -283,10 +321,16 @@ module hfps_ingest_rbk
   a_cmd_int16 :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     cmd_fire |-> (cmd_i.format == FmtInt16) && (cmd_i.scale == '0));
+  a_cmd_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cmd_fire |-> cmd_idle);
   a_hold_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni) buf_valid |-> !hold_valid_q);
   a_out_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) admit |-> out_room);
+  a_record_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    room_q == ((OutCountBits + 1)'(in_pipe_q) + (OutCountBits + 1)'(out_count)
+               < (OutCountBits + 1)'(OutDepth)));
   a_count_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni) retired_q <= issued_q);
   a_ctr_stable :

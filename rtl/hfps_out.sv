@@ -104,6 +104,16 @@ module hfps_out #(
   logic                                                 row_open_q;
 
   logic                                                 cmd_take;
+  logic                                                 cmd_ready_q;
+  logic                                                 cpl_ready_q;
+  logic                                                 smp_ready_q;
+  logic                                                 row_ready_q;
+  logic                                                 unit_rest;
+  logic                                                 ready_settling;
+  logic                                                 smp_open_next;
+  logic                                                 smp_close;
+  logic                                                 row_close;
+  logic                                                 row_open_next;
   logic                                                 idle;
 
   // beat assembly
@@ -122,7 +132,8 @@ module hfps_out #(
   logic        [        Streams-1:0]                    elem_push;
   logic        [        Streams-1:0][  ElemMaxBits-1:0] elem_data;
   logic        [        Streams-1:0]                    elem_final;
-  logic        [        Streams-1:0]                    can_take;
+  logic        [        Streams-1:0]                    beat_done;
+  logic        [        Streams-1:0]                    full_next;
   logic        [        Streams-1:0]                    closes;
   logic        [        Streams-1:0]                    request;
   logic        [        Streams-1:0]                    grant;
@@ -150,6 +161,7 @@ module hfps_out #(
   logic        [ BurstCountBits-1:0]                    burst_count_held;
   logic                                                 burst_room_q;
   logic                                                 burst_room;
+  logic        [                1:0]                    room_step;
   logic                                                 burst_valid;
   logic                                                 burst_pop;
   burst_t                                               burst_head;
@@ -179,6 +191,9 @@ module hfps_out #(
 
   // completion record
   cpl_state_e                                           cpl_state_q;
+  // decoded phases of the record state, as registers, select the port outputs
+  logic                                                 cpl_addr_phase_q;
+  logic                                                 cpl_data_phase_q;
   logic        [          DataW-1:0]                    cpl_data_q;
   logic        [          AddrW-1:0]                    cpl_addr_q;
   logic                                                 cpl_take;
@@ -189,13 +204,40 @@ module hfps_out #(
 
   // stream open
   assign job_open = smp_open_q || row_open_q;
-  assign cmd_ready_o = discard_i || (!job_open && idle);
+  assign cmd_ready_o = cmd_ready_q;
   assign cmd_take = cmd_valid_i && cmd_ready_o && !discard_i;
 
-  assign smp_ready_o = discard_i || (smp_open_q && can_take[StreamIndex] && can_take[StreamCoord]);
+  assign smp_ready_o = smp_ready_q;
   assign smp_take = smp_valid_i && smp_ready_o && !discard_i;
-  assign row_ready_o = discard_i || (row_open_q && can_take[StreamGroup]);
+  assign row_ready_o = row_ready_q;
   assign row_take = row_valid_i && row_ready_o && !discard_i;
+
+  // registered readies
+  // Each ready is loaded from the next state of what it waits for, and is set from the second
+  // cycle of a discard. A stream takes no element into a beat in the cycle in which the beat is
+  // granted, so that the grant stays off the ready.
+  assign unit_rest = !job_open && idle && !cmd_take && !cpl_take;
+  assign smp_close = smp_take && elem_final[StreamIndex];
+  assign row_close = row_take && elem_final[StreamGroup];
+  assign smp_open_next = !discard_i
+                      && (cmd_take ? (cmd_i.mode == ModeFps) : (smp_open_q && !smp_close));
+  assign row_open_next = !discard_i
+                      && (cmd_take ? (cmd_i.mode != ModeFps) : (row_open_q && !row_close));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cmd_ready_q <= 1'b0;
+      cpl_ready_q <= 1'b0;
+      smp_ready_q <= 1'b0;
+      row_ready_q <= 1'b0;
+    end else begin
+      cmd_ready_q <= discard_i || unit_rest;
+      cpl_ready_q <= !discard_i && unit_rest;
+      smp_ready_q <= discard_i || (smp_open_next && !full_next[StreamIndex]
+                                   && !full_next[StreamCoord]);
+      row_ready_q <= discard_i || (row_open_next && !full_next[StreamGroup]);
+    end
+  end
 
   assign elem_push[StreamIndex] = smp_take;
   assign elem_push[StreamCoord] = smp_take;
@@ -281,7 +323,6 @@ module hfps_out #(
     assign closes[s] = last_q[s] || slot_end_q[s];
     assign request[s] = full_q[s] && !discard_q && (ring_count_q[s] != RingCountBits'(RingDepth))
                      && (!closes[s] || burst_room);
-    assign can_take[s] = !full_q[s] || grant[s];
   end
 
   always_comb begin
@@ -322,7 +363,9 @@ module hfps_out #(
     logic [ FillBits-1:0] position;
     logic [BeatBytes-1:0] fill_strb;
 
-    assign position = grant[s] ? '0 : fill_q[s];
+    assign position = fill_q[s];
+    assign beat_done[s] = elem_push[s] && ((position == FillBits'(Elems - 1)) || elem_final[s]);
+    assign full_next[s] = !cmd_take && !discard_i && (beat_done[s] || (full_q[s] && !grant[s]));
 
     always_comb begin
       for (int b = 0; b < BeatBytes; b++) begin
@@ -374,7 +417,7 @@ module hfps_out #(
         end
         if (elem_push[s]) begin
           fill_q[s] <= position + 1'b1;
-          if ((position == FillBits'(Elems - 1)) || elem_final[s]) begin
+          if (beat_done[s]) begin
             full_q[s] <= 1'b1;
             last_q[s] <= elem_final[s];
           end
@@ -424,21 +467,24 @@ module hfps_out #(
   );
 
   // burst staging register
-  // the room for a closing beat is registered from the queue's next count, to keep the count
-  // out of the grant and the burst address
+  // The room for a closing beat is registered from the next count of the stage and the queue, to
+  // keep the count out of the grant and the burst address. The compares come from registers,
+  // and the push and the late pop only select one.
   assign burst_room = burst_room_q;
-  assign burst_count_held = burst_count + BurstCountBits'(burst_stage_valid_q && burst_in_ready)
-                          - BurstCountBits'(burst_pop);
+  assign burst_count_held = burst_count + BurstCountBits'(burst_stage_valid_q);
+  assign room_step = {burst_push, burst_pop};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       burst_room_q <= 1'b1;
     end else if (discard_i) begin
       burst_room_q <= 1'b1;
-    end else if (burst_push) begin
-      burst_room_q <= (32'(burst_count_held) + 1) < BurstFifoDepth;
     end else begin
-      burst_room_q <= 32'(burst_count_held) < BurstFifoDepth;
+      unique case (room_step)
+        2'b10:   burst_room_q <= 32'(burst_count_held) < BurstFifoDepth - 1;
+        2'b01:   burst_room_q <= 32'(burst_count_held) < BurstFifoDepth + 1;
+        default: burst_room_q <= 32'(burst_count_held) < BurstFifoDepth;
+      endcase
     end
   end
 
@@ -476,7 +522,7 @@ module hfps_out #(
   );
 
   // address stage
-  assign aw_take   = aw_valid_q && data_in_ready && wr_req_ready_i && (cpl_state_q != CplAddr);
+  assign aw_take   = aw_valid_q && data_in_ready && wr_req_ready_i && !cpl_addr_phase_q;
   assign burst_pop = burst_valid && !discard_i && (!aw_valid_q || aw_take);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -569,7 +615,7 @@ module hfps_out #(
       .count_o    (skid_count)
   );
 
-  assign skid_pop = skid_valid && wr_dat_ready_i && (cpl_state_q != CplData);
+  assign skid_pop = skid_valid && wr_dat_ready_i && !cpl_data_phase_q;
 
   // write responses of data bursts
   assign data_rsp = wr_rsp_valid_i && (wr_rsp_i.id == DataId);
@@ -585,29 +631,35 @@ module hfps_out #(
   end
 
   // completion record
-  assign cpl_ready_o = idle && !job_open && !discard_i;
+  assign cpl_ready_o = cpl_ready_q;
   assign cpl_take = cpl_valid_i && cpl_ready_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cpl_state_q <= CplIdle;
-      cpl_addr_q  <= '0;
+      cpl_addr_phase_q <= 1'b0;
+      cpl_data_phase_q <= 1'b0;
+      cpl_addr_q <= '0;
     end else begin
       unique case (cpl_state_q)
         CplIdle: begin
           if (cpl_take) begin
             cpl_state_q <= CplAddr;
-            cpl_addr_q  <= cpl_addr_i;
+            cpl_addr_phase_q <= 1'b1;
+            cpl_addr_q <= cpl_addr_i;
           end
         end
         CplAddr: begin
           if (wr_req_ready_i) begin
             cpl_state_q <= CplData;
+            cpl_addr_phase_q <= 1'b0;
+            cpl_data_phase_q <= 1'b1;
           end
         end
         CplData: begin
           if (wr_dat_ready_i) begin
             cpl_state_q <= CplResp;
+            cpl_data_phase_q <= 1'b0;
           end
         end
         CplResp: begin
@@ -617,6 +669,8 @@ module hfps_out #(
         end
         default: begin
           cpl_state_q <= CplIdle;
+          cpl_addr_phase_q <= 1'b0;
+          cpl_data_phase_q <= 1'b0;
         end
       endcase
     end
@@ -635,7 +689,7 @@ module hfps_out #(
   // port outputs
   always_comb begin
     wr_req_o = '0;
-    if (cpl_state_q == CplAddr) begin
+    if (cpl_addr_phase_q) begin
       wr_req_valid_o = 1'b1;
       wr_req_o.addr = cpl_addr_q;
       wr_req_o.len = '0;
@@ -650,7 +704,7 @@ module hfps_out #(
 
   always_comb begin
     wr_dat_o = '0;
-    if (cpl_state_q == CplData) begin
+    if (cpl_data_phase_q) begin
       wr_dat_valid_o = 1'b1;
       wr_dat_o.data  = cpl_data_q;
       wr_dat_o.strb  = '1;
@@ -661,7 +715,12 @@ module hfps_out #(
     end
   end
 
-  assign busy_o = !idle;
+  // The unit stays busy until its readies have caught up with it, because the clock gate would
+  // otherwise hold a completion ready low that the sequencer waits on.
+  assign ready_settling = !discard_i && ((!job_open && idle && (!cmd_ready_q || !cpl_ready_q))
+                                       || (smp_ready_q && !smp_open_q)
+                                       || (row_ready_q && !row_open_q));
+  assign busy_o = !idle || ready_settling;
 
 `ifndef SYNTHESIS
   logic [$bits(row_i.tag)-1:0] row_tag_q;
@@ -691,6 +750,9 @@ module hfps_out #(
   a_rsp_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     data_rsp |-> outstanding_q != '0 || aw_take);
+  a_cpl_phase :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cpl_addr_phase_q == (cpl_state_q == CplAddr) && cpl_data_phase_q == (cpl_state_q == CplData));
   a_cpl_rsp_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     wr_rsp_valid_i && wr_rsp_i.id == CplId |-> cpl_state_q == CplResp);
@@ -703,6 +765,19 @@ module hfps_out #(
   a_skid_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     read_q |-> skid_count < SkidCountBits'(SkidDepth));
+  a_cmd_rest :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cmd_take |-> idle && !job_open);
+  a_cpl_rest :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cpl_take |-> idle && !job_open && !discard_i);
+  a_smp_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    smp_take |-> smp_open_q && !full_q[StreamIndex] && !full_q[StreamCoord]);
+  a_row_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    row_take |-> row_open_q && !full_q[StreamGroup]);
+  a_full_next :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) full_q == $past(full_next));
   a_smp_needs_job :
   assert property (@(posedge clk_i) disable iff (!rst_ni) smp_valid_i && !discard_i |-> smp_open_q);
   a_row_needs_job :

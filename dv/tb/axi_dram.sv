@@ -47,6 +47,7 @@ module axi_dram #(
   localparam int MAX_READS = 32;
   localparam int MAX_WRITES = 64;
   localparam int W_BUFFER = 64;
+  localparam int SLOW_RANGES = 2;
 
   typedef struct {
     logic [ID_BITS-1:0] id;
@@ -91,6 +92,12 @@ module axi_dram #(
     int count;
   } error_rule_t;
 
+  typedef struct {
+    longint unsigned base;
+    longint unsigned size;
+    int extra;
+  } slow_range_t;
+
   // settings
   int latency = 100;
   int ar_ready_pct = 100;
@@ -103,8 +110,21 @@ module axi_dram #(
   bit reorder = 0;
   bit interleave = 0;
   bit check_protocol = 1;
+
+  // long stalls of one channel, chance per mille per cycle of starting one
+  localparam int STALL_AR = 0;
+  localparam int STALL_AW = 1;
+  localparam int STALL_W = 2;
+  localparam int STALL_R = 3;
+  localparam int STALL_B = 4;
+  int stall_permille[5] = '{default: 0};
+  int stall_min[5] = '{default: 0};
+  int stall_max[5] = '{default: 0};
+  int stall_left[5] = '{default: 0};
+  longint unsigned stall_cycles[5] = '{default: 0};
   longint unsigned cring_low = 0;
   longint unsigned cring_high = 0;
+  slow_range_t slow_ranges[SLOW_RANGES];
 
   // state
   longint unsigned cycle = 0;
@@ -129,6 +149,7 @@ module axi_dram #(
   longint unsigned probe_low[4];
   longint unsigned probe_high[4];
   longint unsigned probe_read_bytes[4];
+  longint unsigned slow_read_bursts[SLOW_RANGES];
   int max_reads_open = 0;
   int max_writes_open = 0;
   int interleaved_beats = 0;
@@ -191,6 +212,26 @@ module axi_dram #(
     probe_read_bytes[index] = 0;
   endtask
 
+  // extra read latency for bursts that start inside a range, zero cycles or zero size to turn it off
+  task automatic set_slow_range(int index, longint unsigned base, longint unsigned size, int extra);
+    slow_ranges[index].base = base;
+    slow_ranges[index].size = size;
+    slow_ranges[index].extra = extra;
+    slow_read_bursts[index] = 0;
+  endtask
+
+  task automatic clear_slow_ranges();
+    for (int i = 0; i < SLOW_RANGES; i++) set_slow_range(i, 0, 0, 0);
+  endtask
+
+  function automatic int slow_range_of(longint unsigned addr);
+    for (int i = 0; i < SLOW_RANGES; i++)
+      if (slow_ranges[i].size != 0 && slow_ranges[i].extra != 0 && addr >= slow_ranges[i].base &&
+          addr - slow_ranges[i].base < slow_ranges[i].size)
+        return i;
+    return -1;
+  endfunction
+
   task automatic set_traffic(int ready_pct, int valid_pct, bit shuffle, int b_delay);
     ar_ready_pct = ready_pct;
     aw_ready_pct = ready_pct;
@@ -206,6 +247,21 @@ module axi_dram #(
   task automatic full_speed();
     set_traffic(100, 100, 0, 1);
   endtask
+
+  task automatic set_stall(int channel, int permille, int shortest, int longest);
+    stall_permille[channel] = permille;
+    stall_min[channel] = shortest;
+    stall_max[channel] = longest;
+    stall_left[channel] = 0;
+  endtask
+
+  task automatic clear_stalls();
+    for (int channel = 0; channel < 5; channel++) set_stall(channel, 0, 0, 0);
+  endtask
+
+  function automatic bit stalled(int channel);
+    return stall_left[channel] > 0;
+  endfunction
 
   task automatic add_error(longint unsigned low, longint unsigned high, longint unsigned from_cycle,
                            bit on_read, bit on_write, int client, int resp, int count);
@@ -407,14 +463,30 @@ module axi_dram #(
       int pick;
       cycle++;
 
+      // channel stalls
+      for (int channel = 0; channel < 5; channel++) begin
+        if (stall_left[channel] > 0) begin
+          stall_left[channel]--;
+          stall_cycles[channel]++;
+        end else if (stall_permille[channel] > 0 && $urandom_range(999) < stall_permille[channel]) begin
+          stall_left[channel] = $urandom_range(stall_max[channel], stall_min[channel]);
+        end
+      end
+
       // address handshakes
       if (arvalid && arready) begin
         read_t r;
+        int slow;
         r.id = arid;
         r.addr = longint'(araddr);
         r.len = int'(arlen);
         r.beat = 0;
         r.ready_at = cycle + longint'(latency);
+        slow = slow_range_of(r.addr);
+        if (slow >= 0) begin
+          r.ready_at += longint'(slow_ranges[slow].extra);
+          slow_read_bursts[slow]++;
+        end
         r.accepted_at = cycle;
         r.resp = pick_resp(1, r.addr, r.len, arid);
         r.resp_beat = -1;
@@ -526,7 +598,7 @@ module axi_dram #(
       if (r_hold) begin
         wready <= 1'b0;
       end else begin
-        pick = roll(r_valid_pct) ? choose_read(cycle + 1) : -1;
+        pick = (roll(r_valid_pct) && !stalled(STALL_R)) ? choose_read(cycle + 1) : -1;
         if (pick >= 0 && w_want && prefer_write) pick = -1;
         if (pick >= 0 || w_want) prefer_write = !prefer_write;
         if (pick >= 0) begin
@@ -547,14 +619,14 @@ module axi_dram #(
         end else begin
           rvalid <= 1'b0;
           rlast <= 1'b0;
-          wready <= roll(w_ready_pct) && (wbeats.size() < W_BUFFER);
+          wready <= roll(w_ready_pct) && !stalled(STALL_W) && (wbeats.size() < W_BUFFER);
         end
       end
 
       // write responses
       if (!bvalid || bready) begin
         int index;
-        index = roll(b_valid_pct) ? choose_response() : -1;
+        index = (roll(b_valid_pct) && !stalled(STALL_B)) ? choose_response() : -1;
         if (index >= 0) begin
           bvalid <= 1'b1;
           bid <= responses[index].id;
@@ -572,8 +644,8 @@ module axi_dram #(
         end
       end
 
-      arready <= roll(ar_ready_pct);
-      awready <= roll(aw_ready_pct);
+      arready <= roll(ar_ready_pct) && !stalled(STALL_AR);
+      awready <= roll(aw_ready_pct) && !stalled(STALL_AW);
     end
   end
 
