@@ -88,97 +88,143 @@ When the estimate misses the clock by more than about 15 %, synthesis stops buil
 Results, default configuration
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Measured by ``make synth`` on the release 1.1 RTL, which is that of commit a759f5c. Area is in square micrometers and includes the SRAM macros. The script behind the target exits with status 1 because of the late endpoints below, so ``make`` ends with an error. The run took 629 s on an eight-core machine shared with ``make synth-16k`` and other runs, so its seconds are only a guide.
+Measured by ``make synth`` on the release RTL of commit f487e98. Area is in square micrometers and includes the SRAM macros. The script behind the target exits with status 1 because of the late endpoints below, so ``make`` ends with an error. The run took 753 s for the whole design on an eight-core machine shared with ``make synth-16k``, three layout runs and other work, so its seconds are only a guide.
 
 .. csv-table:: Synthesis, default configuration
    :header: block, cells, registers, area, estimated slack, worst path slack, late endpoints, seconds
 
-   ``hfps_top``, "665,893", "160,223", "867,760", 9, -123.6, 157, 413
-   ``hfps_regs``, "9,570", "2,487", "1,535", 216, 251.4, 0, 5
+   ``hfps_top``, "681,530", "163,199", "870,117", -22, -46.7, 3, 753
+   ``hfps_regs``, "9,579", "2,504", "1,541", 234, 265.1, 0, 8
    ``hfps_pwr``, "6,583", "1,450", "1,026", 188, 124.8, 0, 3
-   ``hfps_mport``, "28,668", "7,382", "4,211", 7, 81.3, 0, 14
-   ``hfps_ingest``, "10,500", "2,883", "3,673", 51, 175.5, 0, 5
-   ``hfps_build``, "40,070", "7,742", "675,451", 17, 65.5, 0, 29
-   ``hfps_cube``, "46,944", "10,506", "6,834", 24, 65.2, 0, 25
-   ``hfps_pcache``, "47,680", "11,220", "12,362", 3, 42.7, 0, 18
-   ``hfps_dist``, "87,582", "24,304", "13,788", 8, 72.9, 0, 27
-   ``hfps_max``, "234,533", "62,195", "125,979", 14, 102.7, 0, 64
-   ``hfps_topk``, "139,816", "26,297", "20,022", 147, 362.0, 0, 21
-   ``hfps_seq``, "9,242", "2,670", "1,570", 60, -93.8, 11, 2
-   ``hfps_out``, "9,279", "2,551", "2,350", 44, 28.9, 0, 3
+   ``hfps_mport``, "36,046", "9,818", "5,384", 98, 119.2, 0, 27
+   ``hfps_ingest``, "10,470", "2,887", "3,679", 158, 174.3, 0, 12
+   ``hfps_build``, "40,070", "7,742", "675,451", 17, 65.5, 0, 40
+   ``hfps_cube``, "46,618", "10,508", "6,830", 16, -105.9, 65, 29
+   ``hfps_pcache``, "47,680", "11,220", "12,362", 3, 42.7, 0, 19
+   ``hfps_dist``, "89,909", "24,333", "14,072", 27, 55.9, 0, 27
+   ``hfps_max``, "237,772", "62,277", "126,425", 4, 163.8, 0, 70
+   ``hfps_topk``, "139,816", "26,297", "20,022", 147, 362.0, 0, 42
+   ``hfps_seq``, "9,250", "2,700", "1,583", 136, 126.7, 0, 3
+   ``hfps_out``, "9,394", "2,557", "2,352", 42, 101.7, 0, 3
 
 .. csv-table:: Synthesis, default configuration, units inside the top
    :header: unit, cells, area
 
-   ``hfps_build``, "40,551", "675,472"
-   ``hfps_cube``, "48,730", "6,954"
-   ``hfps_dist``, "86,332", "13,791"
-   ``hfps_ingest``, "10,828", "3,677"
-   ``hfps_max``, "233,530", "125,742"
-   ``hfps_mport``, "25,618", "3,757"
-   ``hfps_out``, "9,353", "2,312"
-   ``hfps_pcache``, "46,939", "12,283"
-   ``hfps_pwr``, "6,673", "1,037"
-   ``hfps_regs``, "9,468", "1,515"
-   ``hfps_seq``, "8,738", "1,474"
-   ``hfps_topk``, "139,028", "19,735"
+   ``hfps_build``, "40,267", "675,472"
+   ``hfps_cube``, "47,924", "6,909"
+   ``hfps_dist``, "89,276", "14,109"
+   ``hfps_ingest``, "10,695", "3,678"
+   ``hfps_max``, "238,263", "126,387"
+   ``hfps_mport``, "34,396", "5,148"
+   ``hfps_out``, "9,505", "2,326"
+   ``hfps_pcache``, "47,150", "12,300"
+   ``hfps_pwr``, "6,580", "1,032"
+   ``hfps_regs``, "9,628", "1,531"
+   ``hfps_seq``, "8,720", "1,483"
+   ``hfps_topk``, "139,038", "19,732"
 
-The area of the whole design is 64 % above that of release 1.0 (529,406 square micrometers), and almost all of the growth is the builder's second table bank.
-
-The whole design meets the clock in the estimate by 9 ps, so synthesis keeps the given clock and the path-by-path list is meaningful. It leaves 157 late endpoints, worst -123.6 ps (total -6,155.5 ps). Of the units synthesized alone, only ``hfps_seq`` leaves late endpoints at its own budget. The thinnest of the others are ``hfps_pcache`` (+3 ps in the estimate), ``hfps_mport`` (+7 ps) and ``hfps_out`` (+28.9 ps path by path).
+The whole design misses the clock in the estimate by 22 ps, which is far below the miss at which synthesis gives up the given clock, so the path-by-path list is meaningful. It leaves 3 late endpoints, worst -46.7 ps (total -85.1 ps). Of the units synthesized alone, only ``hfps_cube`` leaves late endpoints at its own budget. The thinnest of the others are ``hfps_pcache`` (+3 ps in the estimate) and ``hfps_max`` (+4 ps in the estimate).
 
 .. csv-table:: Late paths, default configuration
    :header: block, from, to, slack, endpoints
 
-   ``hfps_top``, ``u_regs.u_fetch.state_q``, "``u_pcache.u_mshr.sel_base_q``, ``sel_offset_q`` and ``sel_dist_q``", -123.6, 46
-   ``hfps_top``, ``u_ingest.u_out.count_q``, ``u_ingest.u_fetch.credit_q``, -56.6, 2
-   ``hfps_top``, ``u_out.cpl_state_q``, ``u_out.burst_room_q``, -41.4, 1
-   ``hfps_top``, ``u_mport.b_q``, ``u_seq.u_bslot.ing_cmd_q``, -26.5, 107
-   ``hfps_top``, ``u_seq.u_bslot.cycles_q``, ``u_seq.u_bslot.cycles_q``, -9.3, 1
-   ``hfps_seq`` alone, input ``retire_valid_i``, "``u_tags.tag_busy_q`` and retire counts, ``u_state`` job, query and walk states, ``walk_valid_q``", -93.8, 11
+   ``hfps_top``, ``u_build.s4_valid_q``, ``u_ingest.u_out.count_q[3:1]``, -46.7, 3
+   ``hfps_cube`` alone, input ``qry_valid_i``, "``u_job_fifo.mem_q``, ``wr_ptr_q`` and ``count_q``", -105.9, 65
 
-The worst path crosses three units. The register block's descriptor fetch state drives its read request, the memory port's read arbitration turns that request into the ready of the cache's read port, and the ready enables the cache's miss select fields, which load whenever the select stage can take an entry. The ready leaves the memory port 909 ps after the clock edge. Synthesized alone, the cache times that ready as an input with 500 ps of input delay and meets by 42.7 ps or more, so the path shows only in the whole design. The memory port's write response register reaches the build slot's ingest command across two units as well. The ingest credit, the output unit's burst room and the build slot's cycle counter stay inside one unit, and each meets when its unit is synthesized alone. The late paths of ``hfps_seq`` alone start at its ``retire_valid_i`` port, which a unit alone times with 500 ps of input delay. In the whole design that signal comes from the retire register of the distance unit, and none of these endpoints is late there. The misses are listed in ``doc/known_issues.txt`` (``clock-full``).
+The late path of the whole design runs from the builder's stage 4 valid register into the count of the ingest unit's output queue, so it crosses from one unit to the other. Both units meet when synthesized alone. The late paths of ``hfps_cube`` alone start at its ``qry_valid_i`` port, which a unit alone times with 500 ps of input delay, and end in its job queue (total -4,275.2 ps). In the whole design that port is driven by the sequencer, and no path into the queue is among the 20 worst. The routed ``hfps_cube`` meets its budget by 347.7 ps at the slow corner (Layout). These misses are listed in ``doc/known_issues.txt`` (``clock-full``). The 20 endpoints of least slack in the whole design are these:
 
-Release 1.1 holds two jobs in flight, with a build slot and a sample slot in the sequencer, a region check in the register block and two table banks in the builder. The first runs of the whole design with two jobs in flight met the estimate by 30 ps and left one late endpoint (-9.6 ps) at the end of the region check's group table. Synthesized alone, ``hfps_regs`` left 17 late endpoints (-105 ps, from the debug window's page distance base at its input budget) and ``hfps_ingest`` left 2 (-65 ps, from the readback context's discard input into its credit). The state decode was then taken off the build slot's cycle counter, and the ingest credit was selected from sums of registers and later taken off the discard inputs. The region ends and the group product are now added in halves with a registered carry, and the debug, descriptor and record addresses are formed by carry select from registers. The last change before the release made the build slot's cycle counter count a job taken in the cycle of a failing record response from its take. The tables above are from the run on the RTL after all of these changes. Note that unrelated edits move individual paths of this synthesis by up to about 150 ps, as runs of nearly identical RTL showed, so a path that meets by a few tens of picoseconds can miss in another run.
+.. csv-table:: Worst 20 endpoints of the whole design, default configuration (``worst_ends.txt``, slack in ps)
+   :header: endpoint, slack, startpoint
+
+   ``u_ingest.u_out.count_q[3]``, -46.7, ``u_build.s4_valid_q``
+   ``u_ingest.u_out.count_q[2]``, -31.2, ``u_build.s4_valid_q``
+   ``u_ingest.u_out.count_q[1]``, -7.2, ``u_build.s4_valid_q``
+   ``u_ingest.u_out.count_q[0]``, 4.8, ``u_build.s4_valid_q``
+   ``u_seq.u_bound.group_bound_q[31]``, 11.8, ``u_seq.u_bound.radius_clamped_q[0]``
+   ``u_ingest.room_q``, 14.0, ``u_build.s4_valid_q``
+   ``u_dist.u_out.item_q[1]``, 16.9, ``u_dist.u_out.remaining_q[12]``
+   ``u_dist.u_out.item_q[5]``, 16.9, ``u_dist.u_out.remaining_q[12]``
+   ``u_seq.u_bound.group_bound_q[30]``, 19.3, ``u_seq.u_bound.radius_clamped_q[0]``
+   ``u_dist.u_out.item_q[8]``, 32.8, ``u_dist.u_out.remaining_q[12]``
+   ``u_dist.u_out.item_q[6]``, 32.8, ``u_dist.u_out.remaining_q[12]``
+   ``u_dist.u_out.item_q[7]``, 32.8, ``u_dist.u_out.remaining_q[12]``
+   ``u_ingest.u_out.rd_ptr_q[1]``, 33.4, ``u_build.s4_valid_q``
+   ``u_dist.u_out.item_q[2]``, 38.0, ``u_dist.u_out.remaining_q[12]``
+   ``u_dist.u_out.item_q[9]``, 40.1, ``u_dist.u_out.remaining_q[12]``
+   ``u_dist.u_out.item_q[0]``, 40.1, ``u_dist.u_out.remaining_q[12]``
+   ``u_dist.u_out.item_q[4]``, 40.1, ``u_dist.u_out.remaining_q[12]``
+   ``u_dist.u_out.item_q[3]``, 43.8, ``u_dist.u_out.remaining_q[12]``
+   ``u_cube.u_ring.knn_state_q[0][1]``, 46.0, ``u_cube.u_ring.dec_square_q[1]``
+   ``u_cube.u_ring.knn_state_q[0][2]``, 55.9, ``u_cube.u_ring.dec_square_q[1]``
+
+Results, 16K-point configuration
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Measured by ``make synth-16k`` on the same release RTL, side by side with ``make synth`` on the same shared machine, in 609 s for the whole design. The script exits with status 1 because of the late endpoints below.
+
+.. csv-table:: Synthesis, 16K-point configuration
+   :header: block, cells, registers, area, estimated slack, worst path slack, late endpoints, seconds
+
+   ``hfps_top``, "486,970", "113,378", "175,389", 4, -26.6, 1, 609
+   ``hfps_regs``, "9,659", "2,516", "1,549", 223, 275.2, 0, 7
+   ``hfps_pwr``, "6,583", "1,450", "1,026", 188, 124.8, 0, 3
+   ``hfps_mport``, "36,046", "9,818", "5,384", 98, 119.2, 0, 23
+   ``hfps_ingest``, "10,470", "2,887", "3,679", 158, 174.3, 0, 10
+   ``hfps_build``, "31,197", "7,392", "88,224", 2, 114.9, 0, 29
+   ``hfps_cube``, "45,812", "10,175", "6,637", 33, -18.4, 9, 42
+   ``hfps_pcache``, "45,746", "10,797", "12,084", 18, 20.5, 0, 29
+   ``hfps_dist``, "89,599", "24,297", "14,048", 5, 47.5, 0, 54
+   ``hfps_max``, "54,533", "12,737", "18,973", 6, 257.8, 0, 30
+   ``hfps_topk``, "139,816", "26,297", "20,022", 147, 362.0, 0, 38
+   ``hfps_seq``, "9,100", "2,664", "1,557", 156, 128.1, 0, 4
+   ``hfps_out``, "9,394", "2,557", "2,352", 42, 101.7, 0, 4
+
+The whole design meets the estimate by 4 ps and leaves 1 late endpoint path by path. ``hfps_cube`` alone leaves 9, from the same input port as at full size. Every other unit alone meets, ``hfps_build`` by 2 ps in the estimate and ``hfps_pcache`` by 20.5 ps path by path.
+
+.. csv-table:: Late paths, 16K-point configuration
+   :header: block, from, to, slack, endpoints
+
+   ``hfps_top``, ``u_mport.g_wr_slice[2].u_slice.out_valid_q``, ``u_mport.u_data.u_order.count_q[3]``, -26.6, 1
+   ``hfps_cube`` alone, input ``qry_valid_i``, "``u_job_fifo.mem_q``, ``wr_ptr_q`` and ``count_q``", -18.4, 9
+
+The late path of the whole design stays inside the memory port, which meets when synthesized alone (+119.2 ps) and after layout (+430.1 ps at the slow corner). The 20 endpoints of least slack in the whole design are these:
+
+.. csv-table:: Worst 20 endpoints of the whole design, 16K-point configuration (``worst_ends.txt``, slack in ps)
+   :header: endpoint, slack, startpoint
+
+   ``u_mport.u_data.u_order.count_q[3]``, -26.6, ``u_mport.g_wr_slice[2].u_slice.out_valid_q``
+   ``u_mport.u_data.u_order.count_q[2]``, 1.1, ``u_mport.g_wr_slice[2].u_slice.out_valid_q``
+   ``u_seq.u_bound.group_bound_q[31]``, 13.1, ``u_seq.u_bound.radius_clamped_q[0]``
+   ``u_seq.u_bound.group_bound_q[30]``, 20.5, ``u_seq.u_bound.radius_clamped_q[0]``
+   ``u_mport.u_data.u_order.count_q[0]``, 38.8, ``u_mport.g_wr_slice[2].u_slice.out_valid_q``
+   ``u_mport.u_data.u_order.count_q[1]``, 57.0, ``u_mport.g_wr_slice[2].u_slice.out_valid_q``
+   ``u_pcache.u_banks.g_dist_bank[0].u_bank.g_macro.g_rows[0].g_cols[0].g_m.u_macro`` pin ``wdata_in[12]``, 63.1, ``u_pcache.u_mshr.beat_q[3]``
+   ``u_seq.u_status.status_q[80]``, 66.5, ``u_seq.retire_tag_q[0]``
+   ``u_seq.u_status.status_q[94]``, 66.5, ``u_seq.retire_tag_q[0]``
+   ``u_seq.u_record.cycles_q[31]``, 67.7, ``u_seq.u_record.cycles_q[0]``
+   ``u_cube.u_block.u_block_fifo.count_q[3]``, 69.7, ``u_cube.u_bits.scan_q[17]``
+   ``u_mport.wr_count_q[6]``, 71.8, ``u_mport.g_wr_slice[2].u_slice.out_valid_q``
+   ``u_cube.u_ring.knn_state_q[2][0]``, 72.6, ``u_cube.u_reach.thresh_q[166]``
+   ``u_cube.u_ring.knn_state_q[1][0]``, 72.6, ``u_cube.u_reach.thresh_q[166]``
+   ``u_seq.u_record.cycles_q[30]``, 73.1, ``u_seq.u_record.cycles_q[0]``
+   ``u_seq.u_status.status_q[100]``, 78.1, ``u_seq.retire_tag_q[0]``
+   ``u_cube.u_block.u_block_fifo.count_q[2]``, 79.7, ``u_cube.u_bits.scan_q[17]``
+   ``u_seq.u_status.status_q[81]``, 80.0, ``u_mport.b_q[6]``
+   ``u_seq.u_status.status_q[83]``, 80.0, ``u_mport.b_q[6]``
+   ``u_seq.u_status.status_q[91]``, 80.0, ``u_mport.b_q[6]``
+
+Earlier releases
+~~~~~~~~~~~~~~~~
+
+Release 1.1 (RTL of commit a759f5c) gave the whole design 665,893 cells and 867,760 square micrometers, +9 ps in the estimate and 157 late endpoints path by path, worst -123.6 ps. The worst of them ran from the register block's descriptor fetch state through the memory port's read arbitration to the ready of the cache's read port, which enables the cache's miss select fields. ``hfps_seq`` alone left 11 late endpoints (-93.8 ps) from its ``retire_valid_i`` port. At 16K points the whole design met the estimate by 1 ps and left 4 late endpoints, worst -35.3 ps, and every unit alone met. Note that unrelated edits move individual paths of this synthesis by up to about 150 ps, as runs of nearly identical RTL showed, so a path that meets by a few tens of picoseconds can miss in another run.
+
+Release 1.1 holds two jobs in flight, with a build slot and a sample slot in the sequencer, a region check in the register block and two table banks in the builder. The first runs of the whole design with two jobs in flight met the estimate by 30 ps and left one late endpoint (-9.6 ps) at the end of the region check's group table. Synthesized alone, ``hfps_regs`` left 17 late endpoints (-105 ps, from the debug window's page distance base at its input budget) and ``hfps_ingest`` left 2 (-65 ps, from the readback context's discard input into its credit). The state decode was then taken off the build slot's cycle counter, and the ingest credit was selected from sums of registers and later taken off the discard inputs. The region ends and the group product are now added in halves with a registered carry, and the debug, descriptor and record addresses are formed by carry select from registers.
 
 Release 1.0 was closed in four rounds. The first round registered the sequencer's commands and phase towards the other units, split the cache lookup into a registered tag match and an action stage, decoded the builder's split once per job, pipelined the address adds of the builder, the ingest unit and the cache, split the distance sums and the max tree's compares into chunks, and moved the cube unit's ring decode, reach and distance sums a stage earlier. It took the whole design from -323 ps in the estimate (clock given up, 29,526 late endpoints) to +18 ps with 420 late endpoints. The second round registered the cache victim one-hot, searched the memory port's free write entry from registers, cut the lane multiplies into 5-bit products within their two stages, and moved the cube unit's ring window and stop test off the ring register. That left 29 late endpoints: the performance counter adds of ``hfps_pwr`` (-42 ps) and the cache's fill address select from the write-back buffer's valid bits (-37 ps).
 
 The third round registered each counter's step and split its add into a narrow add whose carry selects a prepared increment of the upper bits. The cache's miss select fields now load whenever the select stage can take an entry, a new write-back's wait mask is found a cycle after allocation from the table's own registers, the write-back copy takes the discard a cycle late, and the victim search keeps its round-robin start as a mask. The selectors' row output was given a second entry, so that the output unit's ready no longer reaches the chain, and the output unit keeps its ring slot end in a register. Runs of the whole design then showed other late paths, worst -98 ps with 107 endpoints, in the cube unit's block test, the top-k chain's key compare and the cache's fill beat into the waiter table.
 
 The fourth round started the cube unit's long paths from registers (the center cube registered at the query, the block test's range held in blocks, the bit scan decoded byte by byte), compared each top-k cell's next key a cycle ahead with a one-hot emit tag, which costs about 28,000 cells, and announced the end of a fill one cycle after its last beat. The release 1.0 RTL then met the estimate by 45 ps with 647,142 cells and left one late endpoint (-24 ps) in the cube unit's block test.
-
-Results, 16K-point configuration
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-Measured by ``make synth-16k`` on the same release 1.1 RTL, side by side with ``make synth`` on the same shared machine, in 570 s. The script exits with status 1 because of the late endpoints of the whole design.
-
-.. csv-table:: Synthesis, 16K-point configuration
-   :header: block, cells, registers, area, estimated slack, worst path slack, late endpoints, seconds
-
-   ``hfps_top``, "472,808", "110,420", "173,302", 1, -35.3, 4, 376
-   ``hfps_regs``, "9,620", "2,499", "1,542", 234, 234.3, 0, 6
-   ``hfps_pwr``, "6,583", "1,450", "1,026", 188, 124.8, 0, 2
-   ``hfps_mport``, "28,668", "7,382", "4,211", 7, 81.3, 0, 10
-   ``hfps_ingest``, "10,500", "2,883", "3,673", 51, 175.5, 0, 3
-   ``hfps_build``, "31,197", "7,392", "88,224", 2, 114.9, 0, 16
-   ``hfps_cube``, "46,042", "10,173", "6,642", 1, 39.0, 0, 30
-   ``hfps_pcache``, "45,746", "10,797", "12,084", 18, 20.5, 0, 26
-   ``hfps_dist``, "87,313", "24,268", "13,773", 1, 94.0, 0, 33
-   ``hfps_max``, "50,850", "12,673", "18,560", 3, 42.6, 0, 21
-   ``hfps_topk``, "139,816", "26,297", "20,022", 147, 362.0, 0, 36
-   ``hfps_seq``, "9,064", "2,634", "1,544", 90, 53.3, 0, 4
-   ``hfps_out``, "9,279", "2,551", "2,350", 44, 28.9, 0, 5
-
-The whole design meets the estimate by 1 ps and leaves 4 late endpoints path by path (total -99.4 ps). Every unit synthesized alone meets, ``hfps_cube`` and ``hfps_dist`` by 1 ps in the estimate and ``hfps_pcache`` by 20.5 ps path by path.
-
-.. csv-table:: Late paths, 16K-point configuration
-   :header: block, from, to, slack, endpoints
-
-   ``hfps_top``, ``u_ingest.u_out.count_q``, ``u_ingest.u_fetch.credit_q``, -35.3, 1
-   ``hfps_top``, ``u_cube.u_bits.u_cube_fifo.count_q``, ``u_cube.u_block.u_block_fifo.count_q``, -33.4, 1
-   ``hfps_top``, ``u_regs.cring_prod_q``, ``u_regs.cpl_addr_q``, -15.3, 2
-
-Each of these paths stays inside one unit, and each unit meets when synthesized alone.
 
 Elaboration check
 ~~~~~~~~~~~~~~~~~
