@@ -309,34 +309,40 @@ A unit passes when every net is routed, the router reports no DRC violation, set
 .. csv-table:: Layout, 16K-point configuration (slack in ps)
    :header: block, commit, cells, setup WC, hold WC, setup BC, hold BC, router violations, unrouted nets, equivalence, minutes
 
-   ``hfps_regs``, 8d9796f, "13,882", 418.2, 39.3, 557.9, 21.5, 0, 0, proved, 4
+   ``hfps_regs``, 8c90d05, "12,711", 379.6, 26.2, 555.0, 12.7, 0, 0, proved, 3
    ``hfps_pwr``, 862a933, "8,197", 440.2, 26.2, 539.7, 12.8, 0, 0, proved, 4
-   ``hfps_mport``, a8068a0, "37,592", 106.7, 71.1, 379.9, 29.5, 0, 0, proved, 11
-   ``hfps_ingest``, 8d9796f, "17,091", 117.7, 48.5, 402.5, 16.1, 0, 0, proved, 8
+   ``hfps_mport``, f487e98, "41,898", 430.1, 30.1, 528.3, 17.5, 0, 0, proved, 13
+   ``hfps_ingest``, 8c90d05, "13,036", 401.8, 28.0, 779.6, 13.3, 0, 0, proved, 4
    ``hfps_build``, 862a933, "43,087", 168.1, 58.1, 342.5, 16.4, 0, 0, proved, 22
-   ``hfps_cube``, a8068a0, "51,594", 179.2, 50.6, 498.0, 16.0, 0, 0, proved, 16
+   ``hfps_cube``, 8c90d05, "48,197", 347.7, 27.5, 516.2, 15.8, 0, 0, proved, 4
    ``hfps_pcache``, 862a933, "56,929", 434.6, 45.7, 530.3, 13.5, 0, 0, proved, 20
-   ``hfps_dist``, 862a933, "94,869", 307.2, 41.2, 532.6, 15.9, 0, 0, proved, 28
-   ``hfps_max``, 862a933, "56,695", 329.3, 52.3, 507.3, 14.7, 0, 0, proved, 16
+   ``hfps_dist``, f487e98, "98,013", 285.5, 38.9, 526.3, 15.6, 0, 0, proved, 17
+   ``hfps_max``, f487e98, "59,842", 399.4, 53.1, 513.5, 9.7, 0, 0, proved, 16
    ``hfps_topk``, 862a933, "145,692", 355.9, 72.0, 524.9, 24.7, 0, 0, proved, 53
-   ``hfps_seq``, 8d9796f, "15,515", 240.7, 62.1, 530.6, 23.0, 0, 0, proved, 4
-   ``hfps_out``, 8d9796f, "13,292", 298.5, 32.3, 482.4, 15.2, 0, 0, proved, 2
+   ``hfps_seq``, 8c90d05, "13,717", 326.9, 30.5, 738.9, 14.1, 0, 0, proved, 2
+   ``hfps_out``, 8c90d05, "11,781", 245.7, 45.4, 513.8, 12.4, 0, 0, proved, 2
 
-The rows come from ``tools/pnr.sh``, the script behind ``make pnr``, with the settings above, and each row names the commit of the sources that its run read. The rows of commit 862a933 have the port delays counted from the reference register. Their RTL is that of release 1.1.1 (b14bdf4), which differs from release 1.1 only in the version constant of the package. They were laid out as four groups side by side with two cores each (``PNR_CORES=2``): ``hfps_build`` alone, ``hfps_pwr`` alone, ``hfps_topk`` then ``hfps_max``, and ``hfps_dist`` then ``hfps_pcache``. The other rows are those of release 1.1, laid out with the port budget at the clock port, with their RTL at 8d9796f or a8068a0, which are the same in the files of these units. The equivalence column comes from the check that the layout script runs as its last step. The recipe of ``make eqcheck`` was then run on the folder of each run of 862a933 through ``tools/eqcheck.sh``, and it exited 0 for every unit, after 88 seconds for ``hfps_build``, 23 for ``hfps_pwr``, 292 for ``hfps_topk``, 297 for ``hfps_dist``, 170 for ``hfps_pcache`` and 113 for ``hfps_max``. Cells count the instances after layout, macros, buffers and hold cells included, and the slack is that of the extracted layout. The minutes are those of the layout flow alone, on a machine shared with other runs.
+The rows come from ``tools/pnr.sh``, the script behind ``make pnr``, with the settings above and the port delays counted from the reference register. Each row names the commit of the sources that its run read, and in the files of its unit that RTL is the release RTL of f487e98. The rows of 862a933 read the RTL of b14bdf4, and the files of ``hfps_build``, ``hfps_pcache``, ``hfps_topk`` and ``hfps_pwr`` did not change after it. The rows of 8c90d05 read RTL that differs from the release only in ``rtl/hfps_dist.sv``, ``rtl/hfps_max_level.sv`` and ``rtl/hfps_mport.sv``, so ``hfps_mport``, ``hfps_dist`` and ``hfps_max`` were laid out again on f487e98. The runs were made in groups side by side with two cores each (``PNR_CORES=2``), at most three at once: ``hfps_build`` alone, ``hfps_pwr`` alone, ``hfps_topk`` then ``hfps_max``, and ``hfps_dist`` then ``hfps_pcache`` on 862a933, then ``hfps_dist`` then ``hfps_seq``, ``hfps_max`` then ``hfps_cube``, and ``hfps_ingest``, ``hfps_regs`` then ``hfps_out`` on 8c90d05, then ``hfps_mport``, ``hfps_dist`` and ``hfps_max`` each alone on f487e98. The equivalence column comes from the check that the layout script runs as its last step. The recipe of ``make eqcheck`` was then run on the folder of each run of the table through ``tools/eqcheck.sh``, and it exited 0 for every unit, after 88 seconds for ``hfps_build``, 23 for ``hfps_pwr``, 292 for ``hfps_topk``, 170 for ``hfps_pcache``, 36 for ``hfps_mport``, 47 for ``hfps_max``, 7 for ``hfps_ingest``, 10 for ``hfps_regs``, 7 for ``hfps_out``, 53 for ``hfps_dist``, 30 for ``hfps_cube`` and 6 for ``hfps_seq``. Cells count the instances after layout, macros, buffers and hold cells included, and the slack is that of the extracted layout. The minutes are those of the layout flow alone, on a machine shared with other runs.
 
 .. csv-table:: Clock latency after layout, 16K-point configuration (ps after the clock port)
    :header: block, reference register, reference WC, median WC, reference BC, median BC
 
+   ``hfps_regs``, ``abort_q``, 129.4, 128.1, 68.7, 67.3
    ``hfps_pwr``, ``bld_q[0]``, 98.7, 99.4, 51.4, 52.6
+   ``hfps_mport``, ``ar_stage_q[0]``, 172.6, 174.4, 95.0, 94.4
+   ``hfps_ingest``, ``admitted_q[0]``, 234.2, 244.7, 115.9, 119.2
    ``hfps_build``, ``coord_base_q[0]``, 526.3, 521.6, 293.2, 285.6
+   ``hfps_cube``, ``bit_offset_q[100]``, 174.1, 176.3, 95.8, 96.6
    ``hfps_pcache``, ``clear_q``, 224.2, 220.4, 122.1, 120.5
-   ``hfps_dist``, ``alive_q``, 226.1, 223.6, 121.1, 122.5
-   ``hfps_max``, ``alive_q``, 230.1, 233.7, 124.1, 126.3
+   ``hfps_dist``, ``alive_q``, 233.1, 236.1, 129.0, 130.9
+   ``hfps_max``, ``alive_q``, 208.4, 207.4, 113.0, 112.1
    ``hfps_topk``, ``alloc_k_q[0]``, 284.1, 284.8, 156.5, 158.9
+   ``hfps_seq``, ``bld_desc_failed_q``, 126.2, 126.6, 67.5, 67.7
+   ``hfps_out``, ``addr_q[0]``, 129.6, 130.1, 68.2, 68.0
 
-The latencies are read by ``syn/final_checks.tcl`` at the end of ``make pnr``, the slow corner as the latest arrival over both corners and the fast corner as the earliest. The median is taken over every register clock pin of the unit. The runs of ``hfps_build`` and ``hfps_pwr`` ended before the script printed latencies, so the same script was run again on their routed and extracted layouts. In every unit the reference register lies within 8 ps of the median at both corners.
+The latencies are read by ``syn/final_checks.tcl`` at the end of ``make pnr``, the slow corner as the latest arrival over both corners and the fast corner as the earliest. The median is taken over every register clock pin of the unit. The runs of ``hfps_build`` and ``hfps_pwr`` ended before the script printed latencies, so the same script was run again on their routed and extracted layouts. In every unit the reference register lies within 11 ps of the median at both corners, and within 8 ps but for ``hfps_ingest`` at the slow corner.
 
-Every unit laid out at 862a933 meets every criterion, as the release 1.1 rows did under the earlier budget. ``hfps_build`` now meets setup at the slow corner by 168.1 ps, where the port budget at the clock port had left it 107.3 ps short on 95 outputs. Its worst setup path at the slow corner now starts at the input ``ptr_re_i`` and ends at a page-table macro of bank 0, so the table reads and writes from its ports still set its figure, but with the same latency at both ends. The worst hold path at the fast corner ends at the output ``dbg_rsp_o[47]`` (16.4 ps), one of the outputs that the minimum output delay now asks to hold past the clock at the registers. The floorplans tried for the builder are listed below with their worst setup slack at the slow corner. Where a run was stopped early, the figure is that of its last finished step.
+Every unit meets every criterion. ``hfps_build`` now meets setup at the slow corner by 168.1 ps, where the port budget at the clock port had left it 107.3 ps short on 95 outputs. Its worst setup path at the slow corner now starts at the input ``ptr_re_i`` and ends at a page-table macro of bank 0, so the table reads and writes from its ports still set its figure, but with the same latency at both ends. The worst hold path at the fast corner ends at the output ``dbg_rsp_o[47]`` (16.4 ps), one of the outputs that the minimum output delay now asks to hold past the clock at the registers. The floorplans tried for the builder are listed below with their worst setup slack at the slow corner. Where a run was stopped early, the figure is that of its last finished step.
 
 .. csv-table:: Builder floorplans tried (slack in ps)
    :header: die, macro columns, ports, clock tree, port budget, last step, setup WC
@@ -377,8 +383,9 @@ Not run
 
 These steps have not run, and no figure in this manual stands for them:
 
-* Layout of the whole block. At 16K points it has about 400,000 cells, so only the units are laid out, and the paths between units are timed by synthesis alone.
+* Layout of the whole block. At 16K points it has about 490,000 cells, so only the units are laid out, and the paths between units are timed by synthesis alone.
 * Layout of the full-size configuration, which is only synthesized.
+* ``make pnr`` and ``make eqcheck`` as single runs of all twelve units on the release commit. The layout table comes from runs of groups on three commits whose RTL is the release RTL in the files of each unit, and the recipe of ``make eqcheck`` was run on the folder of each of these runs.
 * Scan mode. ``test_en_i`` is held low in every timing run.
 * Simulation of the routed netlists, and of any netlist with timing. ``make gate`` simulates the synthesized full-size netlist with zero delay (``doc/verification.rst``, Gate-level simulation).
 * A design rule check of the merged GDS beyond the router's own checks, since the platform has no sign-off deck.

@@ -124,15 +124,15 @@ These targets read the ASAP7 platform (libraries, LEF files and cell models) fro
 | `make eqcheck` | the equivalence check of every routed netlist of `make pnr` against its RTL, in `build/eqcheck` |
 | `make gate` | the testbench on the full-size netlist of `make synth`: reset from unknown values, an access in the first cycle after reset, an FPS and a ball-query job, and two overlapping jobs, each checked against the C model, with the results in `build/gate/summary.txt` |
 
-The whole block is far more than one layout run takes (665,893 cells in the full-size netlist of `make synth`), so the layout is built unit by unit at 16K points, and the paths between units are timed by synthesis of the whole design.
+The whole block is far more than one layout run takes (681,530 cells in the full-size netlist of `make synth`), so the layout is built unit by unit at 16K points, and the paths between units are timed by synthesis of the whole design.
 
 | result | figure | measured by |
 | --- | --- | --- |
-| full-size design, synthesis estimate at the slow corner | +9 ps, 665,893 cells | `make synth` |
-| full-size design, path by path | -123.6 ps, 157 late endpoints (a missed target, see `doc/known_issues.txt`, line clock-full) | `make synth` |
-| each unit synthesized alone, full size | no late endpoint, but `hfps_seq` (-93.8 ps, 11 endpoints from its `retire_valid_i` port at the 500 ps input budget) | `make synth` |
-| 16K-point design, estimate and path by path | +1 ps, and -35.3 ps with 4 late endpoints; every unit alone meets | `make synth-16k` |
-| 16K layout, every unit | routed with no router violation and no unrouted net, and setup and hold slack not negative at the slow and fast corners; `hfps_build`, `hfps_max`, `hfps_topk`, `hfps_dist`, `hfps_pcache` and `hfps_pwr` were laid out with the port delays counted from the clock at a register of the unit (`hfps_build` +168.1 ps at the slow corner), the other six under the release 1.1 budget | `make pnr` |
+| full-size design, synthesis estimate at the slow corner | -22 ps, 681,530 cells | `make synth` |
+| full-size design, path by path | -46.7 ps, 3 late endpoints (a missed target, see `doc/known_issues.txt`, line clock-full) | `make synth` |
+| each unit synthesized alone, full size | no late endpoint, but `hfps_cube` (-105.9 ps, 65 endpoints from its `qry_valid_i` port at the 500 ps input budget) | `make synth` |
+| 16K-point design, estimate and path by path | +4 ps, and -26.6 ps with 1 late endpoint; every unit alone meets but `hfps_cube` (-18.4 ps, 9 endpoints from the same port) | `make synth-16k` |
+| 16K layout, every unit | routed with no router violation and no unrouted net, setup and hold slack not negative at the slow and fast corners, with the port delays counted from the clock at a register of the unit (`hfps_build` +168.1 ps at the slow corner, the least of all units) | `make pnr` |
 | routed netlists against RTL | every unit proved equal | `make eqcheck`, and the last step of `make pnr` |
 | netlist simulation from unknown values: reset, first access, FPS and ball-query jobs, two overlapping jobs | all five tests pass, with the same results as the RTL | `make gate` |
 
