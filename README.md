@@ -1,8 +1,10 @@
 # Haslemere-FPS
 
-Haslemere-FPS is an exact farthest-point-sampling and neighbor-grouping engine for LiDAR point clouds, written in SystemVerilog for ASAP7 at 600 MHz. This is release 1.1, whose `VERSION` register reads 0x00010100. It takes jobs from a descriptor ring, reads up to 131,072 points per job through a 256-bit AXI4 master, samples M points by exact FPS with 16 integer distance lanes, and writes the samples, their coordinates and, in ball-query and kNN modes, a table of K neighbors per sample. The algorithm follows "NS-FPS: Accelerating Farthest Point Sampling via Neighbor Search in Large-Scale Point Clouds" (sections IV and V) in exact integer arithmetic, so the output matches a brute-force model bit for bit.
+Haslemere-FPS is an exact farthest-point-sampling and neighbor-grouping engine for LiDAR point clouds, written in SystemVerilog for ASAP7 at 600 MHz. This is release 1.1.1, whose `VERSION` register reads 0x00010101. It takes jobs from a descriptor ring, reads up to 131,072 points per job through a 256-bit AXI4 master, samples M points by exact FPS with 16 integer distance lanes, and writes the samples, their coordinates and, in ball-query and kNN modes, a table of K neighbors per sample. The algorithm follows "NS-FPS: Accelerating Farthest Point Sampling via Neighbor Search in Large-Scale Point Clouds" (sections IV and V) in exact integer arithmetic, so the output matches a brute-force model bit for bit.
 
 Release 1.1 adds two jobs in flight. The build tables have two banks, so the next job reads its input and builds its tables while the current one samples and groups, and a stream of frames runs with the build of each frame hidden behind the sampling of the one before. Jobs that share memory regions, such as chained jobs, are held by a region rule and run one after the other, and completion records stay in descriptor order. The driver's rules for two jobs in flight are in `doc/interface.rst`, section Two jobs in flight.
+
+Release 1.1.1 changes no function of release 1.1 and restructures the design for its clock. The readies that leave the memory port, the ingest, output and cube units and the sequencer's job and sample readies come from registers or skid buffers, and the memory port's arbiters decide from registered requests (the readies left as decodes are listed in `doc/known_issues.txt`, line ready-decodes). Every client of the memory port hands its requests and write data to a two-entry register slice of its own, which adds one cycle to every memory request (`doc/design.rst`, section Memory port). The port delays of synthesis and layout are counted from the clock as it reaches a register of the unit (`doc/implementation.rst`, section Constraints), and the simulator builds each testbench once for every test line that shares it.
 
 ```
           AXI4-Lite        irq    Q-Channel
