@@ -218,6 +218,8 @@ Earlier releases
 
 Release 1.1 (RTL of commit a759f5c) gave the whole design 665,893 cells and 867,760 square micrometers, +9 ps in the estimate and 157 late endpoints path by path, worst -123.6 ps. The worst of them ran from the register block's descriptor fetch state through the memory port's read arbitration to the ready of the cache's read port, which enables the cache's miss select fields. ``hfps_seq`` alone left 11 late endpoints (-93.8 ps) from its ``retire_valid_i`` port. At 16K points the whole design met the estimate by 1 ps and left 4 late endpoints, worst -35.3 ps, and every unit alone met. Note that unrelated edits move individual paths of this synthesis by up to about 150 ps, as runs of nearly identical RTL showed, so a path that meets by a few tens of picoseconds can miss in another run.
 
+Release 1.1.1 was closed in two rounds on the paths of release 1.1. The first round gave every client port of the memory port a two-entry request slice and every write port a data slice, with registered readies and arbitration from the slice outputs, and registered the memory port's error-in-flight flags a cycle ahead. It registered the ingest unit's record room and beat credit, the output unit's burst room and readies, the cube unit's query ready and queue credit, the sequencer's retire at its port and the build slot's loads under registered state decodes, split the build slot's cycle counter, and registered the low sum of the record address. A whole-design run of that RTL met the estimate by 0 ps and left 98 late endpoints (-85.1 ps), all in units that release 1.1 had met by a few tens of picoseconds: the serializer of the distance lanes, whose page pop waited for its lane search, and the refresh enable of the max levels, which decoded the change queue of the level below. The second round kept the serializer's remaining lanes and last pick in registers, registered each max level's idle from its next-state terms, and chose the next compare of the block maximum tree and of the max levels' quarter stage from compares registered a stage ahead. The release figures above are from the run after both rounds.
+
 Release 1.1 holds two jobs in flight, with a build slot and a sample slot in the sequencer, a region check in the register block and two table banks in the builder. The first runs of the whole design with two jobs in flight met the estimate by 30 ps and left one late endpoint (-9.6 ps) at the end of the region check's group table. Synthesized alone, ``hfps_regs`` left 17 late endpoints (-105 ps, from the debug window's page distance base at its input budget) and ``hfps_ingest`` left 2 (-65 ps, from the readback context's discard input into its credit). The state decode was then taken off the build slot's cycle counter, and the ingest credit was selected from sums of registers and later taken off the discard inputs. The region ends and the group product are now added in halves with a registered carry, and the debug, descriptor and record addresses are formed by carry select from registers.
 
 Release 1.0 was closed in four rounds. The first round registered the sequencer's commands and phase towards the other units, split the cache lookup into a registered tag match and an action stage, decoded the builder's split once per job, pipelined the address adds of the builder, the ingest unit and the cache, split the distance sums and the max tree's compares into chunks, and moved the cube unit's ring decode, reach and distance sums a stage earlier. It took the whole design from -323 ps in the estimate (clock given up, 29,526 late endpoints) to +18 ps with 420 late endpoints. The second round registered the cache victim one-hot, searched the memory port's free write entry from registers, cut the lane multiplies into 5-bit products within their two stages, and moved the cube unit's ring window and stop test off the ring register. That left 29 late endpoints: the performance counter adds of ``hfps_pwr`` (-42 ps) and the cache's fill address select from the write-back buffer's valid bits (-37 ps).
