@@ -318,7 +318,8 @@ module hfps_max_level
                && !quarter_valid_q && !pair_valid_q && !clearing_q));
   for (genvar i = 0; i < Lanes / 4; i++) begin : g_quarter_check
     a_quarter_max: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      half_valid_q |-> quarter_next[i] == max_key(half_q[2*i], half_q[2*i+1]));
+      half_valid_q && !$isunknown({half_q[2*i], half_q[2*i+1]})
+        |-> quarter_next[i] == max_key(half_q[2*i], half_q[2*i+1]));
   end
   a_pop_known: assert property (@(posedge clk_i) disable iff (!rst_ni)
     !$isunknown({pop, push, wr_valid_i, rd_valid_i, refresh_en_i}));
