@@ -985,6 +985,172 @@ Distance evaluations cannot be seen at the ports, so that figure is the block's 
 Results
 -------
 
+The release runs below were made on the RTL of commit f487e98. Its memory port takes the requests of every client into a request slice, so every memory request reaches the bus one cycle later than in release 1.1. ``make perf`` ran the six tests of ``dv/tb/perf.list`` with three jobs side by side (``JOBS=3``), and ``perf_16k`` was run alone from its line of ``dv/tb/tests.list`` by ``dv/run_tests.sh``. ``make long`` ran beside them with three jobs, on a machine shared with synthesis and other simulations. Every run matched the model, and every limit was met. The column release 1.1 gives the figure of the same run on the release 1.1 RTL, taken from the tables further below.
+
+.. list-table:: Performance targets, commit f487e98
+   :header-rows: 1
+
+   * - run
+     - figure
+     - measured
+     - release 1.1
+     - change
+     - limit
+   * - ``perf_street_120k`` (``make perf``)
+     - cycles, doorbell to completion record
+     - 8,005,113
+     - 7,956,599
+     - +48,514 (+0.61 %)
+     - 9,000,000
+   * - same run
+     - build and sampling phases (counters 0 and 1)
+     - 149,120 and 7,855,827
+     - 149,313 and 7,807,124
+     - -193 and +48,703
+     -
+   * - same run
+     - bytes read in the sampling loop (port and counter agree)
+     - 78,646,464
+     - 78,638,592
+     - +7,872
+     - 1,296,000,000
+   * - same run
+     - distance evaluations
+     - 6,170,023
+     - 6,170,023
+     - 0
+     - 144,000,000
+   * - ``perf_16k`` (``dv/run_tests.sh``, the line of ``make test``)
+     - cycles, doorbell to completion record
+     - 1,116,650
+     - 1,110,443
+     - +6,207 (+0.56 %)
+     -
+   * - same run
+     - bytes read in the sampling loop (port and counter agree)
+     - 10,525,632
+     - 10,525,824
+     - -192
+     - 24,159,191
+   * - same run
+     - distance evaluations
+     - 496,035
+     - 496,035
+     - 0
+     - 2,684,354
+   * - ``perf_two_frames`` (``make perf``)
+     - cycles, doorbell to the first record
+     - 8,125,835
+     - 8,076,361
+     - +49,474 (+0.61 %)
+     - 9,000,000
+   * - same run
+     - cycles from the first record to the second, beyond the second frame's own sampling, grouping and finish
+     - 1,029 (7,981,119 cycles, of which the second frame's counters 1, 2 and 3 held 7,980,090)
+     - 1,029
+     - 0
+     - 4,096
+   * - ``perf_group_ball_120k`` (``make perf``)
+     - grouping cycles
+     - 3,444,328
+     - 3,405,896
+     - +38,432 (+1.13 %)
+     - 9,000,000
+   * - ``perf_group_knn_120k`` (``make perf``)
+     - grouping cycles
+     - 8,802,006
+     - 8,784,122
+     - +17,884 (+0.20 %)
+     - 9,000,000
+   * - ``perf_group_ball_16k`` (``make perf``)
+     - grouping cycles
+     - 411,139
+     - 407,840
+     - +3,299 (+0.81 %)
+     -
+   * - ``perf_group_knn_16k`` (``make perf``)
+     - grouping cycles
+     - 1,170,330
+     - 1,162,725
+     - +7,605 (+0.65 %)
+     -
+
+The request slices cost the 120,000-point run 48,703 sampling cycles over its 29,999 iterations, about 1.6 cycles per iteration, while the build, which streams its requests, took 193 cycles less. Each run read the same bytes to within 0.01 % and made the same distance evaluations. The grouping runs grew by 0.2 to 1.1 %, and the kNN run of 120,000 points stays 197,994 cycles inside its goal. In the grouping runs the phase counters and read counters lay within the bounds that the ``STATUS`` reads gave, and the grouping bytes of counter and port agreed (50,569,472, 60,112,768, 5,201,664 and 8,171,008). ``make perf`` took about 43 minutes on the wall clock and 60.0 minutes of processor time, and ``perf_16k`` took 136 seconds of processor time.
+
+``make long`` passed all 21 tests of ``dv/tb/long.list`` on the same commit, with 48.4 minutes of processor time and about 37 minutes on the wall clock. The seeds that the tests print changed with the port monitors added to the testbench since release 1.1, so the random tests drew other jobs and their cycle counts cannot be compared with those of release 1.1. In the three stream runs (``long_overlap_stream``, ``long_stream_modes`` and ``long_stream_short_between``) every record again came exactly 1,029 cycles beyond its own sampling, grouping and finish after the previous record. ``long_mix40_overlap`` held 21 jobs under the region rule and overlapped 16, and then showed no value change while idle. Its first run in the simulator's batch failed, because the batch puts the value-change dump where the test's own C code cannot read it back, and the simulator script then ran it again on its own, as it does for every run that writes a file, and it passed.
+
+.. list-table:: Long list, commit f487e98 (``make long``)
+   :header-rows: 1
+
+   * - test
+     - result
+     - cycles
+   * - ``long_fps_16k_773``
+     - passed
+     - 1,051,651
+   * - ``long_fps_16k_881``
+     - passed
+     - 1,339,301
+   * - ``long_fps_16k_665``
+     - passed
+     - 1,067,790
+   * - ``long_fps_131k``
+     - passed
+     - 1,881,372
+   * - ``long_fps_131k_881``
+     - passed
+     - 1,866,637
+   * - ``long_fps_131k_665``
+     - passed
+     - 2,057,966
+   * - ``long_fps_m_equals_n``
+     - passed
+     - 774,169
+   * - ``long_checkpoint_16k``
+     - passed
+     - 1,298,221
+   * - ``long_duplicates``
+     - passed
+     - 171,857
+   * - ``long_mix40``
+     - passed
+     - 1,038,214
+   * - ``long_ball_16k``
+     - passed
+     - 1,940,674
+   * - ``long_knn_16k``
+     - passed
+     - 2,168,718
+   * - ``long_chain_16k``
+     - passed
+     - 1,537,192
+   * - ``long_tiny_jobs_knn``
+     - passed
+     - 1,315,496
+   * - ``long_overlap_stream``
+     - passed
+     - 1,257,861
+   * - ``long_chain_scratch1_16k``
+     - passed
+     - 1,538,642
+   * - ``long_chain_scratch2_16k``
+     - passed
+     - 1,541,861
+   * - ``long_readback_under_build_ball``
+     - passed
+     - 260,489
+   * - ``long_mix40_overlap``
+     - passed
+     - 1,636,691
+   * - ``long_stream_modes``
+     - passed
+     - 1,785,377
+   * - ``long_stream_short_between``
+     - passed
+     - 1,641,888
+
+The figures of release 1.1 follow.
+
 The performance targets below were measured by ``make perf`` (``perf_street_120k``) and ``make test`` (``perf_16k``) on the release 1.1 RTL. ``make perf`` ran the six tests of ``dv/tb/perf.list`` with three jobs side by side on a machine shared with other runs, and every test passed. It took 28 minutes on the wall clock and 63 minutes of processor time, with the simulator's build threads not yet limited to one. The ``perf_16k`` figures are from the continuous-integration run.
 
 .. list-table:: Performance targets
@@ -1716,6 +1882,36 @@ The later job's whole build, from its first input read to its last build write r
      - 53 s
 
 The table gives the run of ``make gate`` on the netlist that ``make synth`` wrote from the release 1.1 RTL (that of commit a759f5c). The netlist holds 665,893 cells, 652 of them memory macros, and 160,223 registers. The target took 10.7 minutes on the wall clock and 12.8 minutes of processor time on the eight-core machine while other runs shared it. Every test printed the same lines on the netlist as on the RTL built with ``dv/gate/rtl.f``, so the cycle counts, the checks and the port events of ``gate_overlap`` above are those of the RTL as well.
+
+.. list-table:: ``make gate`` on the netlist of commit f487e98
+   :header-rows: 1
+
+   * - test
+     - result
+     - cycles
+     - run time
+   * - ``gate_reset``
+     - passed
+     - 63
+     - 13 s
+   * - ``gate_reset_first_cycle``
+     - passed
+     - 63
+     - 14 s
+   * - ``gate_fps``
+     - passed
+     - 8,811
+     - 422 s
+   * - ``gate_ball``
+     - passed
+     - 13,108
+     - 402 s
+   * - ``gate_overlap``
+     - passed
+     - 22,737
+     - 36 s
+
+The netlist was written by ``make synth`` from the RTL of commit f487e98 (its source copy equals that commit's ``rtl``) and holds 681,530 cells and 163,199 registers. The list was run as the ``gate`` target runs it, by ``dv/gate/run.sh`` with ``GATE_SIM_SCRIPT=tools/gate_sim.sh`` on that netlist, and took 15 minutes on the wall clock beside ``make perf`` and ``make long``. Every check of the five tests passed. ``gate_overlap`` took 117 cycles more than on the release 1.1 netlist (22,620), and its two records counted 14,395 and 19,681 cycles against 14,346 and 19,578. The list was not run on the RTL of this commit, so the port events of ``gate_overlap`` were not compared with an RTL run.
 
 Continuous integration time
 ---------------------------
