@@ -97,20 +97,22 @@ SIM_SCRIPT=tools/sim.sh BUILD_DIR=build JOBS=2 dv/run_tests.sh my.list
 
 ## Measured results
 
-Every figure below was measured on the release 1.1 RTL with the DRAM model at 100 cycles of read latency and full speed. Every run checks the sample list, the coordinates and, when grouping, the group table against the C model.
+Every figure below was measured on the release 1.1.1 RTL (commit f487e98) with the DRAM model at 100 cycles of read latency and full speed. Every run checks the sample list, the coordinates and, when grouping, the group table against the C model.
 
 | figure | result | limit or goal | measured by |
 | --- | --- | --- | --- |
-| 120,000-point street scene to 30,000 samples, build included | 7,956,599 cycles | 9,000,000 | `make perf` (`perf_street_120k`) |
-| two such frames with both doorbells written together: first record after the doorbell, and the second record after the first beyond the second frame's own sampling, grouping and finish cycles | 8,076,361 cycles and 1,029 cycles | 9,000,000 and 4,096 | `make perf` (`perf_two_frames`) |
-| 16,384 points to 4,096 samples, bytes read in the sampling loop | 10,525,824 | 24,159,191 (3% of 12NM) | `make test` (`perf_16k`) |
+| 120,000-point street scene to 30,000 samples, build included | 8,005,113 cycles | 9,000,000 | `make perf` (`perf_street_120k`) |
+| two such frames with both doorbells written together: first record after the doorbell, and the second record after the first beyond the second frame's own sampling, grouping and finish cycles | 8,125,835 cycles and 1,029 cycles | 9,000,000 and 4,096 | `make perf` (`perf_two_frames`) |
+| 16,384 points to 4,096 samples, bytes read in the sampling loop | 10,525,632 | 24,159,191 (3% of 12NM) | `make test` (`perf_16k`) |
 | same run, distance evaluations | 496,035 | 2,684,354 (4% of NM) | `make test` (`perf_16k`) |
-| grouping of the street scene's 30,000 samples at K = 32, ball query | 3,405,896 cycles (114 per query) | 9,000,000 (architecture goal) | `make perf` (`perf_group_ball_120k`) |
-| the same in kNN mode | 8,784,122 cycles (293 per query) | 9,000,000 (architecture goal) | `make perf` (`perf_group_knn_120k`) |
-| grouping of 16,384 points to 4,096 samples at K = 32, ball query and kNN | 407,840 and 1,162,725 cycles (100 and 284 per query) | none | `make perf` (`perf_group_ball_16k`, `perf_group_knn_16k`) |
+| grouping of the street scene's 30,000 samples at K = 32, ball query | 3,444,328 cycles (115 per query) | 9,000,000 (architecture goal) | `make perf` (`perf_group_ball_120k`) |
+| the same in kNN mode | 8,802,006 cycles (293 per query) | 9,000,000 (architecture goal) | `make perf` (`perf_group_knn_120k`) |
+| grouping of 16,384 points to 4,096 samples at K = 32, ball query and kNN | 411,139 and 1,170,330 cycles (100 and 286 per query) | none | `make perf` (`perf_group_ball_16k`, `perf_group_knn_16k`) |
 | line and branch coverage of the RTL, cover points of the test plan | 99.8 % of lines, 99.2 % of branches, 92 of 93 cover points hit (the miss has a written reason) | 90 % each | `make coverage` |
 
 The byte figure of `perf_16k` is counted at the memory port by the testbench and checked against the block's own counter, and the evaluation figure is the block's distance evaluation counter, which the distance unit's tests check. Grouping is counted from the end of the sampling phase to the completion record.
+
+The memory port's request slices and the sequencer's registered retire cost 0.2 % to 1.1 % of the cycles of every run against release 1.1 (8,005,113 against 7,956,599 cycles for the street scene, about 1.6 cycles per iteration), and change no byte or evaluation count beyond a few bursts (`doc/verification.rst`, section Performance targets).
 
 ## Implementation
 
