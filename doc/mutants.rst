@@ -5,7 +5,7 @@ Thirty-four one-line faults of the RTL are kept in ``dv/mutants/mutants.tsv``, o
 
 ``make mutants`` applies each row to a copy of ``rtl/`` and runs the row's test there. A row is found by its old text at the recorded line or the nearest line that holds it. A mutant is killed when the test fails: the testbench reports a failure or its cycle watchdog, or an assertion fails, which makes the simulator exit with an error even after ``TEST PASSED``. A build error is not a kill. The simulation has no wall-clock limit, so only the testbench's watchdog ends a hang.
 
-Every row and its result in a run of ``make mutants JOBS=2`` on the RTL of this revision are listed below. A row whose test is none is proved equivalent or waived, as described further down.
+Every row and its result in the run of ``make mutants`` on the release 1.1.1 RTL (below) are listed here. A row whose test is none is proved equivalent or waived, as described further down.
 
 .. list-table:: Rows of ``dv/mutants/mutants.tsv`` and their result in ``make mutants``
    :header-rows: 1
@@ -332,9 +332,9 @@ The killed rows 3 and 4 are the check that the flow can fail. Each is reported `
      - not equivalent in ``rd_req_ready_o``
      - 59 s
 
-The last full run of the 36 rows was ``make mutants JOBS=2`` in an export of revision a8068a0 with rows 34 to 39 appended, while other jobs loaded the eight-core machine (load average 36 at its end). It killed 31 rows, proved the three equivalent, left the 2 waived rows and took 3 minutes 41 seconds on the wall clock and 294 s of processor time (247 s user, 46 s system), the proofs included. The 30 rows before it took 2 minutes 45 seconds and 254 s on an intermediate revision of the RTL with two jobs in flight. The memory port of row 17 has 151 partitions since its error capture was split per slot. The proofs start first and take most of the wall time. Each ``make ci`` runs the whole table again.
+The last full run of the 34 rows was the ``make mutants`` step of ``make ci`` in a fresh clone of the release 1.1.1 RTL (commit 07b5c3d), with eight jobs while layout and simulation runs loaded the eight-core machine. It killed 29 rows, proved the three equivalent, left the 2 waived rows and took 125 s on the wall clock and 252 s of processor time (209 s user, 43 s system), the proofs included. The run of release 1.1 (36 rows, ``make mutants JOBS=2`` in an export of revision a8068a0) killed 31 rows and took 3 minutes 41 seconds and 294 s. The memory port of row 17 has 151 partitions since its error capture was split per slot. The proofs start first and take most of the wall time. Each ``make ci`` runs the whole table again.
 
-Rows 10 (``seq_fps``), 28 (``mport_basic``) and 39 (``out_backpressure``) are killed only by an assertion inside the RTL (``a_fps_one_query`` in ``hfps_seq_tags``, ``a_r_tracked`` in ``hfps_mport`` and ``a_burst_room_early`` in ``hfps_out``), while their testbenches print ``TEST PASSED``, so a run without the design's assertions, such as the netlist simulation, would not catch them.
+Rows 10 (``seq_fps``) and 28 (``mport_basic``) were killed in release 1.1 only by an assertion inside the RTL (``a_fps_one_query`` in ``hfps_seq_tags`` and ``a_r_tracked`` in ``hfps_mport``), while their testbenches print ``TEST PASSED``, so a run without the design's assertions, such as the netlist simulation, would not catch them.
 
 Proofs with eqy
 ---------------
