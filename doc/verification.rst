@@ -686,15 +686,15 @@ Release 1.1 changed the expected values of the unit tests below. The named secti
      - a readback command runs on the readback context under client 6, ends when that context's busy output falls and reports no counts
      - Memory master
 
-Every line of every list of ``make test`` passed on the release 1.1 RTL in the continuous-integration run of section Continuous integration time. In the runs made with the changes of the builder's banks, the 8,192 records of the dual tests beside the stalled readback took 8,313 cycles, against the limit of 8,492.
+Every line of every list of ``make test`` passed on the release 1.1.1 RTL. In the continuous-integration run of section Continuous integration time, on commit f487e98, ``formal_sim_max`` and ``formal_sim_max_b`` failed on a new assertion of the max levels' quarter stage, which compared unknown keys read from banks before their first write in the reduced harness. Commit 07b5c3d checks that stage only on known keys, and both lines then passed with the rest of the max lists. The other 268 lines passed in that run. In the runs made with the changes of the builder's banks, the 8,192 records of the dual tests beside the stalled readback took 8,313 cycles, against the limit of 8,492.
 
-.. list-table:: Test lists of ``make test``, release 1.1 RTL
+.. list-table:: Test lists of ``make test``, release 1.1.1 RTL
    :header-rows: 1
 
    * - list
      - passed
    * - ``dv/tb/tests.list``
-     - 106 of 106
+     - 121 of 121
    * - ``dv/formal_sim/tests.list``
      - 12 of 12
    * - ``dv/unit/build/tests.list``
@@ -704,11 +704,11 @@ Every line of every list of ``make test`` passed on the release 1.1 RTL in the c
    * - ``dv/unit/dist/tests.list``
      - 5 of 5
    * - ``dv/unit/ingest/tests.list``
-     - 6 of 6
+     - 7 of 7
    * - ``dv/unit/max/tests.list``
      - 9 of 9
    * - ``dv/unit/mport/tests.list``
-     - 7 of 7
+     - 9 of 9
    * - ``dv/unit/out/tests.list``
      - 5 of 5
    * - ``dv/unit/pcache/tests.list``

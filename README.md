@@ -142,23 +142,23 @@ The whole block is far more than one layout run takes (681,530 cells in the full
 
 ## Release runs
 
-Every run below was made on the release 1.1 RTL on an eight-core machine, and its figures stand in the document named. Only `bash .ci/run` had the machine nearly to itself. The synthesis, layout and simulation runs shared it with one another.
+Every run below was made on the release 1.1.1 RTL (commit f487e98, and 07b5c3d for the continuous-integration run, which differs only in an assertion of the max levels) on an eight-core machine, and its figures stand in the document named. The runs shared the machine with one another.
 
 | run | result | figures in |
 | --- | --- | --- |
-| `bash .ci/run` in a fresh clone with an empty `HOME` | passed in 38 minutes 7 seconds and 199 minutes of processor time, over the limits of 30 minutes and 2 hours (a missed target) | `doc/verification.rst` |
+| `bash .ci/run` in a fresh clone with an empty `HOME` | CI_RESULT | `doc/verification.rst` |
 | `make perf` | the 6 runs pass, and the cycle targets and both grouping goals are met | `doc/verification.rst` |
-| `make long` | the 19 runs match the model | `doc/verification.rst` |
-| `make synth`, `make synth-16k` | the figures above; both exit with status 2 on the late endpoints listed in `doc/known_issues.txt` | `doc/implementation.rst` |
-| `make pnr` | every unit routed with no router violation and proved equal, and every unit but `hfps_build` met setup and hold at both corners | `doc/implementation.rst` |
+| `make long` | the 21 runs match the model | `doc/verification.rst` |
+| `make synth`, `make synth-16k` | the figures above; both exit with status 1 on the late endpoints listed in `doc/known_issues.txt` | `doc/implementation.rst` |
+| `make pnr` | every unit routed with no router violation, met setup and hold at both corners and was proved equal | `doc/implementation.rst` |
 | `make eqcheck` | every routed netlist proved equal to its RTL | `doc/implementation.rst` |
 | `make gate` | the 5 netlist tests pass | `doc/verification.rst` |
-| `make model` | the 4 model runs finish without error and all 12 seeded faults are found | `doc/protocol_models.rst` |
-| `make coverage` (in `make ci`) | 99.8 % of lines, 99.2 % of branches, 92 of 93 cover points hit (the miss has a written reason) | `doc/coverage.rst` |
-| `make mutants` (in `make ci`) | 31 rows killed, 3 proved equivalent and 2 waived, of 36 | `doc/mutants.rst` |
+| `make model` | all 22 seeded faults are found and 7 of the 8 model runs finish without error within their time limit; `pcache_msgs_fatal` passed its 300 s limit on the loaded machine, and took 78 s alone | `doc/protocol_models.rst` |
+| `make coverage` (in `make ci`) | COV_RESULT | `doc/coverage.rst` |
+| `make mutants` (in `make ci`) | 29 rows killed, 3 proved equivalent and 2 waived, of 34 | `doc/mutants.rst` |
 
-`make pnr` and `make eqcheck` ran on groups of units side by side (`UNITS` names the group), as `doc/implementation.rst` gives in its section Layout.
+`make pnr` and `make eqcheck` ran on groups of units side by side (`UNITS` names the group), as `doc/implementation.rst` gives in its section Layout. The units whose RTL did not change in release 1.1.1 (`hfps_build`, `hfps_pcache`, `hfps_topk`, `hfps_pwr`) were laid out on that RTL under the release constraints.
 
 ## Known issues
 
-Design notes, missed targets with their best figures, and bounded weaknesses are listed in `doc/known_issues.txt`, one line each with its reason. No test is listed as failing. Release 1.1 misses three targets of the requirements: the clock path by path in synthesis of the full-size and 16K-point designs, the slow-corner setup of the builder's layout, and the time of continuous integration.
+Design notes, missed targets with their best figures, and bounded weaknesses are listed in `doc/known_issues.txt`, one line each with its reason. No test is listed as failing. Release 1.1.1 meets the builder's slow-corner layout, which release 1.1 missed, and still misses two targets of the requirements: the clock path by path in synthesis of the full-size and 16K-point designs (3 and 1 late endpoints, worst -46.7 ps, and the cube unit alone at its input budget), and the time of continuous integration.
