@@ -1994,6 +1994,46 @@ The shared build saves 18 % of the processor time of these lines. Even a list of
 
 The coverage step still builds its top-level model once, and that build is the larger part of the step's model time. Verilator took 304 s of processor time to write the model (978 s on the wall clock at a load average near 50), and it wrote 168.7 MB of C++ in 91 files. One file of 66 MB holds a single coroutine of 872,732 lines, the initial block at the end of ``dv/tb/tb_top.sv``, which dispatches every test and into which Verilator inlines every test task of the testbench. Verilator cannot keep these tasks apart with ``-fno-inline-funcs``, because they use variables of the testbench module (error IMPURE). That file is compiled without optimization already. Splitting the dispatch over several initial blocks of the testbench would split the coroutine and is not done.
 
+The release 1.1.1 run was made in a fresh clone with an empty ``HOME`` on the eight-core machine, with the simulator's shared builds. Its test step ran on commit f487e98 while the release's layout, ``make perf`` and ``make long`` loaded the machine (load average 20 to 30). Two lines of that step failed on an assertion that commit 07b5c3d then corrected (section Results), so the later steps were run on 07b5c3d by ``make ci CI_STEPS="elab formal mutants coverage"`` in the same clone, when the machine was nearly idle. The figures are those of the two calls, each step as ``make ci`` printed it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - wall
+     - processor time
+     - result
+   * - ``make lint``
+     - 30 s
+     - 29 s
+     - passed
+   * - ``make test``
+     - 1,143 s
+     - 4,086 s
+     - 268 of 270 passed, the 2 others after 07b5c3d
+   * - ``make elab``
+     - 2 s
+     - 2 s
+     - passed
+   * - ``make formal``
+     - 237 s
+     - 662 s
+     - 43 passed
+   * - ``make mutants``
+     - 125 s
+     - 252 s
+     - 29 killed, 3 proved equivalent, 2 waived
+   * - ``make coverage``
+     - 1,226 s
+     - 4,683 s
+     - passed, 99.8 % of lines, 99.2 % of branches, 92 of 93 cover points
+   * - the six steps
+     - 2,763 s (46 minutes)
+     - 9,714 s (162 minutes)
+     -
+
+The six steps took 162 minutes of processor time against 199 in release 1.1, with 18 more lines in the test lists, and 46 minutes on the wall clock on a loaded machine. The run still misses both limits, 30 minutes and two hours (``known_issues.txt``, line ci-time). The test step took 4,086 s of processor time against 5,853 s. The coverage step's model builds took 44.3 minutes of processor time and its tests 33.8 minutes, so the top-level coverage model is still the largest single cost. A split of the top-level dispatch into one process per test in the Verilator model was written and built in part, and was left out of the release because no test had run on it.
+
 Known issues and limits
 -----------------------
 

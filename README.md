@@ -146,7 +146,7 @@ Every run below was made on the release 1.1.1 RTL (commit f487e98, and 07b5c3d f
 
 | run | result | figures in |
 | --- | --- | --- |
-| `bash .ci/run` in a fresh clone with an empty `HOME` | CI_RESULT | `doc/verification.rst` |
+| `bash .ci/run` in a fresh clone with an empty `HOME` | passed in 46 minutes and 162 minutes of processor time for its steps, over the limits of 30 minutes and 2 hours (a missed target); two lines of its test step failed on an assertion that the release's last commit corrected, and passed after it | `doc/verification.rst` |
 | `make perf` | the 6 runs pass, and the cycle targets and both grouping goals are met | `doc/verification.rst` |
 | `make long` | the 21 runs match the model | `doc/verification.rst` |
 | `make synth`, `make synth-16k` | the figures above; both exit with status 1 on the late endpoints listed in `doc/known_issues.txt` | `doc/implementation.rst` |
@@ -154,7 +154,7 @@ Every run below was made on the release 1.1.1 RTL (commit f487e98, and 07b5c3d f
 | `make eqcheck` | every routed netlist proved equal to its RTL | `doc/implementation.rst` |
 | `make gate` | the 5 netlist tests pass | `doc/verification.rst` |
 | `make model` | all 22 seeded faults are found and 7 of the 8 model runs finish without error within their time limit; `pcache_msgs_fatal` passed its 300 s limit on the loaded machine, and took 78 s alone | `doc/protocol_models.rst` |
-| `make coverage` (in `make ci`) | COV_RESULT | `doc/coverage.rst` |
+| `make coverage` (in `make ci`) | 99.8 % of lines, 99.2 % of branches, 92 of 93 cover points hit (the miss has a written reason) | `doc/coverage.rst` |
 | `make mutants` (in `make ci`) | 29 rows killed, 3 proved equivalent and 2 waived, of 34 | `doc/mutants.rst` |
 
 `make pnr` and `make eqcheck` ran on groups of units side by side (`UNITS` names the group), as `doc/implementation.rst` gives in its section Layout. The units whose RTL did not change in release 1.1.1 (`hfps_build`, `hfps_pcache`, `hfps_topk`, `hfps_pwr`) were laid out on that RTL under the release constraints.
