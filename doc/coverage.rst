@@ -133,7 +133,7 @@ Exclusions
 Results
 -------
 
-The figures below are those of ``make coverage`` in the continuous-integration run of the release 1.1 RTL (``verification.rst``, section Continuous integration time), with the 38 listed tests, all of which passed under Verilator.
+The figures below are those of ``make coverage`` in the continuous-integration run of the release 1.1.1 RTL (``verification.rst``, section Continuous integration time), with the 38 listed tests, all of which passed under Verilator.
 
 .. list-table:: Coverage by unit of the listed tests, excluded points left out
    :header-rows: 1
@@ -154,34 +154,34 @@ The figures below are those of ``make coverage`` in the continuous-integration r
      - 35 / 38
      - 92.1
    * - cube
-     - 988 / 990
+     - 1,019 / 1,021
      - 99.8
-     - 348 / 350
-     - 99.4
+     - 364 / 367
+     - 99.2
    * - dist
-     - 333 / 333
+     - 382 / 382
      - 100.0
-     - 108 / 108
+     - 121 / 121
      - 100.0
    * - ingest
-     - 335 / 335
-     - 100.0
-     - 129 / 129
-     - 100.0
+     - 367 / 368
+     - 99.7
+     - 148 / 149
+     - 99.3
    * - max
-     - 237 / 239
+     - 257 / 259
      - 99.2
-     - 108 / 113
-     - 95.6
+     - 114 / 119
+     - 95.8
    * - mport
-     - 344 / 345
+     - 347 / 348
      - 99.7
      - 136 / 137
      - 99.3
    * - out
-     - 224 / 225
+     - 241 / 242
      - 99.6
-     - 98 / 99
+     - 100 / 101
      - 99.0
    * - pcache
      - 615 / 615
@@ -194,14 +194,14 @@ The figures below are those of ``make coverage`` in the continuous-integration r
      - 40 / 40
      - 100.0
    * - regs
-     - 535 / 538
+     - 538 / 541
      - 99.4
      - 243 / 245
      - 99.2
    * - seq
-     - 644 / 646
+     - 679 / 681
      - 99.7
-     - 332 / 334
+     - 351 / 353
      - 99.4
    * - topk
      - 196 / 196
@@ -209,16 +209,16 @@ The figures below are those of ``make coverage`` in the continuous-integration r
      - 76 / 76
      - 100.0
    * - total
-     - 5,118 / 5,129
+     - 5,308 / 5,320
      - 99.8
-     - 2,110 / 2,126
+     - 2,185 / 2,203
      - 99.2
 
 ``hfps_pkg`` and ``hfps_top`` hold no procedural code and no conditional operator, so they have no points. The goal is met.
 
 Of the 93 cover points and bins of the plan, 92 were hit. ``cg_record.status.page_overflow`` was missed for the reason given above.
 
-The points that no listed test reaches are these:
+The release 1.1.1 run leaves 12 lines and 18 branches of the counted code unreached. The list below was traced on the release 1.1 RTL, and the points that the release 1.1.1 changes to the cube, ingest, output, memory port, max and sequencer units moved or added were not traced one by one. The points that no listed test reached in release 1.1 are these:
 
 .. list-table::
    :header-rows: 1

@@ -146,7 +146,7 @@ Every run below was made on the release 1.1.1 RTL (commit f487e98, and 07b5c3d f
 
 | run | result | figures in |
 | --- | --- | --- |
-| `bash .ci/run` in a fresh clone with an empty `HOME` | passed in 46 minutes and 162 minutes of processor time for its steps, over the limits of 30 minutes and 2 hours (a missed target); two lines of its test step failed on an assertion that the release's last commit corrected, and passed after it | `doc/verification.rst` |
+| `bash .ci/run` in a fresh clone with an empty `HOME` | its steps took 46 minutes and 162 minutes of processor time, over the limits of 30 minutes and 2 hours (a missed target); 268 of the 270 test lines passed, and the other 2, which failed on an assertion that read unknown keys, passed after the release's last commit corrected it, with every later step passing on that commit | `doc/verification.rst` |
 | `make perf` | the 6 runs pass, and the cycle targets and both grouping goals are met | `doc/verification.rst` |
 | `make long` | the 21 runs match the model | `doc/verification.rst` |
 | `make synth`, `make synth-16k` | the figures above; both exit with status 1 on the late endpoints listed in `doc/known_issues.txt` | `doc/implementation.rst` |
