@@ -251,7 +251,9 @@ module tb_top;
     end
   end
 
-  // no port accepts or starts a transfer during reset and two cycles after
+  // no port accepts or starts a transfer during reset and the first edges after it
+  localparam int SLAVE_CLOSED_EDGES = 3;
+  localparam int MASTER_CLOSED_EDGES = 2;
   int edges_after_reset = 0;
   always @(posedge clk_dut or negedge rst_n) begin
     if (!rst_n) begin
@@ -270,10 +272,11 @@ module tb_top;
   end
 
   always @(posedge clk_dut) begin
-    if ((!rst_n && edges_in_reset > 0) || (rst_n && edges_after_reset < 2)) begin
+    if ((!rst_n && edges_in_reset > 0) || (rst_n && edges_after_reset < SLAVE_CLOSED_EDGES))
       if (s_axil_awready === 1'b1 || s_axil_wready === 1'b1 || s_axil_arready === 1'b1)
         fail($sformatf("register slave readies aw %b w %b ar %b at edge %0d after reset (reset %b)",
                        s_axil_awready, s_axil_wready, s_axil_arready, edges_after_reset, rst_n));
+    if ((!rst_n && edges_in_reset > 0) || (rst_n && edges_after_reset < MASTER_CLOSED_EDGES)) begin
       if (m_axi_arvalid === 1'b1 || m_axi_awvalid === 1'b1 || m_axi_wvalid === 1'b1)
         fail($sformatf("memory master valids ar %b aw %b w %b at edge %0d after reset (reset %b)",
                        m_axi_arvalid, m_axi_awvalid, m_axi_wvalid, edges_after_reset, rst_n));
@@ -724,6 +727,7 @@ module tb_top;
   `include "tb_tests_slots.svh"
   `include "tb_tests_stream.svh"
   `include "tb_tests_mport.svh"
+  `include "tb_tests_reset.svh"
   `include "tb_cover.svh"
 
   initial begin
@@ -747,6 +751,7 @@ module tb_top;
       if (!found) run_stream_test(test_name, found);
       if (!found) run_mport_test(test_name, found);
       if (!found) run_cover_test(test_name, found);
+      if (!found) run_reset_test(test_name, found);
       if (!found) run_test(test_name);
     end
     finish();
