@@ -244,14 +244,12 @@
     requests = request_count;
     u_dram.full_speed();
     u_dram.clear_errors();
-    @(posedge clk);
-    @(posedge clk);
     if (point % 2 == 0) begin
-      u_host.write32(REG_CRING_BASE_LO, 32'h0003_5A60);
+      first_write(1 + point / 2 % SLAVE_CLOSED_EDGES, REG_CRING_BASE_LO, 32'h0003_5A60, label);
       reg_expect(REG_CRING_BASE_LO, 32'h0003_5A60, {label, ": CRING_BASE_LO written in the first cycle"});
       reg_write(REG_CRING_BASE_LO, 0);
     end else begin
-      u_host.read32(REG_ID, value);
+      first_read(1 + point / 2 % SLAVE_CLOSED_EDGES, REG_ID, value, label);
       check(value == ID_VALUE, $sformatf("%s: ID reads %h in the first cycle", label, value));
     end
     slot_expect_reset_state(label);

@@ -274,23 +274,20 @@
       check(data[31:0] == 0, $sformatf("debug select %0d returns %h", select, data[31:0]));
     end
 
-    // the register state is lost in reset, and the first cycle after it is served
+    // the register state is lost in reset, and accesses presented early wait for the first cycle
     reg_write(REG_IRQ_ENABLE, 32'hf);
     apply_reset(5);
-    @(posedge clk);
-    @(posedge clk);
-    u_host.read32(REG_IRQ_ENABLE, value);
+    first_read(SLAVE_CLOSED_EDGES - 1, REG_IRQ_ENABLE, value, "regs");
     check(value == 0, $sformatf("IRQ_ENABLE reads %h right after reset", value));
     apply_reset(3);
-    @(posedge clk);
-    @(posedge clk);
-    u_host.write32(REG_DRING_BASE_LO, 32'h0000_1240);
+    first_write(SLAVE_CLOSED_EDGES, REG_DRING_BASE_LO, 32'h0000_1240, "regs");
     reg_expect(REG_DRING_BASE_LO, 32'h0000_1240, "DRING_BASE_LO written in the first cycle");
     apply_reset(4);
-    @(posedge clk);
-    @(posedge clk);
-    u_host.read32(REG_ID, value);
+    first_read(1, REG_ID, value, "regs");
     check(value == ID_VALUE, $sformatf("ID reads %h in the first cycle after reset", value));
+    apply_reset(1);
+    first_write(1, REG_DRING_BASE_LO, 32'h0000_2480, "regs");
+    reg_expect(REG_DRING_BASE_LO, 32'h0000_2480, "DRING_BASE_LO written before the first cycle");
   endtask
 
   // a small job on a fresh slot, for the exact run after a fault
@@ -947,9 +944,7 @@
       $display("reset %0d at cycle %0d, STATUS %h", round, cycle, value);
       if (round < 4) check(value[ST_ACTIVE], $sformatf("no job running before reset %0d", round));
       apply_reset(3 + $urandom_range(10));
-      @(posedge clk);
-      @(posedge clk);
-      u_host.read32(REG_ID, value);
+      first_read(1 + round % SLAVE_CLOSED_EDGES, REG_ID, value, $sformatf("reset %0d", round));
       check(value == ID_VALUE, $sformatf("ID reads %h in the first cycle after reset", value));
       reg_expect(REG_DRING_CONS, 0, "DRING_CONS after reset");
       reg_expect(REG_CRING_PROD, 0, "CRING_PROD after reset");
