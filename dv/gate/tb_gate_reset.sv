@@ -6,6 +6,8 @@ module tb_gate_reset;
   localparam int DATA_BITS = hfps_pkg::CFG.data_bits;
   localparam int CONTROL_COUNT = 14;
   localparam int ACCESS_LIMIT = 64;
+  localparam int SLAVE_CLOSED_EDGES = 3;
+  localparam int MASTER_CLOSED_EDGES = 2;
 
   // the reset level is unknown until the first reset, as at power-up
   logic clk = 0;
@@ -200,6 +202,7 @@ module tb_gate_reset;
   always @(posedge clk) begin
     if (rst_n === 1'b0) edges_in_reset <= edges_in_reset + 1;
     if (released) edges_after_reset <= edges_after_reset + 1;
+    else edges_after_reset <= 0;
   end
 
   bit trace;
@@ -224,9 +227,16 @@ module tb_gate_reset;
     if (released) begin
       check(!$isunknown(control()), $sformatf(
             "unknown control output %0d edges after reset:%s", edges_after_reset, control_text()));
-      if (edges_after_reset < 2) begin
-        check(port_gates() === '0, $sformatf(
-              "a ready or valid is high at edge %0d after reset:%s",
+      if (edges_after_reset < SLAVE_CLOSED_EDGES)
+        check({s_axil_awready, s_axil_wready, s_axil_arready} === '0, $sformatf(
+              "a register slave ready is high at edge %0d after reset:%s",
+              edges_after_reset + 1,
+              control_text()
+              ));
+      if (edges_after_reset < MASTER_CLOSED_EDGES) begin
+        check({m_axi_arvalid, m_axi_awvalid, m_axi_wvalid, m_axi_rready, m_axi_bready} === '0,
+              $sformatf(
+              "a memory master valid or ready is high at edge %0d after reset:%s",
               edges_after_reset + 1,
               control_text()
               ));
@@ -250,10 +260,14 @@ module tb_gate_reset;
     released = 1;
   endtask
 
-  // leaves the testbench at the falling edge before the first cycle after the window
+  // leaves the testbench at the falling edge before the first cycle after the window, or
+  // +early cycles before it
+  int early;
+
+  initial if (!$value$plusargs("early=%d", early)) early = 0;
+
   task automatic to_first_cycle();
-    @(negedge clk);
-    @(negedge clk);
+    repeat (SLAVE_CLOSED_EDGES - early) @(negedge clk);
   endtask
 
   task automatic read_reg(logic [11:0] addr, output logic [31:0] data, output int accept_at,
@@ -321,6 +335,7 @@ module tb_gate_reset;
 
   // With +first_cycle the access presented in the first cycle after the
   // window must be taken as fast as one in steady state, not merely answered.
+  // One presented +early cycles before that must wait exactly those cycles.
   bit first_cycle;
 
   initial first_cycle = $test$plusargs("first_cycle");
@@ -336,7 +351,8 @@ module tb_gate_reset;
         steady_answer
     );
     $display("%s", text);
-    if (first_cycle) check(first_accept == steady_accept && first_answer == steady_answer, text);
+    if (first_cycle)
+      check(first_accept == steady_accept + early && first_answer == steady_answer + early, text);
   endfunction
 
   // a few idle cycles between accesses in steady state
