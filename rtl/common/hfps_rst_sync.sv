@@ -21,13 +21,13 @@ module hfps_rst_sync (
     end
   end
 
-  // a copy of the release for logic that must see it as data, so that the
-  // register ports open in the first cycle after reset
+  // release as data for the register ports, one cycle behind sync_q. it must not sample meta_q as
+  // well, because two registers on meta_q can resolve apart and open the ports while still in reset
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       live_q <= 1'b0;
     end else begin
-      live_q <= meta_q;
+      live_q <= sync_q;
     end
   end
 
