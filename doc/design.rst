@@ -374,7 +374,7 @@ Whether the burst queue has room for the burst that a beat closes is kept in a r
 Register block (hfps_regs)
 --------------------------
 
-The register block holds the registers of ``interface.rst``, fetches descriptors, keeps the pointers of both rings and drives the interrupt. ``hfps_regs_axil`` takes one write and one read at a time. A write is performed once both its address and its data have been taken, and each response is registered. The readies stay low until ``live_o`` of the reset synchronizer rises and while the Q-Channel is stopped, so an access waits instead of being lost.
+The register block holds the registers of ``interface.rst``, fetches descriptors, keeps the pointers of both rings and drives the interrupt. ``hfps_regs_axil`` takes one write and one read at a time. A write is performed once both its address and its data have been taken, and each response is registered. The readies stay low until ``live_o`` of the reset synchronizer rises, one cycle after the block's reset is released, and while the Q-Channel is stopped, so an access waits instead of being lost.
 
 A descriptor fetch starts when the descriptor ring is not empty, the build slot is empty (``status_i.bld_busy`` low, no fetched job waiting for ``job_ready_i`` and none taken in the cycle before), the queue is not halted, no debug read is busy or starting and ``hfps_pwr`` does not block fetches. The completion ring must also have a free slot for the new job and, while ``status_i.smp_busy`` is high, one more for the job in the sample slot. Both next producer indices are registered, so no fetch starts in the cycle after the producer index or the ring size changes. The sequencer must show a taken job in ``status_i.bld_busy`` from the cycle after the take, and must move a job from the build slot to the sample slot in one cycle, with ``bld_busy`` falling and ``smp_busy`` rising at the same edge.
 
@@ -450,7 +450,7 @@ Shared modules
    * - ``hfps_clkgate``
      - clock gate, the ASAP7 integrated clock-gate cell in synthesis and a latch and an AND gate in simulation, forced open by ``test_en_i``
    * - ``hfps_rst_sync``
-     - reset synchronizer, asserted at once and released after two clock edges, with ``live_o`` as a registered copy of the release that the register ports use as data
+     - reset synchronizer, asserted at once and released after two clock edges. ``live_o``, which the register ports use as data, comes from a third register loaded from the second, so it rises one edge after the release. The first register, which can go metastable, feeds only the second
    * - ``hfps_sync``
      - two-flop synchronizer with a chosen reset value
    * - ``hfps_fifo``

@@ -42,7 +42,7 @@ The block has one clock and one active-low reset. All inputs are sampled on the 
 Reset
 -----
 
-``rst_ni`` must stay low over at least one rising edge of ``clk_i``, because the unit clocks are gated and a register whose asynchronous reset saw no falling edge at power-up takes its reset value at that edge. While ``rst_ni`` is low, and for two clock cycles after it rises, every control register is in its reset state. The AXI4-Lite ready outputs (``awready``, ``wready``, ``arready``), the master's valid outputs and its ``rready`` and ``bready`` are low, so no port accepts or starts a transfer while the logic behind it is in reset. A register access presented in the first cycle after that is accepted normally. A reset in the middle of a job abandons the job without a completion record. The memory slave and any interconnect must be reset together with the block, as AXI requires, because the master forgets its outstanding transactions. The same holds for the register master, because a register access in progress when the reset falls is lost. Register state after reset is given in the register table. The page regions and output arrays in memory are not touched by reset.
+``rst_ni`` must stay low over at least one rising edge of ``clk_i``, because the unit clocks are gated and a register whose asynchronous reset saw no falling edge at power-up takes its reset value at that edge. Edge 1 below is the first rising edge of ``clk_i`` at which ``rst_ni`` is sampled high. If ``rst_ni`` rises within the setup and hold window of an edge, either that edge or the next one can be edge 1. Every control register is in its reset state while ``rst_ni`` is low and at edges 1 and 2, and the master's valid outputs and its ``rready`` and ``bready`` are low over the same time. The AXI4-Lite ready outputs (``awready``, ``wready``, ``arready``) are low while ``rst_ni`` is low and at edges 1, 2 and 3, and rise in the cycle after edge 3. A register access presented before edge 4 is therefore accepted at edge 4, and no port accepts or starts a transfer while the logic behind it is in reset. A reset in the middle of a job abandons the job without a completion record. The memory slave and any interconnect must be reset together with the block, as AXI requires, because the master forgets its outstanding transactions. The same holds for the register master, because a register access in progress when the reset falls is lost. Register state after reset is given in the register table. The page regions and output arrays in memory are not touched by reset.
 
 Memory master
 -------------

@@ -591,6 +591,8 @@ Each unit has its own testbench in ``dv/unit``, which drives the unit's ports an
      - the register offsets, constants, ``STATUS`` fields, descriptor and completion record against the C header ``sw/hfps_regs.h``
    * - ``regs_reset``
      - a write and a read presented during reset, and a reset with an address taken and its data missing, with a read response waiting, with a descriptor fetch in flight and with a job and a debug read open, each followed by normal accesses
+   * - ``regs_rst_sync``
+     - the reset synchronizer driving the register block as in ``hfps_top``, with a write and a read presented in every cycle from the release of ``rst_ni``. The release comes between two edges, and one time unit before an edge with the first stage settled high and low at that edge, which shows the registers that sample the first stage. Each of those is then given a value of its own just after the next edge, in every combination. No ready may be high while the register block is in reset, every access taken must be answered within 10 cycles, and ``DBG_ADDR`` must read the last value written. With edges counted as in ``interface.rst``, section Reset, the block's reset must be released at edge 2 and the readies must rise after edge 3, or at edge 2 or 3 and after edge 3 or 4 when the release meets an edge, and the first write and read must be taken at the next edge. In test mode ``rst_no`` and ``live_o`` must follow ``rst_ni``
    * - ``regs_access``
      - random strobes on the writable registers, the registers that show the sequencer and the counters, from a random status record, and an access held while the block is stopped
    * - ``regs_ring``, ``regs_ring_b``, ``regs_ring_full``
