@@ -58,7 +58,7 @@
 
   // first access after a release
 
-  // the edge at which an idle slave takes an access presented after the given edge
+  // the edge at which an access presented after the given edge is taken
   function automatic int first_taken_edge(int presented_after);
     return (presented_after < SLAVE_CLOSED_EDGES ? SLAVE_CLOSED_EDGES : presented_after) + 1;
   endfunction
@@ -284,28 +284,6 @@
     check(release_idle(), $sformatf("%s: accesses still open after %0d cycles", label, guard));
   endtask
 
-  // an access presented on an idle slave, to compare the first access after a release with
-  task automatic steady_latency(output int aw_edges, output int w_edges, output int ar_edges);
-    int start;
-    @(negedge clk);
-    take_host();
-    release_label = "steady state";
-    start = since_release;
-    aw_taken_at = -1;
-    w_taken_at = -1;
-    ar_taken_at = -1;
-    release_writes.push_back(32'h0000_0fc0);
-    release_reads.push_back(REG_ID);
-    release_present_at = start + 1;
-    wait_release_idle("steady state");
-    aw_edges = aw_taken_at - release_present_at;
-    w_edges = w_taken_at - release_present_at;
-    ar_edges = ar_taken_at - release_present_at;
-    give_host();
-    $display("idle slave takes a write after %0d/%0d edges (address/data) and a read after %0d",
-             aw_edges, w_edges, ar_edges);
-  endtask
-
   // The release is placed within one clock cycle, 4 and 1 time units before the edge, at the
   // edge and 1 unit after it. A zero-delay simulator never goes metastable, so it only shows
   // the two clean outcomes of a release in the capture window: rst_n seen high at that edge
@@ -333,8 +311,7 @@
     endcase
   endfunction
 
-  task automatic release_round(int round, int phase, int mode, int hold, bit open_at_reset,
-                               int steady_aw, int steady_w, int steady_ar);
+  task automatic release_round(int round, int phase, int mode, int hold, bit open_at_reset);
     logic [31:0] cring_before = ($urandom & 32'hffff_ffe0) | 32'h0000_0020;
     logic [31:0] dring_before = ($urandom & 32'hfff0_0000) | 32'(round * 8 + 7) << 6;
     logic [31:0] value;
@@ -387,9 +364,9 @@
       1: present_at = SLAVE_CLOSED_EDGES - 1;
       default: present_at = SLAVE_CLOSED_EDGES;
     endcase
-    expected_aw_at = (present_at < SLAVE_CLOSED_EDGES ? SLAVE_CLOSED_EDGES : present_at) + steady_aw;
-    expected_w_at = (present_at < SLAVE_CLOSED_EDGES ? SLAVE_CLOSED_EDGES : present_at) + steady_w;
-    expected_ar_at = (present_at < SLAVE_CLOSED_EDGES ? SLAVE_CLOSED_EDGES : present_at) + steady_ar;
+    expected_aw_at = first_taken_edge(present_at);
+    expected_w_at = expected_aw_at;
+    expected_ar_at = expected_aw_at;
     repeat (hold) @(posedge clk);
     case (phase)
       0: #6;
@@ -418,15 +395,12 @@
   endtask
 
   task automatic test_reset_release();
-    int steady_aw, steady_w, steady_ar;
     int round = 0;
     u_host.max_delay = 0;
-    steady_latency(steady_aw, steady_w, steady_ar);
     for (int pass = 0; pass < plus_int("passes", 6); pass++)
       for (int phase = 0; phase < PHASE_COUNT; phase++)
         for (int mode = 0; mode < MODE_COUNT; mode++) begin
-          release_round(round, phase, mode, 1 + $urandom_range(2), $urandom_range(1), steady_aw,
-                        steady_w, steady_ar);
+          release_round(round, phase, mode, 1 + $urandom_range(2), $urandom_range(1));
           round++;
         end
     $display("%0d releases", round);
