@@ -1,7 +1,7 @@
 Haslemere-FPS interface specification
 =====================================
 
-Haslemere-FPS is an exact farthest-point-sampling (FPS) and neighbor-grouping engine for LiDAR point clouds. It takes jobs from a descriptor ring in memory, reads a point cloud of up to 131,072 records, samples M points by exact FPS and, in the grouping modes, writes a table of K neighbors per sample by ball query or by k nearest neighbors. This document specifies everything that can be observed at the block's ports, in its registers and in memory, which is enough to build a reference model and a testbench. The internal organization is described in ``design.rst``. Every size and limit given here is that of the default configuration. A build with tables for 16,384 points (``HFPS_CFG_16K``) is not specified here.
+Haslemere-FPS is an exact farthest-point-sampling (FPS) and neighbor-grouping engine for LiDAR point clouds. It takes jobs from a descriptor ring in memory, reads a point cloud of up to 131,072 records, samples M points by exact FPS and, in the grouping modes, writes a table of K neighbors per sample by ball query or by k nearest neighbors. This document specifies everything that can be observed at the block's ports, in its registers and in memory, which is enough to build a reference model and a testbench. The internal organization is described in ``design.rst``. Every size and limit given here is that of the default configuration. A build with tables for 16,384 points (``HFPS_CFG_16K``) behaves the same within smaller limits: N up to 16,384, a Morton split whose three fields sum to 14, at most 1,024 non-empty cubes and 2,048 pages (the cube and page overflow statuses above them), and page coordinate and page distance regions of 256 KiB and 128 KiB in the region rule and in the check against the top of the address space. Its debug tables and fields are sized to match, with 10-bit page-table indices and 11-bit page numbers, so a page-table entry holds the tail page in bits 63:53 and the head page in bits 74:64.
 
 Ports
 -----
@@ -262,7 +262,7 @@ The slave holds one write and one read at a time. The address and data of a writ
 
 The interrupt ``irq_o`` is high when any bit of ``IRQ_STATUS`` is set together with its enable in ``IRQ_ENABLE``. It is registered, so it follows a change of either register one cycle later. It is therefore still high in the cycle in which the response of a write that removes its last cause is presented, and a handler must tolerate an interrupt with nothing pending.
 
-``STATUS`` bits 6:4 give the phase of the job in the sample slot if there is one and otherwise that of the job in the build slot, which is the oldest running job once it has started. A paused job is still running, so ``STATUS`` bits 0 and 1 are then both set and bits 6:4 read 3, and every rule below that applies while a job runs applies while it is paused. Bits 14:12 give the phase of the build slot with the same codes: 0 while it is empty, 1 and 2 while its job clears and builds, 6 while it drains after a fault or a halt, and 7 while its job waits, for the sample slot, for the queue to resume or under the region rule (bit 11). A job waiting in the build slot while the sample slot is empty shows phase 2 in bits 6:4. That includes a job held under the region rule, which has not started, so bit 0 is then clear.
+``STATUS`` bits 6:4 give the phase of the job in the sample slot if there is one and otherwise that of the job in the build slot, which is the oldest running job once it has started. A job that has entered the sample slot shows 2 in bits 6:4 until its first sampling iteration. A paused job is still running, so ``STATUS`` bits 0 and 1 are then both set and bits 6:4 read 3, and every rule below that applies while a job runs applies while it is paused. Bits 14:12 give the phase of the build slot with the same codes: 0 while it is empty, 1 and 2 while its job clears and builds, 6 while it drains after a fault or a halt, and 7 while its job waits, for the sample slot, for the queue to resume or under the region rule (bit 11). A job waiting in the build slot while the sample slot is empty shows phase 2 in bits 6:4. That includes a job held under the region rule, which has not started, so bit 0 is then clear.
 
 .. list-table:: Job phases
    :header-rows: 1
@@ -420,7 +420,7 @@ Each job produces exactly one 32-byte completion record, written as one beat to 
      - 31:0
      - bus error status: bits 31:0 of the start address of the failing burst (client 1 to 6), otherwise zero
 
-Words 2 to 4 are filled when the whole input has been read, so they sum to N. A job that ends before that, such as one with a fetch or descriptor error, reports zero in all three. The cycle count of word 6 includes the cycles spent paused and the drain after a fault or an abort. For a job that fails its fetch or its descriptor check it covers only the finish phase and can be zero. For any status other than 0 and 1 the output arrays are undefined.
+Bits not listed are zero. Words 2 to 4 are filled when the whole input has been read, so they sum to N. A job that ends before that, such as one with a fetch or descriptor error, reports zero in all three. The cycle count of word 6 includes the cycles spent paused and the drain after a fault or an abort. For a job that fails its fetch or its descriptor check it covers only the finish phase and can be zero. For any status other than 0 and 1 the output arrays are undefined.
 
 .. list-table:: Status codes
    :header-rows: 1
@@ -466,7 +466,7 @@ Writing 1 to ``ABORT`` ends every running job with the aborted status, each with
 
 When an abort and a fault (bus error, cube or page overflow) meet in one job, the record carries the status of the one that reached the sequencer first, and the later one is ignored. A bus error reaches the sequencer some cycles after its response appears on the bus, so the order of an abort and a bus error that come close together is free. Because a bus error in the drain is still captured, ``BUSERR_INFO`` shows whether an aborted job also saw one.
 
-When ``CHECKPOINT`` is enabled with iteration number c, the job pauses after its c-th FPS iteration (the iteration that selects sample c, 1 to M - 1). Before it reports the pause, every modified distance record held on chip is written back to the page distance region. While paused, ``STATUS`` bit 1 and ``IRQ_STATUS`` bit 2 are set and the debug window may be used. ``ITERATION`` then reads c. Writing ``RESUME`` continues the job. Both bits stay set until a ``RESUME`` or ``ABORT`` write ends the pause, and a read issued after that write's response has been taken finds them clear. A handler that leaves the job paused therefore clears bit 2 of ``IRQ_ENABLE``, because ``irq_o`` otherwise stays high for the whole pause. ``CHECKPOINT`` is not changed by a job, so it applies to every following job until it is rewritten, and a value of c outside 1 to M - 1 never pauses a job. A checkpoint at the last iteration pauses before the job's distance records are discarded, so it shows the final state. Written while a job runs and is not paused, a value c pauses the job after iteration c if ``ITERATION`` was below c - 1 when the write took effect, and does not if it was c or more. With iteration c in progress (``ITERATION`` at c - 1) the outcome is undefined. A driver that reads ``ITERATION`` after the write's response and finds it below c - 1 can rely on the pause. These rules concern the job in the sample slot. A job that has not entered the sample slot when the write takes effect pauses after iteration c whenever c lies in 1 to M - 1.
+When ``CHECKPOINT`` is enabled with iteration number c, the job pauses after its c-th FPS iteration (the iteration that selects sample c, 1 to M - 1). Before it reports the pause, every modified distance record held on chip is written back to the page distance region. While paused, ``STATUS`` bit 1 and ``IRQ_STATUS`` bit 2 are set and the debug window may be used. ``ITERATION`` then reads c. At the pause, samples 0 to c - 1 have been used as centers, and sample c, already selected, keeps its live D. Writing ``RESUME`` continues the job. Both bits stay set until a ``RESUME`` or ``ABORT`` write ends the pause, and a read issued after that write's response has been taken finds them clear. A handler that leaves the job paused therefore clears bit 2 of ``IRQ_ENABLE``, because ``irq_o`` otherwise stays high for the whole pause. ``CHECKPOINT`` is not changed by a job, so it applies to every following job until it is rewritten, and a value of c outside 1 to M - 1 never pauses a job. A checkpoint at the last iteration pauses before the job's distance records are discarded, so it shows the final state. Written while a job runs and is not paused, a value c pauses the job after iteration c if ``ITERATION`` was below c - 1 when the write took effect, and does not if it was c or more. With iteration c in progress (``ITERATION`` at c - 1) the outcome is undefined. A driver that reads ``ITERATION`` after the write's response and finds it below c - 1 can rely on the pause. These rules concern the job in the sample slot. A job that has not entered the sample slot when the write takes effect pauses after iteration c whenever c lies in 1 to M - 1.
 
 A debug read is started by any write to ``DBG_CTRL`` (whatever its strobes), after setting ``DBG_ADDR``. The select takes the strobed bytes of the write as in any register, and the read uses the select as updated, so a write with no strobed byte repeats the last select. It is served while no descriptor is being fetched and either both slots are empty or the job in the sample slot is paused, also while another job builds in the build slot. Otherwise it completes at once with the refused bit set. A descriptor is being fetched from the start of its read until the sequencer takes it into the build slot. The tables read are those of the sample slot's bank, which belongs to the job in the sample slot or to the last job that was there. A read that starts in the cycle in which a fetch would start is served, and the fetch waits until the read completes. Starting a read clears the done, refused and bus error bits of ``DBG_STATUS``, and at most one of bits 0 to 3 is set at a time. A write to ``DBG_CTRL`` while a read is busy updates the select but starts nothing. A write to ``DBG_ADDR`` while a read is busy does not change the busy read, which returns the data of the address it started with, and the new address is used by the next read. Selects 12 to 15 complete at once with the done bit set and zero data. A bus error on a page distance read sets only bit 3 of ``DBG_STATUS`` and ends no job. The data registers keep their values until a read completes with the done bit, and data are right-aligned in ``DBG_DATA0`` to ``DBG_DATA2``. The page distance read uses the page distance region of the job in the sample slot or of the last job that was there, and no region (address zero) when that job had a descriptor fetch error. For a job that failed its descriptor check it is the page distance address of the rejected descriptor, which may give the bus error bit.
 
@@ -599,7 +599,7 @@ Grouping
 
 In ball-query mode, row j of the group table lists the indices of the admitted points within squared distance r² of sample j (a point at exactly r² is included), the K smallest indices in ascending order. When fewer than K points qualify, the row is padded with its first index. The sample itself always qualifies. An r² of 0xFFFFFFFF includes every admitted point.
 
-In kNN mode, row j lists the K admitted points nearest to sample j, ordered by distance and then by index, so the sample itself comes first. When fewer than K points are admitted, the row is padded with its first index.
+In kNN mode, row j lists the K admitted points nearest to sample j, ordered by distance and then by index, so a row starts with the sample or with a duplicate of it that has a lower index. When fewer than K points are admitted, the row is padded with its first index.
 
 The group table holds M rows of K 32-bit indices at the group table address, row j at ``group + 4 K j``. The grouping phase reads its centers back from the sample coordinates in memory.
 
@@ -686,7 +686,7 @@ Each job's events are counted apart from the other job's, from its start to its 
      - 0x13C
      - bytes written in the finish and drain phases
 
-Bytes read count 32 per read beat, and bytes written count the strobed bytes of each write beat, each for the job of the client's slot. Descriptor fetches and debug reads count for no job. Counter 15 therefore includes the 32 bytes of the job's completion record, because the record is written in the finish phase. Reads in the finish and drain phases are not counted. The sampling phase runs from the end of the build fence to the last sample, so counter 5 is the memory traffic of the sampling loop.
+Counters 0 to 3 add up to counter 14. Bytes read count 32 per read beat, and bytes written count the strobed bytes of each write beat, each for the job of the client's slot. Descriptor fetches and debug reads count for no job. Counter 15 therefore includes the 32 bytes of the job's completion record, because the record is written in the finish phase. Reads in the finish and drain phases are not counted. The sampling phase runs from the end of the build fence to the last sample, so counter 5 is the memory traffic of the sampling loop.
 
 Two jobs in flight
 ------------------
@@ -720,7 +720,7 @@ The two jobs share memory, so a job's build may start before the earlier job's c
      - group table address
      - 4 M K in ball and kNN modes, none in FPS
 
-Two regions overlap when each starts below the other's end, and regions that only meet, one ending at the byte where the other starts, do not. A region of size zero overlaps nothing. Every start is a multiple of 256 bytes and every size a multiple of 4, so the smallest overlap is 4 bytes. A descriptor whose region passes the top of the 40-bit address space (start plus size above 2^40) gets the descriptor error status, so every region is one interval. Otherwise, when any of the fifteen pairs overlaps, the new job waits in the build slot (``STATUS`` bit 11), issues no memory request and has not started until the earlier job's completion record has its write response. A chained job, which reads the earlier output as its input, and a driver that reuses one scratch area therefore run one after the other as in release 1.0, and a driver that alternates two scratch areas gets the overlap. The held job starts also when the earlier job failed or was aborted, and it cannot be aborted before it starts, so a driver discards the result of a chained job whose earlier job did not complete with status 0 or 1. The rule compares only with the job in flight when the new descriptor is checked. A job that fails its fetch or its descriptor check holds no region and is never held back. Two jobs may read the same input array.
+Two regions overlap when each starts below the other's end, and regions that only meet, one ending at the byte where the other starts, do not. A region of size zero overlaps nothing. The six regions of one job must not overlap one another. Every start is a multiple of 256 bytes and every size a multiple of 4, so the smallest overlap is 4 bytes. A descriptor whose region passes the top of the 40-bit address space (start plus size above 2^40) gets the descriptor error status, so every region is one interval. Otherwise, when any of the fifteen pairs overlaps, the new job waits in the build slot (``STATUS`` bit 11), issues no memory request and has not started until the earlier job's completion record has its write response. A chained job, which reads the earlier output as its input, and a driver that reuses one scratch area therefore run one after the other as in release 1.0, and a driver that alternates two scratch areas gets the overlap. The held job starts also when the earlier job failed or was aborted, and it cannot be aborted before it starts, so a driver discards the result of a chained job whose earlier job did not complete with status 0 or 1. The rule compares only with the job in flight when the new descriptor is checked. A job that fails its fetch or its descriptor check holds no region and is never held back. Two jobs may read the same input array.
 
 The rule in three examples, with addresses in bytes and an earlier FPS job A with M = 1,000 whose sample list starts at 0x10_0000 (ending at 0x10_0FA0):
 
