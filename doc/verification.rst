@@ -400,6 +400,8 @@ Tests are selected by ``+test=NAME`` and listed one to a line in ``dv/tb/tests.l
      - a page distance read of the last job's region against memory, a ``DBG_CTRL`` write while that read is busy (select updated, one bus read, the first read's data, ``STATUS`` bit 8), a descriptor fetch error (record, ``IRQ_STATUS`` bit 3, no halt, ``BUSERR_INFO`` clear, page distance reads from address zero), a failed debug read not captured in ``BUSERR_INFO``, and an exact job with the fetch error bit still set
    * - ``cpl_error_fields``
      - a completion record whose write gets DECERR, once after an SLVERR on an input read and once after a descriptor fetch error: ``CPL_ERR_TAG`` and ``CPL_ERR_STATUS`` with the record's tag, status and client, the producer index held, the halted queue, and the next job's record in the same slot after the flag is cleared
+   * - ``cpl_error_take``
+     - an SLVERR on the record write of an FPS job of 40 points and 3 samples, with a job of 60 points and 4 samples and disjoint regions behind the same doorbell, whose descriptor fetch is slowed so that the failing response comes a chosen number of cycles after the fetch's last beat. Reads take 20 cycles and write responses 10. The host writes ``ABORT`` as soon as ``STATUS`` shows the halt, reads the registers of the failed record and then clears ``IRQ_STATUS`` bit 1. The take of the second job is not seen at the ports. It comes at least two cycles after ``DRING_CONS`` advances, so the first position, 3 cycles before the last beat, must find the job outside the build slot, and the take is then found by halving between that position and one with the fetch at full speed. Every cycle within 4 of the take is run. At each position the failed record on the bus, ``CPL_ERR_*``, ``BUSERR_*`` and ``CRING_PROD`` must name the first job and its slot, its outputs must match the model, and the second job's record must take that slot. A job taken by the cycle of the response must be aborted, having shown phase 6 in ``STATUS`` bits 14:12 at the abort and at the resume when the response came 1 to 4 cycles after the take, and having read no input when it came in the take's cycle. A job taken after it must match the model. Word 6 of the second record must not exceed the cycles from the take, or from the resume's write response for a job taken after it, to the record's address, nor fall more than 10 cycles below them. A third job must then match the model
    * - ``iface_regs``
      - every unlisted offset of the 4 KiB window written with ones and read as zero with the registers unchanged, address bits 1:0 ignored, a write with no strobe, bits 31:16 of the two host indices, a read and a write presented in one cycle (old or new value, both OKAY), a second write and a second read held off until the first response is taken, the interrupt in the cycle after an ``IRQ_ENABLE`` write's response, and debug reads started by ``DBG_CTRL`` writes with no strobe and with byte 0 unstrobed (one bus read each, select kept)
    * - ``iface_job_regs``

@@ -1257,6 +1257,7 @@
 
   `include "tb_tests_fault.svh"
   `include "tb_tests_group.svh"
+  `include "tb_tests_cpl_take.svh"
 
   task automatic run_test(string name);
     case (name)
@@ -1277,6 +1278,7 @@
       "addr_carry": test_addr_carry();
       "grouping_faults": test_grouping_faults();
       "irq": test_irq();
+      "cpl_error_take": test_cpl_error_take();
       default: begin
         bit found;
         run_fault_test(name, found);
