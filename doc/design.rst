@@ -328,7 +328,7 @@ The sequencer runs two controllers, one per slot. The build-slot controller (``h
 
 The handoff is decided a cycle ahead, so ``handoff_o`` is a register and falls in the last cycle of the old phases. ``smp_bank_o`` changes in the handoff cycle, and the context, the split for ``hfps_cube`` (``smp_split_o``) and the page distance region of the debug window a cycle later. The top level wakes the builder's clock on the handoff, because the builder registers ``smp_bank_i`` before the first cube read. ``bld_start_o`` also pulses for a job that failed its fetch or its descriptor check, so its counters start from zero.
 
-``job_ready_o`` is a register. It falls in the cycle after a failing record response together with ``halted_i``, and it rises one cycle after ``halted_i`` falls. ``sample_ready_o`` is registered from the sample slot's next state. The job and the ingest command of the build slot are loaded from registers and the state alone, so a record response or a bus error in the same cycle does not reach their enables. The build slot's cycle count adds one to its low eight bits, and their carry selects a registered increment of the upper bits.
+``job_ready_o`` is a register. It falls in the cycle after a failing record response together with ``halted_i``, and it rises one cycle after ``halted_i`` falls. ``sample_ready_o`` is registered from the sample slot's next state. The job and the ingest command of the build slot are loaded from registers and the state alone, so a record response or a bus error in the same cycle does not reach their enables. The updates of the entry clear (the started flag, the input counts and the done flags) are enabled by the registered clear decode alone, so they also take effect when a failing record response falls in the clear cycle. The build slot's cycle count adds one to its low eight bits, and their carry selects a registered increment of the upper bits.
 
 The build command (split in particular) stays stable for a build, and the cube unit takes the split of the sample slot's job from ``smp_split_o``. The cache command is sent at the start of sampling in FPS mode and again at the start of grouping with the job's mode. The output command is also sent per phase: the FPS command after the sampling state is clear opens the sample list and coordinates, and the grouping command opens the group table. The grouping command's handshake is the fence before the sample coordinates are read back through the readback context, because ``hfps_out`` accepts it only when the sample streams are complete and answered.
 
@@ -336,7 +336,7 @@ A checkpoint flushes the cache and waits for ``idle_o`` and the cache's write po
 
 Each slot has its own fatal causes, registered by its own copy of ``hfps_seq_fatal``. The build slot's are its bus errors, build faults and the abort, the sample slot's its bus errors and the abort, so one abort reaches every running job. A fatal cause raises the slot's discard. From the second cycle of the drain the controller samples the slot's memory clients' ``busy_o`` and the slot's idle output of ``hfps_mport``. The drain ends in the first sample in which every client of the slot is empty and its idle output is high. The controller then pulses the slot's clear, lowers its discard, and the sample slot hands the completion record to ``hfps_out``, while the build slot marks its job failed and waits for the sample slot. The slot's memory traffic must stay idle from the end of its drain until the record is committed, and an assertion checks this. A fatal cause is registered before it acts, so a discard rises two cycles after the cause reaches the sequencer, and a cause that arrives in the cycle before the commit of the completion record or later has no effect. Bus errors and build faults are ignored only in the cycle of the slot's clear pulse, by which time the capture and the builder's fault flag are clean. A job that failed its fetch or its descriptor check waits in the build slot with its status and goes straight to its record in the sample slot, with no clear and no other memory access.
 
-A completion record write error stops a job that is building: the build slot discards and drains it and starts it again from its descriptor, with the same bank and a new ``bld_start_o``, once ``halted_i`` falls. The record's cycle count starts again with it. A bus error during that drain is not kept, because the restart clears the capture, and an abort that reaches the job while it drains or waits for the restart ends it as aborted. A job taken in the cycle of the failing response has started but has issued nothing. It is held, without a drain, and counts its cycles from the take. When the queue resumes it builds with a new ``bld_start_o`` and its count starts again, as for a restart, and an abort while it is held ends it as aborted with the cycles counted since the take.
+A completion record write error stops a job that is building: the build slot discards and drains it and starts it again from its descriptor, with the same bank and a new ``bld_start_o``, once ``halted_i`` falls. The record's cycle count starts again with it. A bus error during that drain is not kept, because the restart clears the capture, and an abort that reaches the job while it drains or waits for the restart ends it as aborted. This holds also for a job whose failing response falls in its entry clear, the cycle after its take. Its clear completes and it drains, and an abort during the halt ends it with the cycles counted since the take. A job taken in the cycle of the failing response has started but has issued nothing. It is held, without a drain, and counts its cycles from the take. When the queue resumes it builds with a new ``bld_start_o`` and its count starts again, as for a restart, and an abort while it is held ends it as aborted with the cycles counted since the take.
 
 ``hfps_seq`` holds the sample slot's job registers, commands, query register and sample stream, and places the rest of the sequencer in the modules below. The state types and the phase decode are shared through ``hfps_seq_pkg``, which must be read before the sequencer's modules.
 

@@ -639,6 +639,8 @@ Each unit has its own testbench in ``dv/unit``, which drives the unit's ports an
      - failed record writes in 30 % of the records, with input reads of up to 600 cycles: a building job is drained and starts its build again after the resume, a job that has built, failed or waits keeps its place, no start and no handoff while halted, at least 3 restarts and 2 jobs kept over a halt
    * - ``seq_halt_abort``, ``seq_held_abort``
      - 300 jobs (1,000 in ``seq_held_abort``) with input reads of up to 400 cycles and gaps of up to 800 cycles between descriptors, failed record writes in half of the records, a bus error, build fault or abort in a fifth of the jobs, and an abort around the commit in a fifth of the others. At six in ten failed record writes, a job is taken in the cycle of the failing response if the build slot is empty, and otherwise the building job is aborted in turn in that cycle, 0 to 8 cycles into its halt drain, 1 to 3 cycles after the drain's first quiet cycle (around its clear), or 5 to 80 cycles into the wait for the restart. A job taken with the failing response must start, be held while the queue is halted and start its build again after the resume, and no other build may start while halted. Every record must carry the status that the job's causes give, and its cycle count must lie within 4 cycles of the time from the job's take, or from its restart, to the record. At least 3 jobs taken with the failing response, one of them restarted, and at least 3 aborts of each kind (in the response cycle, in the drain, in the wait) are required. In ``seq_held_abort`` every job taken with the failing response is also aborted 0 to 30 cycles into its hold
+   * - ``seq_halt_take_near``
+     - 3,000 jobs as in ``seq_halt_abort``, with aborts at eight in ten failed record writes. At eight in ten failed record writes that find the build slot empty, the next job is offered in turn in each cycle from 6 cycles before the failing response to 2 cycles after it. The response then falls in the cycle of the job's take, in its entry clear or later in its clear or build, or, when the job is offered after it, the job waits at the port through the halt. The job is aborted during the halt, 0 to 3 cycles into its drain when it was taken before the response, 0 to 30 cycles into its hold when taken with it, and 2 to 40 cycles after the response when it has not been taken, which must have no effect on it. Half of the jobs whose build command was taken before the response get a build bus error in the response cycle, which the record must carry. The cycle count of each such job's record must lie within 4 cycles of the time from its take to the record, an aborted job must have the aborted status, and at least 5 jobs at each of the nine offsets and 3 bus errors with the response are required
    * - ``topk_random``, ``topk_random_s2``
      - directed rows (K of 1 and 64, short rows, more candidates than 64 entries, duplicates), 40 random rounds over several selectors with interleaved tags, a clear in mid-stream and a discard in mid-row. Every row is compared with a sorted model, and each published K-th key is checked to be no lower than the true one and exact once the chain has settled
 

@@ -399,6 +399,18 @@ module hfps_seq_bslot #(
         nan_q <= ing_nan_i;
       end
 
+      // The entry clear acts on its registered decode alone, also when a failing record response
+      // falls in its cycle, so a job stopped there has started and counts its cycles.
+      if (bld_err_clear_q) begin
+        started_q <= 1'b1;
+        restart_q <= 1'b0;
+        admitted_q <= '0;
+        crop_q <= '0;
+        nan_q <= '0;
+        ing_done_q <= 1'b0;
+        bld_done_q <= 1'b0;
+      end
+
       // an abort that meets the record's write error fails the job instead of restarting it
       if (restart && !fatal) begin
         if (abort_i) begin
@@ -419,16 +431,6 @@ module hfps_seq_bslot #(
               crop_q <= '0;
               nan_q <= '0;
             end
-          end
-
-          BClear: begin
-            started_q <= 1'b1;
-            restart_q <= 1'b0;
-            admitted_q <= '0;
-            crop_q <= '0;
-            nan_q <= '0;
-            ing_done_q <= 1'b0;
-            bld_done_q <= 1'b0;
           end
 
           BClearWait: begin

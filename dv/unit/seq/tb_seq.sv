@@ -24,6 +24,7 @@ module tb_seq;
   int halt_pct;
   int halt_abort_pct;
   int held_abort_pct;
+  int near_pct;
   int second_pct;
   int gap_max;
   int pause_max;
@@ -283,6 +284,11 @@ module tb_seq;
   localparam int AbortHold = 3;
   localparam longint Never = 64'h7fff_ffff_ffff;
 
+  // first offers of the next job around a failing record response, in cycles after it
+  localparam int NearFirst = -6;
+  localparam int NearLast = 2;
+  localparam int NearSpan = NearLast - NearFirst + 1;
+
   // one job from its descriptor to its record
   class seq_job;
     int         id;
@@ -348,6 +354,10 @@ module tb_seq;
     int         halt_abort;
     int         halt_abort_delay;
     longint     quiet_at;
+    bit         near;
+    longint     offer_cycle;
+    longint     near_resp_cycle;
+    bit         near_aborted;
 
     // sample slot
     bit         in_smp;
@@ -501,6 +511,13 @@ module tb_seq;
   bit     take_error_abort;
   longint restart_abort_at;
   int     halt_abort_turn;
+  bit     near_offer;
+  bit     near_armed;
+  longint near_resp;
+  longint near_abort_at;
+  int     near_turn;
+  int     near_cases [NearSpan];
+  int     near_errors;
 
   // build slot models
   int     bld_clear_count;
@@ -603,7 +620,7 @@ module tb_seq;
   endfunction
 
   // descriptor and scenario of a new job
-  function automatic seq_job new_job(int n);
+  function automatic seq_job new_job(int n, bit plain);
     seq_job j = new(n);
     j.desc = '0;
     j.desc.mode = chance(group_pct) ? mode_e'($urandom_range(2, 1)) : ModeFps;
@@ -626,7 +643,7 @@ module tb_seq;
     j.desc.sample_addr = AddrBits'({$urandom(), 8'h00});
     j.desc.coord_out_addr = AddrBits'({$urandom(), 8'h00});
     j.desc.group_addr = AddrBits'({$urandom(), 8'h00});
-    j.error_job = chance(error_job_pct);
+    j.error_job = !plain && chance(error_job_pct);
     if (j.error_job) begin
       j.desc.status = chance(50) ? 8'(StatusDescError) : 8'(StatusBusError);
       if (j.desc.status == StatusBusError) begin
@@ -653,7 +670,7 @@ module tb_seq;
     j.fault = FaultNone;
     j.fault_slot = SlotBuild;
     j.fault_phase = PhaseIdle;
-    if (chance(fatal_pct)) begin
+    if (!plain && chance(fatal_pct)) begin
       if (chance(50)) begin
         automatic phase_e phases[2] = '{PhaseClear, PhaseBuild};
         j.fault_slot = SlotBuild;
@@ -668,13 +685,13 @@ module tb_seq;
         j.fault_phase = phases[$urandom_range(3)];
       end
       j.fault_delay = chance(50) ? 0 : $urandom_range(60);
-    end else if (chance(commit_abort_pct)) begin
+    end else if (!plain && chance(commit_abort_pct)) begin
       j.fault = FaultCommitAbort;
       j.fault_slot = SlotSample;
       j.commit_offset = $urandom_range(5);
     end
     j.fault_paused = 1'b0;
-    if (j.ckpt && chance(pause_fault_pct)) begin
+    if (j.ckpt && !plain && chance(pause_fault_pct)) begin
       j.fault = chance(50) ? FaultAbort : FaultBus;
       j.fault_slot = SlotSample;
       j.fault_paused = 1'b1;
@@ -689,10 +706,14 @@ module tb_seq;
 
   // serial in the wanted share of the jobs offered while the sample slot is busy
   function automatic void offer_job();
-    seq_job j = new_job(created);
+    seq_job j = new_job(created, near_offer);
     created++;
-    j.serial = status.smp_busy && !j.error_job && chance(serial_pct);
+    j.serial = status.smp_busy && !j.error_job && !near_offer && chance(serial_pct);
     j.desc.serial = j.serial;
+    j.near = near_offer;
+    j.offer_cycle = cycle + 1;
+    if (near_offer && near_resp != 0) j.near_resp_cycle = near_resp;
+    near_offer = 1'b0;
     all_jobs.push_back(j);
     offered = j;
   endfunction
@@ -721,7 +742,16 @@ module tb_seq;
   // aborts timed against a failing record response: a job taken with it, an abort with it, and
   // aborts in the drain, at the drain clear and in the wait for the restart that follow it
   function automatic void plan_halt_abort();
-    if (bld_job == null && offered == null && created < jobs) begin
+    if (bld_job == null && offered == null && created < jobs && near_pct > 0 && chance(near_pct)) begin
+      // the next job is offered from 6 cycles before the failing response to 2 after it, in turn
+      near_turn = (near_turn + 1) % NearSpan;
+      cpl_done_at = cycle + $urandom_range(30, 8);
+      offer_at = cpl_done_at + NearFirst + near_turn;
+      near_offer = 1'b1;
+      near_armed = 1'b1;
+      near_resp = 0;
+      if (trace) $display("%0d: next job offered %0d cycles from the response", cycle, NearFirst + near_turn);
+    end else if (bld_job == null && offered == null && created < jobs) begin
       offer_at = cpl_done_at;
       take_error_abort = chance(held_abort_pct);
     end else if (bld_job != null && bld_job.started && !bld_job.error_job && !bld_job.has_cause()
@@ -878,6 +908,29 @@ module tb_seq;
       if (j.desc.mode != ModeFps && j.queries_seen != 2 * j.m - 1)
         fail($sformatf("job %0d: group query count", j.id));
     end
+    // a near job aborted in the halt counts from its take, whether it was taken before the
+    // failing response, with it or after the resume
+    if (j.near) begin
+      automatic longint offset = j.offer_cycle - j.near_resp_cycle;
+      automatic longint since_take = j.cpl_valid_cycle - j.take_cycle;
+      if (j.near_resp_cycle == 0 || offset < NearFirst || offset > NearLast) begin
+        fail($sformatf("job %0d: near job offered %0d cycles from the failing response", j.id, offset));
+      end else begin
+        if (offset <= 0 && j.take_cycle != j.offer_cycle)
+          fail($sformatf("job %0d: near job offered in cycle %0d, taken in %0d", j.id, j.offer_cycle, j.take_cycle));
+        if (offset > 0 && j.take_cycle <= j.near_resp_cycle)
+          fail($sformatf("job %0d: near job taken before the failing response", j.id));
+        if (j.near_aborted) begin
+          if (offset <= 0 && r.status != StatusAborted)
+            fail($sformatf("job %0d: offered %0d cycles from the failing response and aborted in the halt, status %0d",
+                           j.id, offset, r.status));
+          if (r.cycles > 32'(since_take) || r.cycles + 4 < 32'(since_take))
+            fail($sformatf("job %0d: offered %0d cycles from the failing response, record cycles %0d, %0d since the take",
+                           j.id, offset, r.cycles, since_take));
+          near_cases[offset - NearFirst]++;
+        end
+      end
+    end
     if (j.halt_drained && !j.has_cause() && j.starts < 2)
       fail($sformatf("job %0d: no restart after the halt drain", j.id));
     if (j.halt_drain_expected && !j.halt_drained) fail($sformatf("job %0d: building job not drained on the halt", j.id));
@@ -981,6 +1034,14 @@ module tb_seq;
         end
         if (cpl_err) halt_next = 1'b1;
 
+        // a near job not yet at the port or still waiting there is aborted later in the halt
+        if (cpl_err && near_armed) begin
+          near_armed = 1'b0;
+          near_resp = now;
+          if (bld_job != null && bld_job.near) bld_job.near_resp_cycle = now;
+          else if (!(job_valid && job_ready)) near_abort_at = now + $urandom_range(40, 2);
+        end
+
         // a job held by the region rule starts after this response, unless the queue halts
         if (bld_job != null && bld_job.waiting) begin
           if (cpl_err) begin
@@ -1023,6 +1084,7 @@ module tb_seq;
         halt_until = now + $urandom_range(400, 2);
         // a planned abort in the wait for the restart needs a halt longer than the drain
         if (bld_job != null && bld_job.halt_abort == AbortHold) halt_until = now + $urandom_range(400, 150);
+        if (near_resp == now) halt_until = now + $urandom_range(400, 150);
       end else if (halted && now >= halt_until && !halt_next) begin
         halted <= 1'b0;
         if (bld_job != null && bld_job.waiting && smp_job == null) begin
@@ -1059,14 +1121,28 @@ module tb_seq;
           end
         end
         take_error_abort = 1'b0;
+
+        // a near job is aborted in its halt drain, or in its hold when taken with the response
+        if (bld_job.near) begin
+          if (near_resp == 0) begin
+            bld_job.halt_abort = AbortDrain;
+            bld_job.halt_abort_delay = $urandom_range(3);
+          end else begin
+            bld_job.near_resp_cycle = near_resp;
+            if (bld_job.held) begin
+              bld_job.halt_abort = AbortHold;
+              bld_job.halt_abort_delay = $urandom_range(30);
+            end
+          end
+        end
         if (smp_job != null && !bld_job.error_job) overlaps++;
         offer_hold = 1'b0;
         offer_at = now + (chance(50) ? 0 : $urandom_range(gap_max));
       end
       if (job_ready && bld_job != null && now > bld_job.take_cycle + 1)
         fail("job_ready while the build slot holds a job");
-      if (offered == null && bld_job == null && !status.bld_busy && created < jobs && !halted
-          && !halt_next && now >= offer_at) begin
+      if (offered == null && bld_job == null && !status.bld_busy && created < jobs
+          && ((!halted && !halt_next) || near_offer) && now >= offer_at) begin
         offer_job();
       end
       job_valid <= (offered != null) && !(job_valid && job_ready);
@@ -1821,6 +1897,21 @@ module tb_seq;
       abort <= 1'b1;
     end
 
+    // near takes: an abort in the halt before the job is taken, and a build error with the
+    // failing response, which the record must carry once the job is aborted
+    if (rst_n && near_abort_at != 0 && cycle >= near_abort_at) begin
+      near_abort_at = 0;
+      if (offered != null && offered.near) offered.near_aborted = 1'b1;
+      if (trace) $display("%0d: abort in the halt before the near job's take", cycle);
+      abort <= 1'b1;
+      apply_abort(cycle);
+    end
+    if (rst_n && cpl_done && cpl_err && bld_job != null && bld_job.near && bld_job.bld_cmd_taken
+        && !bld_job.bld_err.valid && chance(50)) begin
+      near_errors++;
+      inject(bld_job, SlotBuild, FaultBus);
+    end
+
     // aborts around a failing record response
     if (rst_n && cycle == restart_abort_at) begin
       restart_abort_at = 0;
@@ -1849,6 +1940,7 @@ module tb_seq;
           if (trace) $display("%0d: job %0d: planned abort %0d", cycle, j.id, j.halt_abort);
           if (j.halt_abort == AbortHold) hold_aborts++;
           else drain_aborts++;
+          if (j.near) j.near_aborted = 1'b1;
           j.halt_abort = AbortNone;
           inject(j, SlotBuild, FaultAbort);
         end
@@ -1932,6 +2024,7 @@ module tb_seq;
     if (!$value$plusargs("HALT=%d", halt_pct)) halt_pct = 0;
     if (!$value$plusargs("HALT_ABORT=%d", halt_abort_pct)) halt_abort_pct = 0;
     if (!$value$plusargs("HELD_ABORT=%d", held_abort_pct)) held_abort_pct = 0;
+    if (!$value$plusargs("TAKE_NEAR=%d", near_pct)) near_pct = 0;
     if (!$value$plusargs("SECOND=%d", second_pct)) second_pct = 0;
     if (!$value$plusargs("GAP=%d", gap_max)) gap_max = 200;
     if (!$value$plusargs("PAUSE_LEN=%d", pause_max)) pause_max = 50;
@@ -1954,6 +2047,13 @@ module tb_seq;
     take_error_abort = 1'b0;
     restart_abort_at = 0;
     halt_abort_turn = 0;
+    near_offer = 1'b0;
+    near_armed = 1'b0;
+    near_resp = 0;
+    near_abort_at = 0;
+    near_turn = NearSpan - 1;
+    foreach (near_cases[i]) near_cases[i] = 0;
+    near_errors = 0;
     bld_rd_until = 0;
     bld_wr_until = 0;
     smp_rd_until = 0;
@@ -2041,6 +2141,18 @@ module tb_seq;
     if (halt_abort_pct > 0 && (held_takes < 3 || held_restarts < 1 || restart_aborts < 3 || drain_aborts < 3
         || hold_aborts < 3))
       fail("too few aborts around failing record responses");
+    if (near_pct > 0) begin
+      automatic string text = "";
+      automatic bit few = 1'b0;
+      foreach (near_cases[i]) begin
+        text = {text, $sformatf(" %0d:%0d", NearFirst + i, near_cases[i])};
+        if (near_cases[i] < 5) few = 1'b1;
+      end
+      $display("jobs offered near a failing record response and aborted in the halt, by offset:%s", text);
+      $display("build errors with the failing response of a job taken before it: %0d", near_errors);
+      if (few) fail("too few jobs aborted in the halt at some offset from the failing response");
+      if (near_errors < 3) fail("too few build errors with the failing response of a job taken near it");
+    end
     if (gap_max <= 20 && build_waits < 5) fail("too few builds waiting for the sample slot");
     if (ckpt_pct > 0 && pause_max >= 100 && builds_while_paused == 0) fail("no build progress while paused");
     if (errors == 0) begin
