@@ -420,6 +420,8 @@ module hfps_seq_bslot #(
         end
       end
 
+      // A cycle that stops the build skips the steps below, which the drain and the failed status
+      // or the restart make void. Neither stop acts outside the clear, build and fence states.
       if (!fatal && !restart) begin
         case (state_q)
           BIdle: begin
