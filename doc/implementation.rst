@@ -321,10 +321,10 @@ A unit passes when every net is routed, the router reports no DRC violation, set
    ``hfps_dist``, f487e98, "98,013", 285.5, 38.9, 526.3, 15.6, 0, 0, proved, 17
    ``hfps_max``, f487e98, "59,842", 399.4, 53.1, 513.5, 9.7, 0, 0, proved, 16
    ``hfps_topk``, 862a933, "145,692", 355.9, 72.0, 524.9, 24.7, 0, 0, proved, 53
-   ``hfps_seq``, 8c90d05, "13,717", 326.9, 30.5, 738.9, 14.1, 0, 0, proved, 2
+   ``hfps_seq``, 0be61f6, "13,374", 330.8, 35.4, 745.3, 14.1, 0, 0, proved, 1
    ``hfps_out``, 8c90d05, "11,781", 245.7, 45.4, 513.8, 12.4, 0, 0, proved, 2
 
-The rows come from ``tools/pnr.sh``, the script behind ``make pnr``, with the settings above and the port delays counted from the reference register. Each row names the commit of the sources that its run read, and in the files of its unit that RTL is the release RTL of f487e98. The rows of 862a933 read the RTL of b14bdf4, and the files of ``hfps_build``, ``hfps_pcache``, ``hfps_topk`` and ``hfps_pwr`` did not change after it. The rows of 8c90d05 read RTL that differs from the release only in ``rtl/hfps_dist.sv``, ``rtl/hfps_max_level.sv`` and ``rtl/hfps_mport.sv``, so ``hfps_mport``, ``hfps_dist`` and ``hfps_max`` were laid out again on f487e98. The runs were made in groups side by side with two cores each (``PNR_CORES=2``), at most three at once: ``hfps_build`` alone, ``hfps_pwr`` alone, ``hfps_topk`` then ``hfps_max``, and ``hfps_dist`` then ``hfps_pcache`` on 862a933, then ``hfps_dist`` then ``hfps_seq``, ``hfps_max`` then ``hfps_cube``, and ``hfps_ingest``, ``hfps_regs`` then ``hfps_out`` on 8c90d05, then ``hfps_mport``, ``hfps_dist`` and ``hfps_max`` each alone on f487e98. The equivalence column comes from the check that the layout script runs as its last step. The recipe of ``make eqcheck`` was then run on the folder of each run of the table through ``tools/eqcheck.sh``, and it exited 0 for every unit, after 88 seconds for ``hfps_build``, 23 for ``hfps_pwr``, 292 for ``hfps_topk``, 170 for ``hfps_pcache``, 36 for ``hfps_mport``, 47 for ``hfps_max``, 7 for ``hfps_ingest``, 10 for ``hfps_regs``, 7 for ``hfps_out``, 53 for ``hfps_dist``, 30 for ``hfps_cube`` and 6 for ``hfps_seq``. Cells count the instances after layout, macros, buffers and hold cells included, and the slack is that of the extracted layout. The minutes are those of the layout flow alone, on a machine shared with other runs.
+The rows come from ``tools/pnr.sh``, the script behind ``make pnr``, with the settings above and the port delays counted from the reference register. Each row names the commit of the sources that its run read. The ``hfps_seq`` row reads 0be61f6, which mends the entry clear of the build slot in ``rtl/hfps_seq_bslot.sv`` and the reset synchronizer, which only ``hfps_top`` instantiates. No other file of a laid-out unit changed between the release RTL of f487e98 and 0be61f6, apart from an assertion of the max levels that synthesis does not read, so the other rows still stand. In the files of their units they read the release RTL. The rows of 862a933 read the RTL of b14bdf4, and the files of ``hfps_build``, ``hfps_pcache``, ``hfps_topk`` and ``hfps_pwr`` did not change after it. The rows of 8c90d05 read RTL that differs from the release only in ``rtl/hfps_dist.sv``, ``rtl/hfps_max_level.sv`` and ``rtl/hfps_mport.sv``, so ``hfps_mport``, ``hfps_dist`` and ``hfps_max`` were laid out again on f487e98. These runs were made in groups side by side with two cores each (``PNR_CORES=2``), at most three at once: ``hfps_build`` alone, ``hfps_pwr`` alone, ``hfps_topk`` then ``hfps_max``, and ``hfps_dist`` then ``hfps_pcache`` on 862a933, then ``hfps_dist`` then ``hfps_seq``, ``hfps_max`` then ``hfps_cube``, and ``hfps_ingest``, ``hfps_regs`` then ``hfps_out`` on 8c90d05, then ``hfps_mport``, ``hfps_dist`` and ``hfps_max`` each alone on f487e98. ``hfps_seq`` was then laid out alone on 0be61f6 with three cores (``make pnr UNITS=hfps_seq PNR_CORES=3``), beside a synthesis of the full-size design. The equivalence column comes from the check that the layout script runs as its last step. The recipe of ``make eqcheck`` was then run on the folder of each run of the table, through ``tools/eqcheck.sh`` for the earlier runs and as ``make eqcheck UNITS=hfps_seq`` for the last, and it exited 0 for every unit, after 88 seconds for ``hfps_build``, 23 for ``hfps_pwr``, 292 for ``hfps_topk``, 170 for ``hfps_pcache``, 36 for ``hfps_mport``, 47 for ``hfps_max``, 7 for ``hfps_ingest``, 10 for ``hfps_regs``, 7 for ``hfps_out``, 53 for ``hfps_dist``, 30 for ``hfps_cube`` and 3 for ``hfps_seq``. The routed ``hfps_seq`` was also checked against a copy of its sources with the build slot of 9066381, from before the mend, and was reported different (exit 1), so the routed netlist carries the mend. Cells count the instances after layout, macros, buffers and hold cells included, and the slack is that of the extracted layout. The minutes are those of the layout flow alone, rounded up, on a machine shared with other runs.
 
 .. csv-table:: Clock latency after layout, 16K-point configuration (ps after the clock port)
    :header: block, reference register, reference WC, median WC, reference BC, median BC
@@ -339,7 +339,7 @@ The rows come from ``tools/pnr.sh``, the script behind ``make pnr``, with the se
    ``hfps_dist``, ``alive_q``, 233.1, 236.1, 129.0, 130.9
    ``hfps_max``, ``alive_q``, 208.4, 207.4, 113.0, 112.1
    ``hfps_topk``, ``alloc_k_q[0]``, 284.1, 284.8, 156.5, 158.9
-   ``hfps_seq``, ``bld_desc_failed_q``, 126.2, 126.6, 67.5, 67.7
+   ``hfps_seq``, ``bld_desc_failed_q``, 128.0, 128.1, 66.3, 66.4
    ``hfps_out``, ``addr_q[0]``, 129.6, 130.1, 68.2, 68.0
 
 The latencies are read by ``syn/final_checks.tcl`` at the end of ``make pnr``, the slow corner as the latest arrival over both corners and the fast corner as the earliest. The median is taken over every register clock pin of the unit. The runs of ``hfps_build`` and ``hfps_pwr`` ended before the script printed latencies, so the same script was run again on their routed and extracted layouts. In every unit the reference register lies within 11 ps of the median at both corners, and within 8 ps but for ``hfps_ingest`` at the slow corner.
