@@ -160,58 +160,59 @@ The late path of the whole design runs from the builder's stage 4 valid register
 Results, 16K-point configuration
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Measured by ``make synth-16k`` on the same release RTL, side by side with ``make synth`` on the same shared machine, in 609 s for the whole design. The script exits with status 1 because of the late endpoints below.
+Measured by ``make synth-16k`` on the RTL of commit 0be61f6, which differs from the release RTL of f487e98 in the reset synchronizer (``rtl/common/hfps_rst_sync.sv``), the sequencer's build slot (``rtl/hfps_seq_bslot.sv``) and one assertion of ``rtl/hfps_max_level.sv`` that synthesis does not read. No other synthesis or layout ran beside it on the eight-core machine, because the full-size run of ``make synth`` had ended before it started, and the load average stayed below 2.1 in samples taken once a minute. It took 60 s for the whole design and 115 s in all, against 609 s for the whole design in the release run beside ``make synth``. The script behind the target exits with status 1 because of the late endpoints of ``hfps_cube`` alone, so ``make`` ends with an error.
 
 .. csv-table:: Synthesis, 16K-point configuration
    :header: block, cells, registers, area, estimated slack, worst path slack, late endpoints, seconds
 
-   ``hfps_top``, "486,970", "113,378", "175,389", 4, -26.6, 1, 609
-   ``hfps_regs``, "9,659", "2,516", "1,549", 223, 275.2, 0, 7
-   ``hfps_pwr``, "6,583", "1,450", "1,026", 188, 124.8, 0, 3
-   ``hfps_mport``, "36,046", "9,818", "5,384", 98, 119.2, 0, 23
-   ``hfps_ingest``, "10,470", "2,887", "3,679", 158, 174.3, 0, 10
-   ``hfps_build``, "31,197", "7,392", "88,224", 2, 114.9, 0, 29
-   ``hfps_cube``, "45,812", "10,175", "6,637", 33, -18.4, 9, 42
-   ``hfps_pcache``, "45,746", "10,797", "12,084", 18, 20.5, 0, 29
-   ``hfps_dist``, "89,599", "24,297", "14,048", 5, 47.5, 0, 54
-   ``hfps_max``, "54,533", "12,737", "18,973", 6, 257.8, 0, 30
-   ``hfps_topk``, "139,816", "26,297", "20,022", 147, 362.0, 0, 38
-   ``hfps_seq``, "9,100", "2,664", "1,557", 156, 128.1, 0, 4
-   ``hfps_out``, "9,394", "2,557", "2,352", 42, 101.7, 0, 4
+   ``hfps_top``, "486,952", "113,379", "175,388", 5, 16.4, 0, 60
+   ``hfps_regs``, "9,659", "2,516", "1,549", 223, 275.2, 0, 1
+   ``hfps_pwr``, "6,583", "1,450", "1,026", 188, 124.8, 0, 0
+   ``hfps_mport``, "36,046", "9,818", "5,384", 98, 119.2, 0, 4
+   ``hfps_ingest``, "10,470", "2,887", "3,679", 158, 174.3, 0, 2
+   ``hfps_build``, "31,197", "7,392", "88,224", 2, 114.9, 0, 5
+   ``hfps_cube``, "45,812", "10,175", "6,637", 33, -18.4, 9, 8
+   ``hfps_pcache``, "45,746", "10,797", "12,084", 18, 20.5, 0, 7
+   ``hfps_dist``, "89,599", "24,297", "14,048", 5, 47.5, 0, 9
+   ``hfps_max``, "54,533", "12,737", "18,973", 6, 257.8, 0, 6
+   ``hfps_topk``, "139,816", "26,297", "20,022", 147, 362.0, 0, 11
+   ``hfps_seq``, "9,074", "2,664", "1,556", 144, 129.5, 0, 1
+   ``hfps_out``, "9,394", "2,557", "2,352", 42, 101.7, 0, 1
 
-The whole design meets the estimate by 4 ps and leaves 1 late endpoint path by path. ``hfps_cube`` alone leaves 9, from the same input port as at full size. Every other unit alone meets, ``hfps_build`` by 2 ps in the estimate and ``hfps_pcache`` by 20.5 ps path by path.
+The whole design meets the estimate by 5 ps and its worst path by 16.4 ps, so it leaves no late endpoint. ``hfps_cube`` alone leaves 9, from the same input port as at full size. Every other unit alone meets, ``hfps_build`` by 2 ps in the estimate and ``hfps_pcache`` by 20.5 ps path by path.
+
+Against the release 1.1.1 run, the whole design gained 1 ps in the estimate and 43 ps path by path, and its one late endpoint is gone. That endpoint was the write order count of the memory port (``u_mport.u_data.u_order.count_q[3]``, -26.6 ps from ``u_mport.g_wr_slice[2].u_slice.out_valid_q``). It is no longer among the 20 worst, so it now meets by at least 23.6 ps, although the memory port's RTL did not change. This is the movement between runs that is described under Earlier releases, so the path is not taken as mended. The compare tree of the distance unit (``u_dist.cmp_node_q``) moved the other way with unchanged RTL, from past 80 ps, where the release list of the 20 worst ended, to 23.4 ps. ``hfps_cube`` alone gives the release figures (-18.4 ps, 9 late endpoints). Of the units alone only ``hfps_seq`` moved, from 9,100 cells, +156 ps in the estimate and +128.1 ps path by path to the figures above. The other units alone gave exactly the cells, area and slack of the release run.
 
 .. csv-table:: Late paths, 16K-point configuration
    :header: block, from, to, slack, endpoints
 
-   ``hfps_top``, ``u_mport.g_wr_slice[2].u_slice.out_valid_q``, ``u_mport.u_data.u_order.count_q[3]``, -26.6, 1
-   ``hfps_cube`` alone, input ``qry_valid_i``, "``u_job_fifo.mem_q``, ``wr_ptr_q`` and ``count_q``", -18.4, 9
+   ``hfps_cube`` alone, input ``qry_valid_i``, "``u_job_fifo.mem_q`` and ``wr_ptr_q``", -18.4, 9
 
-The late path of the whole design stays inside the memory port, which meets when synthesized alone (+119.2 ps) and after layout (+430.1 ps at the slow corner). The 20 endpoints of least slack in the whole design are these:
+The late paths of ``hfps_cube`` alone start at its ``qry_valid_i`` port at the 500 ps input budget and end in its job queue (total -102.3 ps). In the whole design that port is driven by the sequencer, and no path into the queue is among the 20 worst. The routed ``hfps_cube`` meets its budget by 347.7 ps at the slow corner (Layout). The 20 endpoints of least slack in the whole design are these:
 
 .. csv-table:: Worst 20 endpoints of the whole design, 16K-point configuration (``worst_ends.txt``, slack in ps)
    :header: endpoint, slack, startpoint
 
-   ``u_mport.u_data.u_order.count_q[3]``, -26.6, ``u_mport.g_wr_slice[2].u_slice.out_valid_q``
-   ``u_mport.u_data.u_order.count_q[2]``, 1.1, ``u_mport.g_wr_slice[2].u_slice.out_valid_q``
-   ``u_seq.u_bound.group_bound_q[31]``, 13.1, ``u_seq.u_bound.radius_clamped_q[0]``
-   ``u_seq.u_bound.group_bound_q[30]``, 20.5, ``u_seq.u_bound.radius_clamped_q[0]``
-   ``u_mport.u_data.u_order.count_q[0]``, 38.8, ``u_mport.g_wr_slice[2].u_slice.out_valid_q``
-   ``u_mport.u_data.u_order.count_q[1]``, 57.0, ``u_mport.g_wr_slice[2].u_slice.out_valid_q``
-   ``u_pcache.u_banks.g_dist_bank[0].u_bank.g_macro.g_rows[0].g_cols[0].g_m.u_macro`` pin ``wdata_in[12]``, 63.1, ``u_pcache.u_mshr.beat_q[3]``
-   ``u_seq.u_status.status_q[80]``, 66.5, ``u_seq.retire_tag_q[0]``
-   ``u_seq.u_status.status_q[94]``, 66.5, ``u_seq.retire_tag_q[0]``
-   ``u_seq.u_record.cycles_q[31]``, 67.7, ``u_seq.u_record.cycles_q[0]``
-   ``u_cube.u_block.u_block_fifo.count_q[3]``, 69.7, ``u_cube.u_bits.scan_q[17]``
-   ``u_mport.wr_count_q[6]``, 71.8, ``u_mport.g_wr_slice[2].u_slice.out_valid_q``
-   ``u_cube.u_ring.knn_state_q[2][0]``, 72.6, ``u_cube.u_reach.thresh_q[166]``
-   ``u_cube.u_ring.knn_state_q[1][0]``, 72.6, ``u_cube.u_reach.thresh_q[166]``
-   ``u_seq.u_record.cycles_q[30]``, 73.1, ``u_seq.u_record.cycles_q[0]``
-   ``u_seq.u_status.status_q[100]``, 78.1, ``u_seq.retire_tag_q[0]``
-   ``u_cube.u_block.u_block_fifo.count_q[2]``, 79.7, ``u_cube.u_bits.scan_q[17]``
-   ``u_seq.u_status.status_q[81]``, 80.0, ``u_mport.b_q[6]``
-   ``u_seq.u_status.status_q[83]``, 80.0, ``u_mport.b_q[6]``
-   ``u_seq.u_status.status_q[91]``, 80.0, ``u_mport.b_q[6]``
+   ``u_seq.u_bound.group_bound_q[31]``, 16.4, ``u_seq.u_bound.radius_clamped_q[0]``
+   ``u_dist.cmp_node_q[434]``, 23.4, ``u_dist.dist_q[618]``
+   ``u_dist.cmp_node_q[430]``, 23.4, ``u_dist.dist_q[618]``
+   ``u_dist.cmp_node_q[432]``, 23.4, ``u_dist.dist_q[618]``
+   ``u_dist.cmp_node_q[420]``, 23.4, ``u_dist.dist_q[618]``
+   ``u_dist.cmp_node_q[426]``, 23.4, ``u_dist.dist_q[618]``
+   ``u_dist.cmp_node_q[427]``, 23.4, ``u_dist.dist_q[618]``
+   ``u_dist.cmp_node_q[431]``, 23.4, ``u_dist.dist_q[618]``
+   ``u_dist.cmp_node_q[433]``, 23.4, ``u_dist.dist_q[618]``
+   ``u_dist.cmp_node_q[435]``, 23.4, ``u_dist.dist_q[618]``
+   ``u_dist.cmp_node_q[419]``, 23.4, ``u_dist.dist_q[618]``
+   ``u_dist.cmp_node_q[421]``, 23.5, ``u_dist.dist_q[618]``
+   ``u_dist.cmp_node_q[425]``, 23.5, ``u_dist.dist_q[618]``
+   ``u_dist.cmp_node_q[428]``, 23.5, ``u_dist.dist_q[618]``
+   ``u_dist.cmp_node_q[424]``, 23.5, ``u_dist.dist_q[618]``
+   ``u_dist.cmp_node_q[423]``, 23.5, ``u_dist.dist_q[618]``
+   ``u_seq.u_bound.group_bound_q[30]``, 23.6, ``u_seq.u_bound.radius_clamped_q[0]``
+   ``u_dist.cmp_node_q[429]``, 23.6, ``u_dist.dist_q[618]``
+   ``u_dist.cmp_node_q[436]``, 23.6, ``u_dist.dist_q[618]``
+   ``u_dist.cmp_node_q[422]``, 23.6, ``u_dist.dist_q[618]``
 
 Earlier releases
 ~~~~~~~~~~~~~~~~
