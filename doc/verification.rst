@@ -76,7 +76,7 @@ Testbench
    * - component
      - behavior
    * - ``axi_dram``
-     - AXI4 memory slave backed by a sparse store in C. The first read beat comes 100 cycles after the address handshake and at most one 32-byte beat moves per cycle across reads and writes. Up to two address ranges, each given by a base, a size and a number of cycles, add those cycles to the latency of every read burst that starts inside them, so that one job's page regions can be served slower than another's. Ready and valid of every channel can be throttled by a percentage, read data of different IDs reordered and interleaved beat by beat, and write responses reordered across IDs. SLVERR or DECERR is injected by address range, by client, from a given cycle and for a given count, or on the first read beat or write response of a job client handed out from a given cycle. It counts beats and bursts per client, strobed bytes written and bytes read from probe ranges, and records the first error response it returns Each channel can also be stalled for long random stretches, independently of the others: the ready of AR, AW or W is held low, or no R beat or B response is presented
+     - AXI4 memory slave backed by a sparse store in C. The first read beat comes 100 cycles after the address handshake and at most one 32-byte beat moves per cycle across reads and writes. Up to two address ranges, each given by a base, a size and a number of cycles, add those cycles to the latency of every read burst that starts inside them, so that one job's page regions can be served slower than another's. Ready and valid of every channel can be throttled by a percentage, read data of different IDs reordered and interleaved beat by beat, and write responses reordered across IDs. SLVERR or DECERR is injected by address range, by client, from a given cycle and for a given count, or on the first read beat or write response of a job client handed out from a given cycle. It counts beats and bursts per client, strobed bytes written and bytes read from probe ranges, and records the first error response it returns Each channel can also be stalled for long random stretches, independently of the others: the ready of AR, AW or W is held low, or no R beat or B response is presented. The write response of one address can be held until the test releases it
    * - ``axil_host``
      - AXI4-Lite master with random delays between address, data and response, checking every response is OKAY and every read is free of unknown bits
    * - ``qchan_ctrl``

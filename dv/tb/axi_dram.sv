@@ -126,6 +126,10 @@ module axi_dram #(
   longint unsigned cring_high = 0;
   slow_range_t slow_ranges[SLOW_RANGES];
 
+  // the write response of one address waits while b_hold is set, so a test can release it in a chosen cycle
+  bit b_hold = 0;
+  longint unsigned b_hold_addr = 0;
+
   // state
   longint unsigned cycle = 0;
   read_t reads[$];
@@ -389,7 +393,7 @@ module axi_dram #(
     int candidates[$];
     for (int i = 0; i < responses.size(); i++) begin
       bit older_same_id = 0;
-      if (responses[i].ready_at > cycle) continue;
+      if (responses[i].ready_at > cycle || (b_hold && responses[i].addr == b_hold_addr)) continue;
       for (int j = 0; j < i; j++) if (responses[j].id == responses[i].id) older_same_id = 1;
       if (older_same_id) continue;
       if (!reorder) return i;
