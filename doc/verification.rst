@@ -401,7 +401,7 @@ Tests are selected by ``+test=NAME`` and listed one to a line in ``dv/tb/tests.l
    * - ``cpl_error_fields``
      - a completion record whose write gets DECERR, once after an SLVERR on an input read and once after a descriptor fetch error: ``CPL_ERR_TAG`` and ``CPL_ERR_STATUS`` with the record's tag, status and client, the producer index held, the halted queue, and the next job's record in the same slot after the flag is cleared
    * - ``cpl_error_take``
-     - an SLVERR on the record write of an FPS job of 40 points and 3 samples, with a job of 60 points and 4 samples and disjoint regions behind the same doorbell, whose descriptor fetch is slowed so that the failing response comes a chosen number of cycles after the fetch's last beat. Reads take 20 cycles and write responses 10. The host writes ``ABORT`` as soon as ``STATUS`` shows the halt, reads the registers of the failed record and then clears ``IRQ_STATUS`` bit 1. The take of the second job is not seen at the ports. It comes at least two cycles after ``DRING_CONS`` advances, so the first position, 3 cycles before the last beat, must find the job outside the build slot, and the take is then found by halving between that position and one with the fetch at full speed. Every cycle within 4 of the take is run. At each position the failed record on the bus, ``CPL_ERR_*``, ``BUSERR_*`` and ``CRING_PROD`` must name the first job and its slot, its outputs must match the model, and the second job's record must take that slot. A job taken by the cycle of the response must be aborted, having shown phase 6 in ``STATUS`` bits 14:12 at the abort and at the resume when the response came 1 to 4 cycles after the take, and having read no input when it came in the take's cycle. A job taken after it must match the model. Word 6 of the second record must not exceed the cycles from the take, or from the resume's write response for a job taken after it, to the record's address, nor fall more than 10 cycles below them. A third job must then match the model
+     - an SLVERR on the record write of an FPS job of 40 points and 3 samples, with a job of 60 points and 4 samples and disjoint regions behind the same doorbell. Reads take 20 cycles and write responses 10. A first run leaves both at their natural spacing, in which the second job is taken long before the failing response. In every later run the second job's descriptor fetch is slowed until its data return 200 cycles after the first job's record address, and the memory model holds the record's response until a chosen cycle, so that the response is taken a chosen number of cycles after the fetch's last beat or, in one run, 7 or more cycles before it. A run whose response is not taken exactly there fails. The host makes no register access from the doorbell until the response and the fetch have passed. It then writes ``ABORT`` as soon as ``STATUS`` shows the halt, reads the registers of the failed record and clears ``IRQ_STATUS`` bit 1. The take of the second job is not seen at the ports. It comes at least two cycles after ``DRING_CONS`` advances, so a response before the last beat or one cycle after it must find the job outside the build slot. The take is then found by doubling from 32 cycles and halving, and every cycle within 4 of it is run once. The take is the first placed position whose job was in the build slot at the halt, and the outcome must change exactly once across those nine positions. At each position the failed record on the bus, ``CPL_ERR_*``, ``BUSERR_*`` and ``CRING_PROD`` must name the first job and its slot, its outputs must match the model, and the second job's record must take that slot. A job taken by the cycle of the response must be aborted, having shown phase 6 in ``STATUS`` bits 14:12 at the abort and at the resume when the response came 1 to 4 cycles after the take, and having read no input when it came in the take's cycle. A job taken after it must match the model. Word 6 of the second record must not exceed the cycles from the take, or from the resume's write response for a job taken after it, to the record's address, nor fall more than 10 cycles below them. A third job must then match the model. A copy of the RTL with the build slot of commit 9066381 failed it at the position one cycle after the take, with word 6 reading 2, and passed every other position
    * - ``iface_regs``
      - every unlisted offset of the 4 KiB window written with ones and read as zero with the registers unchanged, address bits 1:0 ignored, a write with no strobe, bits 31:16 of the two host indices, a read and a write presented in one cycle (old or new value, both OKAY), a second write and a second read held off until the first response is taken, the interrupt in the cycle after an ``IRQ_ENABLE`` write's response, and debug reads started by ``DBG_CTRL`` writes with no strobe and with byte 0 unstrobed (one bus read each, select kept)
    * - ``iface_job_regs``

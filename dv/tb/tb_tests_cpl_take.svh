@@ -1,16 +1,26 @@
   // a failed record write swept over the take of the next job, which is aborted in the halt
 
-  // offsets of the failing response from the last beat of the next job's fetch: the sweep starts
-  // before that beat and runs every cycle within TAKE_SPARE of the take
-  localparam int TAKE_FIRST_OFFSET = -3;
+  // offsets of the failing response from the last beat of the next job's fetch; every cycle within
+  // TAKE_SPARE of the take is run
   localparam int TAKE_SPARE = 4;
-  localparam int TAKE_TRIES = 3;
+  localparam int TAKE_STEP = 32;
   localparam int TAKE_PHASE_DRAIN = 6;
 
   // word 6 ends at the commit, which comes before the record's address is presented. The record
   // then passes the output stage and the memory port, for which 8 cycles are allowed, and the
   // count may begin up to 2 cycles after the take
   localparam int TAKE_COUNT_SLACK = 10;
+
+  // the slowed fetch returns its data this many cycles after the first job's record address, and
+  // the early position releases the record's response this many cycles before the data are due
+  localparam int TAKE_LEAD = 200;
+  localparam int TAKE_EARLY = 8;
+  localparam longint unsigned TAKE_RESPONSE_LIMIT = 200_000;
+
+  // what the held record response is released from
+  localparam int TAKE_FREE = 0;
+  localparam int TAKE_FROM_REQUEST = 1;
+  localparam int TAKE_FROM_FETCH = 2;
 
   typedef struct {
     int id;
@@ -24,6 +34,9 @@
 
   typedef struct {
     int extra;
+    int anchor;
+    bit complete;
+    bit placed;
     longint offset;
     bit taken;
     int phase;
@@ -32,7 +45,10 @@
     int unsigned cycles;
     int unsigned admitted;
     int requests;
+    longint unsigned fetch_request;
     longint unsigned fetch_end;
+    longint unsigned first_aw;
+    longint unsigned released;
     longint unsigned record_aw;
     longint unsigned resume_accept;
     longint unsigned resume_done;
@@ -43,7 +59,13 @@
   longint unsigned take_fetch_addr = 0;
   bit take_fetch_open = 0;
   int take_fetch_id = 0;
+  longint unsigned take_fetch_request = 0;
+  longint unsigned take_fetch_due = 0;
   longint unsigned take_fetch_end = 0;
+  int take_anchor = TAKE_FREE;
+  longint take_lead = 0;
+  bit take_holding = 0;
+  longint unsigned take_release = 0;
   longint unsigned take_fail_cycle = 0;
   int take_fail_count = 0;
   int take_build_requests = 0;
@@ -72,6 +94,7 @@
         if (int'(m_axi_arid >> (ID_BITS - 3)) == CL_DESC && longint'(m_axi_araddr) == take_fetch_addr) begin
           take_fetch_open = 1;
           take_fetch_id = int'(m_axi_arid);
+          take_fetch_request = take_clock;
         end
         if (int'(m_axi_arid >> (ID_BITS - 3)) == CL_INGEST && take_fetch_end != 0) take_build_requests++;
       end
@@ -148,9 +171,29 @@
     end
   end
 
+  // the hold is released between edges, so the memory model presents the response at the next edge
+  // and the handshake comes at the one after. The fetch's last beat is known half a cycle ahead,
+  // from its valid and ready, which lets a response be placed one cycle after it
+  always @(negedge clk) begin
+    longint unsigned anchor;
+    if (rst_n && take_holding) begin
+      if (take_fetch_open && take_fetch_due == 0 && m_axi_rvalid === 1'b1 && m_axi_rready === 1'b1 &&
+          m_axi_rlast === 1'b1 && int'(m_axi_rid) == take_fetch_id)
+        take_fetch_due = take_clock + 1;
+      anchor = (take_anchor == TAKE_FROM_FETCH) ? take_fetch_due : take_fetch_request;
+      if (anchor != 0 && longint'(take_clock) >= longint'(anchor) + take_lead) begin
+        u_dram.b_hold = 0;
+        take_holding = 0;
+        take_release = take_clock;
+      end
+    end
+  end
+
   function automatic void take_clear_events(longint unsigned fetch_addr);
     take_fetch_addr = fetch_addr;
     take_fetch_open = 0;
+    take_fetch_request = 0;
+    take_fetch_due = 0;
     take_fetch_end = 0;
     take_fail_cycle = 0;
     take_fail_count = 0;
@@ -158,6 +201,15 @@
     take_record_base = take_records.size();
     take_resume_accept = 0;
     take_resume_done = 0;
+  endfunction
+
+  function automatic void take_hold(longint unsigned addr, int anchor, longint lead);
+    take_anchor = anchor;
+    take_lead = lead;
+    take_release = 0;
+    take_holding = anchor != TAKE_FREE;
+    u_dram.b_hold_addr = addr;
+    u_dram.b_hold = take_holding;
   endfunction
 
   function automatic int take_record_count();
@@ -209,19 +261,22 @@
     check_samples(job, {label, ": job of the failed record"});
   endtask
 
-  // one position: the first job's record fails while the second job's fetch, slowed by extra
-  // cycles, ends around it; the second job is aborted in the halt and a third job follows
-  task automatic take_position(job_t first, job_t second, job_t third, int extra,
+  // one position: the first job's record write fails, its response held until lead cycles after
+  // the anchor unless that is TAKE_FREE, and the second job's fetch is slowed by extra cycles. The
+  // second job is aborted in the halt and a third job follows
+  task automatic take_position(job_t first, job_t second, job_t third, int extra, int anchor, longint lead,
                                output take_result_t result);
     int serials[3];
     longint unsigned slot_addr = cring_base + 32 * longint'(cring_cons);
     longint unsigned fetch_addr = dring_base + 64 * longint'((dring_prod + 1) % dring_size);
     logic [31:0] value;
     cpl_t cpl;
+    longint unsigned waited = 0;
     int guard = 0;
     string label;
     result = '{default: 0};
     result.extra = extra;
+    result.anchor = anchor;
     first.tag = 32'hA000_0000 + job_serial;
     second.tag = 32'hB000_0000 + job_serial;
     third.tag = 32'hC000_0000 + job_serial;
@@ -230,27 +285,48 @@
     u_dram.add_error(slot_addr, slot_addr + 31, 0, 0, 1, CL_OUT, RESP_SLVERR, 1);
     u_dram.set_slow_range(0, fetch_addr, 64, extra);
     take_clear_events(fetch_addr);
+    take_hold(slot_addr, anchor, lead);
     serials[0] = job_serial;
     post_desc(first);
     serials[1] = job_serial;
     post_desc(second);
     ring_doorbell();
 
+    // the host stays off the register bus until the failing response and the fetch have passed,
+    // because its accesses could move the block's timing around the take
+    while ((take_fail_count == 0 || take_fetch_end == 0) && waited < TAKE_RESPONSE_LIMIT) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (take_holding) begin
+      u_dram.b_hold = 0;
+      take_holding = 0;
+    end
+    result.offset = longint'(take_fail_cycle) - longint'(take_fetch_end);
+    result.fetch_request = take_fetch_request;
+    result.fetch_end = take_fetch_end;
+    result.first_aw = take_record(0).aw_cycle;
+    result.released = take_release;
+    label = $sformatf("failing response %0d cycles after the fetch", result.offset);
+    check(take_fetch_end != 0 && take_fail_count == 1,
+          $sformatf("%s: fetch end %0d and %0d failing responses seen in %0d cycles", label, take_fetch_end,
+                    take_fail_count, waited));
+    if (take_fail_count == 0) return;
+    result.placed = anchor != TAKE_FREE && take_release != 0 && take_fail_cycle == take_release + 2 &&
+                    result.first_aw != 0 && result.first_aw < take_release;
+    if (anchor != TAKE_FREE)
+      check(result.placed, $sformatf("%s: the record's address came at %0d, its held response was released at %0d and taken at %0d, two cycles after the release expected",
+                                     label, result.first_aw, take_release, take_fail_cycle));
+
     // abort as soon as the halt shows, then resume while the stopped job drains
     do begin
       reg_read(REG_STATUS, value);
       guard++;
-    end while (!value[ST_HALTED] && guard < 50_000);
-    check(value[ST_HALTED], $sformatf("fetch slowed by %0d: the queue never halted", extra));
+    end while (!value[ST_HALTED] && guard < 1000);
+    check(value[ST_HALTED], $sformatf("%s: the queue never halted", label));
     result.taken = value[ST_BUILD_BUSY];
     result.phase = int'(value[14:12]);
     reg_write(REG_ABORT, 1);
-    result.offset = longint'(take_fail_cycle) - longint'(take_fetch_end);
-    result.fetch_end = take_fetch_end;
-    label = $sformatf("failing response %0d cycles after the fetch", result.offset);
-    check(take_fetch_end != 0 && take_fail_count == 1,
-          $sformatf("%s: fetch end %0d and %0d failing responses seen", label, take_fetch_end,
-                    take_fail_count));
     check(!value[ST_SAMPLE_BUSY] && !value[ST_REGION_WAIT],
           $sformatf("%s: STATUS %h at the halt", label, value));
     reg_expect(REG_BUILD_TAG, result.taken ? second.tag : first.tag, {label, ": BUILD_TAG in the halt"});
@@ -275,8 +351,9 @@
     check(cpl.tag == second.tag, $sformatf("%s: record in the failed slot has tag %h, expected %h", label,
                                            cpl.tag, second.tag));
     check_job(second, serials[1], cpl, result.taken ? STS_ABORTED : -1);
-    $display("%s (fetch slowed by %0d): %s at the halt, build phase %0d and %0d at the resume, status %0d, word 6 %0d, record address %0d cycles after the fetch and %0d after the resume",
-             label, extra, result.taken ? "taken" : "not taken", result.phase, result.resume_phase, cpl.status, cpl.cycles,
+    $display("%s (fetch slowed by %0d, %s, failed record's address at %0d from the fetch): %s at the halt, build phase %0d and %0d at the resume, status %0d, word 6 %0d, record address %0d cycles after the fetch and %0d after the resume",
+             label, extra, anchor == TAKE_FREE ? "natural" : "held", longint'(result.first_aw) - longint'(result.fetch_end),
+             result.taken ? "taken" : "not taken", result.phase, result.resume_phase, cpl.status, cpl.cycles,
              result.record_aw - result.fetch_end, result.record_aw - result.resume_done);
 
     // a clean job after the sequence
@@ -289,28 +366,63 @@
           take_record(2).addr == cring_base + 32 * longint'((cring_cons + cring_size - 1) % cring_size),
           $sformatf("%s: the job after the sequence wrote its record to %h", label, take_record(2).addr));
     check_job(third, serials[2], cpl);
+    result.complete = 1;
   endtask
 
-  // runs until a position lands on the target offset, or gives up after TAKE_TRIES
-  task automatic take_aim(job_t first, job_t second, job_t third, longint target, longint probe_offset,
-                          inout int correction, inout take_result_t results[longint]);
-    for (int tries = 0; tries < TAKE_TRIES && !results.exists(target); tries++) begin
-      take_result_t result;
-      int extra = int'(probe_offset - target) + correction;
-      if (extra < 0) break;
-      take_position(first, second, third, extra, result);
-      results[result.offset] = result;
-      correction += int'(result.offset - target);
+  // one run with the response held to the target offset from the fetch's last beat; a target is
+  // run once, and one that misses stays unplaced
+  task automatic take_place(job_t first, job_t second, job_t third, int extra, longint target,
+                            inout take_result_t results[longint]);
+    take_result_t result;
+    if (results.exists(target)) return;
+    take_position(first, second, third, extra, TAKE_FROM_FETCH, target - 2, result);
+    result.placed = result.placed && result.complete && result.offset == target;
+    check(result.placed, $sformatf("the failing response could not be placed %0d cycles after the fetch (it came %0d after)",
+                                   target, result.offset));
+    results[target] = result;
+  endtask
+
+  function automatic bit take_outcome(take_result_t results[longint], longint offset);
+    return results.exists(offset) && results[offset].placed && results[offset].taken;
+  endfunction
+
+  // every position before the take runs normally, every one from it on is aborted
+  task automatic take_judge(take_result_t result, longint take_offset);
+    string label = $sformatf("failing response %0d cycles after the fetch", result.offset);
+    longint unsigned since;
+    check(result.taken == (result.offset >= take_offset),
+          $sformatf("%s: the job %s taken at the halt, the take is at %0d", label,
+                    result.taken ? "was" : "was not", take_offset));
+    if (result.offset > take_offset && result.offset <= take_offset + TAKE_SPARE)
+      check(result.phase == TAKE_PHASE_DRAIN && result.resume_phase == TAKE_PHASE_DRAIN,
+            $sformatf("%s: build phase %0d at the abort and %0d at the resume, the stopped job should drain",
+                      label, result.phase, result.resume_phase));
+    if (result.offset == take_offset)
+      check(result.admitted == 0 && result.requests == 0,
+            $sformatf("%s: the job taken in the cycle of the failing response admitted %0d points and made %0d input reads and build writes",
+                      label, result.admitted, result.requests));
+
+    // word 6 counts from the take, before the halt or after the resume
+    if (result.taken) begin
+      since = result.record_aw - (result.fetch_end + take_offset);
+      check(result.cycles <= since && result.cycles + TAKE_COUNT_SLACK >= since,
+            $sformatf("%s: word 6 is %0d, the record's address came %0d cycles after the take",
+                      label, result.cycles, since));
+    end else begin
+      since = result.record_aw - result.resume_done;
+      check(result.cycles <= result.record_aw - result.resume_accept &&
+            result.cycles + TAKE_COUNT_SLACK >= since,
+            $sformatf("%s: word 6 is %0d, the record's address came %0d cycles after the resume",
+                      label, result.cycles, since));
     end
-    check(results.exists(target), $sformatf("no run placed the failing response %0d cycles after the fetch",
-                                            target));
   endtask
 
   task automatic test_cpl_error_take();
     job_t first, second, third;
-    take_result_t probe;
+    take_result_t probe, early;
     take_result_t results[longint];
-    int correction = 0;
+    int extra;
+    int changes = 0;
     longint not_taken, taken, take_offset;
     u_host.max_delay = 0;
     u_dram.full_speed();
@@ -323,64 +435,65 @@
     take_job(second, 1, 60, 4);
     take_job(third, 2, 100, 6);
 
-    // unslowed, the fetch ends long before the failing response, so the job is taken
-    take_position(first, second, third, 0, probe);
-    check(probe.taken && probe.offset > TAKE_FIRST_OFFSET + 2 * TAKE_SPARE,
-          $sformatf("the unslowed fetch ends %0d cycles before the failing response and the job is %s at the halt",
+    // at natural spacing the fetch ends long before the failing response, so the job is taken
+    take_position(first, second, third, 0, TAKE_FREE, 0, probe);
+    check(probe.complete && probe.taken && probe.offset > 2 * TAKE_SPARE + 2,
+          $sformatf("at natural spacing the failing response comes %0d cycles after the fetch and the job is %s at the halt",
                     probe.offset, probe.taken ? "taken" : "not taken"));
-    if (!probe.taken) return;
+    if (!probe.complete || !probe.taken) return;
 
-    // the take is at least two cycles after the fetch ends, so the first offset finds the job not
-    // taken; the specification sets no later limit, so the take is found by halving
-    take_aim(first, second, third, TAKE_FIRST_OFFSET, probe.offset, correction, results);
-    not_taken = TAKE_FIRST_OFFSET;
+    // from here on the fetch is slowed until the first job's record waits on its held response
+    // before the descriptor data return, so the response can be placed on any cycle around them
+    extra = int'(longint'(probe.first_aw) - longint'(probe.fetch_request)) - u_dram.latency + TAKE_LEAD;
+    if (extra < 0) extra = 0;
+
+    // a response before the fetch's last beat leaves the job outside the build slot
+    take_position(first, second, third, extra, TAKE_FROM_REQUEST, u_dram.latency + extra - TAKE_EARLY, early);
+    check(early.complete && early.placed && early.offset < 0,
+          $sformatf("the failing response aimed before the fetch's last beat came %0d cycles after it", early.offset));
+
+    // the take comes at least two cycles after the fetch ends, so one cycle after it the job is
+    // outside the build slot; the specification sets no later limit, so the take is found by
+    // doubling and then halving
+    take_place(first, second, third, extra, 1, results);
+    not_taken = 1;
     taken = probe.offset;
+    for (longint target = TAKE_STEP; target < taken; target *= 2) begin
+      take_place(first, second, third, extra, target, results);
+      if (!results[target].placed) break;
+      if (results[target].taken) taken = target;
+      else not_taken = target;
+    end
     while (taken - not_taken > 1) begin
       longint middle = (not_taken + taken) / 2;
-      take_aim(first, second, third, middle, probe.offset, correction, results);
-      if (!results.exists(middle)) break;
+      take_place(first, second, third, extra, middle, results);
+      if (!results[middle].placed) break;
       if (results[middle].taken) taken = middle;
       else not_taken = middle;
     end
-    take_offset = taken;
+    for (longint target = taken - TAKE_SPARE; target <= taken + TAKE_SPARE; target++)
+      take_place(first, second, third, extra, target, results);
+
+    // the take is the first placed position whose job was in the build slot at the halt
+    take_offset = probe.offset;
+    foreach (results[offset])
+      if (results[offset].placed && results[offset].taken && offset < take_offset) take_offset = offset;
     $display("the next job is taken %0d cycles after the last beat of its fetch", take_offset);
-    for (longint target = take_offset - TAKE_SPARE; target <= take_offset + TAKE_SPARE; target++)
-      take_aim(first, second, third, target, probe.offset, correction, results);
-    results[probe.offset] = probe;
     check(take_offset >= 2, $sformatf("job taken %0d cycles after its fetch ended, at least 2 required",
                                       take_offset));
-
-    // every position before the take runs normally, every one from it on is aborted
-    foreach (results[offset]) begin
-      take_result_t result = results[offset];
-      string label = $sformatf("failing response %0d cycles after the fetch", offset);
-      longint unsigned since;
-      check(result.taken == (offset >= take_offset),
-            $sformatf("%s: the job %s taken at the halt, the take is at %0d", label,
-                      result.taken ? "was" : "was not", take_offset));
-      if (offset > take_offset && offset <= take_offset + TAKE_SPARE)
-        check(result.phase == TAKE_PHASE_DRAIN && result.resume_phase == TAKE_PHASE_DRAIN,
-              $sformatf("%s: build phase %0d at the abort and %0d at the resume, the stopped job should drain",
-                        label, result.phase, result.resume_phase));
-      if (offset == take_offset)
-        check(result.admitted == 0 && result.requests == 0,
-              $sformatf("%s: the job taken in the cycle of the failing response admitted %0d points and made %0d input reads and build writes",
-                        label, result.admitted, result.requests));
-
-      // word 6 counts from the take, before the halt or after the resume
-      if (result.taken) begin
-        since = result.record_aw - (result.fetch_end + take_offset);
-        check(result.cycles <= since && result.cycles + TAKE_COUNT_SLACK >= since,
-              $sformatf("%s: word 6 is %0d, the record's address came %0d cycles after the take",
-                        label, result.cycles, since));
-      end else begin
-        since = result.record_aw - result.resume_done;
-        check(result.cycles <= result.record_aw - result.resume_accept &&
-              result.cycles + TAKE_COUNT_SLACK >= since,
-              $sformatf("%s: word 6 is %0d, the record's address came %0d cycles after the resume",
-                        label, result.cycles, since));
-      end
+    for (longint offset = take_offset - TAKE_SPARE; offset <= take_offset + TAKE_SPARE; offset++) begin
+      check(results.exists(offset) && results[offset].placed,
+            $sformatf("no run placed the failing response %0d cycles after the fetch, in the window around the take",
+                      offset));
+      if (offset > take_offset - TAKE_SPARE && take_outcome(results, offset) != take_outcome(results, offset - 1))
+        changes++;
     end
+    check(changes == 1, $sformatf("the outcome changes %0d times across the window around the take", changes));
+
+    take_judge(probe, take_offset);
+    if (early.complete) take_judge(early, take_offset);
+    foreach (results[offset])
+      if (results[offset].placed) take_judge(results[offset], take_offset);
     u_dram.latency = 100;
     u_dram.b_delay_min = 1;
     u_dram.b_delay_max = 1;
