@@ -86,7 +86,7 @@ Testbench
 
 These checks run in every test:
 
-- no AXI4-Lite ready, no memory valid and neither ``rready`` nor ``bready`` is high while the reset is low (from its second clock edge) or in the two cycles after it,
+- no AXI4-Lite ready is high while the reset is low (from its second clock edge) or at the first three rising edges after it, and no memory valid, ``rready`` or ``bready`` while it is low or at the first two,
 - every memory burst is INCR, 32-byte, at most 16 beats, ``cache`` 0011 and ``prot`` 000, does not cross 4 KiB, has as many data beats as its length, and keeps valid and payload until ready,
 - at most 32 read and 64 write bursts are outstanding,
 - the completion record is written only when no other write of the block awaits its response,
@@ -204,7 +204,7 @@ The slot tests (``slot_*``) keep a ledger of every job in ``tb_slots_ledger.svh`
    * - ``slot_abort_held``
      - ``ABORT`` with the next job held by the region rule, which must not be aborted and must read no input before the earlier record, and with the next job already failed on an input read, which keeps its bus error status
    * - ``slot_reset_overlap``
-     - reset at six points of an overlap (sampling and building, sampling with the next job waiting, grouping and building, paused and building, sampling with a region wait, and a record whose write response is held back), then a write or a read in the first cycle after reset, every register at its reset value, the interrupt low, the Q-Channel in run, no memory request in 500 cycles, and an exact pair of jobs
+     - reset at six points of an overlap (sampling and building, sampling with the next job waiting, grouping and building, paused and building, sampling with a region wait, and a record whose write response is held back), then a write or a read presented one, two or three edges after the release and taken at the fourth, every register at its reset value, the interrupt low, the Q-Channel in run, no memory request in 500 cycles, and an exact pair of jobs
    * - ``slot_qchan``
      - quiescence requests at random points of three rounds of three jobs, one round with a job held by the region rule: every request made while jobs are in flight denied, every job exact, and a request accepted with both slots empty
    * - ``slot_checkpoint``
@@ -317,7 +317,7 @@ Tests are selected by ``+test=NAME`` and listed one to a line in ``dv/tb/tests.l
    * - ``dram_selftest``
      - the memory model alone: data through reads and writes with strobes, the 100-cycle latency, ID order, reordering and interleaving under backpressure, error injection by range and by time, backdoor access and the byte counters. Two ranges of extra read latency (300 and 57 cycles) are then set, and a single read at a time, at full speed, must get its first beat exactly 100 cycles after its address, or 100 plus the range's extra cycles when the burst starts inside a range: just below, at and just above each end of each range, and in the middle. A slow read followed at once by a plain one of another ID must leave the plain one at 100 cycles, and after the ranges are cleared a read at the start of a range must take 100 again
    * - ``regs``
-     - reset value of every register, read and write masks, byte strobes, read-only, write-only and unlisted offsets, reset of the register state, and a read and a write presented in the first cycle after reset
+     - reset value of every register, read and write masks, byte strobes, read-only, write-only and unlisted offsets, reset of the register state, and after four resets a read or a write presented one, two or three edges after the release, each taken at the fourth edge
    * - ``fps_smoke``, ``fps_street_773_fp32``, ``fps_street_881_int16``, ``fps_street_665_fp32``, ``fps_m_equals_n``, ``fps_m1``, ``fps_one_cube``, ``fps_duplicates``, ``fps_limits_fp32``, ``fps_limits_int16``, ``fps_radius_edge``
      - FPS on street scenes at 7/7/3, 8/8/1 and 6/6/5 in both formats, a random admitted start, M from 1 to N (two jobs of M = 1 in ``fps_m1``), and the corner scenes (one cube, duplicates with M above the distinct count, quantization limits, radius equality), with a debug read refused while the job runs and ``JOB_TAG``, ``ITERATION`` and the iteration counter after the job
    * - ``fps_street_backpressure``
@@ -345,7 +345,7 @@ Tests are selected by ``+test=NAME`` and listed one to a line in ``dv/tb/tests.l
    * - ``idle_toggle``
      - a value-change dump of the whole block over 2,000 idle cycles: no change outside the register block and the Q-Channel logic (instances whose names contain ``u_regs`` or ``u_pwr``), and every SRAM macro enable low
    * - ``reset_mid``
-     - reset of the block and the memory at random points of a job, while paused at a checkpoint and during a debug read through the memory master, each followed by a read in the first cycle after reset, register state after reset and an exact job
+     - reset of the block and the memory at random points of a job, while paused at a checkpoint and during a debug read through the memory master, each followed by a read presented one, two or three edges after the release and taken at the fourth, register state after reset and an exact job
    * - ``random_init``
      - the smoke job from a random initial state of the block
    * - ``chain``
@@ -387,7 +387,9 @@ Tests are selected by ``+test=NAME`` and listed one to a line in ``dv/tb/tests.l
    * - ``abort_points``
      - abort at the descriptor fetch, the first input read, the first build write, in sampling, in grouping, at the first output write, after the completion record's address, in the drain after an SLVERR on an input read, while paused, and twice in sampling. Aborted status where the specification fixes it, the committed status after the record's address, either status with exact outputs at the fetch, the output writes and in the drain (where ``BUSERR_INFO`` must still hold the first error). Then no second record, no memory request, ``STATUS`` idle, ``IRQ_STATUS`` bit 2 clear, and an exact job of a random mode
    * - ``reset_points``
-     - reset at each of those points but the second abort, then a write (even points) or a read (odd points) in the first cycle after reset, every register at its reset value, the interrupt low, the Q-Channel in run, no memory request in 500 cycles, and an exact job
+     - reset at each of those points but the second abort, then a write (even points) or a read (odd points) presented one, two or three edges after the release and taken at the fourth, every register at its reset value, the interrupt low, the Q-Channel in run, no memory request in 500 cycles, and an exact job
+   * - ``reset_release``
+     - 72 releases of the reset after one to three edges in reset, placed 4 and 1 time units before a rising edge of the 10-unit clock, at the edge and 1 unit after it. The testbench drives the register slave itself and presents a write of ``DRING_BASE_LO`` and a read of ``CRING_BASE_LO`` from the release, one cycle before the first open cycle or in it, followed at once by two more writes and reads. No AXI4-Lite ready may be high at the first three edges and no master valid, ``rready`` or ``bready`` at the first two. The first write and read must be taken at the fourth edge, which is where an idle slave takes an access presented in the first open cycle, as measured before the first release. Every write taken must get an OKAY response and every read taken its data within 64 cycles, no response may come without an access taken, and a read must return the reset value or, for ``DRING_BASE_LO``, the last answered write or a write still open. ``DRING_BASE_LO`` must then read the last value written. In rounds chosen at random a write and a read are taken with their responses held back when the reset falls, and they must never be answered
    * - ``qchan_points``
      - a quiescence request at each of those points, denied, and accepted once the job has ended. Then a request with a descriptor held back by a full completion ring, with a page distance read open and with the queue halted and a descriptor pending (each denied), with the queue halted and none pending (accepted), a request kept low after its deny while the job finishes (no fetch until it rises), a doorbell written in the stopped state with the clock running (ready low and ``QACTIVE`` high for 400 cycles, then taken), and a write response and read data that the host has not taken (each denied)
    * - ``doorbell_abort``
@@ -1707,6 +1709,9 @@ Gate-level simulation
    * - ``gate_reset_first_cycle``
      - ``tb_gate_reset``
      - the same with ``+first_cycle``: the first access must also be taken and answered in as many cycles as the same access in steady state
+   * - ``gate_reset_early``
+     - ``tb_gate_reset``
+     - the same with ``+early=1``: the first access is presented a cycle before the first open cycle and must be taken and answered exactly one cycle later than in steady state
    * - ``gate_fps``
      - ``tb_top``
      - FPS on a street scene of 300 fp32 records, 24 samples at 7/7/3, sample list, coordinates and record against the model
@@ -1717,7 +1722,7 @@ Gate-level simulation
      - ``tb_gate_overlap``
      - two jobs in flight, the later job's build during the earlier job's sampling, records and every output word against the model, described below
 
-``tb_gate_reset`` drives the ports directly. The reset input is unknown at power-up and falls before the first clock edge. The test holds ``rst_ni`` low over a single rising edge, the minimum that the interface specification allows. Outputs are sampled just before each rising edge. From the first edge after the release every control output must be known: ``irq_o``, the Q-Channel outputs, the AXI4-Lite readies and response valids, and the master's valids, ``rready`` and ``bready``. At the two edges after the release every AXI4-Lite ready and every master valid, ``rready`` and ``bready`` must be low, ``irq_o`` low and the Q-Channel in its run state. A read of ``ID`` is presented in the cycle after those two and must return the identifier, and ``STATUS`` and ``IRQ_STATUS`` must read zero. A second reset of the same length follows from a known state with ``IRQ_ENABLE`` set. A write presented in the first cycle after it must take effect, and ``IRQ_ENABLE`` must read zero. Removing the reset from a copy of the test makes every output unknown and fails it, so the check cannot pass on an unreset netlist.
+``tb_gate_reset`` drives the ports directly. The reset input is unknown at power-up and falls before the first clock edge. The test holds ``rst_ni`` low over a single rising edge, the minimum that the interface specification allows. Outputs are sampled just before each rising edge. From the first edge after the release every control output must be known: ``irq_o``, the Q-Channel outputs, the AXI4-Lite readies and response valids, and the master's valids, ``rready`` and ``bready``. At the first three edges after each release every AXI4-Lite ready must be low, and at the first two every master valid, ``rready`` and ``bready`` as well, with ``irq_o`` low and the Q-Channel in its run state. A read of ``ID`` is presented in the cycle after those three (or ``+early`` cycles before it) and must return the identifier, and ``STATUS`` and ``IRQ_STATUS`` must read zero. A second reset of the same length follows from a known state with ``IRQ_ENABLE`` set. A write presented in the first cycle after it must take effect, and ``IRQ_ENABLE`` must read zero. Removing the reset from a copy of the test makes every output unknown and fails it, so the check cannot pass on an unreset netlist.
 
 ``tb_gate_overlap`` starts from unknown values like ``tb_gate_reset``, holds the reset for 10 cycles, and posts two jobs behind one doorbell in a descriptor ring and a completion ring of four slots each. Both use street scenes from the top-level testbench's scene generator.
 
@@ -2046,6 +2051,7 @@ Known issues and limits
 - Page overflow (status 5) cannot be produced at the ports. Every page but a cube's tail is full, so pages never exceed cubes + (N - cubes)/16, which is at most 15,872 with 8,192 cubes and 131,072 points, and cube overflow always comes first. Only the builder's unit test ``build_page_limit``, which feeds more points than a job may hold, produces it.
 - A kNN query whose job has fewer admitted points than K walks every ring of the grid, as the stop rule states. A job of 23 points with K = 52 at 8/6/3 took 292,800 cycles.
 - The idle toggle check excludes the instances whose names contain ``u_regs`` and ``u_pwr``, the names under which the dump shows the register block and the power manager. A renamed instance changes the check.
+- A release of ``rst_ni`` inside the capture window of a clock edge shows in simulation only the outcomes in which the reset is seen high at that edge or at the next, because the simulator has zero delay. A synchronizer stage that resolves late, or two copies of it that resolve apart, are not simulated (``known_issues.txt``, line reset-metastability).
 - The first clock edge of every reset is not checked for quiet ports. From a random start state a flop whose reset saw no falling edge keeps its random value until that edge in simulation, although the silicon would be reset by the level.
 - An abort in the exact cycle of the completion commit, and a doorbell in the exact cycle in which the synchronized quiescence request falls, cannot be aimed at from the ports. The tests sweep the timing around both and check the documented outcomes (one record, and a fetch only after the request is withdrawn).
 - In the checkpoint check, coordinates and D are read from the paused page regions in memory, which the specification allows, and D is read through the debug window for 64 random slots only.
