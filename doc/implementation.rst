@@ -88,74 +88,75 @@ When the estimate misses the clock by more than about 15 %, synthesis stops buil
 Results, default configuration
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Measured by ``make synth`` on the release RTL of commit f487e98. Area is in square micrometers and includes the SRAM macros. The script behind the target exits with status 1 because of the late endpoints below, so ``make`` ends with an error. The run took 753 s for the whole design on an eight-core machine shared with ``make synth-16k``, three layout runs and other work, so its seconds are only a guide.
+Measured by ``make synth`` on the RTL of commit 0be61f6, which differs from the release 1.1.1 RTL in two places. The register ports take their copy of the reset release from the second stage of the reset synchronizer, and the build slot of the sequencer clears its entry state without waiting on the restart and fatal guards. Area is in square micrometers and includes the SRAM macros. The script behind the target exits with status 1 because of the late endpoints of ``hfps_cube`` alone, so ``make`` ends with an error. The run took 83 s for the whole design and 163 s for all thirteen blocks. The eight-core machine stood at a load average of about 1 when it started, so the run had the machine nearly to itself and its seconds are far below those of a run on the shared machine.
 
 .. csv-table:: Synthesis, default configuration
    :header: block, cells, registers, area, estimated slack, worst path slack, late endpoints, seconds
 
-   ``hfps_top``, "681,530", "163,199", "870,117", -22, -46.7, 3, 753
-   ``hfps_regs``, "9,579", "2,504", "1,541", 234, 265.1, 0, 8
-   ``hfps_pwr``, "6,583", "1,450", "1,026", 188, 124.8, 0, 3
-   ``hfps_mport``, "36,046", "9,818", "5,384", 98, 119.2, 0, 27
-   ``hfps_ingest``, "10,470", "2,887", "3,679", 158, 174.3, 0, 12
-   ``hfps_build``, "40,070", "7,742", "675,451", 17, 65.5, 0, 40
-   ``hfps_cube``, "46,618", "10,508", "6,830", 16, -105.9, 65, 29
-   ``hfps_pcache``, "47,680", "11,220", "12,362", 3, 42.7, 0, 19
-   ``hfps_dist``, "89,909", "24,333", "14,072", 27, 55.9, 0, 27
-   ``hfps_max``, "237,772", "62,277", "126,425", 4, 163.8, 0, 70
-   ``hfps_topk``, "139,816", "26,297", "20,022", 147, 362.0, 0, 42
-   ``hfps_seq``, "9,250", "2,700", "1,583", 136, 126.7, 0, 3
-   ``hfps_out``, "9,394", "2,557", "2,352", 42, 101.7, 0, 3
+   ``hfps_top``, "686,072", "163,200", "870,709", 4, 11.8, 0, 83
+   ``hfps_regs``, "9,579", "2,504", "1,541", 234, 265.1, 0, 1
+   ``hfps_pwr``, "6,583", "1,450", "1,026", 188, 124.8, 0, 1
+   ``hfps_mport``, "36,046", "9,818", "5,384", 98, 119.2, 0, 4
+   ``hfps_ingest``, "10,470", "2,887", "3,679", 158, 174.3, 0, 1
+   ``hfps_build``, "40,070", "7,742", "675,451", 17, 65.5, 0, 8
+   ``hfps_cube``, "46,618", "10,508", "6,830", 16, -105.9, 65, 8
+   ``hfps_pcache``, "47,680", "11,220", "12,362", 3, 42.7, 0, 7
+   ``hfps_dist``, "89,909", "24,333", "14,072", 27, 55.9, 0, 10
+   ``hfps_max``, "237,772", "62,277", "126,425", 4, 163.8, 0, 26
+   ``hfps_topk``, "139,816", "26,297", "20,022", 147, 362.0, 0, 11
+   ``hfps_seq``, "9,239", "2,700", "1,582", 143, 129.2, 0, 1
+   ``hfps_out``, "9,394", "2,557", "2,352", 42, 101.7, 0, 1
 
 .. csv-table:: Synthesis, default configuration, units inside the top
    :header: unit, cells, area
 
-   ``hfps_build``, "40,267", "675,472"
-   ``hfps_cube``, "47,924", "6,909"
-   ``hfps_dist``, "89,276", "14,109"
-   ``hfps_ingest``, "10,695", "3,678"
-   ``hfps_max``, "238,263", "126,387"
-   ``hfps_mport``, "34,396", "5,148"
-   ``hfps_out``, "9,505", "2,326"
-   ``hfps_pcache``, "47,150", "12,300"
-   ``hfps_pwr``, "6,580", "1,032"
-   ``hfps_regs``, "9,628", "1,531"
-   ``hfps_seq``, "8,720", "1,483"
-   ``hfps_topk``, "139,038", "19,732"
+   ``hfps_build``, "40,389", "675,458"
+   ``hfps_cube``, "48,246", "6,955"
+   ``hfps_dist``, "89,491", "14,137"
+   ``hfps_ingest``, "10,715", "3,688"
+   ``hfps_max``, "239,574", "126,506"
+   ``hfps_mport``, "34,892", "5,207"
+   ``hfps_out``, "9,564", "2,330"
+   ``hfps_pcache``, "47,547", "12,339"
+   ``hfps_pwr``, "6,683", "1,037"
+   ``hfps_regs``, "9,560", "1,530"
+   ``hfps_seq``, "8,788", "1,488"
+   ``hfps_topk``, "140,529", "20,024"
 
-The whole design misses the clock in the estimate by 22 ps, which is far below the miss at which synthesis gives up the given clock, so the path-by-path list is meaningful. It leaves 3 late endpoints, worst -46.7 ps (total -85.1 ps). Of the units synthesized alone, only ``hfps_cube`` leaves late endpoints at its own budget. The thinnest of the others are ``hfps_pcache`` (+3 ps in the estimate) and ``hfps_max`` (+4 ps in the estimate).
+The whole design meets the estimate by 4 ps and leaves no late endpoint path by path. Its worst path (+11.8 ps) stays inside the sequencer's bound logic, from ``u_seq.u_bound.radius_clamped_q[0]`` to ``u_seq.u_bound.group_bound_q[31]``. Of the units synthesized alone, only ``hfps_cube`` leaves late endpoints at its own budget. The thinnest of the others are ``hfps_pcache`` (+3 ps in the estimate) and ``hfps_max`` (+4 ps in the estimate).
 
 .. csv-table:: Late paths, default configuration
    :header: block, from, to, slack, endpoints
 
-   ``hfps_top``, ``u_build.s4_valid_q``, ``u_ingest.u_out.count_q[3:1]``, -46.7, 3
    ``hfps_cube`` alone, input ``qry_valid_i``, "``u_job_fifo.mem_q``, ``wr_ptr_q`` and ``count_q``", -105.9, 65
 
-The late path of the whole design runs from the builder's stage 4 valid register into the count of the ingest unit's output queue, so it crosses from one unit to the other. Both units meet when synthesized alone. The late paths of ``hfps_cube`` alone start at its ``qry_valid_i`` port, which a unit alone times with 500 ps of input delay, and end in its job queue (total -4,275.2 ps). In the whole design that port is driven by the sequencer, and no path into the queue is among the 20 worst. The routed ``hfps_cube`` meets its budget by 347.7 ps at the slow corner (Layout). These misses are listed in ``doc/known_issues.txt`` (``clock-full``). The 20 endpoints of least slack in the whole design are these:
+The late paths of ``hfps_cube`` alone start at its ``qry_valid_i`` port, which a unit alone times with 500 ps of input delay, and end in its job queue (total -4,275.2 ps). In the whole design that port is driven by the sequencer, and no path into the queue is among the 20 worst. The routed ``hfps_cube`` meets its budget by 347.7 ps at the slow corner (Layout). These misses are listed in ``doc/known_issues.txt`` (``clock-full``).
+
+Release 1.1.1 gave the whole design -22 ps in the estimate and 3 late endpoints, worst -46.7 ps, from the builder's stage 4 valid register into the count of the ingest unit's output queue. Those endpoints are no longer among the 20 worst, so they now meet by at least 69.5 ps. Neither change touches the builder or the ingest unit, so that path was not mended. It moved as unrelated edits move the paths of this synthesis (Earlier releases), and it can be late again after another edit. Of the units alone only ``hfps_seq`` changed (11 cells fewer, +7 ps in the estimate, +2.5 ps path by path), and ``hfps_cube`` alone still leaves 65 late endpoints at -105.9 ps. The 20 endpoints of least slack in the whole design are these:
 
 .. csv-table:: Worst 20 endpoints of the whole design, default configuration (``worst_ends.txt``, slack in ps)
    :header: endpoint, slack, startpoint
 
-   ``u_ingest.u_out.count_q[3]``, -46.7, ``u_build.s4_valid_q``
-   ``u_ingest.u_out.count_q[2]``, -31.2, ``u_build.s4_valid_q``
-   ``u_ingest.u_out.count_q[1]``, -7.2, ``u_build.s4_valid_q``
-   ``u_ingest.u_out.count_q[0]``, 4.8, ``u_build.s4_valid_q``
    ``u_seq.u_bound.group_bound_q[31]``, 11.8, ``u_seq.u_bound.radius_clamped_q[0]``
-   ``u_ingest.room_q``, 14.0, ``u_build.s4_valid_q``
-   ``u_dist.u_out.item_q[1]``, 16.9, ``u_dist.u_out.remaining_q[12]``
-   ``u_dist.u_out.item_q[5]``, 16.9, ``u_dist.u_out.remaining_q[12]``
    ``u_seq.u_bound.group_bound_q[30]``, 19.3, ``u_seq.u_bound.radius_clamped_q[0]``
-   ``u_dist.u_out.item_q[8]``, 32.8, ``u_dist.u_out.remaining_q[12]``
-   ``u_dist.u_out.item_q[6]``, 32.8, ``u_dist.u_out.remaining_q[12]``
-   ``u_dist.u_out.item_q[7]``, 32.8, ``u_dist.u_out.remaining_q[12]``
-   ``u_ingest.u_out.rd_ptr_q[1]``, 33.4, ``u_build.s4_valid_q``
-   ``u_dist.u_out.item_q[2]``, 38.0, ``u_dist.u_out.remaining_q[12]``
-   ``u_dist.u_out.item_q[9]``, 40.1, ``u_dist.u_out.remaining_q[12]``
-   ``u_dist.u_out.item_q[0]``, 40.1, ``u_dist.u_out.remaining_q[12]``
-   ``u_dist.u_out.item_q[4]``, 40.1, ``u_dist.u_out.remaining_q[12]``
-   ``u_dist.u_out.item_q[3]``, 43.8, ``u_dist.u_out.remaining_q[12]``
-   ``u_cube.u_ring.knn_state_q[0][1]``, 46.0, ``u_cube.u_ring.dec_square_q[1]``
-   ``u_cube.u_ring.knn_state_q[0][2]``, 55.9, ``u_cube.u_ring.dec_square_q[1]``
+   ``u_pcache.u_banks.g_dist_bank[0].u_bank.g_macro.g_rows[0].g_cols[2].g_m.u_macro`` pin ``waddr_in[1]``, 51.8, ``u_pcache.u_mshr.beat_q[2]``
+   ``u_pcache.u_banks.g_dist_bank[0].u_bank.g_macro.g_rows[0].g_cols[3].g_m.u_macro`` pin ``waddr_in[1]``, 51.8, ``u_pcache.u_mshr.beat_q[2]``
+   ``u_pcache.u_banks.g_dist_bank[0].u_bank.g_macro.g_rows[0].g_cols[0].g_m.u_macro`` pin ``waddr_in[1]``, 51.8, ``u_pcache.u_mshr.beat_q[2]``
+   ``u_pcache.u_banks.g_dist_bank[0].u_bank.g_macro.g_rows[0].g_cols[1].g_m.u_macro`` pin ``waddr_in[1]``, 51.8, ``u_pcache.u_mshr.beat_q[2]``
+   ``u_pcache.u_banks.g_dist_bank[0].u_bank.g_macro.g_rows[0].g_cols[2].g_m.u_macro`` pin ``waddr_in[2]``, 51.8, ``u_pcache.u_mshr.beat_q[2]``
+   ``u_pcache.u_banks.g_dist_bank[0].u_bank.g_macro.g_rows[0].g_cols[3].g_m.u_macro`` pin ``waddr_in[2]``, 51.8, ``u_pcache.u_mshr.beat_q[2]``
+   ``u_pcache.u_banks.g_dist_bank[0].u_bank.g_macro.g_rows[0].g_cols[0].g_m.u_macro`` pin ``waddr_in[2]``, 51.8, ``u_pcache.u_mshr.beat_q[2]``
+   ``u_pcache.u_banks.g_dist_bank[0].u_bank.g_macro.g_rows[0].g_cols[1].g_m.u_macro`` pin ``waddr_in[2]``, 51.8, ``u_pcache.u_mshr.beat_q[2]``
+   ``u_pcache.u_wb.u_copy_fifo.mem_q[8][7]``, 57.7, ``u_pcache.u_flush.flush_line_q[2]``
+   ``u_pcache.u_wb.u_copy_fifo.mem_q[8][6]``, 57.8, ``u_pcache.u_flush.flush_line_q[2]``
+   ``u_pcache.u_wb.u_copy_fifo.mem_q[8][9]``, 57.8, ``u_pcache.u_flush.flush_line_q[2]``
+   ``u_pcache.u_wb.u_copy_fifo.mem_q[8][8]``, 57.8, ``u_pcache.u_flush.flush_line_q[2]``
+   ``u_dist.cmp_node_q[611]``, 58.2, ``u_dist.dist_q[926]``
+   ``u_dist.cmp_node_q[613]``, 69.5, ``u_dist.dist_q[926]``
+   ``u_dist.cmp_node_q[617]``, 69.5, ``u_dist.dist_q[926]``
+   ``u_dist.cmp_node_q[619]``, 69.5, ``u_dist.dist_q[926]``
+   ``u_dist.cmp_node_q[624]``, 69.5, ``u_dist.dist_q[926]``
+   ``u_dist.cmp_node_q[603]``, 69.5, ``u_dist.dist_q[926]``
 
 Results, 16K-point configuration
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -218,7 +219,7 @@ Earlier releases
 
 Release 1.1 (RTL of commit a759f5c) gave the whole design 665,893 cells and 867,760 square micrometers, +9 ps in the estimate and 157 late endpoints path by path, worst -123.6 ps. The worst of them ran from the register block's descriptor fetch state through the memory port's read arbitration to the ready of the cache's read port, which enables the cache's miss select fields. ``hfps_seq`` alone left 11 late endpoints (-93.8 ps) from its ``retire_valid_i`` port. At 16K points the whole design met the estimate by 1 ps and left 4 late endpoints, worst -35.3 ps, and every unit alone met. Note that unrelated edits move individual paths of this synthesis by up to about 150 ps, as runs of nearly identical RTL showed, so a path that meets by a few tens of picoseconds can miss in another run.
 
-Release 1.1.1 was closed in two rounds on the paths of release 1.1. The first round gave every client port of the memory port a two-entry request slice and every write port a data slice, with registered readies and arbitration from the slice outputs, and registered the memory port's error-in-flight flags a cycle ahead. It registered the ingest unit's record room and beat credit, the output unit's burst room and readies, the cube unit's query ready and queue credit, the sequencer's retire at its port and the build slot's loads under registered state decodes, split the build slot's cycle counter, and registered the low sum of the record address. A whole-design run of that RTL met the estimate by 0 ps and left 98 late endpoints (-85.1 ps), all in units that release 1.1 had met by a few tens of picoseconds: the serializer of the distance lanes, whose page pop waited for its lane search, and the refresh enable of the max levels, which decoded the change queue of the level below. The second round kept the serializer's remaining lanes and last pick in registers, registered each max level's idle from its next-state terms, and chose the next compare of the block maximum tree and of the max levels' quarter stage from compares registered a stage ahead. The release figures above are from the run after both rounds.
+Release 1.1.1 was closed in two rounds on the paths of release 1.1. The first round gave every client port of the memory port a two-entry request slice and every write port a data slice, with registered readies and arbitration from the slice outputs, and registered the memory port's error-in-flight flags a cycle ahead. It registered the ingest unit's record room and beat credit, the output unit's burst room and readies, the cube unit's query ready and queue credit, the sequencer's retire at its port and the build slot's loads under registered state decodes, split the build slot's cycle counter, and registered the low sum of the record address. A whole-design run of that RTL met the estimate by 0 ps and left 98 late endpoints (-85.1 ps), all in units that release 1.1 had met by a few tens of picoseconds: the serializer of the distance lanes, whose page pop waited for its lane search, and the refresh enable of the max levels, which decoded the change queue of the level below. The second round kept the serializer's remaining lanes and last pick in registers, registered each max level's idle from its next-state terms, and chose the next compare of the block maximum tree and of the max levels' quarter stage from compares registered a stage ahead. After both rounds the release RTL (commit f487e98) gave the whole design 681,530 cells and 870,117 square micrometers, -22 ps in the estimate and 3 late endpoints path by path, worst -46.7 ps, from the builder's stage 4 valid register into the count of the ingest unit's output queue, and ``hfps_cube`` alone left 65 late endpoints (-105.9 ps) from its ``qry_valid_i`` port.
 
 Release 1.1 holds two jobs in flight, with a build slot and a sample slot in the sequencer, a region check in the register block and two table banks in the builder. The first runs of the whole design with two jobs in flight met the estimate by 30 ps and left one late endpoint (-9.6 ps) at the end of the region check's group table. Synthesized alone, ``hfps_regs`` left 17 late endpoints (-105 ps, from the debug window's page distance base at its input budget) and ``hfps_ingest`` left 2 (-65 ps, from the readback context's discard input into its credit). The state decode was then taken off the build slot's cycle counter, and the ingest credit was selected from sums of registers and later taken off the discard inputs. The region ends and the group product are now added in halves with a registered carry, and the debug, descriptor and record addresses are formed by carry select from registers.
 
