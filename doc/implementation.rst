@@ -161,58 +161,59 @@ Release 1.1.1 gave the whole design -22 ps in the estimate and 3 late endpoints,
 Results, 16K-point configuration
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Measured by ``make synth-16k`` on the same release RTL, side by side with ``make synth`` on the same shared machine, in 609 s for the whole design. The script exits with status 1 because of the late endpoints below.
+Measured by ``make synth-16k`` on the RTL of commit 0be61f6, which differs from the release RTL of f487e98 in the reset synchronizer (``rtl/common/hfps_rst_sync.sv``), the sequencer's build slot (``rtl/hfps_seq_bslot.sv``) and one assertion of ``rtl/hfps_max_level.sv`` that synthesis does not read. No other synthesis or layout ran beside it on the eight-core machine, because the full-size run of ``make synth`` had ended before it started, and the load average stayed below 2.1 in samples taken once a minute. It took 60 s for the whole design and 115 s in all, against 609 s for the whole design in the release run beside ``make synth``. The script behind the target exits with status 1 because of the late endpoints of ``hfps_cube`` alone, so ``make`` ends with an error.
 
 .. csv-table:: Synthesis, 16K-point configuration
    :header: block, cells, registers, area, estimated slack, worst path slack, late endpoints, seconds
 
-   ``hfps_top``, "486,970", "113,378", "175,389", 4, -26.6, 1, 609
-   ``hfps_regs``, "9,659", "2,516", "1,549", 223, 275.2, 0, 7
-   ``hfps_pwr``, "6,583", "1,450", "1,026", 188, 124.8, 0, 3
-   ``hfps_mport``, "36,046", "9,818", "5,384", 98, 119.2, 0, 23
-   ``hfps_ingest``, "10,470", "2,887", "3,679", 158, 174.3, 0, 10
-   ``hfps_build``, "31,197", "7,392", "88,224", 2, 114.9, 0, 29
-   ``hfps_cube``, "45,812", "10,175", "6,637", 33, -18.4, 9, 42
-   ``hfps_pcache``, "45,746", "10,797", "12,084", 18, 20.5, 0, 29
-   ``hfps_dist``, "89,599", "24,297", "14,048", 5, 47.5, 0, 54
-   ``hfps_max``, "54,533", "12,737", "18,973", 6, 257.8, 0, 30
-   ``hfps_topk``, "139,816", "26,297", "20,022", 147, 362.0, 0, 38
-   ``hfps_seq``, "9,100", "2,664", "1,557", 156, 128.1, 0, 4
-   ``hfps_out``, "9,394", "2,557", "2,352", 42, 101.7, 0, 4
+   ``hfps_top``, "486,952", "113,379", "175,388", 5, 16.4, 0, 60
+   ``hfps_regs``, "9,659", "2,516", "1,549", 223, 275.2, 0, 1
+   ``hfps_pwr``, "6,583", "1,450", "1,026", 188, 124.8, 0, 0
+   ``hfps_mport``, "36,046", "9,818", "5,384", 98, 119.2, 0, 4
+   ``hfps_ingest``, "10,470", "2,887", "3,679", 158, 174.3, 0, 2
+   ``hfps_build``, "31,197", "7,392", "88,224", 2, 114.9, 0, 5
+   ``hfps_cube``, "45,812", "10,175", "6,637", 33, -18.4, 9, 8
+   ``hfps_pcache``, "45,746", "10,797", "12,084", 18, 20.5, 0, 7
+   ``hfps_dist``, "89,599", "24,297", "14,048", 5, 47.5, 0, 9
+   ``hfps_max``, "54,533", "12,737", "18,973", 6, 257.8, 0, 6
+   ``hfps_topk``, "139,816", "26,297", "20,022", 147, 362.0, 0, 11
+   ``hfps_seq``, "9,074", "2,664", "1,556", 144, 129.5, 0, 1
+   ``hfps_out``, "9,394", "2,557", "2,352", 42, 101.7, 0, 1
 
-The whole design meets the estimate by 4 ps and leaves 1 late endpoint path by path. ``hfps_cube`` alone leaves 9, from the same input port as at full size. Every other unit alone meets, ``hfps_build`` by 2 ps in the estimate and ``hfps_pcache`` by 20.5 ps path by path.
+The whole design meets the estimate by 5 ps and its worst path by 16.4 ps, so it leaves no late endpoint. ``hfps_cube`` alone leaves 9, from the same input port as at full size. Every other unit alone meets, ``hfps_build`` by 2 ps in the estimate and ``hfps_pcache`` by 20.5 ps path by path.
+
+Against the release 1.1.1 run, the whole design gained 1 ps in the estimate and 43 ps path by path, and its one late endpoint is gone. That endpoint was the write order count of the memory port (``u_mport.u_data.u_order.count_q[3]``, -26.6 ps from ``u_mport.g_wr_slice[2].u_slice.out_valid_q``). It is no longer among the 20 worst, so it now meets by at least 23.6 ps, although the memory port's RTL did not change. This is the movement between runs that is described under Earlier releases, so the path is not taken as mended. The compare tree of the distance unit (``u_dist.cmp_node_q``) moved the other way with unchanged RTL, from past 80 ps, where the release list of the 20 worst ended, to 23.4 ps. ``hfps_cube`` alone gives the release figures (-18.4 ps, 9 late endpoints). Of the units alone only ``hfps_seq`` moved, from 9,100 cells, +156 ps in the estimate and +128.1 ps path by path to the figures above. The other units alone gave exactly the cells, area and slack of the release run.
 
 .. csv-table:: Late paths, 16K-point configuration
    :header: block, from, to, slack, endpoints
 
-   ``hfps_top``, ``u_mport.g_wr_slice[2].u_slice.out_valid_q``, ``u_mport.u_data.u_order.count_q[3]``, -26.6, 1
-   ``hfps_cube`` alone, input ``qry_valid_i``, "``u_job_fifo.mem_q``, ``wr_ptr_q`` and ``count_q``", -18.4, 9
+   ``hfps_cube`` alone, input ``qry_valid_i``, "``u_job_fifo.mem_q`` and ``wr_ptr_q``", -18.4, 9
 
-The late path of the whole design stays inside the memory port, which meets when synthesized alone (+119.2 ps) and after layout (+430.1 ps at the slow corner). The 20 endpoints of least slack in the whole design are these:
+The late paths of ``hfps_cube`` alone start at its ``qry_valid_i`` port at the 500 ps input budget and end in its job queue (total -102.3 ps). In the whole design that port is driven by the sequencer, and no path into the queue is among the 20 worst. The routed ``hfps_cube`` meets its budget by 347.7 ps at the slow corner (Layout). The 20 endpoints of least slack in the whole design are these:
 
 .. csv-table:: Worst 20 endpoints of the whole design, 16K-point configuration (``worst_ends.txt``, slack in ps)
    :header: endpoint, slack, startpoint
 
-   ``u_mport.u_data.u_order.count_q[3]``, -26.6, ``u_mport.g_wr_slice[2].u_slice.out_valid_q``
-   ``u_mport.u_data.u_order.count_q[2]``, 1.1, ``u_mport.g_wr_slice[2].u_slice.out_valid_q``
-   ``u_seq.u_bound.group_bound_q[31]``, 13.1, ``u_seq.u_bound.radius_clamped_q[0]``
-   ``u_seq.u_bound.group_bound_q[30]``, 20.5, ``u_seq.u_bound.radius_clamped_q[0]``
-   ``u_mport.u_data.u_order.count_q[0]``, 38.8, ``u_mport.g_wr_slice[2].u_slice.out_valid_q``
-   ``u_mport.u_data.u_order.count_q[1]``, 57.0, ``u_mport.g_wr_slice[2].u_slice.out_valid_q``
-   ``u_pcache.u_banks.g_dist_bank[0].u_bank.g_macro.g_rows[0].g_cols[0].g_m.u_macro`` pin ``wdata_in[12]``, 63.1, ``u_pcache.u_mshr.beat_q[3]``
-   ``u_seq.u_status.status_q[80]``, 66.5, ``u_seq.retire_tag_q[0]``
-   ``u_seq.u_status.status_q[94]``, 66.5, ``u_seq.retire_tag_q[0]``
-   ``u_seq.u_record.cycles_q[31]``, 67.7, ``u_seq.u_record.cycles_q[0]``
-   ``u_cube.u_block.u_block_fifo.count_q[3]``, 69.7, ``u_cube.u_bits.scan_q[17]``
-   ``u_mport.wr_count_q[6]``, 71.8, ``u_mport.g_wr_slice[2].u_slice.out_valid_q``
-   ``u_cube.u_ring.knn_state_q[2][0]``, 72.6, ``u_cube.u_reach.thresh_q[166]``
-   ``u_cube.u_ring.knn_state_q[1][0]``, 72.6, ``u_cube.u_reach.thresh_q[166]``
-   ``u_seq.u_record.cycles_q[30]``, 73.1, ``u_seq.u_record.cycles_q[0]``
-   ``u_seq.u_status.status_q[100]``, 78.1, ``u_seq.retire_tag_q[0]``
-   ``u_cube.u_block.u_block_fifo.count_q[2]``, 79.7, ``u_cube.u_bits.scan_q[17]``
-   ``u_seq.u_status.status_q[81]``, 80.0, ``u_mport.b_q[6]``
-   ``u_seq.u_status.status_q[83]``, 80.0, ``u_mport.b_q[6]``
-   ``u_seq.u_status.status_q[91]``, 80.0, ``u_mport.b_q[6]``
+   ``u_seq.u_bound.group_bound_q[31]``, 16.4, ``u_seq.u_bound.radius_clamped_q[0]``
+   ``u_dist.cmp_node_q[434]``, 23.4, ``u_dist.dist_q[618]``
+   ``u_dist.cmp_node_q[430]``, 23.4, ``u_dist.dist_q[618]``
+   ``u_dist.cmp_node_q[432]``, 23.4, ``u_dist.dist_q[618]``
+   ``u_dist.cmp_node_q[420]``, 23.4, ``u_dist.dist_q[618]``
+   ``u_dist.cmp_node_q[426]``, 23.4, ``u_dist.dist_q[618]``
+   ``u_dist.cmp_node_q[427]``, 23.4, ``u_dist.dist_q[618]``
+   ``u_dist.cmp_node_q[431]``, 23.4, ``u_dist.dist_q[618]``
+   ``u_dist.cmp_node_q[433]``, 23.4, ``u_dist.dist_q[618]``
+   ``u_dist.cmp_node_q[435]``, 23.4, ``u_dist.dist_q[618]``
+   ``u_dist.cmp_node_q[419]``, 23.4, ``u_dist.dist_q[618]``
+   ``u_dist.cmp_node_q[421]``, 23.5, ``u_dist.dist_q[618]``
+   ``u_dist.cmp_node_q[425]``, 23.5, ``u_dist.dist_q[618]``
+   ``u_dist.cmp_node_q[428]``, 23.5, ``u_dist.dist_q[618]``
+   ``u_dist.cmp_node_q[424]``, 23.5, ``u_dist.dist_q[618]``
+   ``u_dist.cmp_node_q[423]``, 23.5, ``u_dist.dist_q[618]``
+   ``u_seq.u_bound.group_bound_q[30]``, 23.6, ``u_seq.u_bound.radius_clamped_q[0]``
+   ``u_dist.cmp_node_q[429]``, 23.6, ``u_dist.dist_q[618]``
+   ``u_dist.cmp_node_q[436]``, 23.6, ``u_dist.dist_q[618]``
+   ``u_dist.cmp_node_q[422]``, 23.6, ``u_dist.dist_q[618]``
 
 Earlier releases
 ~~~~~~~~~~~~~~~~
@@ -322,10 +323,10 @@ A unit passes when every net is routed, the router reports no DRC violation, set
    ``hfps_dist``, f487e98, "98,013", 285.5, 38.9, 526.3, 15.6, 0, 0, proved, 17
    ``hfps_max``, f487e98, "59,842", 399.4, 53.1, 513.5, 9.7, 0, 0, proved, 16
    ``hfps_topk``, 862a933, "145,692", 355.9, 72.0, 524.9, 24.7, 0, 0, proved, 53
-   ``hfps_seq``, 8c90d05, "13,717", 326.9, 30.5, 738.9, 14.1, 0, 0, proved, 2
+   ``hfps_seq``, 0be61f6, "13,374", 330.8, 35.4, 745.3, 14.1, 0, 0, proved, 1
    ``hfps_out``, 8c90d05, "11,781", 245.7, 45.4, 513.8, 12.4, 0, 0, proved, 2
 
-The rows come from ``tools/pnr.sh``, the script behind ``make pnr``, with the settings above and the port delays counted from the reference register. Each row names the commit of the sources that its run read, and in the files of its unit that RTL is the release RTL of f487e98. The rows of 862a933 read the RTL of b14bdf4, and the files of ``hfps_build``, ``hfps_pcache``, ``hfps_topk`` and ``hfps_pwr`` did not change after it. The rows of 8c90d05 read RTL that differs from the release only in ``rtl/hfps_dist.sv``, ``rtl/hfps_max_level.sv`` and ``rtl/hfps_mport.sv``, so ``hfps_mport``, ``hfps_dist`` and ``hfps_max`` were laid out again on f487e98. The runs were made in groups side by side with two cores each (``PNR_CORES=2``), at most three at once: ``hfps_build`` alone, ``hfps_pwr`` alone, ``hfps_topk`` then ``hfps_max``, and ``hfps_dist`` then ``hfps_pcache`` on 862a933, then ``hfps_dist`` then ``hfps_seq``, ``hfps_max`` then ``hfps_cube``, and ``hfps_ingest``, ``hfps_regs`` then ``hfps_out`` on 8c90d05, then ``hfps_mport``, ``hfps_dist`` and ``hfps_max`` each alone on f487e98. The equivalence column comes from the check that the layout script runs as its last step. The recipe of ``make eqcheck`` was then run on the folder of each run of the table through ``tools/eqcheck.sh``, and it exited 0 for every unit, after 88 seconds for ``hfps_build``, 23 for ``hfps_pwr``, 292 for ``hfps_topk``, 170 for ``hfps_pcache``, 36 for ``hfps_mport``, 47 for ``hfps_max``, 7 for ``hfps_ingest``, 10 for ``hfps_regs``, 7 for ``hfps_out``, 53 for ``hfps_dist``, 30 for ``hfps_cube`` and 6 for ``hfps_seq``. Cells count the instances after layout, macros, buffers and hold cells included, and the slack is that of the extracted layout. The minutes are those of the layout flow alone, on a machine shared with other runs.
+The rows come from ``tools/pnr.sh``, the script behind ``make pnr``, with the settings above and the port delays counted from the reference register. Each row names the commit of the sources that its run read. The ``hfps_seq`` row reads 0be61f6, which mends the entry clear of the build slot in ``rtl/hfps_seq_bslot.sv`` and the reset synchronizer, which only ``hfps_top`` instantiates. No other file of a laid-out unit changed between the release RTL of f487e98 and 0be61f6, apart from an assertion of the max levels that synthesis does not read, so the other rows still stand. In the files of their units they read the release RTL. The rows of 862a933 read the RTL of b14bdf4, and the files of ``hfps_build``, ``hfps_pcache``, ``hfps_topk`` and ``hfps_pwr`` did not change after it. The rows of 8c90d05 read RTL that differs from the release only in ``rtl/hfps_dist.sv``, ``rtl/hfps_max_level.sv`` and ``rtl/hfps_mport.sv``, so ``hfps_mport``, ``hfps_dist`` and ``hfps_max`` were laid out again on f487e98. These runs were made in groups side by side with two cores each (``PNR_CORES=2``), at most three at once: ``hfps_build`` alone, ``hfps_pwr`` alone, ``hfps_topk`` then ``hfps_max``, and ``hfps_dist`` then ``hfps_pcache`` on 862a933, then ``hfps_dist`` then ``hfps_seq``, ``hfps_max`` then ``hfps_cube``, and ``hfps_ingest``, ``hfps_regs`` then ``hfps_out`` on 8c90d05, then ``hfps_mport``, ``hfps_dist`` and ``hfps_max`` each alone on f487e98. ``hfps_seq`` was then laid out alone on 0be61f6 with three cores (``make pnr UNITS=hfps_seq PNR_CORES=3``), beside a synthesis of the full-size design. The equivalence column comes from the check that the layout script runs as its last step. The recipe of ``make eqcheck`` was then run on the folder of each run of the table, through ``tools/eqcheck.sh`` for the earlier runs and as ``make eqcheck UNITS=hfps_seq`` for the last, and it exited 0 for every unit, after 88 seconds for ``hfps_build``, 23 for ``hfps_pwr``, 292 for ``hfps_topk``, 170 for ``hfps_pcache``, 36 for ``hfps_mport``, 47 for ``hfps_max``, 7 for ``hfps_ingest``, 10 for ``hfps_regs``, 7 for ``hfps_out``, 53 for ``hfps_dist``, 30 for ``hfps_cube`` and 3 for ``hfps_seq``. The routed ``hfps_seq`` was also checked against a copy of its sources with the build slot of 9066381, from before the mend, and was reported different (exit 1), so the routed netlist carries the mend. Cells count the instances after layout, macros, buffers and hold cells included, and the slack is that of the extracted layout. The minutes are those of the layout flow alone, rounded up, on a machine shared with other runs.
 
 .. csv-table:: Clock latency after layout, 16K-point configuration (ps after the clock port)
    :header: block, reference register, reference WC, median WC, reference BC, median BC
@@ -340,7 +341,7 @@ The rows come from ``tools/pnr.sh``, the script behind ``make pnr``, with the se
    ``hfps_dist``, ``alive_q``, 233.1, 236.1, 129.0, 130.9
    ``hfps_max``, ``alive_q``, 208.4, 207.4, 113.0, 112.1
    ``hfps_topk``, ``alloc_k_q[0]``, 284.1, 284.8, 156.5, 158.9
-   ``hfps_seq``, ``bld_desc_failed_q``, 126.2, 126.6, 67.5, 67.7
+   ``hfps_seq``, ``bld_desc_failed_q``, 128.0, 128.1, 66.3, 66.4
    ``hfps_out``, ``addr_q[0]``, 129.6, 130.1, 68.2, 68.0
 
 The latencies are read by ``syn/final_checks.tcl`` at the end of ``make pnr``, the slow corner as the latest arrival over both corners and the fast corner as the earliest. The median is taken over every register clock pin of the unit. The runs of ``hfps_build`` and ``hfps_pwr`` ended before the script printed latencies, so the same script was run again on their routed and extracted layouts. In every unit the reference register lies within 11 ps of the median at both corners, and within 8 ps but for ``hfps_ingest`` at the slow corner.
