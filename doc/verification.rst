@@ -1794,7 +1794,7 @@ The testbenches refer to no signal inside the design, so the gate build needs no
      - 13,887
      - 257 s
 
-The table gives the run of ``make gate`` on the netlist of ``make synth`` from the release 1.0 RTL, which holds 647,142 cells. The target took 12 minutes on the eight-core machine while other runs shared it. In the first netlist run, before the final RTL, ``gate_reset_first_cycle`` failed, and the RTL did the same. The AXI4-Lite readies stayed low for three edges after ``rst_ni`` rose, one more than the interface specifies. The register slave now opens on a copy of the reset synchronizer's release, so an access presented in the first cycle after the two-cycle window is taken at once.
+The table gives the run of ``make gate`` on the netlist of ``make synth`` from the release 1.0 RTL, which holds 647,142 cells. The target took 12 minutes on the eight-core machine while other runs shared it. In the first netlist run, before the final RTL, ``gate_reset_first_cycle`` failed, and the RTL did the same. The AXI4-Lite readies stayed low for three edges after ``rst_ni`` rose, one more than the interface specifies. The register slave was then made to open on a copy of the reset synchronizer's release, so that an access presented in the first cycle after the two-cycle window was taken at once. Since commit 0be61f6 that copy comes from the second stage, because two registers that sample the first stage can resolve apart, and the slave opens one cycle later (below).
 
 .. list-table:: Results of the gate list on a netlist of the release 1.1 RTL before its last timing fixes
    :header-rows: 1
@@ -1889,7 +1889,7 @@ The later job's whole build, from its first input read to its last build write r
 
 The table gives the run of ``make gate`` on the netlist that ``make synth`` wrote from the release 1.1 RTL (that of commit a759f5c). The netlist holds 665,893 cells, 652 of them memory macros, and 160,223 registers. The target took 10.7 minutes on the wall clock and 12.8 minutes of processor time on the eight-core machine while other runs shared it. Every test printed the same lines on the netlist as on the RTL built with ``dv/gate/rtl.f``, so the cycle counts, the checks and the port events of ``gate_overlap`` above are those of the RTL as well.
 
-.. list-table:: ``make gate`` on the netlist of commit f487e98
+.. list-table:: ``make gate`` on the netlist of commit 0be61f6
    :header-rows: 1
 
    * - test
@@ -1898,26 +1898,32 @@ The table gives the run of ``make gate`` on the netlist that ``make synth`` wrot
      - run time
    * - ``gate_reset``
      - passed
-     - 63
-     - 13 s
+     - 65
+     - 3 s
    * - ``gate_reset_first_cycle``
      - passed
-     - 63
-     - 14 s
+     - 65
+     - 2 s
+   * - ``gate_reset_early``
+     - passed
+     - 65
+     - 2 s
    * - ``gate_fps``
      - passed
-     - 8,811
-     - 422 s
+     - 12,550
+     - 160 s
    * - ``gate_ball``
      - passed
-     - 13,108
-     - 402 s
+     - 13,162
+     - 174 s
    * - ``gate_overlap``
      - passed
      - 22,737
-     - 36 s
+     - 40 s
 
-The netlist was written by ``make synth`` from the RTL of commit f487e98 (its source copy equals that commit's ``rtl``) and holds 681,530 cells and 163,199 registers. The list was run as the ``gate`` target runs it, by ``dv/gate/run.sh`` with ``GATE_SIM_SCRIPT=tools/gate_sim.sh`` on that netlist, and took 15 minutes on the wall clock beside ``make perf`` and ``make long``. Every check of the five tests passed. ``gate_overlap`` took 117 cycles more than on the release 1.1 netlist (22,620), and its two records counted 14,395 and 19,681 cycles against 14,346 and 19,578. The list was not run on the RTL of this commit, so the port events of ``gate_overlap`` were not compared with an RTL run.
+The netlist was written by ``make synth`` from the RTL of commit 0be61f6, in which the register ports take their copy of the reset release from the second synchronizer stage (``implementation.rst``, section Synthesis). It holds 686,072 cells and 163,200 registers. ``make gate`` ran the list with the testbenches of commit f845f52, in which the register slave's readies must stay low for three edges after ``rst_ni`` rises, and ``gate_reset_early`` presents the first access after each reset one cycle before the slave opens and requires it to be taken and answered exactly one cycle later than in steady state. The target took 6.4 minutes on the wall clock, while the load average of the eight-core machine rose from about 0.2 to about 9 with other runs. Every check of the six tests passed. The same lines were then run on the RTL of that commit with ``dv/gate/rtl.f``, and every test printed the same lines as on the netlist, the port events of ``gate_overlap`` included.
+
+``gate_overlap`` gave the cycles of the f487e98 netlist, and its two records counted the same 14,395 and 19,681 cycles. The reset tests take 65 cycles against 63, because each of their two resets now waits one edge more before the first access. ``gate_fps`` and ``gate_ball`` ran other jobs than on f487e98 (8,811 and 13,108 cycles), because the top-level testbench of f845f52 draws a different test seed and start point from the same simulator seed. Run with that testbench, the RTL of f487e98 gave both tests the cycles of the table, so the new counts do not come from the RTL. It failed both on the new reset window alone, because its register slave opens at the second edge after the release.
 
 Continuous integration time
 ---------------------------
