@@ -88,7 +88,7 @@ When the estimate misses the clock by more than about 15 %, synthesis stops buil
 Results, default configuration
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Measured by ``make synth`` on the RTL of commit 0be61f6, which differs from the release 1.1.1 RTL in two places that synthesis reads and in one assertion of the max levels. The register ports take their copy of the reset release from the second stage of the reset synchronizer, and the build slot of the sequencer clears its entry state without waiting on the restart and fatal guards. Area is in square micrometers and includes the SRAM macros. The script behind the target exits with status 1 because of the late endpoints of ``hfps_cube`` alone, so ``make`` ends with an error. The run took 83 s for the whole design and 163 s for all thirteen blocks. The load average of the eight-core machine stood at about 1 when it started, and a layout run of ``hfps_seq`` on three cores shared the machine for part of that time. The machine was thus far less loaded than in the release run, whose seconds were up to nine times longer.
+Measured by ``make synth`` on the RTL of commit 0be61f6, which differs from the release 1.1.1 RTL in two places that synthesis reads and in one assertion of the max levels. The register ports take their copy of the reset release from the second stage of the reset synchronizer, and the build slot of the sequencer clears its entry state without waiting on the restart and fatal guards. Area is in square micrometers and includes the SRAM macros. The script behind the target exits with status 1 because of the late endpoints of ``hfps_cube`` alone, so ``make`` ends with an error. The run took 83 s for the whole design and 163 s for all thirteen blocks. The load average of the eight-core machine stood at about 1 when it started, and a layout run of ``hfps_seq`` on three cores shared the machine for part of that time. The machine was thus far less loaded than in the release run, which took 753 s for the whole design.
 
 .. csv-table:: Synthesis, default configuration
    :header: block, cells, registers, area, estimated slack, worst path slack, late endpoints, seconds
