@@ -1705,7 +1705,7 @@ Gate-level simulation
      - checks
    * - ``gate_reset``
      - ``tb_gate_reset``
-     - reset from unknown state and a register access in the first cycle after it, described below
+     - reset from unknown state and a register access in the first cycle in which the register ports are open, described below
    * - ``gate_reset_first_cycle``
      - ``tb_gate_reset``
      - the same with ``+first_cycle``: the first access must also be taken and answered in as many cycles as the same access in steady state
