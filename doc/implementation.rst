@@ -389,7 +389,7 @@ These steps have not run, and no figure in this manual stands for them:
 
 * Layout of the whole block. At 16K points it has about 490,000 cells, so only the units are laid out, and the paths between units are timed by synthesis alone.
 * Layout of the full-size configuration, which is only synthesized.
-* ``make pnr`` and ``make eqcheck`` as single runs of all twelve units on one commit. The layout table comes from runs of groups on four commits, each of whose RTL is the current RTL in the files of its unit, and the recipe of ``make eqcheck`` was run on the folder of each of these runs.
+* ``make pnr`` and ``make eqcheck`` as single runs of all twelve units on one commit. The layout table comes from runs of groups on four commits, whose RTL matches the current RTL in the files of each unit but for an assertion of the max levels that synthesis does not read, and the recipe of ``make eqcheck`` was run on the folder of each of these runs.
 * Scan mode. ``test_en_i`` is held low in every timing run.
 * Simulation of the routed netlists, and of any netlist with timing. ``make gate`` simulates the synthesized full-size netlist with zero delay (``doc/verification.rst``, Gate-level simulation).
 * A design rule check of the merged GDS beyond the router's own checks, since the platform has no sign-off deck.
