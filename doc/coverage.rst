@@ -133,7 +133,7 @@ Exclusions
 Results
 -------
 
-The figures below are those of ``make coverage`` in the continuous-integration run of the release 1.1.1 RTL (``verification.rst``, section Continuous integration time), with the 38 listed tests, all of which passed under Verilator.
+The figures below are those of ``make coverage`` in the continuous-integration run of commit 36ccd72 (``verification.rst``, section Continuous integration time), with the 38 listed tests, all of which passed under Verilator. Only the sequencer's figures differ from the release 1.1.1 run. The rewritten entry clear of the build slot adds a branch, and the listed tests reach it.
 
 .. list-table:: Coverage by unit of the listed tests, excluded points left out
    :header-rows: 1
@@ -201,7 +201,7 @@ The figures below are those of ``make coverage`` in the continuous-integration r
    * - seq
      - 679 / 681
      - 99.7
-     - 351 / 353
+     - 352 / 354
      - 99.4
    * - topk
      - 196 / 196
@@ -211,14 +211,14 @@ The figures below are those of ``make coverage`` in the continuous-integration r
    * - total
      - 5,308 / 5,320
      - 99.8
-     - 2,185 / 2,203
+     - 2,186 / 2,204
      - 99.2
 
 ``hfps_pkg`` and ``hfps_top`` hold no procedural code and no conditional operator, so they have no points. The goal is met.
 
 Of the 93 cover points and bins of the plan, 92 were hit. ``cg_record.status.page_overflow`` was missed for the reason given above.
 
-The release 1.1.1 run leaves 12 lines and 18 branches of the counted code unreached. The list below was traced on the release 1.1 RTL, and the points that the release 1.1.1 changes to the cube, ingest, output, memory port, max and sequencer units moved or added were not traced one by one. The points that no listed test reached in release 1.1 are these:
+The run leaves 12 lines and 18 branches of the counted code unreached, 18 points in ``uncovered.txt``. The list below and its causes were traced on the release 1.1 RTL. The 18 points of this run were only matched to its rows by file and by the code of each line, and 16 of them fall in those rows. The other two are not in the list: the ``else`` arm of the kNN stop state in ``hfps_cube_ring``, a line older than release 1.1 in a unit that release 1.1.1 changed, and the ``default`` item of the room compare in ``hfps_ingest_rbk``, which release 1.1.1 added. Their causes were not traced. The points that no listed test reached in release 1.1 are these:
 
 .. list-table::
    :header-rows: 1

@@ -332,7 +332,7 @@ The killed rows 3 and 4 are the check that the flow can fail. Each is reported `
      - not equivalent in ``rd_req_ready_o``
      - 59 s
 
-The last full run of the 34 rows was the ``make mutants`` step of ``make ci`` in a fresh clone of the release 1.1.1 RTL (commit 07b5c3d), with eight jobs while layout and simulation runs loaded the eight-core machine. It killed 29 rows, proved the three equivalent, left the 2 waived rows and took 125 s on the wall clock and 252 s of processor time (209 s user, 43 s system), the proofs included. The run of release 1.1 (36 rows, ``make mutants JOBS=2`` in an export of revision a8068a0) killed 31 rows and took 3 minutes 41 seconds and 294 s. The memory port of row 17 has 151 partitions since its error capture was split per slot. The proofs start first and take most of the wall time. Each ``make ci`` runs the whole table again.
+The last full run of the 34 rows was the ``make mutants`` step of ``make ci`` in a fresh clone of commit 36ccd72, with the mended reset synchronizer and build slot, and eight jobs on the eight-core machine, which was nearly idle apart from the run. It killed 29 rows, proved the three equivalent, left the 2 waived rows and took 78 s on the wall clock and 158 s of processor time (123 s user, 35 s system), the proofs included. Every row gave the result of the table, which is that of the release 1.1.1 run. Row 34 still found its line at line 219 of ``hfps_seq_bslot.sv``, above the changed entry clear. The release 1.1.1 run (commit 07b5c3d) took 125 s and 252 s on a machine loaded by layout and simulation runs. The run of release 1.1 (36 rows, ``make mutants JOBS=2`` in an export of revision a8068a0) killed 31 rows and took 3 minutes 41 seconds and 294 s. The memory port of row 17 has 151 partitions since its error capture was split per slot. The proofs start first and take most of the wall time. Each ``make ci`` runs the whole table again.
 
 Rows 10 (``seq_fps``) and 28 (``mport_basic``) were killed in release 1.1 only by an assertion inside the RTL (``a_fps_one_query`` in ``hfps_seq_tags`` and ``a_r_tracked`` in ``hfps_mport``), while their testbenches print ``TEST PASSED``, so a run without the design's assertions, such as the netlist simulation, would not catch them.
 

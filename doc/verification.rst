@@ -694,15 +694,15 @@ Release 1.1 changed the expected values of the unit tests below. The named secti
      - a readback command runs on the readback context under client 6, ends when that context's busy output falls and reports no counts
      - Memory master
 
-Every line of every list of ``make test`` passed on the release 1.1.1 RTL. In the continuous-integration run of section Continuous integration time, on commit f487e98, ``formal_sim_max`` and ``formal_sim_max_b`` failed on a new assertion of the max levels' quarter stage, which compared unknown keys read from banks before their first write in the reduced harness. Commit 07b5c3d checks that stage only on known keys, and both lines then passed with the rest of the max lists. The other 268 lines passed in that run. In the runs made with the changes of the builder's banks, the 8,192 records of the dual tests beside the stalled readback took 8,313 cycles, against the limit of 8,492.
+Every line of every list of ``make test`` passed on commit 36ccd72 in the continuous-integration run of section Continuous integration time, the four lines added since release 1.1.1 among them (``cpl_error_take`` and ``reset_release`` at the top level, ``regs_rst_sync`` and ``seq_halt_take_near`` in the unit lists). In the release 1.1.1 run, ``formal_sim_max`` and ``formal_sim_max_b`` had failed on an assertion of the max levels' quarter stage that compared unknown keys, which commit 07b5c3d corrected. In the runs made with the changes of the builder's banks, the 8,192 records of the dual tests beside the stalled readback took 8,313 cycles, against the limit of 8,492.
 
-.. list-table:: Test lists of ``make test``, release 1.1.1 RTL
+.. list-table:: Test lists of ``make test``, commit 36ccd72
    :header-rows: 1
 
    * - list
      - passed
    * - ``dv/tb/tests.list``
-     - 121 of 121
+     - 123 of 123
    * - ``dv/formal_sim/tests.list``
      - 12 of 12
    * - ``dv/unit/build/tests.list``
@@ -724,9 +724,9 @@ Every line of every list of ``make test`` passed on the release 1.1.1 RTL. In th
    * - ``dv/unit/pwr/tests.list``
      - 10 of 10
    * - ``dv/unit/regs/tests.list``
-     - 21 of 21
+     - 22 of 22
    * - ``dv/unit/seq/tests.list``
-     - 17 of 17
+     - 18 of 18
    * - ``dv/unit/topk/tests.list``
      - 2 of 2
 
@@ -1931,7 +1931,7 @@ Continuous integration runs ``bash .ci/run``, which installs NumPy and SciPy and
 
 The following keep the processor time down:
 
-- ``dv/run_tests.sh`` hands every line of its lists to the simulator script at once. The simulator builds each testbench once for all lines of the same file list, top and build options and runs every line from that build, with the seed and plusargs of the line chosen at run time. The 105 top-level lines of ``dv/tb/tests.list`` thus share two builds, one for the four-state lines and one for ``random_init``, whose random start state is a build option. A line with ``+define+`` gets a build of its own in the same way. A test passes as before when its run exits with status 0, prints ``TEST PASSED`` and does not print ``TEST FAILED``, and a failed build fails every line that needs it. The limit of ``TEST_TIMEOUT`` (1,800 s by default) applies to each build and to each run.
+- ``dv/run_tests.sh`` hands every line of its lists to the simulator script at once. The simulator builds each testbench once for all lines of the same file list, top and build options and runs every line from that build, with the seed and plusargs of the line chosen at run time. The 122 lines of ``dv/tb/tests.list`` that run ``tb_top`` thus share two builds, one for the four-state lines and one for ``random_init``, whose random start state is a build option, and the 274 lines of ``make test`` needed 31 builds in the run below. A line with ``+define+`` gets a build of its own in the same way. A test passes as before when its run exits with status 0, prints ``TEST PASSED`` and does not print ``TEST FAILED``, and a failed build fails every line that needs it. The limit of ``TEST_TIMEOUT`` (1,800 s by default) applies to each build and to each run.
 - Coverage runs only the tests of ``dv/coverage/coverage.list``, chosen from a run of every line so that they reach every line, branch and cover bin that the whole suite reaches (``coverage.rst``, section Test selection). Every test still runs in the simulator.
 - The simulator runs each test with one simulation thread and one build thread, because the tests already run side by side. Its extra build threads took 45 to 65 % more processor time in single runs of ``qchan`` and ``region_top`` with and without them.
 - Coverage models are built once for each testbench, file list and define set, without waves and with the testbench sources outside the counted code, and later models take the simulator runtime's objects from the first (``coverage.rst``, section Building and running).
@@ -1941,9 +1941,9 @@ The following keep the wall time down: the top-level lines start before the shor
 
 A run in the simulator keeps its file writes apart from the other runs of its build, where the C side of the testbench cannot read them back. ``idle_toggle`` and ``mix40_overlap`` dump waves and count their toggles from the dump, so the simulator script runs a line whose run wrote a file once more on its own, and only that run counts. Both tests therefore run twice in ``make test``. The processor time of each test in ``build/tests/times.txt`` is sampled once a second. The process that holds a build and forks its runs is counted with the first line that needs it, so ``regs`` carries the top-level build and its forks, while the total that ``dv/run_tests.sh`` prints is exact.
 
-The run below was made before the simulator shared its builds, in a fresh clone of commit 74b080b, whose RTL and tests are those of the release, with an empty ``HOME`` (``/usr/bin/time -v bash .ci/run``) on the eight-core machine. For its first 3 minutes the last simulation of ``make perf`` ran beside it, and no other run after that.
+The run below was made in a fresh clone of commit 36ccd72, with the mended reset synchronizer and build slot and the tests added with them, and an empty ``HOME`` (``/usr/bin/time -v bash .ci/run``) on the eight-core machine. A netlist simulation of the gate list on the same machine had ended four minutes before the start. Beside the run, only a few short simulations of the gate tests on the RTL ran, all within half a minute of the test step. The load average, sampled every 30 s, stayed between 2.8 and 11.3 from lint to the mutants and between 1.3 and 7.8 during coverage, so the machine was nearly idle apart from the run itself.
 
-.. list-table::
+.. list-table:: ``bash .ci/run`` on commit 36ccd72
    :header-rows: 1
 
    * - step
@@ -1951,35 +1951,35 @@ The run below was made before the simulator shared its builds, in a fresh clone 
      - processor time
      - result
    * - ``make lint``
-     - 26 s
-     - 25 s
+     - 19 s
+     - 19 s
      - passed
    * - ``make test``
-     - 768 s
-     - 5,853 s
-     - 252 passed
+     - 336 s
+     - 2,423 s
+     - 274 passed
    * - ``make elab``
-     - 2 s
-     - 2 s
+     - 1 s
+     - 1 s
      - passed
    * - ``make formal``
-     - 236 s
-     - 767 s
-     - 41 passed
+     - 90 s
+     - 290 s
+     - 43 passed
    * - ``make mutants``
-     - 108 s
-     - 256 s
-     - 31 killed, 3 proved equivalent, 2 waived
+     - 78 s
+     - 158 s
+     - 29 killed, 3 proved equivalent, 2 waived
    * - ``make coverage``
-     - 1141 s
-     - 5017 s
+     - 915 s
+     - 3,763 s
      - passed, 38 tests, 99.8 % of lines, 99.2 % of branches, 92 of 93 cover points
    * - ``bash .ci/run`` in all
-     - 38 minutes 7 seconds
-     - 11,930 s (199 minutes)
+     - 1,443 s (24 minutes 3 seconds)
+     - 6,662 s (111 minutes)
      -
 
-The whole run took 38 minutes 7 seconds on eight cores and 199 minutes of processor time, the package install included. Every step passed, but the run misses both limits, 30 minutes and two hours (``known_issues.txt``, line ci-time). The coverage step's model builds took 50 minutes of processor time, most of it the top-level model, and its tests 34 minutes. A run of commit 3145447, before the simulator's build threads were limited, took 38 minutes 27 seconds and 203 minutes of processor time, with 889 s and 6,856 s in its test step. Release 1.0 passed in 19 minutes 58 seconds and 102 minutes with fewer and shorter top-level tests.
+The whole run took 24 minutes 3 seconds on eight cores and 111 minutes of processor time, the package install included, and every step passed, so it met both limits. The release 1.1.1 run took 46 minutes and 162 minutes and missed both (``known_issues.txt``, line ci-time), and release 1.1 took 38 minutes and 199 minutes. The RTL and the test lists changed little in between (two RTL files and four new test lines). The test step of the release 1.1.1 run shared the machine with layout and simulation runs at a load average of 20 to 30, but its later steps ran on a nearly idle machine and still took more processor time than here (662 s for the formal proofs and 4,683 s for coverage), so the load does not explain the whole difference, and the rest was not investigated. The limits have thus been met in one run, on a nearly idle machine. The coverage step's model builds took 26.5 minutes of processor time and its tests 36.2 minutes.
 
 The shared builds were measured on six top-level lines (``regs``, ``fps_smoke``, ``bus_error_desc``, ``cpl_error``, ``desc_errors`` and ``qchan``), run by the runner and simulator script of commit b14bdf4 and by those of commit ccaa6de side by side with ``JOBS=2`` each. The machine was shared with other runs at a load average of 58 to 64 on eight cores, so the wall times are not those of a quiet machine. The processor time is the total of each ``dv/run_tests.sh`` run, taken by ``time``.
 
@@ -2001,49 +2001,7 @@ The shared builds were measured on six top-level lines (``regs``, ``fps_smoke``,
 
 The shared build saves 18 % of the processor time of these lines. Even a list of one line, built and run in this way, costs less than the same line as a single run of the simulator. ``fps_street_773_fp32`` took 41.7 s and 52.5 s of processor time as a single run of the simulator and 25.6 s and 39.3 s as the only line of such a list, measured twice in turn at load averages of 36 to 50, while ``regs`` took 7.7 s in a list of two lines, 5.8 s of it for the build.
 
-``make test`` with ``JOBS=4`` was started on a fresh clone of commit ccaa6de with an empty ``HOME`` at a load average of 49 to 68. It had finished 43 of its 252 lines after 45 minutes, all of them passing but ``idle_toggle``, whose run on the shared build is replaced by its own run at the end, and it was still running when this section was written. The whole test step and ``bash .ci/run`` have not been measured with shared builds.
-
-The coverage step still builds its top-level model once, and that build is the larger part of the step's model time. Verilator took 304 s of processor time to write the model (978 s on the wall clock at a load average near 50), and it wrote 168.7 MB of C++ in 91 files. One file of 66 MB holds a single coroutine of 872,732 lines, the initial block at the end of ``dv/tb/tb_top.sv``, which dispatches every test and into which Verilator inlines every test task of the testbench. Verilator cannot keep these tasks apart with ``-fno-inline-funcs``, because they use variables of the testbench module (error IMPURE). That file is compiled without optimization already. Splitting the dispatch over several initial blocks of the testbench would split the coroutine and is not done.
-
-The release 1.1.1 run was made in a fresh clone with an empty ``HOME`` on the eight-core machine, with the simulator's shared builds. Its test step ran on commit f487e98 while the release's layout, ``make perf`` and ``make long`` loaded the machine (load average 20 to 30). Two lines of that step failed on an assertion that commit 07b5c3d then corrected (section Results), so the later steps were run on 07b5c3d by ``make ci CI_STEPS="elab formal mutants coverage"`` in the same clone, when the machine was nearly idle. The figures are those of the two calls, each step as ``make ci`` printed it.
-
-.. list-table::
-   :header-rows: 1
-
-   * - step
-     - wall
-     - processor time
-     - result
-   * - ``make lint``
-     - 30 s
-     - 29 s
-     - passed
-   * - ``make test``
-     - 1,143 s
-     - 4,086 s
-     - 268 of 270 passed, the 2 others after 07b5c3d
-   * - ``make elab``
-     - 2 s
-     - 2 s
-     - passed
-   * - ``make formal``
-     - 237 s
-     - 662 s
-     - 43 passed
-   * - ``make mutants``
-     - 125 s
-     - 252 s
-     - 29 killed, 3 proved equivalent, 2 waived
-   * - ``make coverage``
-     - 1,226 s
-     - 4,683 s
-     - passed, 99.8 % of lines, 99.2 % of branches, 92 of 93 cover points
-   * - the six steps
-     - 2,763 s (46 minutes)
-     - 9,714 s (162 minutes)
-     -
-
-The six steps took 162 minutes of processor time against 199 in release 1.1, with 18 more lines in the test lists, and 46 minutes on the wall clock on a loaded machine. The run still misses both limits, 30 minutes and two hours (``known_issues.txt``, line ci-time). The test step took 4,086 s of processor time against 5,853 s. The coverage step's model builds took 44.3 minutes of processor time and its tests 33.8 minutes, so the top-level coverage model is still the largest single cost. A split of the top-level dispatch into one process per test in the Verilator model was written and built in part, and was left out of the release because no test had run on it.
+The coverage step builds its top-level model once, and that build is the largest single cost of the run. In the run above it took 1,177 s of processor time, of which Verilator took 113 s to write the model (121 s on the wall clock). It wrote 193.5 MB of C++ in 111 files. The largest, of 71 MB, holds one coroutine of 932,915 lines from the initial code of ``dv/tb/tb_top.sv``, into which Verilator inlines the test tasks of the testbench. Verilator cannot keep these tasks apart with ``-fno-inline-funcs``, because they use variables of the testbench module (error IMPURE). That file is compiled without optimization already. A split of the top-level dispatch into one process per test in the Verilator model was written and built in part for release 1.1.1, and was left out because no test had run on it.
 
 Known issues and limits
 -----------------------
