@@ -6,6 +6,8 @@ Release 1.1 adds two jobs in flight. The build tables have two banks, so the nex
 
 Release 1.1.1 changes no function of release 1.1 and restructures the design for its clock. The readies that leave the memory port, the ingest, output and cube units and the sequencer's job and sample readies come from registers or skid buffers, and the memory port's arbiters decide from registered requests (the readies left as decodes are listed in `doc/known_issues.txt`, line ready-decodes). Every client of the memory port hands its requests and write data to a two-entry register slice of its own, which adds one cycle to every memory request (`doc/design.rst`, section Memory port). The port delays of synthesis and layout are counted from the clock as it reaches a register of the unit (`doc/implementation.rst`, section Constraints), and the simulator builds each testbench once for every test line that shares it.
 
+The RTL here also holds two corrections made after release 1.1.1, which leave `VERSION` at 0x00010101. The register ports take the reset release from the second stage of the reset synchronizer, so an unresolved first stage can no longer open them while the register slave is still in reset, and they open one cycle later than before: an access presented early is taken at the fourth rising edge at which `rst_ni` is high (`doc/interface.rst`, section Reset). A job taken in the cycle before the failing response of the earlier job's completion record write, and aborted during the halt, now reports the cycles from its start in word 6 of its record, as every other job does.
+
 ```
           AXI4-Lite        irq    Q-Channel
              |              ^         |
@@ -97,7 +99,7 @@ SIM_SCRIPT=tools/sim.sh BUILD_DIR=build JOBS=2 dv/run_tests.sh my.list
 
 ## Measured results
 
-Every figure below was measured on the release 1.1.1 RTL (commit f487e98) with the DRAM model at 100 cycles of read latency and full speed. Every run checks the sample list, the coordinates and, when grouping, the group table against the C model.
+Every figure below was measured on the release 1.1.1 RTL (commit f487e98) with the DRAM model at 100 cycles of read latency and full speed, but for the `make test` and `make coverage` rows, which come from the continuous-integration run of the corrected RTL (commit 36ccd72). `make perf` was not run again after the two corrections, which change neither the sampling loop nor the grouping. Every run checks the sample list, the coordinates and, when grouping, the group table against the C model.
 
 | figure | result | limit or goal | measured by |
 | --- | --- | --- | --- |
@@ -126,39 +128,41 @@ These targets read the ASAP7 platform (libraries, LEF files and cell models) fro
 | `make synth-16k` | the same with the 16K-point tables |
 | `make pnr` | synthesis with the 16K-point tables, then layout of each unit as a block of its own under the stock OpenROAD-flow-scripts ASAP7 flow, every unit from the same configuration (`syn/config.mk`) and constraints, then the equivalence check of each routed netlist against its RTL, with one line per unit in `build/pnr/summary.txt` |
 | `make eqcheck` | the equivalence check of every routed netlist of `make pnr` against its RTL, in `build/eqcheck` |
-| `make gate` | the testbench on the full-size netlist of `make synth`: reset from unknown values, an access in the first cycle after reset, an FPS and a ball-query job, and two overlapping jobs, each checked against the C model, with the results in `build/gate/summary.txt` |
+| `make gate` | the testbench on the full-size netlist of `make synth`: reset from unknown values, an access in the first cycle in which the register ports are open and one a cycle before, an FPS and a ball-query job, and two overlapping jobs, each checked against the C model, with the results in `build/gate/summary.txt` |
 
-The whole block is far more than one layout run takes (681,530 cells in the full-size netlist of `make synth`), so the layout is built unit by unit at 16K points, and the paths between units are timed by synthesis of the whole design.
+The whole block is far more than one layout run takes (686,072 cells in the full-size netlist of `make synth`), so the layout is built unit by unit at 16K points, and the paths between units are timed by synthesis of the whole design.
 
 | result | figure | measured by |
 | --- | --- | --- |
-| full-size design, synthesis estimate at the slow corner | -22 ps, 681,530 cells | `make synth` |
-| full-size design, path by path | -46.7 ps, 3 late endpoints (a missed target, see `doc/known_issues.txt`, line clock-full) | `make synth` |
-| each unit synthesized alone, full size | no late endpoint, but `hfps_cube` (-105.9 ps, 65 endpoints from its `qry_valid_i` port at the 500 ps input budget) | `make synth` |
-| 16K-point design, estimate and path by path | +4 ps, and -26.6 ps with 1 late endpoint; every unit alone meets but `hfps_cube` (-18.4 ps, 9 endpoints from the same port) | `make synth-16k` |
+| full-size design, synthesis estimate at the slow corner | +4 ps, 686,072 cells | `make synth` |
+| full-size design, path by path | +11.8 ps, no late endpoint | `make synth` |
+| each unit synthesized alone, full size | no late endpoint, but `hfps_cube` (-105.9 ps, 65 endpoints from its `qry_valid_i` port at the 500 ps input budget, a missed target, see `doc/known_issues.txt`, line clock-full) | `make synth` |
+| 16K-point design, estimate and path by path | +5 ps, and +16.4 ps with no late endpoint; every unit alone meets but `hfps_cube` (-18.4 ps, 9 endpoints from the same port) | `make synth-16k` |
 | 16K layout, every unit | routed with no router violation and no unrouted net, setup and hold slack not negative at the slow and fast corners, with the port delays counted from the clock at a register of the unit (`hfps_build` +168.1 ps at the slow corner, the least of all units) | `make pnr` |
 | routed netlists against RTL | every unit proved equal | `make eqcheck`, and the last step of `make pnr` |
-| netlist simulation from unknown values: reset, first access, FPS and ball-query jobs, two overlapping jobs | all five tests pass, with the same results as the RTL | `make gate` |
+| netlist simulation from unknown values: reset, first access, FPS and ball-query jobs, two overlapping jobs | all six tests pass, with the same results as the RTL | `make gate` |
+
+The synthesis figures are those of the corrected RTL (commit 0be61f6), on which `hfps_seq` was also laid out again and proved equal. The late paths of the release 1.1.1 synthesis, from the builder into the ingest unit and in the memory port's write order count, are gone although their RTL did not change, so they moved with the run-to-run variation of synthesis and can return after another edit (`doc/implementation.rst`, section Synthesis).
 
 ## Release runs
 
-Every run below was made on the release 1.1.1 RTL (commit f487e98, and 07b5c3d for the continuous-integration run, which differs only in an assertion of the max levels) on an eight-core machine, and its figures stand in the document named. The runs shared the machine with one another.
+Every run below was made on an eight-core machine, and its figures stand in the document named. Continuous integration, synthesis, the layout of `hfps_seq`, the equivalence check and the netlist simulation were run on the corrected RTL (commit 0be61f6, and 36ccd72 for the continuous-integration run, which adds only tests and documents). `make perf`, `make long`, `make model` and the layout of the other units were run on the release 1.1.1 RTL (commit f487e98) and not again. The runs shared the machine with one another.
 
 | run | result | figures in |
 | --- | --- | --- |
-| `bash .ci/run` in a fresh clone with an empty `HOME` | its steps took 46 minutes and 162 minutes of processor time, over the limits of 30 minutes and 2 hours (a missed target); 268 of the 270 test lines passed, and the other 2, which failed on an assertion that read unknown keys, passed after the release's last commit corrected it, with every later step passing on that commit | `doc/verification.rst` |
+| `bash .ci/run` in a fresh clone with an empty `HOME` | passes; its steps took 24 minutes and 111 minutes of processor time, within the limits of 30 minutes and 2 hours, and all 274 test lines passed | `doc/verification.rst` |
 | `make perf` | the 6 runs pass, and the cycle targets and both grouping goals are met | `doc/verification.rst` |
 | `make long` | the 21 runs match the model | `doc/verification.rst` |
-| `make synth`, `make synth-16k` | the figures above; both exit with status 1 on the late endpoints listed in `doc/known_issues.txt` | `doc/implementation.rst` |
-| `make pnr` | every unit routed with no router violation, met setup and hold at both corners and was proved equal | `doc/implementation.rst` |
+| `make synth`, `make synth-16k` | the figures above; both exit with status 1 on the late endpoints of `hfps_cube` alone, listed in `doc/known_issues.txt` | `doc/implementation.rst` |
+| `make pnr` | every unit routed with no router violation, met setup and hold at both corners and was proved equal, `hfps_seq` on the corrected RTL | `doc/implementation.rst` |
 | `make eqcheck` | every routed netlist proved equal to its RTL | `doc/implementation.rst` |
-| `make gate` | the 5 netlist tests pass | `doc/verification.rst` |
+| `make gate` | the 6 netlist tests pass | `doc/verification.rst` |
 | `make model` | all 22 seeded faults are found and 7 of the 8 model runs finish without error within their time limit; `pcache_msgs_fatal` passed its 300 s limit on the loaded machine, and took 78 s alone | `doc/protocol_models.rst` |
 | `make coverage` (in `make ci`) | 99.8 % of lines, 99.2 % of branches, 92 of 93 cover points hit (the miss has a written reason) | `doc/coverage.rst` |
 | `make mutants` (in `make ci`) | 29 rows killed, 3 proved equivalent and 2 waived, of 34 | `doc/mutants.rst` |
 
-`make pnr` and `make eqcheck` ran on groups of units side by side (`UNITS` names the group), as `doc/implementation.rst` gives in its section Layout. The units whose RTL did not change in release 1.1.1 (`hfps_build`, `hfps_pcache`, `hfps_topk`, `hfps_pwr`) were laid out on that RTL under the release constraints.
+`make pnr` and `make eqcheck` ran on groups of units side by side (`UNITS` names the group), as `doc/implementation.rst` gives in its section Layout. The units whose RTL did not change in release 1.1.1 (`hfps_build`, `hfps_pcache`, `hfps_topk`, `hfps_pwr`) were laid out on that RTL under the release constraints, and of the corrections only the build slot lies in a laid-out unit (`hfps_seq`), because the reset synchronizer sits in `hfps_top`.
 
 ## Known issues
 
-Design notes, missed targets with their best figures, and bounded weaknesses are listed in `doc/known_issues.txt`, one line each with its reason. No test is listed as failing. Release 1.1.1 meets the builder's slow-corner layout, which release 1.1 missed, and still misses two targets of the requirements: the clock path by path in synthesis of the full-size and 16K-point designs (3 and 1 late endpoints, worst -46.7 ps, and the cube unit alone at its input budget), and the time of continuous integration.
+Design notes, missed targets with their best figures, and bounded weaknesses are listed in `doc/known_issues.txt`, one line each with its reason. No test is listed as failing. Release 1.1.1 meets the builder's slow-corner layout, which release 1.1 missed. On the corrected RTL the full-size and 16K-point designs meet the clock path by path in synthesis and continuous integration meets its time, with little margin in processor time, but one target of the requirements is still missed: `hfps_cube` synthesized alone is late at its `qry_valid_i` input budget at both sizes (-105.9 ps at full size).
