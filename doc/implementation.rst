@@ -88,137 +88,139 @@ When the estimate misses the clock by more than about 15 %, synthesis stops buil
 Results, default configuration
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Measured by ``make synth`` on the release RTL of commit f487e98. Area is in square micrometers and includes the SRAM macros. The script behind the target exits with status 1 because of the late endpoints below, so ``make`` ends with an error. The run took 753 s for the whole design on an eight-core machine shared with ``make synth-16k``, three layout runs and other work, so its seconds are only a guide.
+Measured by ``make synth`` on the RTL of commit 0be61f6, which differs from the release 1.1.1 RTL in two places that synthesis reads and in one assertion of the max levels. The register ports take their copy of the reset release from the second stage of the reset synchronizer, and the build slot of the sequencer clears its entry state without waiting on the restart and fatal guards. Area is in square micrometers and includes the SRAM macros. The script behind the target exits with status 1 because of the late endpoints of ``hfps_cube`` alone, so ``make`` ends with an error. The run took 83 s for the whole design and 163 s for all thirteen blocks. The load average of the eight-core machine stood at about 1 when it started, and a layout run of ``hfps_seq`` on three cores shared the machine for part of that time. The machine was thus far less loaded than in the release run, which took 753 s for the whole design.
 
 .. csv-table:: Synthesis, default configuration
    :header: block, cells, registers, area, estimated slack, worst path slack, late endpoints, seconds
 
-   ``hfps_top``, "681,530", "163,199", "870,117", -22, -46.7, 3, 753
-   ``hfps_regs``, "9,579", "2,504", "1,541", 234, 265.1, 0, 8
-   ``hfps_pwr``, "6,583", "1,450", "1,026", 188, 124.8, 0, 3
-   ``hfps_mport``, "36,046", "9,818", "5,384", 98, 119.2, 0, 27
-   ``hfps_ingest``, "10,470", "2,887", "3,679", 158, 174.3, 0, 12
-   ``hfps_build``, "40,070", "7,742", "675,451", 17, 65.5, 0, 40
-   ``hfps_cube``, "46,618", "10,508", "6,830", 16, -105.9, 65, 29
-   ``hfps_pcache``, "47,680", "11,220", "12,362", 3, 42.7, 0, 19
-   ``hfps_dist``, "89,909", "24,333", "14,072", 27, 55.9, 0, 27
-   ``hfps_max``, "237,772", "62,277", "126,425", 4, 163.8, 0, 70
-   ``hfps_topk``, "139,816", "26,297", "20,022", 147, 362.0, 0, 42
-   ``hfps_seq``, "9,250", "2,700", "1,583", 136, 126.7, 0, 3
-   ``hfps_out``, "9,394", "2,557", "2,352", 42, 101.7, 0, 3
+   ``hfps_top``, "686,072", "163,200", "870,709", 4, 11.8, 0, 83
+   ``hfps_regs``, "9,579", "2,504", "1,541", 234, 265.1, 0, 1
+   ``hfps_pwr``, "6,583", "1,450", "1,026", 188, 124.8, 0, 1
+   ``hfps_mport``, "36,046", "9,818", "5,384", 98, 119.2, 0, 4
+   ``hfps_ingest``, "10,470", "2,887", "3,679", 158, 174.3, 0, 1
+   ``hfps_build``, "40,070", "7,742", "675,451", 17, 65.5, 0, 8
+   ``hfps_cube``, "46,618", "10,508", "6,830", 16, -105.9, 65, 8
+   ``hfps_pcache``, "47,680", "11,220", "12,362", 3, 42.7, 0, 7
+   ``hfps_dist``, "89,909", "24,333", "14,072", 27, 55.9, 0, 10
+   ``hfps_max``, "237,772", "62,277", "126,425", 4, 163.8, 0, 26
+   ``hfps_topk``, "139,816", "26,297", "20,022", 147, 362.0, 0, 11
+   ``hfps_seq``, "9,239", "2,700", "1,582", 143, 129.2, 0, 1
+   ``hfps_out``, "9,394", "2,557", "2,352", 42, 101.7, 0, 1
 
 .. csv-table:: Synthesis, default configuration, units inside the top
    :header: unit, cells, area
 
-   ``hfps_build``, "40,267", "675,472"
-   ``hfps_cube``, "47,924", "6,909"
-   ``hfps_dist``, "89,276", "14,109"
-   ``hfps_ingest``, "10,695", "3,678"
-   ``hfps_max``, "238,263", "126,387"
-   ``hfps_mport``, "34,396", "5,148"
-   ``hfps_out``, "9,505", "2,326"
-   ``hfps_pcache``, "47,150", "12,300"
-   ``hfps_pwr``, "6,580", "1,032"
-   ``hfps_regs``, "9,628", "1,531"
-   ``hfps_seq``, "8,720", "1,483"
-   ``hfps_topk``, "139,038", "19,732"
+   ``hfps_build``, "40,389", "675,458"
+   ``hfps_cube``, "48,246", "6,955"
+   ``hfps_dist``, "89,491", "14,137"
+   ``hfps_ingest``, "10,715", "3,688"
+   ``hfps_max``, "239,574", "126,506"
+   ``hfps_mport``, "34,892", "5,207"
+   ``hfps_out``, "9,564", "2,330"
+   ``hfps_pcache``, "47,547", "12,339"
+   ``hfps_pwr``, "6,683", "1,037"
+   ``hfps_regs``, "9,560", "1,530"
+   ``hfps_seq``, "8,788", "1,488"
+   ``hfps_topk``, "140,529", "20,024"
 
-The whole design misses the clock in the estimate by 22 ps, which is far below the miss at which synthesis gives up the given clock, so the path-by-path list is meaningful. It leaves 3 late endpoints, worst -46.7 ps (total -85.1 ps). Of the units synthesized alone, only ``hfps_cube`` leaves late endpoints at its own budget. The thinnest of the others are ``hfps_pcache`` (+3 ps in the estimate) and ``hfps_max`` (+4 ps in the estimate).
+The whole design meets the estimate by 4 ps and leaves no late endpoint path by path. Its worst path (+11.8 ps) stays inside the sequencer's bound logic, from ``u_seq.u_bound.radius_clamped_q[0]`` to ``u_seq.u_bound.group_bound_q[31]``. Of the units synthesized alone, only ``hfps_cube`` leaves late endpoints at its own budget. The thinnest of the others are ``hfps_pcache`` (+3 ps in the estimate) and ``hfps_max`` (+4 ps in the estimate).
 
 .. csv-table:: Late paths, default configuration
    :header: block, from, to, slack, endpoints
 
-   ``hfps_top``, ``u_build.s4_valid_q``, ``u_ingest.u_out.count_q[3:1]``, -46.7, 3
    ``hfps_cube`` alone, input ``qry_valid_i``, "``u_job_fifo.mem_q``, ``wr_ptr_q`` and ``count_q``", -105.9, 65
 
-The late path of the whole design runs from the builder's stage 4 valid register into the count of the ingest unit's output queue, so it crosses from one unit to the other. Both units meet when synthesized alone. The late paths of ``hfps_cube`` alone start at its ``qry_valid_i`` port, which a unit alone times with 500 ps of input delay, and end in its job queue (total -4,275.2 ps). In the whole design that port is driven by the sequencer, and no path into the queue is among the 20 worst. The routed ``hfps_cube`` meets its budget by 347.7 ps at the slow corner (Layout). These misses are listed in ``doc/known_issues.txt`` (``clock-full``). The 20 endpoints of least slack in the whole design are these:
+The late paths of ``hfps_cube`` alone start at its ``qry_valid_i`` port, which a unit alone times with 500 ps of input delay, and end in its job queue (total -4,275.2 ps). In the whole design that port is driven by the sequencer, and no path into the queue is among the 20 worst. The routed ``hfps_cube`` meets its budget by 347.7 ps at the slow corner (Layout). These misses are listed in ``doc/known_issues.txt`` (``clock-full``).
+
+Release 1.1.1 gave the whole design -22 ps in the estimate and 3 late endpoints, worst -46.7 ps, from the builder's stage 4 valid register into the count of the ingest unit's output queue. Those endpoints are no longer among the 20 worst, so they now meet by at least 69.5 ps. Neither change touches the builder or the ingest unit, so that path was not mended. It moved as unrelated edits move the paths of this synthesis (Earlier releases), and it can be late again after another edit. Of the units alone only ``hfps_seq`` changed (11 cells fewer, +7 ps in the estimate, +2.5 ps path by path), and ``hfps_cube`` alone still leaves 65 late endpoints at -105.9 ps. The 20 endpoints of least slack in the whole design are these:
 
 .. csv-table:: Worst 20 endpoints of the whole design, default configuration (``worst_ends.txt``, slack in ps)
    :header: endpoint, slack, startpoint
 
-   ``u_ingest.u_out.count_q[3]``, -46.7, ``u_build.s4_valid_q``
-   ``u_ingest.u_out.count_q[2]``, -31.2, ``u_build.s4_valid_q``
-   ``u_ingest.u_out.count_q[1]``, -7.2, ``u_build.s4_valid_q``
-   ``u_ingest.u_out.count_q[0]``, 4.8, ``u_build.s4_valid_q``
    ``u_seq.u_bound.group_bound_q[31]``, 11.8, ``u_seq.u_bound.radius_clamped_q[0]``
-   ``u_ingest.room_q``, 14.0, ``u_build.s4_valid_q``
-   ``u_dist.u_out.item_q[1]``, 16.9, ``u_dist.u_out.remaining_q[12]``
-   ``u_dist.u_out.item_q[5]``, 16.9, ``u_dist.u_out.remaining_q[12]``
    ``u_seq.u_bound.group_bound_q[30]``, 19.3, ``u_seq.u_bound.radius_clamped_q[0]``
-   ``u_dist.u_out.item_q[8]``, 32.8, ``u_dist.u_out.remaining_q[12]``
-   ``u_dist.u_out.item_q[6]``, 32.8, ``u_dist.u_out.remaining_q[12]``
-   ``u_dist.u_out.item_q[7]``, 32.8, ``u_dist.u_out.remaining_q[12]``
-   ``u_ingest.u_out.rd_ptr_q[1]``, 33.4, ``u_build.s4_valid_q``
-   ``u_dist.u_out.item_q[2]``, 38.0, ``u_dist.u_out.remaining_q[12]``
-   ``u_dist.u_out.item_q[9]``, 40.1, ``u_dist.u_out.remaining_q[12]``
-   ``u_dist.u_out.item_q[0]``, 40.1, ``u_dist.u_out.remaining_q[12]``
-   ``u_dist.u_out.item_q[4]``, 40.1, ``u_dist.u_out.remaining_q[12]``
-   ``u_dist.u_out.item_q[3]``, 43.8, ``u_dist.u_out.remaining_q[12]``
-   ``u_cube.u_ring.knn_state_q[0][1]``, 46.0, ``u_cube.u_ring.dec_square_q[1]``
-   ``u_cube.u_ring.knn_state_q[0][2]``, 55.9, ``u_cube.u_ring.dec_square_q[1]``
+   ``u_pcache.u_banks.g_dist_bank[0].u_bank.g_macro.g_rows[0].g_cols[2].g_m.u_macro`` pin ``waddr_in[1]``, 51.8, ``u_pcache.u_mshr.beat_q[2]``
+   ``u_pcache.u_banks.g_dist_bank[0].u_bank.g_macro.g_rows[0].g_cols[3].g_m.u_macro`` pin ``waddr_in[1]``, 51.8, ``u_pcache.u_mshr.beat_q[2]``
+   ``u_pcache.u_banks.g_dist_bank[0].u_bank.g_macro.g_rows[0].g_cols[0].g_m.u_macro`` pin ``waddr_in[1]``, 51.8, ``u_pcache.u_mshr.beat_q[2]``
+   ``u_pcache.u_banks.g_dist_bank[0].u_bank.g_macro.g_rows[0].g_cols[1].g_m.u_macro`` pin ``waddr_in[1]``, 51.8, ``u_pcache.u_mshr.beat_q[2]``
+   ``u_pcache.u_banks.g_dist_bank[0].u_bank.g_macro.g_rows[0].g_cols[2].g_m.u_macro`` pin ``waddr_in[2]``, 51.8, ``u_pcache.u_mshr.beat_q[2]``
+   ``u_pcache.u_banks.g_dist_bank[0].u_bank.g_macro.g_rows[0].g_cols[3].g_m.u_macro`` pin ``waddr_in[2]``, 51.8, ``u_pcache.u_mshr.beat_q[2]``
+   ``u_pcache.u_banks.g_dist_bank[0].u_bank.g_macro.g_rows[0].g_cols[0].g_m.u_macro`` pin ``waddr_in[2]``, 51.8, ``u_pcache.u_mshr.beat_q[2]``
+   ``u_pcache.u_banks.g_dist_bank[0].u_bank.g_macro.g_rows[0].g_cols[1].g_m.u_macro`` pin ``waddr_in[2]``, 51.8, ``u_pcache.u_mshr.beat_q[2]``
+   ``u_pcache.u_wb.u_copy_fifo.mem_q[8][7]``, 57.7, ``u_pcache.u_flush.flush_line_q[2]``
+   ``u_pcache.u_wb.u_copy_fifo.mem_q[8][6]``, 57.8, ``u_pcache.u_flush.flush_line_q[2]``
+   ``u_pcache.u_wb.u_copy_fifo.mem_q[8][9]``, 57.8, ``u_pcache.u_flush.flush_line_q[2]``
+   ``u_pcache.u_wb.u_copy_fifo.mem_q[8][8]``, 57.8, ``u_pcache.u_flush.flush_line_q[2]``
+   ``u_dist.cmp_node_q[611]``, 58.2, ``u_dist.dist_q[926]``
+   ``u_dist.cmp_node_q[613]``, 69.5, ``u_dist.dist_q[926]``
+   ``u_dist.cmp_node_q[617]``, 69.5, ``u_dist.dist_q[926]``
+   ``u_dist.cmp_node_q[619]``, 69.5, ``u_dist.dist_q[926]``
+   ``u_dist.cmp_node_q[624]``, 69.5, ``u_dist.dist_q[926]``
+   ``u_dist.cmp_node_q[603]``, 69.5, ``u_dist.dist_q[926]``
 
 Results, 16K-point configuration
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Measured by ``make synth-16k`` on the same release RTL, side by side with ``make synth`` on the same shared machine, in 609 s for the whole design. The script exits with status 1 because of the late endpoints below.
+Measured by ``make synth-16k`` on the RTL of commit 0be61f6, which differs from the release RTL of f487e98 in the reset synchronizer (``rtl/common/hfps_rst_sync.sv``), the sequencer's build slot (``rtl/hfps_seq_bslot.sv``) and one assertion of ``rtl/hfps_max_level.sv`` that synthesis does not read. No other synthesis or layout ran beside it on the eight-core machine, because the full-size run of ``make synth`` had ended before it started, and the load average stayed below 2.1 in samples taken once a minute. It took 60 s for the whole design and 115 s in all, against 609 s for the whole design in the release run beside ``make synth``. The script behind the target exits with status 1 because of the late endpoints of ``hfps_cube`` alone, so ``make`` ends with an error.
 
 .. csv-table:: Synthesis, 16K-point configuration
    :header: block, cells, registers, area, estimated slack, worst path slack, late endpoints, seconds
 
-   ``hfps_top``, "486,970", "113,378", "175,389", 4, -26.6, 1, 609
-   ``hfps_regs``, "9,659", "2,516", "1,549", 223, 275.2, 0, 7
-   ``hfps_pwr``, "6,583", "1,450", "1,026", 188, 124.8, 0, 3
-   ``hfps_mport``, "36,046", "9,818", "5,384", 98, 119.2, 0, 23
-   ``hfps_ingest``, "10,470", "2,887", "3,679", 158, 174.3, 0, 10
-   ``hfps_build``, "31,197", "7,392", "88,224", 2, 114.9, 0, 29
-   ``hfps_cube``, "45,812", "10,175", "6,637", 33, -18.4, 9, 42
-   ``hfps_pcache``, "45,746", "10,797", "12,084", 18, 20.5, 0, 29
-   ``hfps_dist``, "89,599", "24,297", "14,048", 5, 47.5, 0, 54
-   ``hfps_max``, "54,533", "12,737", "18,973", 6, 257.8, 0, 30
-   ``hfps_topk``, "139,816", "26,297", "20,022", 147, 362.0, 0, 38
-   ``hfps_seq``, "9,100", "2,664", "1,557", 156, 128.1, 0, 4
-   ``hfps_out``, "9,394", "2,557", "2,352", 42, 101.7, 0, 4
+   ``hfps_top``, "486,952", "113,379", "175,388", 5, 16.4, 0, 60
+   ``hfps_regs``, "9,659", "2,516", "1,549", 223, 275.2, 0, 1
+   ``hfps_pwr``, "6,583", "1,450", "1,026", 188, 124.8, 0, 0
+   ``hfps_mport``, "36,046", "9,818", "5,384", 98, 119.2, 0, 4
+   ``hfps_ingest``, "10,470", "2,887", "3,679", 158, 174.3, 0, 2
+   ``hfps_build``, "31,197", "7,392", "88,224", 2, 114.9, 0, 5
+   ``hfps_cube``, "45,812", "10,175", "6,637", 33, -18.4, 9, 8
+   ``hfps_pcache``, "45,746", "10,797", "12,084", 18, 20.5, 0, 7
+   ``hfps_dist``, "89,599", "24,297", "14,048", 5, 47.5, 0, 9
+   ``hfps_max``, "54,533", "12,737", "18,973", 6, 257.8, 0, 6
+   ``hfps_topk``, "139,816", "26,297", "20,022", 147, 362.0, 0, 11
+   ``hfps_seq``, "9,074", "2,664", "1,556", 144, 129.5, 0, 1
+   ``hfps_out``, "9,394", "2,557", "2,352", 42, 101.7, 0, 1
 
-The whole design meets the estimate by 4 ps and leaves 1 late endpoint path by path. ``hfps_cube`` alone leaves 9, from the same input port as at full size. Every other unit alone meets, ``hfps_build`` by 2 ps in the estimate and ``hfps_pcache`` by 20.5 ps path by path.
+The whole design meets the estimate by 5 ps and its worst path by 16.4 ps, so it leaves no late endpoint. ``hfps_cube`` alone leaves 9, from the same input port as at full size. Every other unit alone meets, ``hfps_build`` by 2 ps in the estimate and ``hfps_pcache`` by 20.5 ps path by path.
+
+Against the release 1.1.1 run, the whole design gained 1 ps in the estimate and 43 ps path by path, and its one late endpoint is gone. That endpoint was the write order count of the memory port (``u_mport.u_data.u_order.count_q[3]``, -26.6 ps from ``u_mport.g_wr_slice[2].u_slice.out_valid_q``). It is no longer among the 20 worst, so it now meets by at least 23.6 ps, although the memory port's RTL did not change. This is the movement between runs that is described under Earlier releases, so the path is not taken as mended. The compare tree of the distance unit (``u_dist.cmp_node_q``) moved the other way with unchanged RTL, from past 80 ps, where the release list of the 20 worst ended, to 23.4 ps. ``hfps_cube`` alone gives the release figures (-18.4 ps, 9 late endpoints). Of the units alone only ``hfps_seq`` moved, from 9,100 cells, +156 ps in the estimate and +128.1 ps path by path to the figures above. The other units alone gave exactly the cells, area and slack of the release run.
 
 .. csv-table:: Late paths, 16K-point configuration
    :header: block, from, to, slack, endpoints
 
-   ``hfps_top``, ``u_mport.g_wr_slice[2].u_slice.out_valid_q``, ``u_mport.u_data.u_order.count_q[3]``, -26.6, 1
-   ``hfps_cube`` alone, input ``qry_valid_i``, "``u_job_fifo.mem_q``, ``wr_ptr_q`` and ``count_q``", -18.4, 9
+   ``hfps_cube`` alone, input ``qry_valid_i``, "``u_job_fifo.mem_q`` and ``wr_ptr_q``", -18.4, 9
 
-The late path of the whole design stays inside the memory port, which meets when synthesized alone (+119.2 ps) and after layout (+430.1 ps at the slow corner). The 20 endpoints of least slack in the whole design are these:
+The late paths of ``hfps_cube`` alone start at its ``qry_valid_i`` port at the 500 ps input budget and end in its job queue (total -102.3 ps). In the whole design that port is driven by the sequencer, and no path into the queue is among the 20 worst. The routed ``hfps_cube`` meets its budget by 347.7 ps at the slow corner (Layout). The 20 endpoints of least slack in the whole design are these:
 
 .. csv-table:: Worst 20 endpoints of the whole design, 16K-point configuration (``worst_ends.txt``, slack in ps)
    :header: endpoint, slack, startpoint
 
-   ``u_mport.u_data.u_order.count_q[3]``, -26.6, ``u_mport.g_wr_slice[2].u_slice.out_valid_q``
-   ``u_mport.u_data.u_order.count_q[2]``, 1.1, ``u_mport.g_wr_slice[2].u_slice.out_valid_q``
-   ``u_seq.u_bound.group_bound_q[31]``, 13.1, ``u_seq.u_bound.radius_clamped_q[0]``
-   ``u_seq.u_bound.group_bound_q[30]``, 20.5, ``u_seq.u_bound.radius_clamped_q[0]``
-   ``u_mport.u_data.u_order.count_q[0]``, 38.8, ``u_mport.g_wr_slice[2].u_slice.out_valid_q``
-   ``u_mport.u_data.u_order.count_q[1]``, 57.0, ``u_mport.g_wr_slice[2].u_slice.out_valid_q``
-   ``u_pcache.u_banks.g_dist_bank[0].u_bank.g_macro.g_rows[0].g_cols[0].g_m.u_macro`` pin ``wdata_in[12]``, 63.1, ``u_pcache.u_mshr.beat_q[3]``
-   ``u_seq.u_status.status_q[80]``, 66.5, ``u_seq.retire_tag_q[0]``
-   ``u_seq.u_status.status_q[94]``, 66.5, ``u_seq.retire_tag_q[0]``
-   ``u_seq.u_record.cycles_q[31]``, 67.7, ``u_seq.u_record.cycles_q[0]``
-   ``u_cube.u_block.u_block_fifo.count_q[3]``, 69.7, ``u_cube.u_bits.scan_q[17]``
-   ``u_mport.wr_count_q[6]``, 71.8, ``u_mport.g_wr_slice[2].u_slice.out_valid_q``
-   ``u_cube.u_ring.knn_state_q[2][0]``, 72.6, ``u_cube.u_reach.thresh_q[166]``
-   ``u_cube.u_ring.knn_state_q[1][0]``, 72.6, ``u_cube.u_reach.thresh_q[166]``
-   ``u_seq.u_record.cycles_q[30]``, 73.1, ``u_seq.u_record.cycles_q[0]``
-   ``u_seq.u_status.status_q[100]``, 78.1, ``u_seq.retire_tag_q[0]``
-   ``u_cube.u_block.u_block_fifo.count_q[2]``, 79.7, ``u_cube.u_bits.scan_q[17]``
-   ``u_seq.u_status.status_q[81]``, 80.0, ``u_mport.b_q[6]``
-   ``u_seq.u_status.status_q[83]``, 80.0, ``u_mport.b_q[6]``
-   ``u_seq.u_status.status_q[91]``, 80.0, ``u_mport.b_q[6]``
+   ``u_seq.u_bound.group_bound_q[31]``, 16.4, ``u_seq.u_bound.radius_clamped_q[0]``
+   ``u_dist.cmp_node_q[434]``, 23.4, ``u_dist.dist_q[618]``
+   ``u_dist.cmp_node_q[430]``, 23.4, ``u_dist.dist_q[618]``
+   ``u_dist.cmp_node_q[432]``, 23.4, ``u_dist.dist_q[618]``
+   ``u_dist.cmp_node_q[420]``, 23.4, ``u_dist.dist_q[618]``
+   ``u_dist.cmp_node_q[426]``, 23.4, ``u_dist.dist_q[618]``
+   ``u_dist.cmp_node_q[427]``, 23.4, ``u_dist.dist_q[618]``
+   ``u_dist.cmp_node_q[431]``, 23.4, ``u_dist.dist_q[618]``
+   ``u_dist.cmp_node_q[433]``, 23.4, ``u_dist.dist_q[618]``
+   ``u_dist.cmp_node_q[435]``, 23.4, ``u_dist.dist_q[618]``
+   ``u_dist.cmp_node_q[419]``, 23.4, ``u_dist.dist_q[618]``
+   ``u_dist.cmp_node_q[421]``, 23.5, ``u_dist.dist_q[618]``
+   ``u_dist.cmp_node_q[425]``, 23.5, ``u_dist.dist_q[618]``
+   ``u_dist.cmp_node_q[428]``, 23.5, ``u_dist.dist_q[618]``
+   ``u_dist.cmp_node_q[424]``, 23.5, ``u_dist.dist_q[618]``
+   ``u_dist.cmp_node_q[423]``, 23.5, ``u_dist.dist_q[618]``
+   ``u_seq.u_bound.group_bound_q[30]``, 23.6, ``u_seq.u_bound.radius_clamped_q[0]``
+   ``u_dist.cmp_node_q[429]``, 23.6, ``u_dist.dist_q[618]``
+   ``u_dist.cmp_node_q[436]``, 23.6, ``u_dist.dist_q[618]``
+   ``u_dist.cmp_node_q[422]``, 23.6, ``u_dist.dist_q[618]``
 
 Earlier releases
 ~~~~~~~~~~~~~~~~
 
 Release 1.1 (RTL of commit a759f5c) gave the whole design 665,893 cells and 867,760 square micrometers, +9 ps in the estimate and 157 late endpoints path by path, worst -123.6 ps. The worst of them ran from the register block's descriptor fetch state through the memory port's read arbitration to the ready of the cache's read port, which enables the cache's miss select fields. ``hfps_seq`` alone left 11 late endpoints (-93.8 ps) from its ``retire_valid_i`` port. At 16K points the whole design met the estimate by 1 ps and left 4 late endpoints, worst -35.3 ps, and every unit alone met. Note that unrelated edits move individual paths of this synthesis by up to about 150 ps, as runs of nearly identical RTL showed, so a path that meets by a few tens of picoseconds can miss in another run.
 
-Release 1.1.1 was closed in two rounds on the paths of release 1.1. The first round gave every client port of the memory port a two-entry request slice and every write port a data slice, with registered readies and arbitration from the slice outputs, and registered the memory port's error-in-flight flags a cycle ahead. It registered the ingest unit's record room and beat credit, the output unit's burst room and readies, the cube unit's query ready and queue credit, the sequencer's retire at its port and the build slot's loads under registered state decodes, split the build slot's cycle counter, and registered the low sum of the record address. A whole-design run of that RTL met the estimate by 0 ps and left 98 late endpoints (-85.1 ps), all in units that release 1.1 had met by a few tens of picoseconds: the serializer of the distance lanes, whose page pop waited for its lane search, and the refresh enable of the max levels, which decoded the change queue of the level below. The second round kept the serializer's remaining lanes and last pick in registers, registered each max level's idle from its next-state terms, and chose the next compare of the block maximum tree and of the max levels' quarter stage from compares registered a stage ahead. The release figures above are from the run after both rounds.
+Release 1.1.1 was closed in two rounds on the paths of release 1.1. The first round gave every client port of the memory port a two-entry request slice and every write port a data slice, with registered readies and arbitration from the slice outputs, and registered the memory port's error-in-flight flags a cycle ahead. It registered the ingest unit's record room and beat credit, the output unit's burst room and readies, the cube unit's query ready and queue credit, the sequencer's retire at its port and the build slot's loads under registered state decodes, split the build slot's cycle counter, and registered the low sum of the record address. A whole-design run of that RTL met the estimate by 0 ps and left 98 late endpoints (-85.1 ps), all in units that release 1.1 had met by a few tens of picoseconds: the serializer of the distance lanes, whose page pop waited for its lane search, and the refresh enable of the max levels, which decoded the change queue of the level below. The second round kept the serializer's remaining lanes and last pick in registers, registered each max level's idle from its next-state terms, and chose the next compare of the block maximum tree and of the max levels' quarter stage from compares registered a stage ahead. After both rounds the release RTL (commit f487e98) gave the whole design 681,530 cells and 870,117 square micrometers, -22 ps in the estimate and 3 late endpoints path by path, worst -46.7 ps, from the builder's stage 4 valid register into the count of the ingest unit's output queue, and ``hfps_cube`` alone left 65 late endpoints (-105.9 ps) from its ``qry_valid_i`` port.
 
 Release 1.1 holds two jobs in flight, with a build slot and a sample slot in the sequencer, a region check in the register block and two table banks in the builder. The first runs of the whole design with two jobs in flight met the estimate by 30 ps and left one late endpoint (-9.6 ps) at the end of the region check's group table. Synthesized alone, ``hfps_regs`` left 17 late endpoints (-105 ps, from the debug window's page distance base at its input budget) and ``hfps_ingest`` left 2 (-65 ps, from the readback context's discard input into its credit). The state decode was then taken off the build slot's cycle counter, and the ingest credit was selected from sums of registers and later taken off the discard inputs. The region ends and the group product are now added in halves with a registered carry, and the debug, descriptor and record addresses are formed by carry select from registers.
 
@@ -321,10 +323,10 @@ A unit passes when every net is routed, the router reports no DRC violation, set
    ``hfps_dist``, f487e98, "98,013", 285.5, 38.9, 526.3, 15.6, 0, 0, proved, 17
    ``hfps_max``, f487e98, "59,842", 399.4, 53.1, 513.5, 9.7, 0, 0, proved, 16
    ``hfps_topk``, 862a933, "145,692", 355.9, 72.0, 524.9, 24.7, 0, 0, proved, 53
-   ``hfps_seq``, 8c90d05, "13,717", 326.9, 30.5, 738.9, 14.1, 0, 0, proved, 2
+   ``hfps_seq``, 0be61f6, "13,374", 330.8, 35.4, 745.3, 14.1, 0, 0, proved, 1
    ``hfps_out``, 8c90d05, "11,781", 245.7, 45.4, 513.8, 12.4, 0, 0, proved, 2
 
-The rows come from ``tools/pnr.sh``, the script behind ``make pnr``, with the settings above and the port delays counted from the reference register. Each row names the commit of the sources that its run read, and in the files of its unit that RTL is the release RTL of f487e98. The rows of 862a933 read the RTL of b14bdf4, and the files of ``hfps_build``, ``hfps_pcache``, ``hfps_topk`` and ``hfps_pwr`` did not change after it. The rows of 8c90d05 read RTL that differs from the release only in ``rtl/hfps_dist.sv``, ``rtl/hfps_max_level.sv`` and ``rtl/hfps_mport.sv``, so ``hfps_mport``, ``hfps_dist`` and ``hfps_max`` were laid out again on f487e98. The runs were made in groups side by side with two cores each (``PNR_CORES=2``), at most three at once: ``hfps_build`` alone, ``hfps_pwr`` alone, ``hfps_topk`` then ``hfps_max``, and ``hfps_dist`` then ``hfps_pcache`` on 862a933, then ``hfps_dist`` then ``hfps_seq``, ``hfps_max`` then ``hfps_cube``, and ``hfps_ingest``, ``hfps_regs`` then ``hfps_out`` on 8c90d05, then ``hfps_mport``, ``hfps_dist`` and ``hfps_max`` each alone on f487e98. The equivalence column comes from the check that the layout script runs as its last step. The recipe of ``make eqcheck`` was then run on the folder of each run of the table through ``tools/eqcheck.sh``, and it exited 0 for every unit, after 88 seconds for ``hfps_build``, 23 for ``hfps_pwr``, 292 for ``hfps_topk``, 170 for ``hfps_pcache``, 36 for ``hfps_mport``, 47 for ``hfps_max``, 7 for ``hfps_ingest``, 10 for ``hfps_regs``, 7 for ``hfps_out``, 53 for ``hfps_dist``, 30 for ``hfps_cube`` and 6 for ``hfps_seq``. Cells count the instances after layout, macros, buffers and hold cells included, and the slack is that of the extracted layout. The minutes are those of the layout flow alone, on a machine shared with other runs.
+The rows come from ``tools/pnr.sh``, the script behind ``make pnr``, with the settings above and the port delays counted from the reference register. Each row names the commit of the sources that its run read. The ``hfps_seq`` row reads 0be61f6, which mends the entry clear of the build slot in ``rtl/hfps_seq_bslot.sv`` and the reset synchronizer, which only ``hfps_top`` instantiates. No other file of a laid-out unit changed between the release RTL of f487e98 and 0be61f6, apart from an assertion of the max levels that synthesis does not read, so the other rows still stand. In the files of their units they read the release RTL. The rows of 862a933 read the RTL of b14bdf4, and the files of ``hfps_build``, ``hfps_pcache``, ``hfps_topk`` and ``hfps_pwr`` did not change after it. The rows of 8c90d05 read RTL that differs from the release only in ``rtl/hfps_dist.sv``, ``rtl/hfps_max_level.sv`` and ``rtl/hfps_mport.sv``, so ``hfps_mport``, ``hfps_dist`` and ``hfps_max`` were laid out again on f487e98. These runs were made in groups side by side with two cores each (``PNR_CORES=2``), at most three at once: ``hfps_build`` alone, ``hfps_pwr`` alone, ``hfps_topk`` then ``hfps_max``, and ``hfps_dist`` then ``hfps_pcache`` on 862a933, then ``hfps_dist`` then ``hfps_seq``, ``hfps_max`` then ``hfps_cube``, and ``hfps_ingest``, ``hfps_regs`` then ``hfps_out`` on 8c90d05, then ``hfps_mport``, ``hfps_dist`` and ``hfps_max`` each alone on f487e98. ``hfps_seq`` was then laid out alone on 0be61f6 with three cores (``make pnr UNITS=hfps_seq PNR_CORES=3``), beside a synthesis of the full-size design. The equivalence column comes from the check that the layout script runs as its last step. The recipe of ``make eqcheck`` was then run on the folder of each run of the table, through ``tools/eqcheck.sh`` for the earlier runs and as ``make eqcheck UNITS=hfps_seq`` for the last, and it exited 0 for every unit, after 88 seconds for ``hfps_build``, 23 for ``hfps_pwr``, 292 for ``hfps_topk``, 170 for ``hfps_pcache``, 36 for ``hfps_mport``, 47 for ``hfps_max``, 7 for ``hfps_ingest``, 10 for ``hfps_regs``, 7 for ``hfps_out``, 53 for ``hfps_dist``, 30 for ``hfps_cube`` and 3 for ``hfps_seq``. The routed ``hfps_seq`` was also checked against a copy of its sources with the build slot of 9066381, from before the mend, and was reported different (exit 1), so the routed netlist carries the mend. Cells count the instances after layout, macros, buffers and hold cells included, and the slack is that of the extracted layout. The minutes are those of the layout flow alone, rounded up, on a machine shared with other runs.
 
 .. csv-table:: Clock latency after layout, 16K-point configuration (ps after the clock port)
    :header: block, reference register, reference WC, median WC, reference BC, median BC
@@ -339,7 +341,7 @@ The rows come from ``tools/pnr.sh``, the script behind ``make pnr``, with the se
    ``hfps_dist``, ``alive_q``, 233.1, 236.1, 129.0, 130.9
    ``hfps_max``, ``alive_q``, 208.4, 207.4, 113.0, 112.1
    ``hfps_topk``, ``alloc_k_q[0]``, 284.1, 284.8, 156.5, 158.9
-   ``hfps_seq``, ``bld_desc_failed_q``, 126.2, 126.6, 67.5, 67.7
+   ``hfps_seq``, ``bld_desc_failed_q``, 128.0, 128.1, 66.3, 66.4
    ``hfps_out``, ``addr_q[0]``, 129.6, 130.1, 68.2, 68.0
 
 The latencies are read by ``syn/final_checks.tcl`` at the end of ``make pnr``, the slow corner as the latest arrival over both corners and the fast corner as the earliest. The median is taken over every register clock pin of the unit. The runs of ``hfps_build`` and ``hfps_pwr`` ended before the script printed latencies, so the same script was run again on their routed and extracted layouts. In every unit the reference register lies within 11 ps of the median at both corners, and within 8 ps but for ``hfps_ingest`` at the slow corner.
@@ -387,7 +389,7 @@ These steps have not run, and no figure in this manual stands for them:
 
 * Layout of the whole block. At 16K points it has about 490,000 cells, so only the units are laid out, and the paths between units are timed by synthesis alone.
 * Layout of the full-size configuration, which is only synthesized.
-* ``make pnr`` and ``make eqcheck`` as single runs of all twelve units on the release commit. The layout table comes from runs of groups on three commits whose RTL is the release RTL in the files of each unit, and the recipe of ``make eqcheck`` was run on the folder of each of these runs.
+* ``make pnr`` and ``make eqcheck`` as single runs of all twelve units on one commit. The layout table comes from runs of groups on four commits, whose RTL matches the current RTL in the files of each unit but for an assertion of the max levels that synthesis does not read, and the recipe of ``make eqcheck`` was run on the folder of each of these runs.
 * Scan mode. ``test_en_i`` is held low in every timing run.
 * Simulation of the routed netlists, and of any netlist with timing. ``make gate`` simulates the synthesized full-size netlist with zero delay (``doc/verification.rst``, Gate-level simulation).
 * A design rule check of the merged GDS beyond the router's own checks, since the platform has no sign-off deck.

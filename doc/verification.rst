@@ -76,7 +76,7 @@ Testbench
    * - component
      - behavior
    * - ``axi_dram``
-     - AXI4 memory slave backed by a sparse store in C. The first read beat comes 100 cycles after the address handshake and at most one 32-byte beat moves per cycle across reads and writes. Up to two address ranges, each given by a base, a size and a number of cycles, add those cycles to the latency of every read burst that starts inside them, so that one job's page regions can be served slower than another's. Ready and valid of every channel can be throttled by a percentage, read data of different IDs reordered and interleaved beat by beat, and write responses reordered across IDs. SLVERR or DECERR is injected by address range, by client, from a given cycle and for a given count, or on the first read beat or write response of a job client handed out from a given cycle. It counts beats and bursts per client, strobed bytes written and bytes read from probe ranges, and records the first error response it returns Each channel can also be stalled for long random stretches, independently of the others: the ready of AR, AW or W is held low, or no R beat or B response is presented
+     - AXI4 memory slave backed by a sparse store in C. The first read beat comes 100 cycles after the address handshake and at most one 32-byte beat moves per cycle across reads and writes. Up to two address ranges, each given by a base, a size and a number of cycles, add those cycles to the latency of every read burst that starts inside them, so that one job's page regions can be served slower than another's. Ready and valid of every channel can be throttled by a percentage, read data of different IDs reordered and interleaved beat by beat, and write responses reordered across IDs. SLVERR or DECERR is injected by address range, by client, from a given cycle and for a given count, or on the first read beat or write response of a job client handed out from a given cycle. It counts beats and bursts per client, strobed bytes written and bytes read from probe ranges, and records the first error response it returns Each channel can also be stalled for long random stretches, independently of the others: the ready of AR, AW or W is held low, or no R beat or B response is presented. The write response of one address can be held until the test releases it
    * - ``axil_host``
      - AXI4-Lite master with random delays between address, data and response, checking every response is OKAY and every read is free of unknown bits
    * - ``qchan_ctrl``
@@ -86,7 +86,7 @@ Testbench
 
 These checks run in every test:
 
-- no AXI4-Lite ready, no memory valid and neither ``rready`` nor ``bready`` is high while the reset is low (from its second clock edge) or in the two cycles after it,
+- no AXI4-Lite ready is high while the reset is low (from its second clock edge) or at the first three rising edges after it, and no memory valid, ``rready`` or ``bready`` while it is low or at the first two,
 - every memory burst is INCR, 32-byte, at most 16 beats, ``cache`` 0011 and ``prot`` 000, does not cross 4 KiB, has as many data beats as its length, and keeps valid and payload until ready,
 - at most 32 read and 64 write bursts are outstanding,
 - the completion record is written only when no other write of the block awaits its response,
@@ -204,7 +204,7 @@ The slot tests (``slot_*``) keep a ledger of every job in ``tb_slots_ledger.svh`
    * - ``slot_abort_held``
      - ``ABORT`` with the next job held by the region rule, which must not be aborted and must read no input before the earlier record, and with the next job already failed on an input read, which keeps its bus error status
    * - ``slot_reset_overlap``
-     - reset at six points of an overlap (sampling and building, sampling with the next job waiting, grouping and building, paused and building, sampling with a region wait, and a record whose write response is held back), then a write or a read in the first cycle after reset, every register at its reset value, the interrupt low, the Q-Channel in run, no memory request in 500 cycles, and an exact pair of jobs
+     - reset at six points of an overlap (sampling and building, sampling with the next job waiting, grouping and building, paused and building, sampling with a region wait, and a record whose write response is held back), then a write or a read presented one, two or three edges after the release and taken at the fourth, every register at its reset value, the interrupt low, the Q-Channel in run, no memory request in 500 cycles, and an exact pair of jobs
    * - ``slot_qchan``
      - quiescence requests at random points of three rounds of three jobs, one round with a job held by the region rule: every request made while jobs are in flight denied, every job exact, and a request accepted with both slots empty
    * - ``slot_checkpoint``
@@ -317,7 +317,7 @@ Tests are selected by ``+test=NAME`` and listed one to a line in ``dv/tb/tests.l
    * - ``dram_selftest``
      - the memory model alone: data through reads and writes with strobes, the 100-cycle latency, ID order, reordering and interleaving under backpressure, error injection by range and by time, backdoor access and the byte counters. Two ranges of extra read latency (300 and 57 cycles) are then set, and a single read at a time, at full speed, must get its first beat exactly 100 cycles after its address, or 100 plus the range's extra cycles when the burst starts inside a range: just below, at and just above each end of each range, and in the middle. A slow read followed at once by a plain one of another ID must leave the plain one at 100 cycles, and after the ranges are cleared a read at the start of a range must take 100 again
    * - ``regs``
-     - reset value of every register, read and write masks, byte strobes, read-only, write-only and unlisted offsets, reset of the register state, and a read and a write presented in the first cycle after reset
+     - reset value of every register, read and write masks, byte strobes, read-only, write-only and unlisted offsets, reset of the register state, and after four resets a read or a write presented one, two or three edges after the release, each taken at the fourth edge
    * - ``fps_smoke``, ``fps_street_773_fp32``, ``fps_street_881_int16``, ``fps_street_665_fp32``, ``fps_m_equals_n``, ``fps_m1``, ``fps_one_cube``, ``fps_duplicates``, ``fps_limits_fp32``, ``fps_limits_int16``, ``fps_radius_edge``
      - FPS on street scenes at 7/7/3, 8/8/1 and 6/6/5 in both formats, a random admitted start, M from 1 to N (two jobs of M = 1 in ``fps_m1``), and the corner scenes (one cube, duplicates with M above the distinct count, quantization limits, radius equality), with a debug read refused while the job runs and ``JOB_TAG``, ``ITERATION`` and the iteration counter after the job
    * - ``fps_street_backpressure``
@@ -345,7 +345,7 @@ Tests are selected by ``+test=NAME`` and listed one to a line in ``dv/tb/tests.l
    * - ``idle_toggle``
      - a value-change dump of the whole block over 2,000 idle cycles: no change outside the register block and the Q-Channel logic (instances whose names contain ``u_regs`` or ``u_pwr``), and every SRAM macro enable low
    * - ``reset_mid``
-     - reset of the block and the memory at random points of a job, while paused at a checkpoint and during a debug read through the memory master, each followed by a read in the first cycle after reset, register state after reset and an exact job
+     - reset of the block and the memory at random points of a job, while paused at a checkpoint and during a debug read through the memory master, each followed by a read presented one, two or three edges after the release and taken at the fourth, register state after reset and an exact job
    * - ``random_init``
      - the smoke job from a random initial state of the block
    * - ``chain``
@@ -387,7 +387,9 @@ Tests are selected by ``+test=NAME`` and listed one to a line in ``dv/tb/tests.l
    * - ``abort_points``
      - abort at the descriptor fetch, the first input read, the first build write, in sampling, in grouping, at the first output write, after the completion record's address, in the drain after an SLVERR on an input read, while paused, and twice in sampling. Aborted status where the specification fixes it, the committed status after the record's address, either status with exact outputs at the fetch, the output writes and in the drain (where ``BUSERR_INFO`` must still hold the first error). Then no second record, no memory request, ``STATUS`` idle, ``IRQ_STATUS`` bit 2 clear, and an exact job of a random mode
    * - ``reset_points``
-     - reset at each of those points but the second abort, then a write (even points) or a read (odd points) in the first cycle after reset, every register at its reset value, the interrupt low, the Q-Channel in run, no memory request in 500 cycles, and an exact job
+     - reset at each of those points but the second abort, then a write (even points) or a read (odd points) presented one, two or three edges after the release and taken at the fourth, every register at its reset value, the interrupt low, the Q-Channel in run, no memory request in 500 cycles, and an exact job
+   * - ``reset_release``
+     - 72 releases of the reset after one to three edges in reset, placed 4 and 1 time units before a rising edge of the 10-unit clock, at the edge and 1 unit after it. The testbench drives the register slave itself and presents a write of ``DRING_BASE_LO`` and a read of ``CRING_BASE_LO`` from the release, one cycle before the first open cycle or in it, followed at once by two more writes and reads. No AXI4-Lite ready may be high at the first three edges and no master valid, ``rready`` or ``bready`` at the first two. The first write and read must be taken at the fourth edge, which is where an idle slave takes an access presented in the first open cycle, as measured before the first release. Every write taken must get an OKAY response and every read taken its data within 64 cycles, no response may come without an access taken, and a read must return the reset value or, for ``DRING_BASE_LO``, the last answered write or a write still open. ``DRING_BASE_LO`` must then read the last value written. In rounds chosen at random a write and a read are taken with their responses held back when the reset falls, and they must never be answered
    * - ``qchan_points``
      - a quiescence request at each of those points, denied, and accepted once the job has ended. Then a request with a descriptor held back by a full completion ring, with a page distance read open and with the queue halted and a descriptor pending (each denied), with the queue halted and none pending (accepted), a request kept low after its deny while the job finishes (no fetch until it rises), a doorbell written in the stopped state with the clock running (ready low and ``QACTIVE`` high for 400 cycles, then taken), and a write response and read data that the host has not taken (each denied)
    * - ``doorbell_abort``
@@ -400,6 +402,8 @@ Tests are selected by ``+test=NAME`` and listed one to a line in ``dv/tb/tests.l
      - a page distance read of the last job's region against memory, a ``DBG_CTRL`` write while that read is busy (select updated, one bus read, the first read's data, ``STATUS`` bit 8), a descriptor fetch error (record, ``IRQ_STATUS`` bit 3, no halt, ``BUSERR_INFO`` clear, page distance reads from address zero), a failed debug read not captured in ``BUSERR_INFO``, and an exact job with the fetch error bit still set
    * - ``cpl_error_fields``
      - a completion record whose write gets DECERR, once after an SLVERR on an input read and once after a descriptor fetch error: ``CPL_ERR_TAG`` and ``CPL_ERR_STATUS`` with the record's tag, status and client, the producer index held, the halted queue, and the next job's record in the same slot after the flag is cleared
+   * - ``cpl_error_take``
+     - an SLVERR on the record write of an FPS job of 40 points and 3 samples, with a job of 60 points and 4 samples and disjoint regions behind the same doorbell. Reads take 20 cycles and write responses 10. A first run leaves both at their natural spacing, in which the second job is taken long before the failing response. In every later run the second job's descriptor fetch is slowed until its data return 200 cycles after the first job's record address, and the memory model holds the record's response until a chosen cycle, so that the response is taken a chosen number of cycles after the fetch's last beat or, in one run, 7 or more cycles before it. A run whose response is not taken exactly there fails. The host makes no register access from the doorbell until the response and the fetch have passed. It then writes ``ABORT`` as soon as ``STATUS`` shows the halt, reads the registers of the failed record and clears ``IRQ_STATUS`` bit 1. The take of the second job is not seen at the ports. It comes at least two cycles after ``DRING_CONS`` advances, so a response before the last beat or one cycle after it must find the job outside the build slot. The take is then found by doubling from 32 cycles and halving, and every cycle within 4 of it is run once. The take is the first placed position whose job was in the build slot at the halt, and the outcome must change exactly once across those nine positions. At each position the failed record on the bus, ``CPL_ERR_*``, ``BUSERR_*`` and ``CRING_PROD`` must name the first job and its slot, its outputs must match the model, and the second job's record must take that slot. A job taken by the cycle of the response must be aborted, having shown phase 6 in ``STATUS`` bits 14:12 at the abort and at the resume when the response came 1 to 4 cycles after the take, and having read no input when it came in the take's cycle. A job taken after it must match the model. Word 6 of the second record must not exceed the cycles from the take, or from the resume's write response for a job taken after it, to the record's address, nor fall more than 10 cycles below them. A third job must then match the model. A copy of the RTL with the build slot of commit 9066381 failed it at the position one cycle after the take, with word 6 reading 2, and passed every other position
    * - ``iface_regs``
      - every unlisted offset of the 4 KiB window written with ones and read as zero with the registers unchanged, address bits 1:0 ignored, a write with no strobe, bits 31:16 of the two host indices, a read and a write presented in one cycle (old or new value, both OKAY), a second write and a second read held off until the first response is taken, the interrupt in the cycle after an ``IRQ_ENABLE`` write's response, and debug reads started by ``DBG_CTRL`` writes with no strobe and with byte 0 unstrobed (one bus read each, select kept)
    * - ``iface_job_regs``
@@ -641,6 +645,8 @@ Each unit has its own testbench in ``dv/unit``, which drives the unit's ports an
      - failed record writes in 30 % of the records, with input reads of up to 600 cycles: a building job is drained and starts its build again after the resume, a job that has built, failed or waits keeps its place, no start and no handoff while halted, at least 3 restarts and 2 jobs kept over a halt
    * - ``seq_halt_abort``, ``seq_held_abort``
      - 300 jobs (1,000 in ``seq_held_abort``) with input reads of up to 400 cycles and gaps of up to 800 cycles between descriptors, failed record writes in half of the records, a bus error, build fault or abort in a fifth of the jobs, and an abort around the commit in a fifth of the others. At six in ten failed record writes, a job is taken in the cycle of the failing response if the build slot is empty, and otherwise the building job is aborted in turn in that cycle, 0 to 8 cycles into its halt drain, 1 to 3 cycles after the drain's first quiet cycle (around its clear), or 5 to 80 cycles into the wait for the restart. A job taken with the failing response must start, be held while the queue is halted and start its build again after the resume, and no other build may start while halted. Every record must carry the status that the job's causes give, and its cycle count must lie within 4 cycles of the time from the job's take, or from its restart, to the record. At least 3 jobs taken with the failing response, one of them restarted, and at least 3 aborts of each kind (in the response cycle, in the drain, in the wait) are required. In ``seq_held_abort`` every job taken with the failing response is also aborted 0 to 30 cycles into its hold
+   * - ``seq_halt_take_near``
+     - 3,000 jobs as in ``seq_halt_abort``, with aborts at eight in ten failed record writes. At eight in ten failed record writes that find the build slot empty, the next job is offered in turn in each cycle from 6 cycles before the failing response to 2 cycles after it. The response then falls in the cycle of the job's take, in its entry clear or later in its clear or build, or, when the job is offered after it, the job waits at the port through the halt. The job is aborted during the halt, 0 to 3 cycles into its drain when it was taken before the response, 0 to 30 cycles into its hold when taken with it, and 2 to 40 cycles after the response when it has not been taken, which must have no effect on it. Half of the jobs whose build command was taken before the response get a build bus error in the response cycle, which the record must carry. The cycle count of each such job's record must lie within 4 cycles of the time from its take to the record, an aborted job must have the aborted status, and at least 5 jobs at each of the nine offsets and 3 bus errors with the response are required
    * - ``topk_random``, ``topk_random_s2``
      - directed rows (K of 1 and 64, short rows, more candidates than 64 entries, duplicates), 40 random rounds over several selectors with interleaved tags, a clear in mid-stream and a discard in mid-row. Every row is compared with a sorted model, and each published K-th key is checked to be no lower than the true one and exact once the chain has settled
 
@@ -688,15 +694,15 @@ Release 1.1 changed the expected values of the unit tests below. The named secti
      - a readback command runs on the readback context under client 6, ends when that context's busy output falls and reports no counts
      - Memory master
 
-Every line of every list of ``make test`` passed on the release 1.1.1 RTL. In the continuous-integration run of section Continuous integration time, on commit f487e98, ``formal_sim_max`` and ``formal_sim_max_b`` failed on a new assertion of the max levels' quarter stage, which compared unknown keys read from banks before their first write in the reduced harness. Commit 07b5c3d checks that stage only on known keys, and both lines then passed with the rest of the max lists. The other 268 lines passed in that run. In the runs made with the changes of the builder's banks, the 8,192 records of the dual tests beside the stalled readback took 8,313 cycles, against the limit of 8,492.
+Every line of every list of ``make test`` passed on commit 36ccd72 in the continuous-integration run of section Continuous integration time, the four lines added since release 1.1.1 among them (``cpl_error_take`` and ``reset_release`` at the top level, ``regs_rst_sync`` and ``seq_halt_take_near`` in the unit lists). In the release 1.1.1 run, ``formal_sim_max`` and ``formal_sim_max_b`` had failed on an assertion of the max levels' quarter stage that compared unknown keys, which commit 07b5c3d corrected. In the runs made with the changes of the builder's banks, the 8,192 records of the dual tests beside the stalled readback took 8,313 cycles, against the limit of 8,492.
 
-.. list-table:: Test lists of ``make test``, release 1.1.1 RTL
+.. list-table:: Test lists of ``make test``, commit 36ccd72
    :header-rows: 1
 
    * - list
      - passed
    * - ``dv/tb/tests.list``
-     - 121 of 121
+     - 123 of 123
    * - ``dv/formal_sim/tests.list``
      - 12 of 12
    * - ``dv/unit/build/tests.list``
@@ -718,9 +724,9 @@ Every line of every list of ``make test`` passed on the release 1.1.1 RTL. In th
    * - ``dv/unit/pwr/tests.list``
      - 10 of 10
    * - ``dv/unit/regs/tests.list``
-     - 21 of 21
+     - 22 of 22
    * - ``dv/unit/seq/tests.list``
-     - 17 of 17
+     - 18 of 18
    * - ``dv/unit/topk/tests.list``
      - 2 of 2
 
@@ -1699,10 +1705,13 @@ Gate-level simulation
      - checks
    * - ``gate_reset``
      - ``tb_gate_reset``
-     - reset from unknown state and a register access in the first cycle after it, described below
+     - reset from unknown state and a register access in the first cycle in which the register ports are open, described below
    * - ``gate_reset_first_cycle``
      - ``tb_gate_reset``
      - the same with ``+first_cycle``: the first access must also be taken and answered in as many cycles as the same access in steady state
+   * - ``gate_reset_early``
+     - ``tb_gate_reset``
+     - the same with ``+early=1``: the first access is presented a cycle before the first open cycle and must be taken and answered exactly one cycle later than in steady state
    * - ``gate_fps``
      - ``tb_top``
      - FPS on a street scene of 300 fp32 records, 24 samples at 7/7/3, sample list, coordinates and record against the model
@@ -1713,7 +1722,7 @@ Gate-level simulation
      - ``tb_gate_overlap``
      - two jobs in flight, the later job's build during the earlier job's sampling, records and every output word against the model, described below
 
-``tb_gate_reset`` drives the ports directly. The reset input is unknown at power-up and falls before the first clock edge. The test holds ``rst_ni`` low over a single rising edge, the minimum that the interface specification allows. Outputs are sampled just before each rising edge. From the first edge after the release every control output must be known: ``irq_o``, the Q-Channel outputs, the AXI4-Lite readies and response valids, and the master's valids, ``rready`` and ``bready``. At the two edges after the release every AXI4-Lite ready and every master valid, ``rready`` and ``bready`` must be low, ``irq_o`` low and the Q-Channel in its run state. A read of ``ID`` is presented in the cycle after those two and must return the identifier, and ``STATUS`` and ``IRQ_STATUS`` must read zero. A second reset of the same length follows from a known state with ``IRQ_ENABLE`` set. A write presented in the first cycle after it must take effect, and ``IRQ_ENABLE`` must read zero. Removing the reset from a copy of the test makes every output unknown and fails it, so the check cannot pass on an unreset netlist.
+``tb_gate_reset`` drives the ports directly. The reset input is unknown at power-up and falls before the first clock edge. The test holds ``rst_ni`` low over a single rising edge, the minimum that the interface specification allows. Outputs are sampled just before each rising edge. From the first edge after the release every control output must be known: ``irq_o``, the Q-Channel outputs, the AXI4-Lite readies and response valids, and the master's valids, ``rready`` and ``bready``. At the first three edges after each release every AXI4-Lite ready must be low, and at the first two every master valid, ``rready`` and ``bready`` as well, with ``irq_o`` low and the Q-Channel in its run state. A read of ``ID`` is presented in the cycle after those three (or ``+early`` cycles before it) and must return the identifier, and ``STATUS`` and ``IRQ_STATUS`` must read zero. A second reset of the same length follows from a known state with ``IRQ_ENABLE`` set. A write presented in the first cycle after it must take effect, and ``IRQ_ENABLE`` must read zero. Removing the reset from a copy of the test makes every output unknown and fails it, so the check cannot pass on an unreset netlist.
 
 ``tb_gate_overlap`` starts from unknown values like ``tb_gate_reset``, holds the reset for 10 cycles, and posts two jobs behind one doorbell in a descriptor ring and a completion ring of four slots each. Both use street scenes from the top-level testbench's scene generator.
 
@@ -1790,7 +1799,7 @@ The testbenches refer to no signal inside the design, so the gate build needs no
      - 13,887
      - 257 s
 
-The table gives the run of ``make gate`` on the netlist of ``make synth`` from the release 1.0 RTL, which holds 647,142 cells. The target took 12 minutes on the eight-core machine while other runs shared it. In the first netlist run, before the final RTL, ``gate_reset_first_cycle`` failed, and the RTL did the same. The AXI4-Lite readies stayed low for three edges after ``rst_ni`` rose, one more than the interface specifies. The register slave now opens on a copy of the reset synchronizer's release, so an access presented in the first cycle after the two-cycle window is taken at once.
+The table gives the run of ``make gate`` on the netlist of ``make synth`` from the release 1.0 RTL, which holds 647,142 cells. The target took 12 minutes on the eight-core machine while other runs shared it. In the first netlist run, before the final RTL, ``gate_reset_first_cycle`` failed, and the RTL did the same. The AXI4-Lite readies stayed low for three edges after ``rst_ni`` rose, one more than the interface specifies. The register slave was then made to open on a copy of the reset synchronizer's release, so that an access presented in the first cycle after the two-cycle window was taken at once. Since commit 0be61f6 that copy comes from the second stage, because two registers that sample the first stage can resolve apart, and the slave opens one cycle later (below).
 
 .. list-table:: Results of the gate list on a netlist of the release 1.1 RTL before its last timing fixes
    :header-rows: 1
@@ -1885,7 +1894,7 @@ The later job's whole build, from its first input read to its last build write r
 
 The table gives the run of ``make gate`` on the netlist that ``make synth`` wrote from the release 1.1 RTL (that of commit a759f5c). The netlist holds 665,893 cells, 652 of them memory macros, and 160,223 registers. The target took 10.7 minutes on the wall clock and 12.8 minutes of processor time on the eight-core machine while other runs shared it. Every test printed the same lines on the netlist as on the RTL built with ``dv/gate/rtl.f``, so the cycle counts, the checks and the port events of ``gate_overlap`` above are those of the RTL as well.
 
-.. list-table:: ``make gate`` on the netlist of commit f487e98
+.. list-table:: ``make gate`` on the netlist of commit 0be61f6
    :header-rows: 1
 
    * - test
@@ -1894,26 +1903,32 @@ The table gives the run of ``make gate`` on the netlist that ``make synth`` wrot
      - run time
    * - ``gate_reset``
      - passed
-     - 63
-     - 13 s
+     - 65
+     - 3 s
    * - ``gate_reset_first_cycle``
      - passed
-     - 63
-     - 14 s
+     - 65
+     - 2 s
+   * - ``gate_reset_early``
+     - passed
+     - 65
+     - 2 s
    * - ``gate_fps``
      - passed
-     - 8,811
-     - 422 s
+     - 12,550
+     - 160 s
    * - ``gate_ball``
      - passed
-     - 13,108
-     - 402 s
+     - 13,162
+     - 174 s
    * - ``gate_overlap``
      - passed
      - 22,737
-     - 36 s
+     - 40 s
 
-The netlist was written by ``make synth`` from the RTL of commit f487e98 (its source copy equals that commit's ``rtl``) and holds 681,530 cells and 163,199 registers. The list was run as the ``gate`` target runs it, by ``dv/gate/run.sh`` with ``GATE_SIM_SCRIPT=tools/gate_sim.sh`` on that netlist, and took 15 minutes on the wall clock beside ``make perf`` and ``make long``. Every check of the five tests passed. ``gate_overlap`` took 117 cycles more than on the release 1.1 netlist (22,620), and its two records counted 14,395 and 19,681 cycles against 14,346 and 19,578. The list was not run on the RTL of this commit, so the port events of ``gate_overlap`` were not compared with an RTL run.
+The netlist was written by ``make synth`` from the RTL of commit 0be61f6, in which the register ports take their copy of the reset release from the second synchronizer stage (``implementation.rst``, section Synthesis). It holds 686,072 cells and 163,200 registers. ``make gate`` ran the list with the testbenches of commit f845f52, in which the register slave's readies must stay low for three edges after ``rst_ni`` rises, and ``gate_reset_early`` presents the first access after each reset one cycle before the slave opens and requires it to be taken and answered exactly one cycle later than in steady state. The target took 6.4 minutes on the wall clock, while the load average of the eight-core machine rose from about 0.2 to about 9 with other runs. Every check of the six tests passed. The same lines were then run on the RTL of that commit with ``dv/gate/rtl.f``, and every test printed the same lines as on the netlist, the port events of ``gate_overlap`` included.
+
+``gate_overlap`` gave the cycles of the f487e98 netlist, and its two records counted the same 14,395 and 19,681 cycles. The reset tests take 65 cycles against 63, because each of their two resets now waits one edge more before the first access. ``gate_fps`` and ``gate_ball`` ran other jobs than on f487e98 (8,811 and 13,108 cycles), because the top-level testbench of f845f52 draws a different test seed and start point from the same simulator seed. Run with that testbench, the RTL of f487e98 gave both tests the cycles of the table, so the new counts do not come from the RTL. It failed both on the new reset window alone, because its register slave opens at the second edge after the release.
 
 Continuous integration time
 ---------------------------
@@ -1922,7 +1937,7 @@ Continuous integration runs ``bash .ci/run``, which installs NumPy and SciPy and
 
 The following keep the processor time down:
 
-- ``dv/run_tests.sh`` hands every line of its lists to the simulator script at once. The simulator builds each testbench once for all lines of the same file list, top and build options and runs every line from that build, with the seed and plusargs of the line chosen at run time. The 105 top-level lines of ``dv/tb/tests.list`` thus share two builds, one for the four-state lines and one for ``random_init``, whose random start state is a build option. A line with ``+define+`` gets a build of its own in the same way. A test passes as before when its run exits with status 0, prints ``TEST PASSED`` and does not print ``TEST FAILED``, and a failed build fails every line that needs it. The limit of ``TEST_TIMEOUT`` (1,800 s by default) applies to each build and to each run.
+- ``dv/run_tests.sh`` hands every line of its lists to the simulator script at once. The simulator builds each testbench once for all lines of the same file list, top and build options and runs every line from that build, with the seed and plusargs of the line chosen at run time. The 122 lines of ``dv/tb/tests.list`` that run ``tb_top`` thus share two builds, one for the four-state lines and one for ``random_init``, whose random start state is a build option, and the 274 lines of ``make test`` needed 31 builds in the run below. A line with ``+define+`` gets a build of its own in the same way. A test passes as before when its run exits with status 0, prints ``TEST PASSED`` and does not print ``TEST FAILED``, and a failed build fails every line that needs it. The limit of ``TEST_TIMEOUT`` (1,800 s by default) applies to each build and to each run.
 - Coverage runs only the tests of ``dv/coverage/coverage.list``, chosen from a run of every line so that they reach every line, branch and cover bin that the whole suite reaches (``coverage.rst``, section Test selection). Every test still runs in the simulator.
 - The simulator runs each test with one simulation thread and one build thread, because the tests already run side by side. Its extra build threads took 45 to 65 % more processor time in single runs of ``qchan`` and ``region_top`` with and without them.
 - Coverage models are built once for each testbench, file list and define set, without waves and with the testbench sources outside the counted code, and later models take the simulator runtime's objects from the first (``coverage.rst``, section Building and running).
@@ -1932,9 +1947,9 @@ The following keep the wall time down: the top-level lines start before the shor
 
 A run in the simulator keeps its file writes apart from the other runs of its build, where the C side of the testbench cannot read them back. ``idle_toggle`` and ``mix40_overlap`` dump waves and count their toggles from the dump, so the simulator script runs a line whose run wrote a file once more on its own, and only that run counts. Both tests therefore run twice in ``make test``. The processor time of each test in ``build/tests/times.txt`` is sampled once a second. The process that holds a build and forks its runs is counted with the first line that needs it, so ``regs`` carries the top-level build and its forks, while the total that ``dv/run_tests.sh`` prints is exact.
 
-The run below was made before the simulator shared its builds, in a fresh clone of commit 74b080b, whose RTL and tests are those of the release, with an empty ``HOME`` (``/usr/bin/time -v bash .ci/run``) on the eight-core machine. For its first 3 minutes the last simulation of ``make perf`` ran beside it, and no other run after that.
+The run below was made in a fresh clone of commit 36ccd72, with the mended reset synchronizer and build slot and the tests added with them, and an empty ``HOME`` (``/usr/bin/time -v bash .ci/run``) on the eight-core machine. A netlist simulation of the gate list on the same machine had ended four minutes before the start. Beside the run, only a few short simulations of the gate tests on the RTL ran, all within half a minute of the test step. The load average, sampled every 30 s, stayed between 2.8 and 11.3 from lint to the mutants and between 1.3 and 7.8 during coverage, so the machine was nearly idle apart from the run itself.
 
-.. list-table::
+.. list-table:: ``bash .ci/run`` on commit 36ccd72
    :header-rows: 1
 
    * - step
@@ -1942,35 +1957,35 @@ The run below was made before the simulator shared its builds, in a fresh clone 
      - processor time
      - result
    * - ``make lint``
-     - 26 s
-     - 25 s
+     - 19 s
+     - 19 s
      - passed
    * - ``make test``
-     - 768 s
-     - 5,853 s
-     - 252 passed
+     - 336 s
+     - 2,423 s
+     - 274 passed
    * - ``make elab``
-     - 2 s
-     - 2 s
+     - 1 s
+     - 1 s
      - passed
    * - ``make formal``
-     - 236 s
-     - 767 s
-     - 41 passed
+     - 90 s
+     - 290 s
+     - 43 passed
    * - ``make mutants``
-     - 108 s
-     - 256 s
-     - 31 killed, 3 proved equivalent, 2 waived
+     - 78 s
+     - 158 s
+     - 29 killed, 3 proved equivalent, 2 waived
    * - ``make coverage``
-     - 1141 s
-     - 5017 s
+     - 915 s
+     - 3,763 s
      - passed, 38 tests, 99.8 % of lines, 99.2 % of branches, 92 of 93 cover points
    * - ``bash .ci/run`` in all
-     - 38 minutes 7 seconds
-     - 11,930 s (199 minutes)
+     - 1,443 s (24 minutes 3 seconds)
+     - 6,662 s (111 minutes)
      -
 
-The whole run took 38 minutes 7 seconds on eight cores and 199 minutes of processor time, the package install included. Every step passed, but the run misses both limits, 30 minutes and two hours (``known_issues.txt``, line ci-time). The coverage step's model builds took 50 minutes of processor time, most of it the top-level model, and its tests 34 minutes. A run of commit 3145447, before the simulator's build threads were limited, took 38 minutes 27 seconds and 203 minutes of processor time, with 889 s and 6,856 s in its test step. Release 1.0 passed in 19 minutes 58 seconds and 102 minutes with fewer and shorter top-level tests.
+The whole run took 24 minutes 3 seconds on eight cores and 111 minutes of processor time, the package install included, and every step passed, so it met both limits. The release 1.1.1 run took 46 minutes and 162 minutes and missed both (``known_issues.txt``, line ci-time), and release 1.1 took 38 minutes and 199 minutes. The RTL and the test lists changed little in between (two RTL files and four new test lines). The test step of the release 1.1.1 run shared the machine with layout and simulation runs at a load average of 20 to 30, but its later steps ran on a nearly idle machine and still took more processor time than here (662 s for the formal proofs and 4,683 s for coverage), so the load does not explain the whole difference, and the rest was not investigated. The limits have thus been met in one run, on a nearly idle machine. The coverage step's model builds took 26.5 minutes of processor time and its tests 36.2 minutes.
 
 The shared builds were measured on six top-level lines (``regs``, ``fps_smoke``, ``bus_error_desc``, ``cpl_error``, ``desc_errors`` and ``qchan``), run by the runner and simulator script of commit b14bdf4 and by those of commit ccaa6de side by side with ``JOBS=2`` each. The machine was shared with other runs at a load average of 58 to 64 on eight cores, so the wall times are not those of a quiet machine. The processor time is the total of each ``dv/run_tests.sh`` run, taken by ``time``.
 
@@ -1992,49 +2007,7 @@ The shared builds were measured on six top-level lines (``regs``, ``fps_smoke``,
 
 The shared build saves 18 % of the processor time of these lines. Even a list of one line, built and run in this way, costs less than the same line as a single run of the simulator. ``fps_street_773_fp32`` took 41.7 s and 52.5 s of processor time as a single run of the simulator and 25.6 s and 39.3 s as the only line of such a list, measured twice in turn at load averages of 36 to 50, while ``regs`` took 7.7 s in a list of two lines, 5.8 s of it for the build.
 
-``make test`` with ``JOBS=4`` was started on a fresh clone of commit ccaa6de with an empty ``HOME`` at a load average of 49 to 68. It had finished 43 of its 252 lines after 45 minutes, all of them passing but ``idle_toggle``, whose run on the shared build is replaced by its own run at the end, and it was still running when this section was written. The whole test step and ``bash .ci/run`` have not been measured with shared builds.
-
-The coverage step still builds its top-level model once, and that build is the larger part of the step's model time. Verilator took 304 s of processor time to write the model (978 s on the wall clock at a load average near 50), and it wrote 168.7 MB of C++ in 91 files. One file of 66 MB holds a single coroutine of 872,732 lines, the initial block at the end of ``dv/tb/tb_top.sv``, which dispatches every test and into which Verilator inlines every test task of the testbench. Verilator cannot keep these tasks apart with ``-fno-inline-funcs``, because they use variables of the testbench module (error IMPURE). That file is compiled without optimization already. Splitting the dispatch over several initial blocks of the testbench would split the coroutine and is not done.
-
-The release 1.1.1 run was made in a fresh clone with an empty ``HOME`` on the eight-core machine, with the simulator's shared builds. Its test step ran on commit f487e98 while the release's layout, ``make perf`` and ``make long`` loaded the machine (load average 20 to 30). Two lines of that step failed on an assertion that commit 07b5c3d then corrected (section Results), so the later steps were run on 07b5c3d by ``make ci CI_STEPS="elab formal mutants coverage"`` in the same clone, when the machine was nearly idle. The figures are those of the two calls, each step as ``make ci`` printed it.
-
-.. list-table::
-   :header-rows: 1
-
-   * - step
-     - wall
-     - processor time
-     - result
-   * - ``make lint``
-     - 30 s
-     - 29 s
-     - passed
-   * - ``make test``
-     - 1,143 s
-     - 4,086 s
-     - 268 of 270 passed, the 2 others after 07b5c3d
-   * - ``make elab``
-     - 2 s
-     - 2 s
-     - passed
-   * - ``make formal``
-     - 237 s
-     - 662 s
-     - 43 passed
-   * - ``make mutants``
-     - 125 s
-     - 252 s
-     - 29 killed, 3 proved equivalent, 2 waived
-   * - ``make coverage``
-     - 1,226 s
-     - 4,683 s
-     - passed, 99.8 % of lines, 99.2 % of branches, 92 of 93 cover points
-   * - the six steps
-     - 2,763 s (46 minutes)
-     - 9,714 s (162 minutes)
-     -
-
-The six steps took 162 minutes of processor time against 199 in release 1.1, with 18 more lines in the test lists, and 46 minutes on the wall clock on a loaded machine. The run still misses both limits, 30 minutes and two hours (``known_issues.txt``, line ci-time). The test step took 4,086 s of processor time against 5,853 s. The coverage step's model builds took 44.3 minutes of processor time and its tests 33.8 minutes, so the top-level coverage model is still the largest single cost. A split of the top-level dispatch into one process per test in the Verilator model was written and built in part, and was left out of the release because no test had run on it.
+The coverage step builds its top-level model once, and that build is the largest single cost of the run. In the run above it took 1,177 s of processor time, of which Verilator took 113 s to write the model (121 s on the wall clock). It wrote 193.5 MB of C++ in 111 files. The largest, of 71 MB, holds one coroutine of 932,915 lines from the initial code of ``dv/tb/tb_top.sv``, into which Verilator inlines the test tasks of the testbench. Verilator cannot keep these tasks apart with ``-fno-inline-funcs``, because they use variables of the testbench module (error IMPURE). That file is compiled without optimization already. A split of the top-level dispatch into one process per test in the Verilator model was written and built in part for release 1.1.1, and was left out because no test had run on it.
 
 Known issues and limits
 -----------------------
@@ -2042,6 +2015,7 @@ Known issues and limits
 - Page overflow (status 5) cannot be produced at the ports. Every page but a cube's tail is full, so pages never exceed cubes + (N - cubes)/16, which is at most 15,872 with 8,192 cubes and 131,072 points, and cube overflow always comes first. Only the builder's unit test ``build_page_limit``, which feeds more points than a job may hold, produces it.
 - A kNN query whose job has fewer admitted points than K walks every ring of the grid, as the stop rule states. A job of 23 points with K = 52 at 8/6/3 took 292,800 cycles.
 - The idle toggle check excludes the instances whose names contain ``u_regs`` and ``u_pwr``, the names under which the dump shows the register block and the power manager. A renamed instance changes the check.
+- A release of ``rst_ni`` inside the capture window of a clock edge shows in simulation only the outcomes in which the reset is seen high at that edge or at the next, because the simulator has zero delay. A synchronizer stage that resolves late, or two copies of it that resolve apart, are not simulated (``known_issues.txt``, line reset-metastability).
 - The first clock edge of every reset is not checked for quiet ports. From a random start state a flop whose reset saw no falling edge keeps its random value until that edge in simulation, although the silicon would be reset by the level.
 - An abort in the exact cycle of the completion commit, and a doorbell in the exact cycle in which the synchronized quiescence request falls, cannot be aimed at from the ports. The tests sweep the timing around both and check the documented outcomes (one record, and a fetch only after the request is withdrawn).
 - In the checkpoint check, coordinates and D are read from the paused page regions in memory, which the specification allows, and D is read through the debug window for 64 random slots only.
