@@ -389,7 +389,7 @@ Tests are selected by ``+test=NAME`` and listed one to a line in ``dv/tb/tests.l
    * - ``reset_points``
      - reset at each of those points but the second abort, then a write (even points) or a read (odd points) presented one, two or three edges after the release and taken at the fourth, every register at its reset value, the interrupt low, the Q-Channel in run, no memory request in 500 cycles, and an exact job
    * - ``reset_release``
-     - 72 releases of the reset after one to three edges in reset, placed 4 and 1 time units before a rising edge of the 10-unit clock, at the edge and 1 unit after it. The testbench drives the register slave itself and presents a write of ``DRING_BASE_LO`` and a read of ``CRING_BASE_LO`` from the release, one cycle before the first open cycle or in it, followed at once by two more writes and reads. No AXI4-Lite ready may be high at the first three edges and no master valid, ``rready`` or ``bready`` at the first two. The first write and read must be taken at the fourth edge, which is where an idle slave takes an access presented in the first open cycle, as measured before the first release. Every write taken must get an OKAY response and every read taken its data within 64 cycles, no response may come without an access taken, and a read must return the reset value or, for ``DRING_BASE_LO``, the last answered write or a write still open. ``DRING_BASE_LO`` must then read the last value written. In rounds chosen at random a write and a read are taken with their responses held back when the reset falls, and they must never be answered
+     - 72 releases of the reset after one to three edges in reset, placed 4 and 1 time units before a rising edge of the 10-unit clock, at the edge and 1 unit after it. A release at the edge is written with a nonblocking assignment, so the block and the testbench both take the next edge as edge 1. The testbench drives the register slave itself and presents a write of ``DRING_BASE_LO`` and a read of ``CRING_BASE_LO`` from the release, one cycle before the first open cycle or in it, followed at once by two more writes and reads. No AXI4-Lite ready may be high at the first three edges and no master valid, ``rready`` or ``bready`` at the first two. The first write and read must be taken at edge 4, where the interface specification (section Reset) accepts an access presented before it. Every write taken must get an OKAY response and every read taken its data within 64 cycles, no response may come without an access taken, and a read must return the reset value or, for ``DRING_BASE_LO``, the last answered write or a write still open. ``DRING_BASE_LO`` must then read the last value written. In rounds chosen at random a write and a read are taken with their responses held back when the reset falls, and they must never be answered
    * - ``qchan_points``
      - a quiescence request at each of those points, denied, and accepted once the job has ended. Then a request with a descriptor held back by a full completion ring, with a page distance read open and with the queue halted and a descriptor pending (each denied), with the queue halted and none pending (accepted), a request kept low after its deny while the job finishes (no fetch until it rises), a doorbell written in the stopped state with the clock running (ready low and ``QACTIVE`` high for 400 cycles, then taken), and a write response and read data that the host has not taken (each denied)
    * - ``doorbell_abort``
