@@ -1,4 +1,9 @@
 # sourced by the synthesis, layout and equivalence scripts
+# flow folder of OpenROAD-flow-scripts
+if [ -z "${FLOW_HOME:-}" ] || [ ! -d "$FLOW_HOME/platforms" ]; then
+  echo "FLOW_HOME must name the flow folder of OpenROAD-flow-scripts" >&2
+  exit 2
+fi
 platform=${PLATFORM_DIR:-$FLOW_HOME/platforms/asap7}
 lib_dir=$platform/lib/NLDM
 dont_use='*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*'

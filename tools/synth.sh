@@ -10,9 +10,19 @@ here=$(cd "$(dirname "$0")" && pwd)
 root=$(cd "$here/.." && pwd)
 . "$here/inputs.sh"
 threads=${SYNTH_THREADS:-4}
-units="hfps_regs hfps_pwr hfps_mport hfps_ingest hfps_build hfps_cube hfps_pcache hfps_dist hfps_max hfps_topk hfps_seq hfps_out"
+clock_name=clk_i
+clock_period=1667
+units="hfps_clocks hfps_regs hfps_pwr hfps_mport hfps_ingest hfps_build hfps_cube hfps_pcache hfps_dist hfps_max hfps_topk hfps_seq hfps_out"
 
 defines=$(config_defines "$config") || exit 2
+if ! command -v gatesyn > /dev/null; then
+  echo "synth.sh: gatesyn is not on PATH" >&2
+  exit 2
+fi
+if [ ${#tops[@]} -eq 0 ]; then
+  echo "synth.sh: no top given" >&2
+  exit 2
+fi
 
 mkdir -p "$build"
 build=$(cd "$build" && pwd)
@@ -54,11 +64,36 @@ for top in "${tops[@]}"; do
   registers=$(awk '$1 == "registers" {print $2}' "$out/results.txt")
   area=$(awk '$1 == "area" {print $2}' "$out/results.txt")
   wns=$(awk '$1 == "worst" && $2 == "slack" {print $3}' "$out/results.txt")
-  late=$(grep -c '^Endpoint' "$out/failing_ends.txt")
   # the estimate either meets the clock with some time to spare or misses it by some time
   est=$(echo "$note" | sed -n -e 's/.* met with \([0-9.]*\) ps.*/\1/p' -e 's/.* missed by \([0-9.]*\) ps.*/-\1/p' | head -1)
-  if [ -z "$est" ]; then
-    est="?"
+  note_period=$(echo "$note" | sed -n 's/.* the clock of \([0-9.]*\) ps .*/\1/p')
+
+  # every failing endpoint on a line of its own, or the note that there is none
+  late=?
+  if [ -f "$out/failing_ends.txt" ]; then
+    if [ "$(cat "$out/failing_ends.txt")" = "no path is found" ]; then
+      late=0
+    elif ! grep -q -v -E '^Endpoint .+, slack -?[0-9.]+, from .+$' "$out/failing_ends.txt"; then
+      late=$(grep -c . "$out/failing_ends.txt")
+    fi
+  fi
+
+  for figure in cells registers area est wns late note_period; do
+    if ! [[ ${!figure} =~ ^-?[0-9]+(\.[0-9]+)?$ ]]; then
+      echo "synth.sh: $top: no figure for $figure" >&2
+      printf -v "$figure" '?'
+      status=2
+    fi
+  done
+
+  # exactly one clock, at the period of the requirement
+  clocks=$(cat "$out/clocks.txt" 2>/dev/null)
+  if [ "$note_period" = "?" ] || [ "$(grep -c . <<< "$clocks")" -ne 1 ] ||
+     ! awk -v found="$note_period" -v period="$clock_period" 'BEGIN { exit !(found == period) }' ||
+     ! awk -v name="$clock_name" -v period="$clock_period" \
+       'NF == 3 && $1 == name && $2 == period + 0 && $3 == name { found = 1 } END { exit !found }' <<< "$clocks"; then
+    echo "synth.sh: $top: not timed with $clock_name at $clock_period ps" >&2
+    est="$est(clock)"
     status=2
   fi
   printf '%-12s %9s %9s %12s %10s %10s %8s %8s\n' "$top" "$cells" "$registers" "$area" "$est" "$wns" "$late" "$seconds" >> "$summary"
@@ -68,7 +103,7 @@ for top in "${tops[@]}"; do
     awk '/^=== / { module = $2 } $NF == "cells" && module ~ /^hfps_/ && module != "'"$top"'" {
            printf "  %-10s %9s %9s %12s\n", module, $1, "", $2 }' "$out/cells.txt" >> "$summary"
   fi
-  if [ "$late" -gt 0 ] && [ $status -eq 0 ]; then
+  if [ "$late" != "?" ] && [ "$late" -gt 0 ] && [ $status -eq 0 ]; then
     status=1
   fi
 done

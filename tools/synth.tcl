@@ -51,3 +51,11 @@ report_checks -path_count 100000 -slack_max 0 -format end > $out_dir/failing_end
 report_checks -path_count 40 -slack_max 0 > $out_dir/failing_paths.txt
 report_checks -path_count 5 > $out_dir/worst_paths.txt
 report_checks -path_count 20 -format end > $out_dir/worst_ends.txt
+
+# clocks as synthesis timed them
+set channel [open $out_dir/clocks.txt w]
+foreach clock [all_clocks] {
+  set sources [lmap source [get_property $clock sources] {get_full_name $source}]
+  puts $channel "[get_full_name $clock] [get_property $clock period] [join $sources ,]"
+}
+close $channel
