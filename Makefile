@@ -54,7 +54,7 @@ formal:
 coverage:
 	python3 dv/coverage/run.py --out $(BUILD_DIR)/coverage --jobs $(JOBS)
 
-UNITS := hfps_regs hfps_pwr hfps_mport hfps_ingest hfps_build hfps_cube hfps_pcache hfps_dist hfps_max hfps_topk hfps_seq hfps_out
+UNITS := hfps_clocks hfps_regs hfps_pwr hfps_mport hfps_ingest hfps_build hfps_cube hfps_pcache hfps_dist hfps_max hfps_topk hfps_seq hfps_out
 
 synth:
 	$(SYNTH_SCRIPT) $(BUILD_DIR)/synth/default default hfps_top $(UNITS)

@@ -6,6 +6,7 @@ rtl/common/hfps_ram_1r1w.sv
 rtl/common/hfps_ram_sp.sv
 rtl/common/hfps_rst_sync.sv
 rtl/common/hfps_sync.sv
+rtl/hfps_clocks.sv
 rtl/hfps_build.sv
 rtl/hfps_build_morton.sv
 rtl/hfps_build_tables.sv

@@ -86,22 +86,15 @@ module hfps_top
   logic [Units-1:0] unit_wake;
   logic [Units-1:0] unit_clk;
 
-  hfps_rst_sync u_rst_sync (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .test_en_i(test_en_i),
-      .rst_no   (rst_n),
-      .live_o   (rst_live)
+  hfps_clocks u_clocks (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .test_en_i (test_en_i),
+      .unit_en_i (unit_en),
+      .rst_no    (rst_n),
+      .live_o    (rst_live),
+      .unit_clk_o(unit_clk)
   );
-
-  for (genvar u = 0; u < Units; u++) begin : g_gate
-    hfps_clkgate u_gate (
-        .clk_i    (clk_i),
-        .en_i     (unit_en[u]),
-        .test_en_i(test_en_i),
-        .clk_o    (unit_clk[u])
-    );
-  end
 
   // memory port clients
   logic        [    RdPorts-1:0] rd_req_valid;

@@ -60,11 +60,39 @@ export PLACE_PINS_ARGS += -exclude top:* -exclude bottom:*
 export CTS_ARGS = -sink_clustering_size 40 -max_slew 75
 endif
 
-# The synchronized reset fans out to every register before placement buffers
-# it, so recovery and removal are not timed until then.
+# The gated unit clocks leave the clock block through ports with the budget of
+# a data output, and the timer checks the clock edge itself against it. Each
+# gated clock must therefore leave at least 60 ps after the reference
+# register's clock at the fast corner, and its falling edge no more than 293 ps
+# after it at the slow corner. The gate and the port buffer give only about
+# 22 ps at the fast corner, so six buffers are placed after each gate once the
+# tree is built, which leaves some tens of picoseconds at both ends. The die is
+# drawn large enough to hold the 60 buffers.
+ifeq ($(DESIGN_NAME),hfps_clocks)
+export CORE_UTILIZATION =
+export DIE_AREA = 0 0 8 8
+export CORE_AREA = 1 1 7 7
+export POST_CTS_TCL = $(HFPS_SYN_DIR)/gate_delay.tcl
+export HFPS_GATE_DELAY_STAGES = 6
+endif
+
+# The synchronized reset fans out to every register until the resizer buffers
+# it after global placement, so recovery and removal are timed only from then
+# on. The constraints that a step writes keep the switch for the steps that read
+# them, which is why the floorplan turns the checks on again before it writes
+# its own, and every later step turns them on once more after loading.
 export PRE_FLOORPLAN_TCL = $(HFPS_SYN_DIR)/data_pins_only.tcl
+export POST_FLOORPLAN_TCL = $(HFPS_SYN_DIR)/all_pins.tcl
 export PRE_MACRO_PLACE_TCL = $(HFPS_SYN_DIR)/data_pins_only.tcl
 export PRE_GLOBAL_PLACE_TCL = $(HFPS_SYN_DIR)/data_pins_only.tcl
+export PRE_RESIZE_TCL = $(HFPS_SYN_DIR)/all_pins.tcl
+export PRE_DETAIL_PLACE_TCL = $(HFPS_SYN_DIR)/all_pins.tcl
+export PRE_REPAIR_TIMING_POST_PLACE_TCL = $(HFPS_SYN_DIR)/all_pins.tcl
+export PRE_CTS_TCL = $(HFPS_SYN_DIR)/all_pins.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(HFPS_SYN_DIR)/all_pins.tcl
+export PRE_DETAIL_ROUTE_TCL = $(HFPS_SYN_DIR)/all_pins.tcl
+export PRE_FILLCELL_TCL = $(HFPS_SYN_DIR)/all_pins.tcl
+export PRE_FINAL_REPORT_TCL = $(HFPS_SYN_DIR)/all_pins.tcl
 
 # slack by corner and unrouted nets, for the layout summary
 export POST_FINAL_REPORT_TCL = $(HFPS_SYN_DIR)/final_checks.tcl

@@ -1,1 +1,2 @@
 set ::sta_recovery_removal_checks_enabled 0
+puts "recovery_removal_checks $::sta_recovery_removal_checks_enabled"
