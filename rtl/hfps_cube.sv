@@ -7,6 +7,7 @@ module hfps_cube #(
     parameter type qdone_t = hfps_pkg::qdone_t,
     parameter type ptab_entry_t = hfps_pkg::ptab_entry_t,
     parameter type thresh_t = hfps_pkg::thresh_t,
+    parameter int unsigned JOB_DEPTH = 8,
     localparam int unsigned CubeBits = CFG.cube_bits,
     localparam int unsigned CubePtrBits = CFG.cube_ptr_bits,
     localparam int unsigned PageBits = CFG.page_bits,
@@ -53,7 +54,7 @@ module hfps_cube #(
   localparam int unsigned AxisBits = 8;
   localparam int unsigned PosBits = 5;
   localparam int unsigned RingBits = 8;
-  localparam int unsigned JobDepth = 8;
+  localparam int unsigned JobDepth = JOB_DEPTH;
   localparam int unsigned CenterDepth = Queries;
   localparam int unsigned JobCountBits = $clog2(JobDepth + 1);
   localparam int unsigned CenterCountBits = $clog2(CenterDepth + 1);
@@ -111,12 +112,14 @@ module hfps_cube #(
   logic discard_q;
   logic clear_q;
   logic flush;
+  logic walk_flush_q;
+  logic bits_flush_q;
   logic query_room;
   logic accept;
   logic qry_ready_q;
   logic [JobCountBits:0] job_held;
   logic [CenterCountBits:0] center_held;
-  logic [1:0] job_step;
+  logic [2:0] job_step;
   logic [2:0] center_step;
 
   // geometry of the split
@@ -135,7 +138,7 @@ module hfps_cube #(
   logic [63:0][2:0][2:0] bit_offset;
   logic [63:0][2:0][2:0] bit_offset_q;
   logic [2:0][AxisBits-1:0][PosBits-1:0] block_pos;
-  logic [2:0][AxisBits-1:0][PosBits-1:0] block_pos_q;
+  logic [CubeBits-1:0][2:0][AxisBits-1:0] block_pick_q;
 
   // queries by tag
   coord_t [Queries-1:0] center_q;
@@ -155,6 +158,9 @@ module hfps_cube #(
 
   // second query stage, center cube
   logic q1_valid_q;
+  // the center cube's valid toward the lookup, apart from the fan-out of q1_valid_q
+  (* keep *)
+  logic q1_center_q;
   qtag_t q1_tag_q;
   logic q1_knn_q;
   logic q1_visit_q;
@@ -206,6 +212,7 @@ module hfps_cube #(
   // kNN rings
   logic ring_push_valid;
   logic ring_push_ready;
+  logic ring_push;
   job_t ring_job;
   logic ring_busy;
 
@@ -222,22 +229,38 @@ module hfps_cube #(
 
   assign flush = clear_q || discard_q;
 
+  // The walk and the bit scan have flush registers of their own, which take their table reads and
+  // pushes off the fan-out of the shared flush. They are formed from the inputs rather than from
+  // clear_q and discard_q.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_flush_q <= 1'b0;
+      bits_flush_q <= 1'b0;
+    end else begin
+      walk_flush_q <= clear_i || discard_i;
+      bits_flush_q <= clear_i || discard_i;
+    end
+  end
+
   // the Morton code takes one bit a round from each axis still within its split
   always_comb begin
     split_axis[0] = split_i.sx;
     split_axis[1] = split_i.sy;
     split_axis[2] = split_i.sz;
+    // bit i of an axis follows i bits of its own, the bits of rounds 0 to i of the axes before it
+    // and of rounds 0 to i - 1 of the axes after it, summed apart rather than carried along
     for (int i = 0; i < AxisBits; i++) begin
-      logic [PosBits-1:0] base;
-      base = '0;
       for (int a = 0; a < 3; a++) begin
-        base = base + ((split_axis[a] < 4'(i)) ? PosBits'(split_axis[a]) : PosBits'(i));
-      end
-      for (int a = 0; a < 3; a++) begin
-        pos[a][i] = (4'(i) < split_axis[a]) ? base : '1;
-        if (4'(i) < split_axis[a]) begin
-          base = base + PosBits'(1);
+        logic [PosBits-1:0] ahead;
+        ahead = PosBits'(i);
+        for (int b = 0; b < 3; b++) begin
+          if (b < a) begin
+            ahead = ahead + ((split_axis[b] <= 4'(i)) ? PosBits'(split_axis[b]) : PosBits'(i + 1));
+          end else if (b > a) begin
+            ahead = ahead + ((split_axis[b] < 4'(i)) ? PosBits'(split_axis[b]) : PosBits'(i));
+          end
         end
+        pos[a][i] = (4'(i) < split_axis[a]) ? ahead : '1;
       end
     end
     shift[0] = 4'(XBits) - split_axis[0];
@@ -254,6 +277,25 @@ module hfps_cube #(
       grid_max[a]  = AxisBits'((9'(1) << split_axis[a]) - 9'(1));
     end
   end
+
+  // One-hot code positions of the axis bits, so that a Morton code is an AND-OR of the cube bits.
+  // Bit i of an axis lands on a code bit from i to 3 i + 2, and a block number's bit i on one up
+  // to 3 i + 11. Picks outside that span are left zero, which trims the compares and the OR.
+  function automatic logic [CubeBits-1:0][2:0][AxisBits-1:0] pick_of(
+      logic [2:0][AxisBits-1:0][PosBits-1:0] position, int spread);
+    logic [CubeBits-1:0][2:0][AxisBits-1:0] pick;
+    pick = '0;
+    for (int c = 0; c < CubeBits; c++) begin
+      for (int a = 0; a < 3; a++) begin
+        for (int i = 0; i < AxisBits && i <= c; i++) begin
+          if (c <= 3 * i + spread) begin
+            pick[c][a][i] = (position[a][i] == PosBits'(c));
+          end
+        end
+      end
+    end
+    return pick;
+  endfunction
 
   // in-block offsets of each bitmap bit, from the low Morton bits
   always_comb begin
@@ -288,7 +330,7 @@ module hfps_cube #(
   // the split is stable for the job, so the offsets can settle a cycle after the first query
   always_ff @(posedge clk_i) begin
     bit_offset_q <= bit_offset;
-    block_pos_q  <= block_pos;
+    block_pick_q <= pick_of(block_pos, 11);
   end
 
   // query intake
@@ -300,15 +342,16 @@ module hfps_cube #(
 
   assign job_held = (JobCountBits + 1)'(job_count) + (JobCountBits + 1)'(q1_valid_q);
   assign center_held = (CenterCountBits + 1)'(center_count) + (CenterCountBits + 1)'(q1_valid_q);
-  assign job_step = {accept || (ring_push_valid && ring_push_ready), job_valid && job_ready};
+  assign job_step = {accept, ring_push, job_valid && job_ready};
   assign center_step = {accept, q1_valid_q && !center_fifo_push, center_queued && center_ready};
 
   always_comb begin
     logic job_room_next;
     logic center_room_next;
     unique case (job_step)
-      2'b10:   job_room_next = job_held < (JobCountBits + 1)'(JobDepth - 1);
-      2'b01:   job_room_next = job_held < (JobCountBits + 1)'(JobDepth + 1);
+      3'b110: job_room_next = job_held < (JobCountBits + 1)'(JobDepth - 2);
+      3'b100, 3'b010, 3'b111: job_room_next = job_held < (JobCountBits + 1)'(JobDepth - 1);
+      3'b001: job_room_next = job_held < (JobCountBits + 1)'(JobDepth + 1);
       default: job_room_next = job_held < (JobCountBits + 1)'(JobDepth);
     endcase
     unique case (center_step)
@@ -329,16 +372,15 @@ module hfps_cube #(
     end
   end
 
-  // The split's decode loads whenever a query is offered, which keeps it off the accept. The
-  // split is stable for the job, so the decode only changes before the job's first query.
+  // The split's decode loads in every cycle rather than with an offered query, which kept the
+  // query valid on 171 enables and slowed the accept. The split is stable for the job, and the
+  // unit's clock wakes with the query valid, so the first query's edge still loads its split.
   always_ff @(posedge clk_i) begin
-    if (qry_valid_i) begin
-      pos_q <= pos;
-      shift_q <= shift;
-      block_bits_q <= block_bits;
-      box_shift_q <= box_shift;
-      grid_max_q <= grid_max;
-    end
+    pos_q <= pos;
+    shift_q <= shift;
+    block_bits_q <= block_bits;
+    box_shift_q <= box_shift;
+    grid_max_q <= grid_max;
   end
 
   always_ff @(posedge clk_i) begin
@@ -368,11 +410,13 @@ module hfps_cube #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       q1_valid_q <= 1'b0;
+      q1_center_q <= 1'b0;
       q1_tag_q   <= '0;
       q2_valid_q <= 1'b0;
       q2_tag_q   <= '0;
     end else begin
       q1_valid_q <= accept;
+      q1_center_q <= accept && ((qry_i.mode == ModeKnn) || (qry_i.bound != '0));
       q2_valid_q <= q1_valid_q;
       if (accept) begin
         q1_tag_q <= qry_i.tag;
@@ -388,7 +432,7 @@ module hfps_cube #(
       .AXIS_BITS(AxisBits)
   ) u_center_morton (
       .cube_i(q1_cube_q),
-      .pos_i (pos_q),
+      .pick_i(pick_of(pos_q, 2)),
       .code_o(q1_code)
   );
 
@@ -426,7 +470,7 @@ module hfps_cube #(
   // an empty queue hands the center cube straight to the lookup
   assign center_fifo_push = center_push && !(!center_queued && center_ready);
   // the walk takes nothing during a flush, so the valid it sees leaves the flush out
-  assign center_valid = center_queued || (q1_valid_q && q1_visit_q);
+  assign center_valid = center_queued || q1_center_q;
   assign center_out = center_queued ? center_queued_item : center_item;
 
   hfps_fifo #(
@@ -454,7 +498,7 @@ module hfps_cube #(
     q1_job.last = !q1_knn_q;
   end
 
-  assign job_push = (q1_valid_q || (ring_push_valid && ring_push_ready)) && !flush;
+  assign job_push = (q1_valid_q || ring_push) && !flush;
   assign job_push_data = q1_valid_q ? q1_job : ring_job;
 
   hfps_fifo #(
@@ -485,7 +529,7 @@ module hfps_cube #(
       .block_bits_i (block_bits_q),
       .block_shift_i(block_shift_q),
       .grid_max_i   (grid_max_q),
-      .block_pos_i  (block_pos_q),
+      .block_pick_i (block_pick_q),
       .bit_offset_i (bit_offset_q),
       .center_i     (center_q),
       .bound_i      (test_bound),
@@ -512,7 +556,7 @@ module hfps_cube #(
   ) u_bits (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .flush_i      (flush),
+      .flush_i      (bits_flush_q),
       .shift_i      (shift_q),
       .block_bits_i (block_bits_q),
       .bit_offset_i (bit_offset_q),
@@ -537,7 +581,7 @@ module hfps_cube #(
   ) u_walk (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .flush_i      (flush),
+      .flush_i      (walk_flush_q),
       .shift_i      (shift_q),
       .box_shift_i  (box_shift_q),
       .center_i     (center_q),
@@ -631,8 +675,12 @@ module hfps_cube #(
     end
   end
 
-  // a decided ring yields the job queue to a new query
-  assign ring_push_ready = !q1_valid_q && !accept && !flush && job_room;
+  // A ring is pushed from registered state only, to keep the query input off the job queue. While
+  // a query can be taken the push leaves a second entry free, because the query's own job follows
+  // a cycle later.
+  assign ring_push_ready = !q1_valid_q && !flush && job_room
+      && (!qry_ready_q || job_count < JobCountBits'(JobDepth - 1));
+  assign ring_push = ring_push_valid && ring_push_ready;
 
   hfps_cube_ring #(
       .CFG      (CFG),
@@ -682,12 +730,23 @@ module hfps_cube #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !discard_q |-> qry_ready_q == (!clear_q && (job_held < (JobCountBits + 1)'(JobDepth))
                                   && (center_held < (CenterCountBits + 1)'(CenterDepth))));
+  // the decode follows the split in every clocked cycle, so a query in flight needs it stable
+  a_split_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !flush && !discard_i && !clear_i && (q1_valid_q || (|inflight_q)) |-> $stable(split_i));
   a_no_query_in_clear :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     clear_i && !discard_i |-> !(qry_valid_i && qry_ready_o));
   a_tag_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     accept |-> !inflight_q[qry_i.tag]);
+  a_pick_span :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(pos_q) |->
+    pick_of(pos_q, 2) == pick_of(pos_q, CubeBits)
+      && pick_of(block_pos, 11) == pick_of(block_pos, CubeBits));
+  a_center_copy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    q1_center_q == (q1_valid_q && q1_visit_q));
   a_job_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) job_push |-> job_room);
   a_center_room :
@@ -703,6 +762,9 @@ module hfps_cube #(
       {qry_valid_i, req_ready_i, retire_valid_i, clear_i, discard_i}
   ));
 
+  cp_accept_with_ring_push :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    accept && ring_push && job_held == (JobCountBits + 1)'(JobDepth - 2));
   cp_queries_in_flight_4 :
   cover property (@(posedge clk_i) disable iff (!rst_ni) $countones(inflight_q) == 4);
 `endif

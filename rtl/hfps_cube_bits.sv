@@ -54,10 +54,10 @@ module hfps_cube_bits #(
   // bit scan
   logic scan_valid_q;
   block_word_t scan_q;
+  logic single_q;
   logic [5:0] low_index;
   logic [2:0][2:0] low_offset;
   logic [63:0] word_rest;
-  logic word_single;
   logic scan_done;
   logic scan_emit;
   logic scan_load;
@@ -105,12 +105,22 @@ module hfps_cube_bits #(
     return prefix << 1;
   endfunction
 
+  // exactly one bit set, from the bytes that hold any bit and the bytes that hold at most one
+  function automatic logic one_bit(logic [63:0] word);
+    logic [7:0] group_any;
+    logic [7:0] group_single;
+    for (int g = 0; g < 8; g++) begin
+      group_any[g] = |word[8*g+:8];
+      group_single[g] = (word[8*g+:8] & below_any(word[8*g+:8])) == '0;
+    end
+    return ((group_any & below_any(group_any)) == '0) && ((group_any & group_single) != '0);
+  endfunction
+
   // lowest occupied cube of the word, in two levels of eight; each byte is decoded on its own and
   // the lowest occupied byte picks its result, which keeps the byte select off the decode
   always_comb begin
     logic [7:0] group_any;
     logic [7:0] group_first;
-    logic [7:0] group_single;
     logic [2:0] group;
     logic [2:0] bit_in_group;
     logic [63:0] first_bit;
@@ -119,7 +129,6 @@ module hfps_cube_bits #(
       logic [7:0] byte_bits;
       byte_bits = scan_q.word[8*g+:8];
       group_any[g] = |byte_bits;
-      group_single[g] = (byte_bits & below_any(byte_bits)) == '0;
       first_bit[8*g+:8] = byte_bits & ~below_any(byte_bits);
       rest_bits[8*g+:8] = byte_bits & below_any(byte_bits);
     end
@@ -136,8 +145,7 @@ module hfps_cube_bits #(
         end
       end
     end
-    low_index   = {group, bit_in_group};
-    word_single = ((group_any & below_any(group_any)) == '0) && ((group_any & group_single) != '0);
+    low_index = {group, bit_in_group};
 
     // the lowest bit is cleared within its byte, which avoids decoding the full index
     for (int g = 0; g < 8; g++) begin
@@ -186,8 +194,9 @@ module hfps_cube_bits #(
 
   // the scan steps on through a flush, which empties the stages behind it anyway
   assign scan_emit = scan_valid_q && cube_credit;
-  // the last bit is known from the two levels of eight rather than from the cleared word
-  assign scan_done = scan_q.marker || word_single;
+  // whether the word holds its last bit is registered with the word, which keeps the bit scan off
+  // the load of the next word and off the block unit's queue
+  assign scan_done = scan_q.marker || single_q;
   assign scan_load = !scan_valid_q || (scan_emit && scan_done);
   assign block_ready_o = scan_load;
 
@@ -208,9 +217,11 @@ module hfps_cube_bits #(
 
   always_ff @(posedge clk_i) begin
     if (scan_load && block_valid_i) begin
-      scan_q <= block_i;
+      scan_q   <= block_i;
+      single_q <= one_bit(block_i.word);
     end else if (scan_emit) begin
       scan_q.word <= word_rest;
+      single_q    <= one_bit(word_rest);
     end
     if (scan_emit) begin
       e_q.tag       <= scan_q.tag;
@@ -353,6 +364,9 @@ module hfps_cube_bits #(
     cube_valid_o && !cube_ready_i && !flush_i |=> flush_i || cube_valid_o && $stable(
       cube_o
   ));
+  a_scan_single :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    scan_valid_q && !scan_q.marker |-> single_q == one_bit(scan_q.word));
   a_scan_word :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     scan_valid_q && !scan_q.marker && !flush_i |-> scan_q.word != '0);

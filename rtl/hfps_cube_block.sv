@@ -9,7 +9,6 @@ module hfps_cube_block #(
     localparam int unsigned Queries = 1 << CFG.tag_bits,
     localparam int unsigned TagBits = CFG.tag_bits,
     localparam int unsigned AxisBits = 8,
-    localparam int unsigned PosBits = 5,
     localparam int unsigned ReachBits = 17
 ) (
     input  logic                                                            clk_i,
@@ -19,7 +18,7 @@ module hfps_cube_block #(
     input  logic             [            2:0][          1:0]               block_bits_i,
     input  logic             [            2:0][          4:0]               block_shift_i,
     input  logic             [            2:0][ AxisBits-1:0]               grid_max_i,
-    input  logic             [            2:0][ AxisBits-1:0][ PosBits-1:0] block_pos_i,
+    input  logic             [   CubeBits-1:0][          2:0][AxisBits-1:0] block_pick_i,
     input  logic             [           63:0][          2:0][         2:0] bit_offset_i,
     input  hfps_pkg::coord_t [    Queries-1:0]                              center_i,
     input  hfps_pkg::dist_t  [    Queries-1:0]                              bound_i,
@@ -155,7 +154,11 @@ module hfps_cube_block #(
   logic load_jump_end;
   logic load_jump_y_end;
   logic [2:0] load_narrow;
-  logic [2:0] interior_axis;
+  logic [2:0] interior_q;
+  logic [1:0] lo_interior_q;
+  logic jump_interior_q;
+  logic jump_y_interior_q;
+  logic [2:0] step_interior;
   logic interior;
   axis_t next_x;
   axis_t next_y;
@@ -185,6 +188,8 @@ module hfps_cube_block #(
   coord_t bt_center_q;
   dist_t bt_bound_q;
   logic bo_valid;
+  logic bo_select;
+  logic bo_port;
   block_item_t bo_item;
   logic bo_pass;
   // the edge flag feeds a cover point of the cube test only
@@ -208,6 +213,24 @@ module hfps_cube_block #(
   block_word_t block_out;
   logic [BlockCountBits-1:0] block_count;
   logic block_room;
+  logic [2:0][3:0] shift_q;
+  logic [2:0][1:0] block_bits_q;
+  // the clamp stage shifts by a copy of its own, apart from the stepper's fan-out
+  (* keep *)
+  logic [2:0][1:0] clamp_bits_q;
+  logic [2:0][4:0] block_shift_q;
+  logic [2:0][AxisBits-1:0] grid_max_q;
+
+  // The unit keeps its own copy of the split decode, a cycle behind the one it is given, to share
+  // out the fan-out of the shift amounts. The split is stable for the job, and a job reaches the
+  // box stage no earlier than the fourth cycle after its query.
+  always_ff @(posedge clk_i) begin
+    shift_q       <= shift_i;
+    block_bits_q  <= block_bits_i;
+    clamp_bits_q  <= block_bits_i;
+    block_shift_q <= block_shift_i;
+    grid_max_q    <= grid_max_i;
+  end
 
   // box of the ball from its half-width, or of the ring
   assign cl_ready = !cl_valid_q || st_load;
@@ -293,15 +316,15 @@ module hfps_cube_block #(
       point_top = (a == 2) ? SpanBits'((1 << ZBits) - 1) : SpanBits'((1 << XBits) - 1);
       point_lo  = (bx_point_lo_q[a] < 0) ? '0 : SpanBits'(bx_point_lo_q[a]);
       point_hi  = (bx_point_hi_q[a] > span_t'(point_top)) ? point_top : SpanBits'(bx_point_hi_q[a]);
-      ball_lo   = AxisBits'(point_lo >> shift_i[a]);
-      ball_hi   = AxisBits'(point_hi >> shift_i[a]);
+      ball_lo   = AxisBits'(point_lo >> shift_q[a]);
+      ball_hi   = AxisBits'(point_hi >> shift_q[a]);
       ring_lo   = (bx_lo_q[a] < 0) ? '0 : AxisBits'(bx_lo_q[a]);
-      ring_hi   = (bx_hi_q[a] > span_t'(grid_max_i[a])) ? grid_max_i[a] : AxisBits'(bx_hi_q[a]);
+      ring_hi   = (bx_hi_q[a] > span_t'(grid_max_q[a])) ? grid_max_q[a] : AxisBits'(bx_hi_q[a]);
       // the same range in blocks, clamped beside it rather than shifted after it
-      ball_block_lo = AxisBits'(point_lo >> block_shift_i[a]);
-      ball_block_hi = AxisBits'(point_hi >> block_shift_i[a]);
-      ring_block_lo = ring_lo >> block_bits_i[a];
-      ring_block_hi = ring_hi >> block_bits_i[a];
+      ball_block_lo = AxisBits'(point_lo >> block_shift_q[a]);
+      ball_block_hi = AxisBits'(point_hi >> block_shift_q[a]);
+      ring_block_lo = ring_lo >> clamp_bits_q[a];
+      ring_block_hi = ring_hi >> clamp_bits_q[a];
       if (!bx_job_q.ring_scan) begin
         load_cube_lo[a]  = ball_lo;
         load_cube_hi[a]  = ball_hi;
@@ -319,8 +342,8 @@ module hfps_cube_block #(
         load_block_hi[a] = ring_block_hi;
       end
     end
-    load_jump   = CubeSpanBits'(bx_hi_q[0]) >> block_bits_i[0];
-    load_jump_y = CubeSpanBits'(bx_hi_q[1]) >> block_bits_i[1];
+    load_jump   = CubeSpanBits'(bx_hi_q[0]) >> clamp_bits_q[0];
+    load_jump_y = CubeSpanBits'(bx_hi_q[1]) >> clamp_bits_q[1];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -346,9 +369,9 @@ module hfps_cube_block #(
         cl_block_hi_q[a] <= load_block_hi[a];
         cl_inner_lo_q[a] <= bx_inner_lo_q[a];
         cl_inner_hi_q[a] <= bx_inner_hi_q[a];
-        cl_inner_first_q[a] <= (bx_inner_lo_q[a] + cube_span_t'((1 << block_bits_i[a]) - 1))
-            >>> block_bits_i[a];
-        cl_inner_last_q[a] <= ((bx_inner_hi_q[a] + cube_span_t'(1)) >>> block_bits_i[a])
+        cl_inner_first_q[a] <= (bx_inner_lo_q[a] + cube_span_t'((1 << clamp_bits_q[a]) - 1))
+            >>> clamp_bits_q[a];
+        cl_inner_last_q[a] <= ((bx_inner_hi_q[a] + cube_span_t'(1)) >>> clamp_bits_q[a])
             - cube_span_t'(1);
       end
     end
@@ -374,18 +397,24 @@ module hfps_cube_block #(
   assign block_credit = (BlockCountBits + 1)'(block_count) + (BlockCountBits + 1)'(block_inflight_q)
       < (BlockCountBits + 1)'(BlockDepth);
 
-  // the inner range is held in blocks, so the test takes no shift
+  function automatic logic inside_range(axis_t value, cube_span_t first, cube_span_t last);
+    return (cube_span_t'(value) >= first) && (cube_span_t'(value) <= last);
+  endfunction
+
+  // The inner range is held in blocks, so the test takes no shift. Whether each axis of the
+  // block lies inside is registered with the block number, and a step only selects among the
+  // prepared results, which keeps the range compares off occ_re_o.
   always_comb begin
     for (int a = 0; a < 3; a++) begin
-      step_cubes[a] = AxisBits'(1) << block_bits_i[a];
-      interior_axis[a] = (cube_span_t'(st_cur_q[a]) >= st_inner_first_q[a])
-          && (cube_span_t'(st_cur_q[a]) <= st_inner_last_q[a]);
+      step_cubes[a] = AxisBits'(1) << block_bits_q[a];
+      step_interior[a] = inside_range(st_cur_q[a] + AxisBits'(1), st_inner_first_q[a],
+                                st_inner_last_q[a]);
     end
   end
 
   // a block inside the previous rings jumps to the far side of the row, and a row wholly
   // inside them jumps to the far side of its plane, as every row up to there is inside too
-  assign interior = st_job_q.ring_scan && (&interior_axis);
+  assign interior = st_job_q.ring_scan && (&interior_q);
   assign skip_rows = interior && st_row_interior_q;
   assign next_x = interior ? st_jump_q : st_cur_q[0] + AxisBits'(1);
   assign row_end = skip_rows || (interior ? st_jump_end_q : (st_cur_q[0] >= st_hi_q[0]));
@@ -432,10 +461,10 @@ module hfps_cube_block #(
       st_bypass_q <= cl_job_q.ring_scan || (&load_narrow);
       st_jump_q <= AxisBits'(cl_jump_q);
       st_jump_y_q <= AxisBits'(cl_jump_y_q);
-      st_jump_cube_q <= AxisBits'(cl_jump_q) << block_bits_i[0];
-      st_jump_y_cube_q <= AxisBits'(cl_jump_y_q) << block_bits_i[1];
+      st_jump_cube_q <= AxisBits'(cl_jump_q) << block_bits_q[0];
+      st_jump_y_cube_q <= AxisBits'(cl_jump_y_q) << block_bits_q[1];
       for (int a = 0; a < 2; a++) begin
-        st_lo_cube_q[a] <= cl_block_lo_q[a] << block_bits_i[a];
+        st_lo_cube_q[a] <= cl_block_lo_q[a] << block_bits_q[a];
       end
       st_jump_end_q <= load_jump_end;
       st_jump_y_end_q <= load_jump_y_end;
@@ -444,29 +473,42 @@ module hfps_cube_block #(
         st_lo_q[a]       <= cl_block_lo_q[a];
         st_hi_q[a]       <= cl_block_hi_q[a];
         st_cur_q[a]      <= cl_block_lo_q[a];
-        st_cube_q[a]     <= cl_block_lo_q[a] << block_bits_i[a];
+        st_cube_q[a]     <= cl_block_lo_q[a] << block_bits_q[a];
         st_cube_lo_q[a]  <= cl_cube_lo_q[a];
         st_cube_hi_q[a]  <= cl_cube_hi_q[a];
         st_inner_lo_q[a] <= cl_inner_lo_q[a];
         st_inner_hi_q[a] <= cl_inner_hi_q[a];
         st_inner_first_q[a] <= cl_inner_first_q[a];
         st_inner_last_q[a] <= cl_inner_last_q[a];
+        interior_q[a] <= inside_range(cl_block_lo_q[a], cl_inner_first_q[a], cl_inner_last_q[a]);
       end
+      for (int a = 0; a < 2; a++) begin
+        lo_interior_q[a] <= inside_range(cl_block_lo_q[a], cl_inner_first_q[a], cl_inner_last_q[a]);
+      end
+      jump_interior_q <= inside_range(AxisBits'(cl_jump_q), cl_inner_first_q[0],
+                                      cl_inner_last_q[0]);
+      jump_y_interior_q <= inside_range(AxisBits'(cl_jump_y_q), cl_inner_first_q[1],
+                                        cl_inner_last_q[1]);
     end else if (step_advance) begin
       if (!row_end) begin
         st_cur_q[0] <= next_x;
         st_cube_q[0] <= interior ? st_jump_cube_q : st_cube_q[0] + step_cubes[0];
+        interior_q[0] <= interior ? jump_interior_q : step_interior[0];
       end else begin
         st_cur_q[0] <= st_lo_q[0];
         st_cube_q[0] <= st_lo_cube_q[0];
+        interior_q[0] <= lo_interior_q[0];
         if (!plane_end) begin
           st_cur_q[1] <= next_y;
           st_cube_q[1] <= skip_rows ? st_jump_y_cube_q : st_cube_q[1] + step_cubes[1];
+          interior_q[1] <= skip_rows ? jump_y_interior_q : step_interior[1];
         end else begin
           st_cur_q[1] <= st_lo_q[1];
           st_cube_q[1] <= st_lo_cube_q[1];
+          interior_q[1] <= lo_interior_q[1];
           st_cur_q[2] <= st_cur_q[2] + AxisBits'(1);
           st_cube_q[2] <= st_cube_q[2] + step_cubes[2];
+          interior_q[2] <= step_interior[2];
         end
       end
     end
@@ -485,7 +527,7 @@ module hfps_cube_block #(
       .AXIS_BITS(AxisBits)
   ) u_block_morton (
       .cube_i(block_number),
-      .pos_i (block_pos_i),
+      .pick_i(block_pick_i),
       .code_o(block_code)
   );
 
@@ -493,8 +535,8 @@ module hfps_cube_block #(
     logic [15:0] lo[3];
     logic [15:0] hi[3];
     for (int a = 0; a < 3; a++) begin
-      lo[a] = 16'(st_cur_q[a]) << block_shift_i[a];
-      hi[a] = lo[a] | ((16'(1) << block_shift_i[a]) - 16'(1));
+      lo[a] = 16'(st_cur_q[a]) << block_shift_q[a];
+      hi[a] = lo[a] | ((16'(1) << block_shift_q[a]) - 16'(1));
     end
     block_lo = '{z: ZBits'(lo[2]), y: YBits'(lo[1]), x: XBits'(lo[0])};
     block_hi = '{z: ZBits'(hi[2]), y: YBits'(hi[1]), x: XBits'(hi[0])};
@@ -509,7 +551,7 @@ module hfps_cube_block #(
       for (int v = 0; v < BlockSide; v++) begin
         cube_span_t cube;
         cube = cube_span_t'(block_cube[a]) + cube_span_t'(v);
-        block_item.outer[a][v] = (v < (1 << block_bits_i[a])) && (cube >= cube_span_t'(
+        block_item.outer[a][v] = (v < (1 << block_bits_q[a])) && (cube >= cube_span_t'(
             st_cube_lo_q[a])) && (cube <= cube_span_t'(st_cube_hi_q[a]));
         block_item.inner[a][v] = (cube >= st_inner_lo_q[a]) && (cube <= st_inner_hi_q[a]);
       end
@@ -541,7 +583,8 @@ module hfps_cube_block #(
   end
 
   hfps_cube_mindist #(
-      .payload_t(block_item_t)
+      .payload_t   (block_item_t),
+      .VALID_COPIES(3)
   ) u_block_test (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
@@ -552,7 +595,7 @@ module hfps_cube_block #(
       .lo_i         (bt_lo_q),
       .hi_i         (bt_hi_q),
       .bound_i      (bt_bound_q),
-      .out_valid_o  (bo_valid),
+      .out_valid_o  ({bo_port, bo_select, bo_valid}),
       .out_payload_o(bo_item),
       .out_pass_o   (bo_pass),
       .out_edge_o   (bo_edge)
@@ -560,11 +603,12 @@ module hfps_cube_block #(
 
   assign bo_survive = bo_item.marker || bo_item.ring_scan || bo_pass;
   assign oc_take = (bo_valid && bo_survive) || bypass_emit;
-  assign oc_next = bo_valid ? bo_item : block_item;
+  // the item register and the table port each select with a valid copy of their own
+  assign oc_next = bo_select ? bo_item : block_item;
   // a bypassed block is taken only while no tested block leaves, and a marker reads nothing
-  assign occ_re_o = ((bo_valid && bo_survive && !bo_item.marker) || (st_bypass_q && block_emit))
+  assign occ_re_o = ((bo_port && bo_survive && !bo_item.marker) || (st_bypass_q && block_emit))
       && !flush_i;
-  assign occ_addr_o = oc_next.word_addr;
+  assign occ_addr_o = bo_port ? bo_item.word_addr : block_item.word_addr;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -658,6 +702,12 @@ module hfps_cube_block #(
       || (block_count != '0);
 
 `ifndef SYNTHESIS
+  for (genvar a = 0; a < 3; a++) begin : g_interior
+    a_interior :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      st_state_q != StIdle |-> interior_q[a] == inside_range(st_cur_q[a], st_inner_first_q[a],
+                                                       st_inner_last_q[a]));
+  end
   a_occ_one :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !flush_i |-> !(bypass_emit && bo_valid));
   a_block_room :
@@ -689,8 +739,8 @@ module hfps_cube_block #(
   for (genvar a = 0; a < 3; a++) begin : g_block_range
     a_block_range :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      cl_valid_q |-> cl_block_lo_q[a] == cl_cube_lo_q[a] >> block_bits_i[a]
-          && cl_block_hi_q[a] == cl_cube_hi_q[a] >> block_bits_i[a]);
+      cl_valid_q |-> cl_block_lo_q[a] == cl_cube_lo_q[a] >> block_bits_q[a]
+          && cl_block_hi_q[a] == cl_cube_hi_q[a] >> block_bits_q[a]);
   end
 `endif
 

@@ -1,7 +1,8 @@
 // disable iff samples the reset, which is also the flops' asynchronous reset
 /* verilator lint_off SYNCASYNCNET */
 module hfps_cube_mindist #(
-    parameter type payload_t = logic
+    parameter type payload_t = logic,
+    parameter int unsigned VALID_COPIES = 1
 ) (
     input  logic             clk_i,
     input  logic             rst_ni,
@@ -12,7 +13,7 @@ module hfps_cube_mindist #(
     input  hfps_pkg::coord_t lo_i,
     input  hfps_pkg::coord_t hi_i,
     input  hfps_pkg::dist_t  bound_i,
-    output logic             out_valid_o,
+    output logic [VALID_COPIES-1:0] out_valid_o,
     output payload_t         out_payload_o,
     output logic             out_pass_o,
     output logic             out_edge_o
@@ -31,7 +32,9 @@ module hfps_cube_mindist #(
 
   typedef logic [GapBits-1:0] gap_t;
 
-  logic [Stages-1:0] valid_q;
+  logic [Stages-2:0] valid_q;
+  (* keep *)
+  logic [VALID_COPIES-1:0] out_valid_q;
   payload_t payload_q[Stages];
 
   gap_t center_axis[3];
@@ -66,13 +69,18 @@ module hfps_cube_mindist #(
     hi_axis[2] = gap_t'(hi_i.z);
   end
 
-  // gap per axis, zero inside the range
+  // gap per axis, zero inside the range; both differences are formed at once and their borrows
+  // choose, because a compare ahead of one shared subtractor was the slowest path of the test
   always_comb begin
     for (int a = 0; a < 3; a++) begin
-      if (center_axis[a] < lo_axis[a]) begin
-        gap[a] = lo_axis[a] - center_axis[a];
-      end else if (center_axis[a] > hi_axis[a]) begin
-        gap[a] = center_axis[a] - hi_axis[a];
+      logic [GapBits:0] below;
+      logic [GapBits:0] above;
+      below = {1'b0, lo_axis[a]} - {1'b0, center_axis[a]};
+      above = {1'b0, center_axis[a]} - {1'b0, hi_axis[a]};
+      if (!below[GapBits]) begin
+        gap[a] = below[GapBits-1:0];
+      end else if (!above[GapBits]) begin
+        gap[a] = above[GapBits-1:0];
       end else begin
         gap[a] = '0;
       end
@@ -82,75 +90,66 @@ module hfps_cube_mindist #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q <= '0;
+      out_valid_q <= '0;
     end else if (flush_i) begin
       valid_q <= '0;
+      out_valid_q <= '0;
     end else begin
-      valid_q <= {valid_q[Stages-2:0], in_valid_i};
+      valid_q <= {valid_q[Stages-3:0], in_valid_i};
+      out_valid_q <= {VALID_COPIES{valid_q[Stages-2]}};
     end
   end
 
+  // The stages never stall and every consumer qualifies them by valid_q, so they load in every
+  // cycle. An enable would put each valid on some 400 flops and the block unit's busy and table
+  // read behind that fan-out.
   always_ff @(posedge clk_i) begin
-    if (in_valid_i) begin
-      payload_q[0] <= in_payload_i;
-      gap_q        <= gap;
-      bound_q[0]   <= bound_i;
-    end
+    payload_q[0] <= in_payload_i;
+    gap_q        <= gap;
+    bound_q[0]   <= bound_i;
     for (int s = 1; s < Stages; s++) begin
-      if (valid_q[s-1]) begin
-        payload_q[s] <= payload_q[s-1];
-      end
+      payload_q[s] <= payload_q[s-1];
     end
     for (int s = 1; s < 4; s++) begin
-      if (valid_q[s-1]) begin
-        bound_q[s] <= bound_q[s-1];
-      end
+      bound_q[s] <= bound_q[s-1];
     end
 
     // square over two stages, as byte products and their sum; the cross product is split at
     // bit four of the high byte, which keeps the product stage short
-    if (valid_q[0]) begin
-      for (int a = 0; a < 3; a++) begin
-        low_low_q[a]   <= gap_q[a][LowBits-1:0] * gap_q[a][LowBits-1:0];
-        low_mid_q[a]   <= gap_q[a][LowBits-1:0] * gap_q[a][LowBits+:MidBits];
-        low_top_q[a]   <= gap_q[a][LowBits-1:0] * gap_q[a][GapBits-1:LowBits+MidBits];
-        high_high_q[a] <= gap_q[a][GapBits-1:LowBits] * gap_q[a][GapBits-1:LowBits];
-      end
+    for (int a = 0; a < 3; a++) begin
+      low_low_q[a]   <= gap_q[a][LowBits-1:0] * gap_q[a][LowBits-1:0];
+      low_mid_q[a]   <= gap_q[a][LowBits-1:0] * gap_q[a][LowBits+:MidBits];
+      low_top_q[a]   <= gap_q[a][LowBits-1:0] * gap_q[a][GapBits-1:LowBits+MidBits];
+      high_high_q[a] <= gap_q[a][GapBits-1:LowBits] * gap_q[a][GapBits-1:LowBits];
     end
-    if (valid_q[1]) begin
-      for (int a = 0; a < 3; a++) begin
-        square_q[a] <= SquareBits'(low_low_q[a]) + (SquareBits'(low_mid_q[a]) << (LowBits + 1))
-            + (SquareBits'(low_top_q[a]) << (LowBits + MidBits + 1))
-            + (SquareBits'(high_high_q[a]) << (2 * LowBits));
-      end
+    for (int a = 0; a < 3; a++) begin
+      square_q[a] <= SquareBits'(low_low_q[a]) + (SquareBits'(low_mid_q[a]) << (LowBits + 1))
+          + (SquareBits'(low_top_q[a]) << (LowBits + MidBits + 1))
+          + (SquareBits'(high_high_q[a]) << (2 * LowBits));
     end
 
     // m < D as x2 + y2 < D - z2, each sum in two halves over two stages
-    if (valid_q[2]) begin
-      sum_low_q <= (SplitBits + 1)'(square_q[0][SplitBits-1:0])
-          + (SplitBits + 1)'(square_q[1][SplitBits-1:0]);
-      rest_low_q <= (SplitBits + 1)'(bound_q[2][SplitBits-1:0])
-          - (SplitBits + 1)'(square_q[2][SplitBits-1:0]);
-      sum_high_q[0] <= square_q[0][SquareBits-1:SplitBits];
-      sum_high_q[1] <= square_q[1][SquareBits-1:SplitBits];
-      rest_high_q <= square_q[2][SquareBits-1:SplitBits];
-    end
-    if (valid_q[3]) begin
-      sum_q[SplitBits-1:0] <= sum_low_q[SplitBits-1:0];
-      sum_q[SquareBits:SplitBits] <= (SquareBits - SplitBits + 1)'(sum_high_q[0])
-          + (SquareBits - SplitBits + 1)'(sum_high_q[1])
-          + (SquareBits - SplitBits + 1)'(sum_low_q[SplitBits]);
-      rest_q[SplitBits-1:0] <= rest_low_q[SplitBits-1:0];
-      rest_q[DistBits:SplitBits] <= (DistBits - SplitBits + 1)'(bound_q[3][DistBits-1:SplitBits])
-          - (DistBits - SplitBits + 1)'(rest_high_q)
-          - (DistBits - SplitBits + 1)'(rest_low_q[SplitBits]);
-    end
-    if (valid_q[4]) begin
-      pass_q <= !rest_q[DistBits] && ((DistBits + 1)'(sum_q) < rest_q);
-      edge_q <= !rest_q[DistBits] && ((DistBits + 1)'(sum_q) + (DistBits + 1)'(1) == rest_q);
-    end
+    sum_low_q <= (SplitBits + 1)'(square_q[0][SplitBits-1:0])
+        + (SplitBits + 1)'(square_q[1][SplitBits-1:0]);
+    rest_low_q <= (SplitBits + 1)'(bound_q[2][SplitBits-1:0])
+        - (SplitBits + 1)'(square_q[2][SplitBits-1:0]);
+    sum_high_q[0] <= square_q[0][SquareBits-1:SplitBits];
+    sum_high_q[1] <= square_q[1][SquareBits-1:SplitBits];
+    rest_high_q <= square_q[2][SquareBits-1:SplitBits];
+    sum_q[SplitBits-1:0] <= sum_low_q[SplitBits-1:0];
+    sum_q[SquareBits:SplitBits] <= (SquareBits - SplitBits + 1)'(sum_high_q[0])
+        + (SquareBits - SplitBits + 1)'(sum_high_q[1])
+        + (SquareBits - SplitBits + 1)'(sum_low_q[SplitBits]);
+    rest_q[SplitBits-1:0] <= rest_low_q[SplitBits-1:0];
+    rest_q[DistBits:SplitBits] <= (DistBits - SplitBits + 1)'(bound_q[3][DistBits-1:SplitBits])
+        - (DistBits - SplitBits + 1)'(rest_high_q)
+        - (DistBits - SplitBits + 1)'(rest_low_q[SplitBits]);
+    pass_q <= !rest_q[DistBits] && ((DistBits + 1)'(sum_q) < rest_q);
+    edge_q <= !rest_q[DistBits] && ((DistBits + 1)'(sum_q) + (DistBits + 1)'(1) == rest_q);
   end
 
-  assign out_valid_o = valid_q[Stages-1];
+  // copies of the last valid, each with a load of its own
+  assign out_valid_o = out_valid_q;
   assign out_payload_o = payload_q[Stages-1];
   assign out_pass_o = pass_q;
   assign out_edge_o = edge_q;

@@ -61,6 +61,10 @@ module hfps_cube_reach #(
     return bit_length(value);
   endfunction
 
+  // D >> e keeps only the bits below the power of two above sqrt(D), so the shifters
+  // form six bits rather than the whole distance
+  typedef logic [5:0] top_t;
+
   typedef struct packed {
     logic                  wide;
     logic [LengthBits-1:0] half;
@@ -81,12 +85,12 @@ module hfps_cube_reach #(
   // half-width R of the ball's box with R * R >= D, in eighths of the power of two above sqrt(D);
   // D <= s * s << e is taken on D >> e, which is below 64, and the bits shifted out
   function automatic logic [ReachBits-1:0] reach_from(logic wide, logic [LengthBits-1:0] half,
-                                                      dist_t top, logic rest_zero);
+                                                      top_t top, logic rest_zero);
     logic [ReachBits-1:0] reach;
     reach = ReachBits'(1) << half;
     if (wide) begin
       for (int step = 7; step >= 4; step--) begin
-        if (top < dist_t'(step * step) || (top == dist_t'(step * step) && rest_zero)) begin
+        if (top < top_t'(step * step) || (top == top_t'(step * step) && rest_zero)) begin
           reach = ReachBits'(step) << (half - 3);
         end
       end
@@ -102,7 +106,7 @@ module hfps_cube_reach #(
   logic [Queries-1:0][LengthBits-1:0] test_length_q;
   logic [Queries-1:0][ReachBits-1:0] reach_q;
   reach_prep_t [Queries-1:0] knn_prep_q;
-  dist_t [Queries-1:0] knn_top_q;
+  top_t [Queries-1:0] knn_top_q;
   logic [Queries-1:0] knn_rest_zero_q;
   logic [Queries-1:0][ReachBits-1:0] knn_reach_q;
   logic [2:0] knn_age_q[Queries];
@@ -114,7 +118,7 @@ module hfps_cube_reach #(
   reach_prep_t q1_prep;
   logic q2_wide_q;
   logic [LengthBits-1:0] q2_half_q;
-  dist_t q2_top_q;
+  top_t q2_top_q;
   logic q2_rest_zero_q;
 
   always_ff @(posedge clk_i) begin
@@ -135,7 +139,7 @@ module hfps_cube_reach #(
     if (q1_valid_i) begin
       q2_wide_q <= q1_prep.wide;
       q2_half_q <= q1_prep.half;
-      q2_top_q <= q1_bound_q >> q1_prep.scale;
+      q2_top_q <= top_t'(q1_bound_q >> q1_prep.scale);
       q2_rest_zero_q <= (q1_bound_q & q1_prep.rest_mask) == '0;
     end
 
@@ -183,7 +187,7 @@ module hfps_cube_reach #(
 
       // the wide shift goes with the prep, as the shift amount fans out too far to share a
       // stage with the reach compare
-      knn_top_q[t] <= test_bound_q[t] >> prep.scale;
+      knn_top_q[t] <= top_t'(test_bound_q[t] >> prep.scale);
       knn_rest_zero_q[t] <= (test_bound_q[t] & prep.rest_mask) == '0;
 
       knn_reach_q[t] <= reach_from(

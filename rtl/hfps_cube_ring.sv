@@ -44,6 +44,7 @@ module hfps_cube_ring #(
   localparam int unsigned MidBits = 4;
   localparam int unsigned RingSlotBits = (LOOKAHEAD > 0) ? $clog2(LOOKAHEAD + 1) : 1;
   localparam int unsigned RingSlots = 1 << RingSlotBits;
+  localparam int unsigned PendBits = RingSlotBits + 1;
 
   typedef logic [TagBits-1:0] qtag_t;
   typedef logic [RingBits:0] ring_t;
@@ -100,6 +101,16 @@ module hfps_cube_ring #(
     return {low[HalfBits] ? high_borrow : high, low[HalfBits-1:0]};
   endfunction
 
+  // a < b from byte compares joined by a short chain, to keep the compare off a ripple
+  function automatic logic less_than(logic [DistBits-1:0] a, logic [DistBits-1:0] b);
+    logic below;
+    below = 1'b0;
+    for (int j = 0; j < DistBits / 8; j++) begin
+      below = (a[8*j+:8] < b[8*j+:8]) || ((a[8*j+:8] == b[8*j+:8]) && below);
+    end
+    return below;
+  endfunction
+
   // ring state by tag
   knn_state_e knn_state_q[Queries];
   wait_state_e wait_state_q[Queries];
@@ -111,6 +122,8 @@ module hfps_cube_ring #(
   logic [Queries-1:0] more_q;
   count_t ring_end_q[Queries][RingSlots];
   count_t dec_base_q[Queries];
+  count_t dec_end_q[Queries];
+  logic [PendBits-1:0] pending_q[Queries];
   logic [SettleBits-1:0] settle_q[Queries];
   logic [Queries-1:0] retired;
   logic [Queries-1:0] want_decide;
@@ -152,12 +165,12 @@ module hfps_cube_ring #(
   logic dec_below;
   logic [RingBits-1:0] dec_edge_ring_q;
   logic [AxisBits-1:0] dec_edge_cube_q[3];
+  logic [15:0] dec_edge_center_q[3];
 
   // requests of every ring up to the one under test have been matched by retires
   always_comb begin
     for (int t = 0; t < Queries; t++) begin
-      retired[t] = (marks_q[t] > dec_ring_q[t])
-          && (retire_count_i[t] >= ring_end_q[t][dec_ring_q[t][RingSlotBits-1:0]]);
+      retired[t] = (pending_q[t] != '0) && (retire_count_i[t] >= dec_end_q[t]);
       want_decide[t] = (knn_state_q[t] == KnnRun) && (wait_state_q[t] == WaitDecide);
       want_ring[t] = (knn_state_q[t] == KnnRun) && more_q[t] && window_q[t];
       want_final[t] = (knn_state_q[t] == KnnStop);
@@ -194,8 +207,7 @@ module hfps_cube_ring #(
   // every tag is compared and the result picked, which keeps the tag mux off the compare
   always_comb begin
     for (int t = 0; t < Queries; t++) begin
-      dec_below_tag[t] = thresh_i.valid[t]
-          && ({1'b0, thresh_i.key[t].dval} < {1'b0, dec_square_q});
+      dec_below_tag[t] = thresh_i.valid[t] && less_than(thresh_i.key[t].dval, dec_square_q);
     end
   end
 
@@ -214,6 +226,8 @@ module hfps_cube_ring #(
         window_q[t] <= 1'b1;
         more_q[t] <= 1'b1;
         dec_base_q[t] <= '0;
+        dec_end_q[t] <= '0;
+        pending_q[t] <= '0;
         settle_q[t] <= '0;
         for (int s = 0; s < RingSlots; s++) begin
           ring_end_q[t][s] <= '0;
@@ -230,14 +244,17 @@ module hfps_cube_ring #(
         logic  stepped;
         logic  started;
         logic  reached;
+        logic  marked;
         ring_t ahead;
+        logic [RingSlotBits-1:0] next_slot;
         pushed  = push_grant && (push_pick == qtag_t'(t));
         decided = (dec_state_q == DecCompare) && (dec_tag_q == qtag_t'(t));
         stepped = 1'b0;
         started = 1'b0;
         reached = 1'b0;
+        marked  = ring_done_valid_i && (ring_done_tag_i == qtag_t'(t));
 
-        if (ring_done_valid_i && ring_done_tag_i == qtag_t'(t)) begin
+        if (marked) begin
           marks_q[t] <= marks_q[t] + ring_t'(1);
           ring_end_q[t][marks_q[t][RingSlotBits-1:0]] <= req_count_i[t];
         end
@@ -269,8 +286,7 @@ module hfps_cube_ring #(
               WaitRetire: begin
                 // a ring without pages leaves the threshold as it was
                 if (retired[t]) begin
-                  wait_state_q[t] <= (ring_end_q[t][dec_ring_q[t][RingSlotBits-1:0]] == dec_base_q[t])
-                      ? WaitDecide : WaitSettle;
+                  wait_state_q[t] <= (dec_end_q[t] == dec_base_q[t]) ? WaitDecide : WaitSettle;
                   settle_q[t] <= SettleBits'(k_i[t]) + SettleBits'(SettleExtra);
                 end
               end
@@ -285,7 +301,7 @@ module hfps_cube_ring #(
                   stepped = 1'b1;
                   wait_state_q[t] <= WaitRetire;
                   dec_ring_q[t]   <= dec_ring_q[t] + ring_t'(1);
-                  dec_base_q[t]   <= ring_end_q[t][dec_ring_q[t][RingSlotBits-1:0]];
+                  dec_base_q[t]   <= dec_end_q[t];
                   if (dec_stop) begin
                     knn_state_q[t] <= KnnStop;
                   end
@@ -305,6 +321,27 @@ module hfps_cube_ring #(
           end
           default: knn_state_q[t] <= KnnIdle;
         endcase
+
+        // The end count of the ring under test and the number of marked rings not yet decided are
+        // kept in registers of their own, so the retire test reads no slot mux and no ring compare.
+        next_slot = dec_ring_q[t][RingSlotBits-1:0];
+        if (started) begin
+          next_slot = '0;
+        end else if (stepped) begin
+          next_slot = next_slot + 1'b1;
+        end
+        if (marked && (marks_q[t][RingSlotBits-1:0] == next_slot)) begin
+          dec_end_q[t] <= req_count_i[t];
+        end else begin
+          dec_end_q[t] <= ring_end_q[t][next_slot];
+        end
+        if (started) begin
+          pending_q[t] <= '0;
+        end else if (marked && !stepped) begin
+          pending_q[t] <= pending_q[t] + 1'b1;
+        end else if (stepped && !marked) begin
+          pending_q[t] <= pending_q[t] - 1'b1;
+        end
 
         // push window and ring limit kept as flags, to keep the ring pointers off the push path
         ahead = push_ring_q[t] - dec_ring_q[t];
@@ -358,13 +395,14 @@ module hfps_cube_ring #(
     end
   end
 
-  // the ring and center cube under test are picked with the tag, which keeps the tag mux off
-  // the edge stage
+  // the ring, center cube and center under test are picked with the tag, which keeps the tag mux
+  // off the edge stage
   always_ff @(posedge clk_i) begin
     if (dec_start) begin
       dec_edge_ring_q <= RingBits'(dec_ring_q[dec_pick]);
       for (int a = 0; a < 3; a++) begin
         dec_edge_cube_q[a] <= center_cube_i[dec_pick][a];
+        dec_edge_center_q[a] <= axis_of(center_i[dec_pick], a);
       end
     end
   end
@@ -410,8 +448,8 @@ module hfps_cube_ring #(
               + (AxisBits + 2)'(1);
           dec_lo_edge_q[a] <= GapBits'(lo) << shift_i[a];
           dec_hi_edge_q[a] <= GapBits'(hi) << shift_i[a];
-          dec_center_q[a] <= axis_of(center_i[dec_tag_q], a);
-          dec_center_up_q[a] <= GapBits'(axis_of(center_i[dec_tag_q], a)) + 1'b1;
+          dec_center_q[a] <= dec_edge_center_q[a];
+          dec_center_up_q[a] <= GapBits'(dec_edge_center_q[a]) + 1'b1;
           dec_has_lo_q[a] <= (dec_edge_cube_q[a] > dec_edge_ring_q);
           dec_has_hi_q[a] <= ((AxisBits + 1)'(dec_edge_cube_q[a])
               + (AxisBits + 1)'(dec_edge_ring_q)) < (AxisBits + 1)'(grid_max_i[a]);
@@ -482,6 +520,15 @@ module hfps_cube_ring #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     push_grant && !want_final[push_pick] && !flush_i |->
       push_ring_q[push_pick] - dec_ring_q[push_pick] <= ring_t'(LOOKAHEAD));
+  for (genvar t = 0; t < Queries; t++) begin : g_shadow
+    a_dec_end :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      dec_end_q[t] == ring_end_q[t][dec_ring_q[t][RingSlotBits-1:0]]);
+    a_pending :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      marks_q[t] >= dec_ring_q[t] && pending_q[t] == PendBits'(marks_q[t] - dec_ring_q[t])
+        && marks_q[t] - dec_ring_q[t] <= ring_t'(RingSlots));
+  end
   a_window_flags :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     window_q == window_check && more_q == more_check);

@@ -66,6 +66,8 @@ module hfps_cube_walk #(
 
   // lookup, occupancy pointer then page table
   logic credit_lookup;
+  logic credit_lookup_q;
+  logic [ChainCountBits:0] lookup_held;
   logic take_first;
   logic take_cube;
   logic lookup_valid;
@@ -89,6 +91,8 @@ module hfps_cube_walk #(
   // chain walk
   chain_t cur_q;
   logic read_valid_q;
+  (* keep *)
+  logic read_busy_q;
   page_num_t read_page_q;
   logic pend_valid_q;
   page_num_t pend_page_q;
@@ -124,6 +128,14 @@ module hfps_cube_walk #(
   logic page_push;
   logic page_fifo_push;
   logic page_queued;
+  // whether the queue holds a page, kept apart for the output mux so that the queue's own
+  // pop and push logic do not load it
+  (* keep *)
+  logic page_select_q;
+  // a second copy for the valid, tag and marker, which reach the ring bookkeeping
+  (* keep *)
+  logic page_control_q;
+  logic page_pop;
   page_item_t page_queued_item;
   logic [PageCountBits-1:0] page_count;
   logic page_room;
@@ -131,8 +143,8 @@ module hfps_cube_walk #(
   // center cubes go first
   assign lookup_inflight = ChainCountBits'(l1_valid_q) + ChainCountBits'(l2_valid_q)
       + ChainCountBits'(l3_valid_q);
-  assign credit_lookup = (ChainCountBits + 1)'(chain_count) + (ChainCountBits + 1)'(lookup_inflight)
-      < (ChainCountBits + 1)'(ChainDepth);
+  assign lookup_held = (ChainCountBits + 1)'(chain_count) + (ChainCountBits + 1)'(lookup_inflight);
+  assign credit_lookup = credit_lookup_q;
   assign take_first = first_valid_i && credit_lookup && !flush_i;
   assign take_cube = !first_valid_i && cube_valid_i && credit_lookup && !flush_i;
   assign first_ready_o = take_first || flush_i;
@@ -158,6 +170,23 @@ module hfps_cube_walk #(
       l1_valid_q <= lookup_valid;
       l2_valid_q <= l1_valid_q;
       l3_valid_q <= l2_valid_q;
+    end
+  end
+
+  // The lookup credit is registered from the next count of cubes in the lookup and the chain queue.
+  // The count and its compares come from registers, and the take and the pop only select one, to
+  // keep the sum off ptr_re_o.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      credit_lookup_q <= 1'b1;
+    end else if (flush_i) begin
+      credit_lookup_q <= 1'b1;
+    end else begin
+      unique case ({lookup_valid, chain_pop})
+        2'b10: credit_lookup_q <= lookup_held < (ChainCountBits + 1)'(ChainDepth - 1);
+        2'b01: credit_lookup_q <= lookup_held < (ChainCountBits + 1)'(ChainDepth + 1);
+        default: credit_lookup_q <= lookup_held < (ChainCountBits + 1)'(ChainDepth);
+      endcase
     end
   end
 
@@ -252,6 +281,15 @@ module hfps_cube_walk #(
         pend_valid_q <= 1'b0;
       end
       walk_inflight_q <= walk_inflight_q + PageCountBits'(issue) - PageCountBits'(to_valid);
+    end
+  end
+
+  // a copy of the read valid for busy_o alone, whose port path the walk's own fan-out slowed
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_busy_q <= 1'b0;
+    end else begin
+      read_busy_q <= issue && !flush_i;
     end
   end
 
@@ -366,8 +404,30 @@ module hfps_cube_walk #(
   // a marker leaves without the request port's ready, which is decided here from the item
   // itself rather than from the output mux
   assign page_fifo_push = page_push && !(!page_queued && (to_item.marker || request_ready_i));
-  assign page_valid_o = page_queued || page_push;
-  assign page_o = page_queued ? page_queued_item : to_item;
+  assign page_valid_o = page_control_q || page_push;
+
+  always_comb begin
+    page_o = page_select_q ? page_queued_item : to_item;
+    page_o.tag = page_control_q ? page_queued_item.tag : to_item.tag;
+    page_o.marker = page_control_q ? page_queued_item.marker : to_item.marker;
+    page_o.last = page_control_q ? page_queued_item.last : to_item.last;
+  end
+  assign page_pop = page_queued && (page_queued_item.marker || request_ready_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      page_select_q  <= 1'b0;
+      page_control_q <= 1'b0;
+    end else if (flush_i) begin
+      page_select_q  <= 1'b0;
+      page_control_q <= 1'b0;
+    end else begin
+      page_select_q <= (page_fifo_push && page_room) || (page_queued && !page_pop)
+          || (page_count > PageCountBits'(1));
+      page_control_q <= (page_fifo_push && page_room) || (page_queued && !page_pop)
+          || (page_count > PageCountBits'(1));
+    end
+  end
 
   hfps_fifo #(
       .T    (page_item_t),
@@ -380,17 +440,25 @@ module hfps_cube_walk #(
       .in_ready_o (page_room),
       .in_data_i  (to_item),
       .out_valid_o(page_queued),
-      .out_ready_i(page_queued && (page_queued_item.marker || request_ready_i)),
+      .out_ready_i(page_pop),
       .out_data_o (page_queued_item),
       .count_o    (page_count)
   );
 
-  assign busy_o = (lookup_inflight != '0) || (chain_count != '0) || read_valid_q || pend_valid_q
+  assign busy_o = (lookup_inflight != '0) || (chain_count != '0) || read_busy_q || pend_valid_q
       || box_valid_q || range_valid_q || (walk_inflight_q != '0) || (page_count != '0);
 
 `ifndef SYNTHESIS
   a_chain_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) chain_push |-> chain_room);
+  a_page_select :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    page_select_q == page_queued && page_control_q == page_queued);
+  a_lookup_credit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    credit_lookup_q == (lookup_held < (ChainCountBits + 1)'(ChainDepth)));
+  a_read_busy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) read_busy_q == read_valid_q);
   a_page_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) page_fifo_push |-> page_room);
   a_first_stable :

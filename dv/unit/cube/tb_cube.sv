@@ -1,4 +1,8 @@
 /* verilator coverage_off */
+`ifndef CUBE_JOB_DEPTH
+`define CUBE_JOB_DEPTH 8
+`endif
+
 module tb_cube;
 
   import hfps_pkg::*;
@@ -7,6 +11,7 @@ module tb_cube;
   localparam int unsigned QueryTimeout = 200000;
   localparam int unsigned CubeCount = 1 << CubeBits;
   localparam int unsigned FillBits = LaneBits + 1;
+  localparam int unsigned JobDepth = `CUBE_JOB_DEPTH;
 
   logic clk = 1'b0;
   logic rst_n = 1'b1;
@@ -52,7 +57,8 @@ module tb_cube;
       .page_req_t  (page_req_t),
       .qdone_t     (qdone_t),
       .ptab_entry_t(ptab_entry_t),
-      .thresh_t    (thresh_t)
+      .thresh_t    (thresh_t),
+      .JOB_DEPTH   (JobDepth)
   ) dut (
       .clk_i         (clk),
       .rst_ni        (rst_n),
@@ -525,6 +531,15 @@ module tb_cube;
 
   bit trace = $test$plusargs("trace");
 
+  // a query taken with a ring push that leaves the job queue full
+  int full_pushes = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.accept && dut.ring_push && int'(dut.job_held) + 2 >= int'(JobDepth)) begin
+      full_pushes++;
+    end
+  end
+
   always @(posedge clk) begin
     if (trace && qry_valid && qry_ready) $display("%0d: query tag %0d", cycle, qry.tag);
     if (trace && req_valid && req_ready)
@@ -782,6 +797,24 @@ module tb_cube;
     wait_all();
   endtask
 
+  // every query goes to the first free tag, so that it meets the ring pushes of the others
+  task automatic crowded_queries(int count, int knn_percent);
+    for (int q = 0; q < count; q++) begin
+      int tag = -1;
+      bit knn = ($urandom_range(99) < knn_percent);
+      int center = $urandom_range(0, pt_x.size() - 1);
+      int k = $urandom_range(1, 64);
+      while (tag < 0) begin
+        for (int t = 0; t < Queries; t++) begin
+          if (tag < 0 && (!tag_busy[t] || (tag_done[t] && tag_retire_left[t] == 0))) tag = t;
+        end
+        if (tag < 0) @(posedge clk);
+      end
+      send_query(tag, knn ? ModeKnn : ModeBall, center, knn ? $urandom() : random_bound(), k);
+    end
+    wait_all();
+  endtask
+
   // discard in mid-query, then clear
   task automatic discard_test();
     send_query(0, ModeFps, 0, 64'hFFFF_FFFF, 0);
@@ -930,6 +963,15 @@ module tb_cube;
         $display("sparse kNN, K %0d of %0d points: %0d rings, qdone after %0d cycles", counts[i],
                  pt_x.size(), knn_rings_last, tag_qdone_cycle[0] - tag_accept_cycle[0]);
       end
+    end
+
+    if ($test$plusargs("crowd")) begin
+      ready_percent = 30;
+      crowded_queries(queries, 90);
+      ready_percent = 100;
+      $display("%0d queries taken with a ring push that fills the job queue of %0d", full_pushes,
+               JobDepth);
+      if (full_pushes == 0) fail("no query was taken with a ring push into a nearly full queue");
     end
 
     // random ball and FPS, then kNN, then both, with backpressure
