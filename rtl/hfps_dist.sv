@@ -49,11 +49,14 @@ module hfps_dist
   localparam int unsigned PieceBits = (AxisBits + 2) / 3;
   localparam int unsigned ProductBits = 2 * PieceBits;
   localparam int unsigned RecordDepth = 2;
-  localparam int unsigned HalfDistBits = DistBits / 2;
+  // the sum stage also holds a carry-save row ahead of its add, so it takes
+  // the shorter part
+  localparam int unsigned LowBits = 12;
+  localparam int unsigned HighBits = DistBits - LowBits;
   localparam int unsigned ChunkBits = 7;
-  localparam int unsigned LanesPerCenter = 4;
+  localparam int unsigned LanesPerCenter = 2;
   localparam int unsigned CenterCopies = (NumLanes + LanesPerCenter - 1) / LanesPerCenter;
-  localparam int unsigned Chunks = ($bits(key_t) + ChunkBits - 1) / ChunkBits;
+  localparam int unsigned Chunks = 1 << $clog2(($bits(key_t) + ChunkBits - 1) / ChunkBits);
 
   typedef logic [AxisBits-1:0] axis_t;
   typedef logic [SquareBits-1:0] square_t;
@@ -78,10 +81,18 @@ module hfps_dist
     dist_t               bound;
   } page_info_t;
 
+  // both differences of an axis, taken apart so that synthesis does not chain
+  // the negation behind the borrow
   typedef struct packed {
-    axis_t  dx;
-    axis_t  dy;
-    axis_t  dz;
+    logic  negative;
+    axis_t forward;
+    axis_t backward;
+  } span_t;
+
+  typedef struct packed {
+    span_t  dx;
+    span_t  dy;
+    span_t  dz;
     index_t index;
     coord_t pos;
     dist_t  dval;
@@ -113,18 +124,22 @@ module hfps_dist
   } square_lane_t;
 
   typedef struct packed {
-    logic [HalfDistBits-1:0] partial_high;
-    logic [HalfDistBits-1:0] carry_high;
-    logic [HalfDistBits:0]   low;
-    logic [HalfDistBits:0]   low_plus;
-    index_t                  index;
-    coord_t                  pos;
-    dist_t                   dval;
+    logic [HighBits-1:0] partial_high;
+    logic [HighBits-1:0] carry_high;
+    logic [LowBits:0]    low;
+    logic [LowBits:0]    low_plus;
+    logic                lower;
+    index_t              index;
+    coord_t              pos;
+    dist_t               dval;
   } sum_lane_t;
 
   typedef struct packed {
     dist_t  distance;
     dist_t  dist_plus;
+    logic   lower;
+    logic   center;
+    logic   keyed;
     index_t index;
     coord_t pos;
     dist_t  dval;
@@ -147,12 +162,14 @@ module hfps_dist
     index_t [NumLanes-1:0] index;
   } result_t;
 
-  function automatic axis_t abs_diff(axis_t a, axis_t b);
+  function automatic span_t span(axis_t a, axis_t b);
     logic [AxisBits:0] forward;
-    axis_t backward;
-    forward  = {1'b0, a} - {1'b0, b};
-    backward = b - a;
-    return forward[AxisBits] ? backward : axis_t'(forward);
+    forward = {1'b0, a} - {1'b0, b};
+    return '{negative: forward[AxisBits], forward: axis_t'(forward), backward: b - a};
+  endfunction
+
+  function automatic axis_t magnitude(span_t s);
+    return s.negative ? s.backward : s.forward;
   endfunction
 
   // the difference is cut in three so that every product is small, which moves
@@ -180,24 +197,26 @@ module hfps_dist
     return (a & b) | (a & c) | (b & c);
   endfunction
 
-  // chunked wide compare
-  function automatic logic greater(key_t a, key_t b);
+  // chunked wide compare, the chunk results merged as a tree; also used on
+  // narrower values zero-extended
+  function automatic logic greater(logic [KeyBits-1:0] a, logic [KeyBits-1:0] b);
     logic [Chunks*ChunkBits-1:0] wide_a;
     logic [Chunks*ChunkBits-1:0] wide_b;
-    logic [Chunks-1:0] chunk_greater;
-    logic [Chunks-1:0] chunk_equal;
-    logic result;
+    logic [Chunks-1:0] more;
+    logic [Chunks-1:0] same;
     wide_a = (Chunks * ChunkBits)'(a);
     wide_b = (Chunks * ChunkBits)'(b);
     for (int k = 0; k < Chunks; k++) begin
-      chunk_greater[k] = wide_a[k*ChunkBits+:ChunkBits] > wide_b[k*ChunkBits+:ChunkBits];
-      chunk_equal[k]   = wide_a[k*ChunkBits+:ChunkBits] == wide_b[k*ChunkBits+:ChunkBits];
+      more[k] = wide_a[k*ChunkBits+:ChunkBits] > wide_b[k*ChunkBits+:ChunkBits];
+      same[k] = wide_a[k*ChunkBits+:ChunkBits] == wide_b[k*ChunkBits+:ChunkBits];
     end
-    result = 1'b0;
-    for (int k = 0; k < Chunks; k++) begin
-      result = chunk_greater[k] || (chunk_equal[k] && result);
+    for (int width = Chunks / 2; width >= 1; width = width / 2) begin
+      for (int k = 0; k < width; k++) begin
+        more[k] = more[2*k+1] || (same[2*k+1] && more[2*k]);
+        same[k] = same[2*k+1] && same[2*k];
+      end
     end
-    return result;
+    return more[0];
   endfunction
 
   function automatic node_t max_node(node_t a, node_t b);
@@ -214,6 +233,17 @@ module hfps_dist
     return result;
   endfunction
 
+  // d + 1 < D with d = p + c, taken from the carry-save pair a stage before the
+  // sum. D + ~p + ~c reaches 2^33 exactly when D >= d + 2, and with the third
+  // row folded in as s + 2m that is 2m > ~s over 33 bits.
+  function automatic logic below_bound(dist_t p, dist_t c, dist_t bound);
+    dist_t s;
+    dist_t m;
+    s = bound ^ ~p ^ ~c;
+    m = majority(bound, ~p, ~c);
+    return greater(KeyBits'({m, 1'b0}), KeyBits'({1'b1, ~s}));
+  endfunction
+
   function automatic logic [LaneBits:0] popcount(mask_t m);
     logic [LaneBits:0] n;
     n = '0;
@@ -223,7 +253,9 @@ module hfps_dist
     return n;
   endfunction
 
-  logic run;
+  // one copy of the stall for each pipeline stage, in stage order
+  localparam int unsigned Stages = 10;
+  logic [Stages-1:0] run;
 
   // query table
   query_entry_t query_q[Queries];
@@ -245,7 +277,7 @@ module hfps_dist
   // input stage
   logic                          in_valid_q;
   page_info_t                    in_info_q;
-  // one copy of the center for every four lanes, kept apart in synthesis to cut
+  // one copy of the center for every two lanes, kept apart in synthesis to cut
   // the fanout of each bit
   (* keep *)
   coord_t     [CenterCopies-1:0] in_center_q;
@@ -262,7 +294,7 @@ module hfps_dist
     end
   end
 
-  assign dlv_ready_o = alive_q && run && !clear_i;
+  assign dlv_ready_o = alive_q && run[0] && !clear_i;
   assign dlv_fire = dlv_valid_i && dlv_ready_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -270,13 +302,16 @@ module hfps_dist
       in_valid_q <= 1'b0;
     end else if (clear_i) begin
       in_valid_q <= 1'b0;
-    end else if (run) begin
+    end else if (run[0]) begin
       in_valid_q <= dlv_fire;
     end
   end
 
+  // the input registers load in every running cycle and are read only with
+  // in_valid_q, which keeps the handshake off their wide enable, and so do the
+  // registers of the tree with their valids
   always_ff @(posedge clk_i) begin
-    if (dlv_fire) begin
+    if (run[0]) begin
       in_info_q <= '{
           tag: dlv_i.tag,
           line: dlv_i.line,
@@ -302,24 +337,18 @@ module hfps_dist
       diff_valid_q <= 1'b0;
     end else if (clear_i) begin
       diff_valid_q <= 1'b0;
-    end else if (run) begin
+    end else if (run[1]) begin
       diff_valid_q <= in_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (run && in_valid_q) begin
+    if (run[1] && in_valid_q) begin
       diff_info_q <= in_info_q;
       for (int i = 0; i < NumLanes; i++) begin
-        diff_q[i].dx <= abs_diff(
-            axis_t'(in_slot_q[i].pos.x), axis_t'(in_center_q[i/LanesPerCenter].x)
-        );
-        diff_q[i].dy <= abs_diff(
-            axis_t'(in_slot_q[i].pos.y), axis_t'(in_center_q[i/LanesPerCenter].y)
-        );
-        diff_q[i].dz <= abs_diff(
-            axis_t'(in_slot_q[i].pos.z), axis_t'(in_center_q[i/LanesPerCenter].z)
-        );
+        diff_q[i].dx <= span(axis_t'(in_slot_q[i].pos.x), axis_t'(in_center_q[i/LanesPerCenter].x));
+        diff_q[i].dy <= span(axis_t'(in_slot_q[i].pos.y), axis_t'(in_center_q[i/LanesPerCenter].y));
+        diff_q[i].dz <= span(axis_t'(in_slot_q[i].pos.z), axis_t'(in_center_q[i/LanesPerCenter].z));
         diff_q[i].index <= in_slot_q[i].index;
         diff_q[i].pos <= in_slot_q[i].pos;
         diff_q[i].dval <= in_dval_q[i];
@@ -337,18 +366,18 @@ module hfps_dist
       mul_valid_q <= 1'b0;
     end else if (clear_i) begin
       mul_valid_q <= 1'b0;
-    end else if (run) begin
+    end else if (run[2]) begin
       mul_valid_q <= diff_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (run && diff_valid_q) begin
+    if (run[2] && diff_valid_q) begin
       mul_info_q <= diff_info_q;
       for (int i = 0; i < NumLanes; i++) begin
-        mul_q[i].px <= partials(diff_q[i].dx);
-        mul_q[i].py <= partials(diff_q[i].dy);
-        mul_q[i].pz <= partials(diff_q[i].dz);
+        mul_q[i].px <= partials(magnitude(diff_q[i].dx));
+        mul_q[i].py <= partials(magnitude(diff_q[i].dy));
+        mul_q[i].pz <= partials(magnitude(diff_q[i].dz));
         mul_q[i].index <= diff_q[i].index;
         mul_q[i].pos <= diff_q[i].pos;
         mul_q[i].dval <= diff_q[i].dval;
@@ -366,13 +395,13 @@ module hfps_dist
       square_valid_q <= 1'b0;
     end else if (clear_i) begin
       square_valid_q <= 1'b0;
-    end else if (run) begin
+    end else if (run[3]) begin
       square_valid_q <= mul_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (run && mul_valid_q) begin
+    if (run[3] && mul_valid_q) begin
       square_info_q <= mul_info_q;
       for (int i = 0; i < NumLanes; i++) begin
         square_q[i].sx <= combine(mul_q[i].px);
@@ -404,21 +433,22 @@ module hfps_dist
       sum_valid_q <= 1'b0;
     end else if (clear_i) begin
       sum_valid_q <= 1'b0;
-    end else if (run) begin
+    end else if (run[4]) begin
       sum_valid_q <= square_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (run && square_valid_q) begin
+    if (run[4] && square_valid_q) begin
       sum_info_q <= square_info_q;
       for (int i = 0; i < NumLanes; i++) begin
-        sum_q[i].partial_high <= partial[i][DistBits-1:HalfDistBits];
-        sum_q[i].carry_high <= carry[i][DistBits-1:HalfDistBits];
-        sum_q[i].low <= (HalfDistBits + 1)'(partial[i][HalfDistBits-1:0])
-            + (HalfDistBits + 1)'(carry[i][HalfDistBits-1:0]);
-        sum_q[i].low_plus <= (HalfDistBits + 1)'(partial[i][HalfDistBits-1:0])
-            + (HalfDistBits + 1)'(carry[i][HalfDistBits-1:0]) + 1'b1;
+        sum_q[i].partial_high <= partial[i][DistBits-1:LowBits];
+        sum_q[i].carry_high <= carry[i][DistBits-1:LowBits];
+        sum_q[i].low <= (LowBits + 1)'(partial[i][LowBits-1:0])
+            + (LowBits + 1)'(carry[i][LowBits-1:0]);
+        sum_q[i].low_plus <= (LowBits + 1)'(partial[i][LowBits-1:0])
+            + (LowBits + 1)'(carry[i][LowBits-1:0]) + 1'b1;
+        sum_q[i].lower <= below_bound(partial[i], carry[i], square_q[i].dval);
         sum_q[i].index <= square_q[i].index;
         sum_q[i].pos <= square_q[i].pos;
         sum_q[i].dval <= square_q[i].dval;
@@ -427,46 +457,60 @@ module hfps_dist
   end
 
   // high half, both biases
-  logic                      dist_valid_q;
-  page_info_t                dist_info_q;
-  dist_lane_t [NumLanes-1:0] dist_q;
+  logic                        dist_valid_q;
+  page_info_t                  dist_info_q;
+  dist_lane_t [  NumLanes-1:0] dist_q;
+  // per lane pair, whether the upper lane's key wins on equal D
+  logic       [NumLanes/2-1:0] dist_tie_q;
+  index_t     [  NumLanes-1:0] sum_tie_index;
+
+  for (genvar i = 0; i < NumLanes; i++) begin : g_tie_index
+    assign sum_tie_index[i] = sum_info_q.mode == ModeFps && sum_info_q.mask[i] ? ~sum_q[i].index : '0;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       dist_valid_q <= 1'b0;
     end else if (clear_i) begin
       dist_valid_q <= 1'b0;
-    end else if (run) begin
+    end else if (run[5]) begin
       dist_valid_q <= sum_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (run && sum_valid_q) begin
+    if (run[5] && sum_valid_q) begin
       dist_info_q <= sum_info_q;
       for (int i = 0; i < NumLanes; i++) begin
         dist_q[i].distance <= {
-          sum_q[i].partial_high + sum_q[i].carry_high + HalfDistBits'(sum_q[i].low[HalfDistBits]),
-          sum_q[i].low[HalfDistBits-1:0]
+          sum_q[i].partial_high + sum_q[i].carry_high + HighBits'(sum_q[i].low[LowBits]),
+          sum_q[i].low[LowBits-1:0]
         };
         dist_q[i].dist_plus <= {
-          sum_q[i].partial_high + sum_q[i].carry_high
-              + HalfDistBits'(sum_q[i].low_plus[HalfDistBits]),
-          sum_q[i].low_plus[HalfDistBits-1:0]
+          sum_q[i].partial_high + sum_q[i].carry_high + HighBits'(sum_q[i].low_plus[LowBits]),
+          sum_q[i].low_plus[LowBits-1:0]
         };
+        dist_q[i].lower <= sum_q[i].lower;
+        dist_q[i].center <= sum_q[i].index == sum_info_q.center_index;
+        dist_q[i].keyed <= sum_info_q.mode == ModeFps && sum_info_q.mask[i];
         dist_q[i].index <= sum_q[i].index;
         dist_q[i].pos <= sum_q[i].pos;
         dist_q[i].dval <= sum_q[i].dval;
+      end
+      for (int i = 0; i < NumLanes / 2; i++) begin
+        dist_tie_q[i] <= greater(KeyBits'(sum_tie_index[2*i+1]), KeyBits'(sum_tie_index[2*i]));
       end
     end
   end
 
   // update rule and grouping match
-  logic    cmp_valid_q;
-  result_t cmp_q;
-  node_t [NumLanes-1:0] cmp_node_q;
-  result_t cmp_next;
-  node_t [NumLanes-1:0] cmp_node_next;
+  logic                     cmp_valid_q;
+  result_t                  cmp_q;
+  node_t   [  NumLanes-1:0] cmp_node_q;
+  logic    [NumLanes/2-1:0] cmp_pick_q;
+  result_t                  cmp_next;
+  node_t   [  NumLanes-1:0] cmp_node_next;
+  logic    [NumLanes/2-1:0] cmp_pick_next;
 
   always_comb begin
     logic  fps;
@@ -480,8 +524,8 @@ module hfps_dist
     cmp_next.change = '0;
     cmp_next.cand = '0;
     for (int i = 0; i < NumLanes; i++) begin
-      lower  = dist_q[i].dist_plus < dist_q[i].dval;
-      center = dist_q[i].index == dist_info_q.center_index;
+      lower  = dist_q[i].lower;
+      center = dist_q[i].center;
       if (center) begin
         dval_new = '0;
       end else if (lower) begin
@@ -493,16 +537,25 @@ module hfps_dist
       cmp_next.index[i] = dist_q[i].index;
       cmp_node_next[i].pos = dist_q[i].pos;
       cmp_node_next[i].key = '0;
+      if (dist_q[i].keyed) begin
+        cmp_node_next[i].key = '{dval: dval_new, nindex: ~dist_q[i].index};
+      end
       if (fps) begin
         cmp_next.dval[i]   = dist_info_q.mask[i] ? dval_new : dist_q[i].dval;
         cmp_next.change[i] = dist_info_q.mask[i] && (center ? dist_q[i].dval != '0 : lower);
-        if (dist_info_q.mask[i]) begin
-          cmp_node_next[i].key = '{dval: dval_new, nindex: ~dist_q[i].index};
-        end
       end else begin
         cmp_next.dval[i] = ball ? '0 : dist_q[i].distance;
-        cmp_next.cand[i] = dist_info_q.mask[i] && (!ball || dist_q[i].distance < dist_info_q.bound);
+        cmp_next.cand[i] = dist_info_q.mask[i] &&
+            (!ball || greater(KeyBits'(dist_info_q.bound), KeyBits'(dist_q[i].distance)));
       end
+    end
+
+    // only the D part of each pair is compared here, the index part was
+    // compared a stage ahead
+    for (int i = 0; i < NumLanes / 2; i++) begin
+      cmp_pick_next[i] =
+          greater(KeyBits'(cmp_node_next[2*i+1].key.dval), KeyBits'(cmp_node_next[2*i].key.dval)) ||
+          (cmp_node_next[2*i+1].key.dval == cmp_node_next[2*i].key.dval && dist_tie_q[i]);
     end
   end
 
@@ -511,22 +564,23 @@ module hfps_dist
       cmp_valid_q <= 1'b0;
     end else if (clear_i) begin
       cmp_valid_q <= 1'b0;
-    end else if (run) begin
+    end else if (run[6]) begin
       cmp_valid_q <= dist_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (run && dist_valid_q) begin
+    if (run[6] && dist_valid_q) begin
       cmp_q <= cmp_next;
       cmp_node_q <= cmp_node_next;
+      cmp_pick_q <= cmp_pick_next;
     end
   end
 
   // block maximum tree
   // each stage also compares the nodes that can meet in the next stage, and
-  // that stage picks the result with its registered winner bits, so the wide
-  // select waits on no key compare after stage 1
+  // that stage picks the result with its registered winner bits, so no wide
+  // select waits on a key compare
   logic                     tree1_valid_q;
   result_t                  tree1_q;
   node_t   [NumLanes/2-1:0] tree1_node_q;
@@ -543,7 +597,6 @@ module hfps_dist
   logic    [NumLanes/8-1:0] tree3_pick_q;
   cross_t                   tree3_cross_q;
 
-  logic    [NumLanes/2-1:0] tree1_pick;
   node_t   [NumLanes/2-1:0] tree1_node_next;
   cross_t  [NumLanes/4-1:0] tree1_cross_next;
   logic    [NumLanes/4-1:0] tree2_pick;
@@ -556,8 +609,7 @@ module hfps_dist
 
   always_comb begin
     for (int i = 0; i < NumLanes / 2; i++) begin
-      tree1_pick[i] = greater(cmp_node_q[2*i+1].key, cmp_node_q[2*i].key);
-      tree1_node_next[i] = tree1_pick[i] ? cmp_node_q[2*i+1] : cmp_node_q[2*i];
+      tree1_node_next[i] = cmp_pick_q[i] ? cmp_node_q[2*i+1] : cmp_node_q[2*i];
     end
     for (int i = 0; i < NumLanes / 4; i++) begin
       tree1_cross_next[i] = cross_greater(cmp_node_q[4*i].key, cmp_node_q[4*i+1].key,
@@ -596,7 +648,7 @@ module hfps_dist
       tree1_valid_q <= 1'b0;
       tree2_valid_q <= 1'b0;
       tree3_valid_q <= 1'b0;
-    end else if (run) begin
+    end else if (run[7]) begin
       tree1_valid_q <= cmp_valid_q;
       tree2_valid_q <= tree1_valid_q;
       tree3_valid_q <= tree2_valid_q;
@@ -604,19 +656,19 @@ module hfps_dist
   end
 
   always_ff @(posedge clk_i) begin
-    if (run && cmp_valid_q) begin
+    if (run[7]) begin
       tree1_q <= cmp_q;
       tree1_node_q <= tree1_node_next;
-      tree1_pick_q <= tree1_pick;
+      tree1_pick_q <= cmp_pick_q;
       tree1_cross_q <= tree1_cross_next;
     end
-    if (run && tree1_valid_q) begin
+    if (run[8]) begin
       tree2_q <= tree1_q;
       tree2_node_q <= tree2_node_next;
       tree2_pick_q <= tree2_pick;
       tree2_cross_q <= tree2_cross_next;
     end
-    if (run && tree2_valid_q) begin
+    if (run[9]) begin
       tree3_q <= tree2_q;
       tree3_node_q <= tree3_node_next;
       tree3_pick_q <= tree3_pick;
@@ -634,17 +686,18 @@ module hfps_dist
   assign best = best_pick ? tree3_node_q[1] : tree3_node_q[0];
 
   hfps_dist_out #(
-      .page_ret_t(page_ret_t),
-      .blkmax_t  (blkmax_t),
-      .cand_t    (cand_t),
-      .thresh_t  (thresh_t),
-      .DEPTH     (RecordDepth)
+      .page_ret_t  (page_ret_t),
+      .blkmax_t    (blkmax_t),
+      .cand_t      (cand_t),
+      .thresh_t    (thresh_t),
+      .DEPTH       (RecordDepth),
+      .READY_COPIES(Stages)
   ) u_out (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .clear_i       (clear_i),
       .discard_i     (discard_i),
-      .push_i        (tree3_valid_q && run),
+      .push_i        (tree3_valid_q && run[9]),
       .ready_o       (run),
       .tag_i         (tree3_q.info.tag),
       .line_i        (tree3_q.info.line),
@@ -679,7 +732,7 @@ module hfps_dist
       evals_q <= '0;
     end else if (clear_i) begin
       evals_q <= '0;
-    end else if (run && in_valid_q && in_info_q.mode == ModeFps) begin
+    end else if (run[0] && in_valid_q && in_info_q.mode == ModeFps) begin
       evals_q <= popcount(in_info_q.mask);
     end else begin
       evals_q <= '0;
@@ -719,11 +772,29 @@ module hfps_dist
     !busy_o |-> pages_open == 0);
   a_query_first: assert property (@(posedge clk_i) disable iff (!rst_ni)
     qry_valid_i && dlv_valid_i |-> qry_i.tag != dlv_i.tag);
+  // A register whose reset was low from the start of simulation never saw a reset edge, so it
+  // takes its reset value only at the first clock edge. The check waits for that edge.
+  // the initial value is what the check needs, so it stays beside the clocked write
+  /* verilator lint_off PROCASSINIT */
+  logic reset_edge_q = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+  always_ff @(posedge clk_i) reset_edge_q <= !rst_ni;
+
   a_reset_closed: assert property (@(posedge clk_i)
-    !rst_ni |-> !dlv_ready_o);
+    !rst_ni && reset_edge_q |-> !dlv_ready_o);
   a_evals_range: assert property (@(posedge clk_i) disable iff (!rst_ni)
     evals_o <= (LaneBits + 1)'(NumLanes));
 
+  for (genvar i = 0; i < NumLanes; i++) begin : g_early_check
+    a_lower: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      dist_valid_q && dist_q[i].keyed
+          |-> dist_q[i].lower == (dist_q[i].dist_plus < dist_q[i].dval));
+    a_center: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      dist_valid_q && dist_q[i].keyed
+          |-> dist_q[i].center == (dist_q[i].index == dist_info_q.center_index));
+    a_keyed: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      dist_valid_q |-> dist_q[i].keyed == (dist_info_q.mode == ModeFps && dist_info_q.mask[i]));
+  end
   for (genvar i = 0; i < NumLanes / 2; i++) begin : g_tree1_check
     a_tree1_max: assert property (@(posedge clk_i) disable iff (!rst_ni)
       cmp_valid_q |-> tree1_node_next[i] == max_node(cmp_node_q[2*i], cmp_node_q[2*i+1]));

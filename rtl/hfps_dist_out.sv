@@ -5,44 +5,44 @@ module hfps_dist_out
     parameter type blkmax_t = hfps_pkg::blkmax_t,
     parameter type cand_t = hfps_pkg::cand_t,
     parameter type thresh_t = hfps_pkg::thresh_t,
-    parameter int unsigned DEPTH = 2
+    parameter int unsigned DEPTH = 2,
+    parameter int unsigned READY_COPIES = 1
 ) (
-    input  logic                                  clk_i,
+    input  logic                                      clk_i,
     /* verilator lint_off SYNCASYNCNET */
     // sampled by disable iff
-    input  logic                                  rst_ni,
+    input  logic                                      rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    input  logic                                  clear_i,
-    input  logic                                  discard_i,
-    input  logic                                  push_i,
-    output logic                                  ready_o,
-    input  tag_t                                  tag_i,
-    input  logic      [LineBits-1:0]              line_i,
-    input  page_t                                 page_i,
-    input  logic                                  fps_i,
-    input  logic                                  write_i,
-    input  mask_t                                 cand_i,
-    input  dist_t     [   Lanes-1:0]              dval_i,
-    input  logic      [   Lanes-1:0][IdxBits-1:0] index_i,
-    input  key_t                                  best_key_i,
-    input  coord_t                                best_pos_i,
-    output logic                                  ret_valid_o,
-    input  logic                                  ret_ready_i,
-    output page_ret_t                             ret_o,
-    output logic                                  upd_valid_o,
-    input  logic                                  upd_ready_i,
-    output blkmax_t                               upd_o,
-    output logic                                  cand_valid_o,
-    input  logic                                  cand_ready_i,
-    output cand_t                                 cand_o,
-    input  thresh_t                               thresh_i,
-    output logic                                  retire_valid_o,
-    output tag_t                                  retire_tag_o,
-    output logic                                  busy_o
+    input  logic                                      clear_i,
+    input  logic                                      discard_i,
+    input  logic                                      push_i,
+    output logic      [READY_COPIES-1:0]              ready_o,
+    input  tag_t                                      tag_i,
+    input  logic      [    LineBits-1:0]              line_i,
+    input  page_t                                     page_i,
+    input  logic                                      fps_i,
+    input  logic                                      write_i,
+    input  mask_t                                     cand_i,
+    input  dist_t     [       Lanes-1:0]              dval_i,
+    input  logic      [       Lanes-1:0][IdxBits-1:0] index_i,
+    input  key_t                                      best_key_i,
+    input  coord_t                                    best_pos_i,
+    output logic                                      ret_valid_o,
+    input  logic                                      ret_ready_i,
+    output page_ret_t                                 ret_o,
+    output logic                                      upd_valid_o,
+    input  logic                                      upd_ready_i,
+    output blkmax_t                                   upd_o,
+    output logic                                      cand_valid_o,
+    input  logic                                      cand_ready_i,
+    output cand_t                                     cand_o,
+    input  thresh_t                                   thresh_i,
+    output logic                                      retire_valid_o,
+    output tag_t                                      retire_tag_o,
+    output logic                                      busy_o
 );
 
   localparam int unsigned RecCountBits = $clog2(DEPTH + 1);
-  localparam int unsigned SecondSlot = (DEPTH > 1) ? 1 : 0;
 
   typedef logic [IdxBits-1:0] index_t;
 
@@ -52,6 +52,7 @@ module hfps_dist_out
     page_t               page;
     logic                fps;
     logic                write;
+    logic                single;
     mask_t               cand;
     dist_t [Lanes-1:0]   dval;
     index_t [Lanes-1:0]  index;
@@ -67,21 +68,28 @@ module hfps_dist_out
     key_t key;
   } item_t;
 
-  // serializer steering fields, single marks a cand of at most one bit
-  typedef struct packed {
-    logic  fps;
-    logic  write;
-    logic  single;
-    mask_t cand;
-  } head_t;
-
   // record queue
-  logic                       rec_valid;
-  logic                       rec_pop;
-  record_t                    rec_in;
-  record_t                    rec;
-  logic    [RecCountBits-1:0] rec_count;
-  head_t                      head;
+  localparam int unsigned RecordBits = $bits(record_t);
+  localparam int unsigned LoadCopies = 4;
+  localparam int unsigned LoadPart = (RecordBits + LoadCopies - 1) / LoadCopies;
+
+  record_t [       DEPTH-1:0]                 rec_q;
+  record_t [       DEPTH-1:0]                 rec_next;
+  logic    [RecCountBits-1:0]                 rec_count_q;
+  logic    [RecCountBits-1:0]                 rec_count_next;
+  // slot i holds a record, copied for each part of the record and kept apart
+  // from the count, which leaves the count to the control
+  (* keep *)
+  logic    [       DEPTH-1:0][LoadCopies-1:0] rec_filled_q;
+  // the ready stalls every stage of the lanes, so it is kept in copies that
+  // synthesis must not merge, to cut the fanout of each
+  (* keep *)
+  logic    [READY_COPIES-1:0]                 ready_q;
+  logic                                       rec_valid;
+  logic                                       rec_push;
+  logic                                       rec_pop;
+  record_t                                    rec_in;
+  record_t                                    rec;
 
   assign rec_in = '{
           tag: tag_i,
@@ -89,6 +97,7 @@ module hfps_dist_out
           page: page_i,
           fps: fps_i,
           write: write_i,
+          single: at_most_one(cand_i),
           cand: cand_i,
           dval: dval_i,
           index: index_i,
@@ -96,56 +105,73 @@ module hfps_dist_out
           best_pos: best_pos_i
       };
 
-  hfps_fifo #(
-      .T    (record_t),
-      .DEPTH(DEPTH)
-  ) u_records (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (clear_i),
-      .in_valid_i (push_i),
-      .in_ready_o (ready_o),
-      .in_data_i  (rec_in),
-      .out_valid_o(rec_valid),
-      .out_ready_i(rec_pop),
-      .out_data_o (rec),
-      .count_o    (rec_count)
-  );
+  assign ready_o = ready_q;
+  assign rec_valid = rec_count_q != '0;
+  assign rec_push = push_i && ready_q[0];
+  assign rec = rec_q[0];
 
-  // the steering fields also go through a shift register, so that the head is
-  // read from its first slot and not through the read pointer of the records
-  head_t [       DEPTH-1:0] head_q;
-  head_t [       DEPTH-1:0] head_moved;
-  head_t                    head_in;
-  logic                     head_second;
-  mask_t                    next_cand;
-  logic                     next_single;
-  logic                     head_push;
-  logic  [RecCountBits-1:0] head_slot;
-  logic                     head_load;
-
-  assign head_in = '{fps: fps_i, write: write_i, single: at_most_one(cand_i), cand: cand_i};
-  assign head_push = push_i && ready_o && !clear_i;
-  assign head_slot = rec_count - rec_pop;
-  assign head_moved = rec_pop ? head_q >> $bits(head_t) : head_q;
-  assign head = head_q[0];
-
-  always_ff @(posedge clk_i) begin
-    for (int unsigned i = 0; i < DEPTH; i++) begin
-      if (head_push && (head_slot == RecCountBits'(i))) begin
-        head_q[i] <= head_in;
-      end else begin
-        head_q[i] <= head_moved[i];
-      end
+  always_comb begin
+    rec_count_next = rec_count_q;
+    if (rec_push && !rec_pop) begin
+      rec_count_next = rec_count_q + 1'b1;
+    end else if (rec_pop && !rec_push) begin
+      rec_count_next = rec_count_q - 1'b1;
     end
   end
 
-  // the next head is the second entry if there is one and the input otherwise,
-  // whether or not this cycle pops, so that the pop only enables the load
-  assign head_second = DEPTH > 1 && rec_count > RecCountBits'(1);
-  assign head_load = rec_pop || rec_count == '0;
-  assign next_cand = head_second ? head_q[SecondSlot].cand : head_in.cand;
-  assign next_single = head_second ? head_q[SecondSlot].single : head_in.single;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rec_count_q <= '0;
+      rec_filled_q <= '0;
+      ready_q <= '1;
+    end else if (clear_i) begin
+      rec_count_q <= '0;
+      rec_filled_q <= '0;
+      ready_q <= '1;
+    end else begin
+      rec_count_q <= rec_count_next;
+      for (int i = 0; i < DEPTH; i++) begin
+        rec_filled_q[i] <= {LoadCopies{rec_count_next > RecCountBits'(i)}};
+      end
+      ready_q <= {READY_COPIES{rec_count_next != RecCountBits'(DEPTH)}};
+    end
+  end
+
+  // Records shift towards slot 0 so that the outputs come from registers. A
+  // slot loads on every pop and while empty, so the pop never selects data,
+  // and the last slot ignores the pop because the queue is full then and the
+  // slot it leaves is empty.
+  for (genvar i = 0; i < DEPTH; i++) begin : g_rec_slot
+    if (i + 1 < DEPTH) begin : g_shift
+      // the load is kept in copies, one for each part of the record, to cut
+      // the fanout of the pop
+      (* keep *)
+      logic [LoadCopies-1:0] load;
+
+      for (genvar k = 0; k < LoadCopies; k++) begin : g_part
+        localparam int unsigned Low = k * LoadPart;
+        localparam int unsigned Width = Low + LoadPart <= RecordBits ? LoadPart : RecordBits - Low;
+
+        assign rec_next[i][Low+:Width] =
+            rec_filled_q[i+1][k] ? rec_q[i+1][Low+:Width] : rec_in[Low+:Width];
+        assign load[k] = rec_pop || !rec_filled_q[i][k];
+
+        always_ff @(posedge clk_i) begin
+          if (load[k]) begin
+            rec_q[i][Low+:Width] <= rec_next[i][Low+:Width];
+          end
+        end
+      end
+    end else begin : g_tail
+      assign rec_next[i] = rec_in;
+
+      always_ff @(posedge clk_i) begin
+        if (!rec_filled_q[i][0]) begin
+          rec_q[i] <= rec_next[i];
+        end
+      end
+    end
+  end
 
   // head record ret and upd
   logic ret_done_q;
@@ -159,11 +185,11 @@ module hfps_dist_out
   assign ret_valid_o = rec_valid && !ret_done_q;
   assign ret_o = '{line: rec.line, write: rec.write, dval: rec.dval};
   assign ret_fire = ret_valid_o && ret_ready_i;
-  assign upd_valid_o = rec_valid && head.write && !upd_done_q;
+  assign upd_valid_o = rec_valid && rec.write && !upd_done_q;
   assign upd_o = '{page: rec.page, key: rec.best_key, pos: rec.best_pos};
   assign upd_fire = upd_valid_o && upd_ready_i;
   assign ret_ok = ret_done_q || ret_fire;
-  assign upd_ok = !head.write || upd_done_q || upd_fire;
+  assign upd_ok = !rec.write || upd_done_q || upd_fire;
 
   // candidate serializer, pick then output
   logic                 item_valid_q;
@@ -200,9 +226,9 @@ module hfps_dist_out
 
   // the last item of a page waits for its ret so that retire follows both, and
   // an FPS page waits for the serializer to empty so that pages retire in order
-  assign group_pick = rec_valid && !head.fps && item_free && (!last_q || ret_ok);
+  assign group_pick = rec_valid && !rec.fps && item_free && (!last_q || ret_ok);
   assign group_pop = group_pick && last_q;
-  assign fps_pop = rec_valid && head.fps && ret_ok && upd_ok && !item_valid_q && !out_valid_q;
+  assign fps_pop = rec_valid && rec.fps && ret_ok && upd_ok && !item_valid_q && !out_valid_q;
   assign rec_pop = fps_pop || group_pop;
 
   // every item moves on to the output stage and a dropped one leaves it
@@ -247,12 +273,13 @@ module hfps_dist_out
         end
       end
 
-      if (head_load) begin
-        remaining_q <= next_cand;
-        last_q <= next_single;
-      end else if (group_pick) begin
-        remaining_q <= pick_rest;
-        last_q <= at_most_one(pick_rest);
+      // the next head's lanes, or those left after a pick
+      if (group_pick) begin
+        remaining_q <= last_q ? rec_next[0].cand : pick_rest;
+        last_q <= last_q ? rec_next[0].single : at_most_one(pick_rest);
+      end else if (fps_pop || !rec_valid) begin
+        remaining_q <= rec_next[0].cand;
+        last_q <= rec_next[0].single;
       end
 
       if (group_pick) begin
@@ -269,8 +296,10 @@ module hfps_dist_out
     end
   end
 
+  // the item loads whenever its stage is free, valid or not, which keeps the
+  // ret handshake off the lane select
   always_ff @(posedge clk_i) begin
-    if (group_pick) begin
+    if (item_free) begin
       item_q.real_cand <= remaining_q != '0;
       item_q.last <= last_q;
       item_q.tag <= rec.tag;
@@ -304,7 +333,7 @@ module hfps_dist_out
 
   assign retire_valid_o = retire_q;
   assign retire_tag_o = retire_tag_q;
-  assign busy_o = rec_count != '0 || item_valid_q || out_valid_q || retire_q;
+  assign busy_o = rec_count_q != '0 || item_valid_q || out_valid_q || retire_q;
 
   // at most one bit set, as a tree
   function automatic logic at_most_one(mask_t mask);
@@ -360,21 +389,26 @@ module hfps_dist_out
     cand_valid_o |-> !$isunknown(cand_o));
   a_upd_needs_write: assert property (@(posedge clk_i) disable iff (!rst_ni)
     upd_valid_o |-> rec.write && rec.fps);
-  a_heads_match: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    rec_valid |-> head.fps == rec.fps && head.write == rec.write && head.cand == rec.cand
-                  && head.single == ($countones(rec.cand) <= 1));
+  a_single_matches: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rec_valid |-> rec.single == ($countones(rec.cand) <= 1));
   a_remaining_in_head: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    rec_valid |-> (remaining_q & ~head.cand) == '0);
+    rec_valid |-> (remaining_q & ~rec.cand) == '0);
   a_last_matches: assert property (@(posedge clk_i) disable iff (!rst_ni)
     rec_valid |-> last_q == ($countones(remaining_q) <= 1));
   a_push_room: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    push_i |-> ready_o);
+    push_i |-> ready_q[0]);
+  a_ready_copies: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ready_q == {READY_COPIES{rec_count_q != RecCountBits'(DEPTH)}});
   a_record_room: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    int'(rec_count) <= DEPTH);
+    int'(rec_count_q) <= DEPTH);
   a_one_retire_source: assert property (@(posedge clk_i) disable iff (!rst_ni)
     !(fps_pop && ser_retire));
   a_ctrl_known: assert property (@(posedge clk_i) disable iff (!rst_ni)
     !$isunknown({push_i, ret_ready_i, upd_ready_i, cand_ready_i, retire_valid_o, busy_o}));
+  for (genvar i = 0; i < DEPTH; i++) begin : g_filled_check
+    a_filled_matches: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rec_filled_q[i] == {LoadCopies{rec_count_q > RecCountBits'(i)}});
+  end
   // verilog_format: on
 `endif
 
