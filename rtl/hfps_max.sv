@@ -300,7 +300,8 @@ module hfps_max
   // path wider than page number
   path_t                      walk_path_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic        [   Lanes-1:0] walk_match_q;
+  logic        [   Lanes-1:0] walk_match;
+  logic        [LaneBits-1:0] walk_lane_q;
   sample_t                    sample_q;
   logic        [LaneBits-1:0] walk_lane;
   path_t                      walk_path_next;
@@ -316,17 +317,24 @@ module hfps_max
 
   // the lane whose key equals the top key, as live keys never tie
   always_comb begin
+    for (int i = 0; i < Lanes; i++) begin
+      walk_match[i] = level_rd_keys[walk_level_q][i] == top_q;
+    end
     walk_lane = '0;
     for (int i = Lanes - 1; i >= 0; i--) begin
-      if (walk_match_q[i]) begin
+      if (walk_match[i]) begin
         walk_lane = LaneBits'(i);
       end
     end
-    walk_path_next = {walk_path_q[PathBits-LaneBits-1:0], walk_lane};
   end
 
-  assign walk_read = walk_start || (walk_state_q == WalkPick && walk_level_q != '0);
-  assign walk_read_level = walk_start ? 2'(Levels - 1) : walk_level_q - 1'b1;
+  assign walk_path_next = {walk_path_q[PathBits-LaneBits-1:0], walk_lane_q};
+
+  // the read of a walk step does not wait for discard_i, so that the bank enables
+  // see no input port. A discarded walk leaves a read that nothing takes.
+  assign walk_read = (walk_state_q == WalkWait && all_idle)
+                  || (walk_state_q == WalkPick && walk_level_q != '0);
+  assign walk_read_level = (walk_state_q == WalkWait) ? 2'(Levels - 1) : walk_level_q - 1'b1;
   assign walk_leaf_read = walk_state_q == WalkPick && walk_level_q == '0;
   assign walk_page = page_t'(walk_path_next);
 
@@ -383,11 +391,9 @@ module hfps_max
   end
 
   always_ff @(posedge clk_i) begin
-    // compared as read, so the next read address has no compare before it
+    // compared and encoded as read, so the next read address has no logic before it
     if (walk_state_q == WalkCapture) begin
-      for (int i = 0; i < Lanes; i++) begin
-        walk_match_q[i] <= level_rd_keys[walk_level_q][i] == top_q;
-      end
+      walk_lane_q <= walk_lane;
     end
     if (walk_state_q == WalkLeaf) begin
       sample_q.key  <= top_q;
@@ -477,16 +483,10 @@ module hfps_max
   end
 
   // the word follows the walk state alone, which agrees with every read, so that
-  // the bank address does not wait for all_idle and the discard
-  always_comb begin
-    if (walk_state_q == WalkIdle) begin
-      level_rd_word = path_t'(dbg_addr_q) >> LaneBits;
-    end else if (walk_state_q == WalkWait) begin
-      level_rd_word = '0;
-    end else begin
-      level_rd_word = walk_path_next;
-    end
-  end
+  // the bank address does not wait for all_idle and the discard. A walk reads only
+  // the one-word top level while it waits, and that level ignores the word.
+  assign level_rd_word = (walk_state_q == WalkIdle) ? path_t'(dbg_addr_q) >> LaneBits
+                                                    : walk_path_next;
 
   assign clear_busy_o = clearing;
   assign busy_o = clearing || !all_idle || walk_state_q != WalkIdle || dbg_state_q != DbgIdle
@@ -636,10 +636,19 @@ module hfps_max
   /* verilator lint_on UNUSEDSIGNAL */
   /* verilator lint_on BLKSEQ */
 
+  // a register whose reset was low from the start of simulation takes its reset value
+  // only at the first clock edge, so the check waits for that edge
+  /* verilator lint_off PROCASSINIT */
+  // the initial value is what the check needs
+  logic reset_edge_q = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+  always_ff @(posedge clk_i) reset_edge_q <= !rst_ni;
+
   a_reset_closed: assert property (@(posedge clk_i)
-    !rst_ni |-> !upd_ready_o && !walk_ready_o);
+    !rst_ni && reset_edge_q |-> !upd_ready_o && !walk_ready_o);
   a_walk_onehot: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    walk_state_q == WalkPick && top_q != '0 |-> $onehot(walk_match_q));
+    walk_state_q == WalkCapture && !clear_i && !discard_i && top_q != '0
+      |-> $onehot(walk_match));
   a_leaf_alone: assert property (@(posedge clk_i) disable iff (!rst_ni)
     $onehot0({write_valid_q, walk_leaf_read, dbg_leaf_read}));
   a_read_alone: assert property (@(posedge clk_i) disable iff (!rst_ni)

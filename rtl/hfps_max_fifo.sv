@@ -30,6 +30,8 @@ module hfps_max_fifo #(
   logic   [      PtrBits-1:0] wr_ptr_q;
   logic   [      PtrBits-1:0] rd_ptr_q;
   logic   [    CountBits-1:0] stored_q;
+  logic   [    CountBits-1:0] stored_up_q;
+  logic   [    CountBits-1:0] stored_down_q;
   logic                       fetch_q;
   logic                       room;
   logic                       head_free;
@@ -54,11 +56,15 @@ module hfps_max_fifo #(
       wr_ptr_q <= '0;
       rd_ptr_q <= '0;
       stored_q <= '0;
+      stored_up_q <= CountBits'(1);
+      stored_down_q <= '1;
       fetch_q  <= 1'b0;
     end else if (flush_i) begin
       wr_ptr_q <= '0;
       rd_ptr_q <= '0;
       stored_q <= '0;
+      stored_up_q <= CountBits'(1);
+      stored_down_q <= '1;
       fetch_q  <= 1'b0;
     end else begin
       if (store) begin
@@ -68,9 +74,13 @@ module hfps_max_fifo #(
         rd_ptr_q <= next_ptr(rd_ptr_q);
       end
       if (store && !fetch) begin
-        stored_q <= stored_q + 1'b1;
+        stored_q <= stored_up_q;
+        stored_up_q <= stored_up_q + 1'b1;
+        stored_down_q <= stored_q;
       end else if (fetch && !store) begin
-        stored_q <= stored_q - 1'b1;
+        stored_q <= stored_down_q;
+        stored_up_q <= stored_q;
+        stored_down_q <= stored_down_q - 1'b1;
       end
       fetch_q <= fetch;
     end
@@ -113,6 +123,8 @@ module hfps_max_fifo #(
 
 `ifndef SYNTHESIS
   // verilog_format: off
+  a_stored_steps: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    stored_up_q == stored_q + 1'b1 && stored_down_q == stored_q - 1'b1);
   a_no_overflow: assert property (@(posedge clk_i) disable iff (!rst_ni)
     !flush_i && store |-> stored_q < CountBits'(DEPTH));
   a_head_room: assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -85,12 +85,19 @@ module hfps_max_level
   logic              popped_now;
   logic              ahead_queued;
   logic              ahead_queued_q;
+  word_t             write_word_q;
+
+  // the look-ahead word registered gives the write word on a register of its own, so
+  // that the compares below do not load the write word's wide decode
+  always_ff @(posedge clk_i) begin
+    write_word_q <= ahead_word_i;
+  end
 
   // the dedup bit is looked up a cycle ahead of the write so that the wide
   // select ends in a register, with this cycle's push and pop folded in as
   // they land first
   always_comb begin
-    if (push && wr_word_i == ahead_word_i) begin
+    if (push && write_word_q == ahead_word_i) begin
       ahead_queued = 1'b1;
     end else if (pop && head_word == ahead_word_i) begin
       ahead_queued = 1'b0;
@@ -110,7 +117,7 @@ module hfps_max_level
 
   // a word popped in this cycle reads the banks before the concurrent write
   // lands, so that write must queue the word again
-  assign popped_now = pop && head_word == wr_word_i;
+  assign popped_now = pop && head_word == write_word_q;
   assign push = wr_valid_i && !clearing_q && (!ahead_queued_q || popped_now);
   assign pop = head_valid && refresh_en_i && !clearing_q;
 
@@ -148,9 +155,13 @@ module hfps_max_level
   // key banks, one per lane
   logic  bank_re;
   word_t bank_raddr;
+  word_t bank_waddr;
 
+  // a one-word bank is addressed at 0, because its one address bit has a spare code
+  // that the registers can hold before reset
   assign bank_re = pop || rd_valid_i;
-  assign bank_raddr = pop ? head_word : rd_word_i;
+  assign bank_raddr = (WORDS > 1) ? (pop ? head_word : rd_word_i) : '0;
+  assign bank_waddr = (WORDS > 1) ? (clearing_q ? clear_word_q : wr_word_i) : '0;
 
   for (genvar b = 0; b < Lanes; b++) begin : g_bank
     hfps_ram_1r1w #(
@@ -162,7 +173,7 @@ module hfps_max_level
         .raddr_i(bank_raddr),
         .rdata_o(rd_keys_o[b]),
         .we_i   (clearing_q || (wr_valid_i && wr_lane_i == LaneBits'(b))),
-        .waddr_i(clearing_q ? clear_word_q : wr_word_i),
+        .waddr_i(bank_waddr),
         .wdata_i(clearing_q ? key_t'('0) : wr_key_i)
     );
   end
@@ -205,15 +216,19 @@ module hfps_max_level
     end
   end
 
-  // the half and quarter stages also compare every key that can win one node of the
-  // next stage with every key that can win its neighbour, so the quarter and pair
-  // stages only select a registered result.
+  // the pairs of the half stage are compared as the banks are read, and the later
+  // stages compare every key that can win one node of the next stage with every key
+  // that can win its neighbour, so each stage after the read, and the key sent up,
+  // only select a registered result.
+  logic [Lanes/2-1:0] keys_pick_q;
   logic [Lanes/2-1:0] half_pick_q;
   logic [Lanes/4-1:0][1:0][1:0] half_cross_q;
   logic [Lanes/4-1:0] quarter_pick;
   key_t [Lanes/4-1:0] quarter_next;
   logic [Lanes/4-1:0] quarter_pick_q;
   logic [Lanes/8-1:0][1:0][1:0] cross_q;
+  logic [Lanes/8-1:0] pair_pick_q;
+  logic [1:0][1:0] pair_cross_q;
 
   always_comb begin
     for (int i = 0; i < Lanes / 4; i++) begin
@@ -229,12 +244,15 @@ module hfps_max_level
     if (read_valid_q) begin
       keys_word_q <= read_word_q;
       keys_q <= rd_keys_o;
+      for (int i = 0; i < Lanes / 2; i++) begin
+        keys_pick_q[i] <= greater(rd_keys_o[2*i+1], rd_keys_o[2*i]);
+      end
     end
     if (keys_valid_q) begin
       half_word_q <= keys_word_q;
       for (int i = 0; i < Lanes / 2; i++) begin
-        half_pick_q[i] <= greater(keys_q[2*i+1], keys_q[2*i]);
-        half_q[i] <= max_key(keys_q[2*i], keys_q[2*i+1]);
+        half_pick_q[i] <= keys_pick_q[i];
+        half_q[i] <= keys_pick_q[i] ? keys_q[2*i+1] : keys_q[2*i];
       end
       for (int i = 0; i < Lanes / 4; i++) begin
         for (int left = 0; left < 2; left++) begin
@@ -261,8 +279,14 @@ module hfps_max_level
     if (quarter_valid_q) begin
       pair_word_q <= quarter_word_q;
       for (int i = 0; i < Lanes / 8; i++) begin
+        pair_pick_q[i] <= cross_q[i][quarter_pick_q[2*i]][quarter_pick_q[2*i+1]];
         pair_q[i] <= cross_q[i][quarter_pick_q[2*i]][quarter_pick_q[2*i+1]] ? quarter_q[2*i+1]
                                                                            : quarter_q[2*i];
+      end
+      for (int left = 0; left < 2; left++) begin
+        for (int right = 0; right < 2; right++) begin
+          pair_cross_q[left][right] <= greater(quarter_q[2+right], quarter_q[left]);
+        end
       end
     end
   end
@@ -270,7 +294,7 @@ module hfps_max_level
   assign up_ahead_word_o = quarter_word_q;
   assign up_valid_o = pair_valid_q;
   assign up_word_o = pair_word_q;
-  assign up_key_o = max_key(pair_q[0], pair_q[1]);
+  assign up_key_o = pair_cross_q[pair_pick_q[0]][pair_pick_q[1]] ? pair_q[1] : pair_q[0];
 
   // idle register
   logic idle_q;
@@ -309,6 +333,8 @@ module hfps_max_level
     wr_valid_i |-> int'(wr_word_i) < WORDS);
   a_ahead_word: assert property (@(posedge clk_i) disable iff (!rst_ni)
     wr_valid_i |-> wr_word_i == $past(ahead_word_i));
+  a_write_word: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    wr_valid_i |-> write_word_q == wr_word_i);
   a_ahead_queued: assert property (@(posedge clk_i) disable iff (!rst_ni)
     wr_valid_i && !clearing_q |-> ahead_queued_q == queued_q[wr_word_i]);
   a_queued_matches: assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -316,11 +342,18 @@ module hfps_max_level
   a_idle_exact: assert property (@(posedge clk_i) disable iff (!rst_ni)
     idle_q == (queue_empty && !read_valid_q && !keys_valid_q && !half_valid_q
                && !quarter_valid_q && !pair_valid_q && !clearing_q));
+  for (genvar i = 0; i < Lanes / 2; i++) begin : g_half_check
+    a_half_max: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      keys_valid_q && !$isunknown({keys_q[2*i], keys_q[2*i+1]})
+        |-> keys_pick_q[i] == greater(keys_q[2*i+1], keys_q[2*i]));
+  end
   for (genvar i = 0; i < Lanes / 4; i++) begin : g_quarter_check
     a_quarter_max: assert property (@(posedge clk_i) disable iff (!rst_ni)
       half_valid_q && !$isunknown({half_q[2*i], half_q[2*i+1]})
         |-> quarter_next[i] == max_key(half_q[2*i], half_q[2*i+1]));
   end
+  a_up_max: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    pair_valid_q && !$isunknown(pair_q) |-> up_key_o == max_key(pair_q[0], pair_q[1]));
   a_pop_known: assert property (@(posedge clk_i) disable iff (!rst_ni)
     !$isunknown({pop, push, wr_valid_i, rd_valid_i, refresh_en_i}));
   // verilog_format: on
