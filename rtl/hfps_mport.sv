@@ -150,10 +150,9 @@ module hfps_mport
   } retire_t;
 
   typedef struct packed {
-    logic [WrPorts-1:0] port;
-    axi_id_t            id;
-    logic [1:0]         resp;
-    logic               first_err;
+    axi_id_t    id;
+    logic [1:0] resp;
+    logic       first_err;
   } bresp_t;
 
   // port and client codes
@@ -569,6 +568,8 @@ module hfps_mport
   // write response
   logic                     b_valid_q;
   bresp_t                   b_q;
+  logic     [WrPorts-1:0]   rsp_valid_q;
+  wr_rsp_t                  rsp_q;
   logic                     b_bus_first;
   logic                     wr_hit;
   logic                     wr_track_empty;
@@ -586,20 +587,34 @@ module hfps_mport
 
   always_ff @(posedge clk_i) begin
     if (m_bvalid_i) begin
-      b_q.port      <= wr_port_of(m_bid_i[AxiIdBits-1-:ClientCodeBits]);
       b_q.id        <= m_bid_i;
       b_q.resp      <= m_bresp_i;
       b_q.first_err <= b_bus_first;
     end
   end
 
-  assign wr_rsp_valid_o = b_q.port & {WrPorts{b_valid_q}};
-
-  always_comb begin
-    wr_rsp_o = '0;
-    wr_rsp_o.id = b_q.id[LocalIdBits-1:0];
-    wr_rsp_o.resp = b_q.resp;
+  // The clients take the response from their own registers, decoded by port as it is taken
+  // from the bus. b_q.id also feeds the write tracker's compares, and its load sat on the path
+  // from a client's response match into the sequencer's status.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_valid_q <= '0;
+    end else begin
+      rsp_valid_q <= wr_port_of(m_bid_i[AxiIdBits-1-:ClientCodeBits])
+                   & {WrPorts{m_bvalid_i && running_q}};
+    end
   end
+
+  always_ff @(posedge clk_i) begin
+    if (m_bvalid_i) begin
+      rsp_q      <= '0;
+      rsp_q.id   <= m_bid_i[LocalIdBits-1:0];
+      rsp_q.resp <= m_bresp_i;
+    end
+  end
+
+  assign wr_rsp_valid_o = rsp_valid_q;
+  assign wr_rsp_o = rsp_q;
 
   hfps_mport_track #(
       .ENTRIES  (WrLimit),

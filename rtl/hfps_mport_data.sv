@@ -61,16 +61,35 @@ module hfps_mport_data
   endfunction
 
   // write data order
-  logic                        order_valid;
-  order_t                      order_push_data;
-  order_t                      order_head;
-  logic                        order_pop;
-  logic   [OrderCountBits-1:0] order_count;
+  // The head of the order sits in a register of its own with its port decoded, which keeps the
+  // queue's read mux off the client select. The queue holds the entries behind the head, and a
+  // take goes straight into an empty head, so the order keeps its depth and its timing.
+  logic               order_valid;
+  order_t             order_head;
+  logic [WrPorts-1:0] order_sel;
+  logic               order_pop;
+  logic               queue_valid;
+  logic               queue_ready;
+  logic [OrderCountBits-1:0] queue_count;
+  logic               queue_push;
+  logic               queue_pop;
+  order_t             queue_in;
+  order_t             queue_head;
+  logic               head_open;
+  logic               head_valid_q;
+  order_t             head_q;
+  logic [WrPorts-1:0] head_sel_q;
+  order_t             head_next;
 
   always_comb begin
-    order_push_data.port = take_port_i;
-    order_push_data.len  = take_len_i;
+    queue_in.port = take_port_i;
+    queue_in.len  = take_len_i;
   end
+
+  assign head_open  = !head_valid_q || order_pop;
+  assign queue_push = take_i && (queue_valid || !head_open);
+  assign queue_pop  = queue_valid && head_open;
+  assign head_next  = queue_valid ? queue_head : queue_in;
 
   hfps_fifo #(
       .T    (order_t),
@@ -79,14 +98,38 @@ module hfps_mport_data
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
-      .in_valid_i (take_i),
-      .in_ready_o (take_ready_o),
-      .in_data_i  (order_push_data),
-      .out_valid_o(order_valid),
-      .out_ready_i(order_pop),
-      .out_data_o (order_head),
-      .count_o    (order_count)
+      .in_valid_i (queue_push),
+      .in_ready_o (queue_ready),
+      .in_data_i  (queue_in),
+      .out_valid_o(queue_valid),
+      .out_ready_i(queue_pop),
+      .out_data_o (queue_head),
+      .count_o    (queue_count)
   );
+
+  // the head holds one entry of the order, so the queue takes one less
+  assign take_ready_o = (queue_count != OrderCountBits'(OrderDepth - 1));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_valid_q <= 1'b0;
+    end else if (head_open) begin
+      head_valid_q <= queue_valid || take_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (head_open) begin
+      head_q <= head_next;
+      for (int unsigned p = 0; p < WrPorts; p++) begin
+        head_sel_q[p] <= (head_next.port == WrPortBits'(p));
+      end
+    end
+  end
+
+  assign order_valid = head_valid_q;
+  assign order_head  = head_q;
+  assign order_sel   = head_sel_q;
 
   // write data
   logic   [LenBits-1:0]                    w_beat_q;
@@ -106,8 +149,8 @@ module hfps_mport_data
     w_sel_last = 1'b0;
     w_in = '0;
     for (int unsigned p = 0; p < WrPorts; p++) begin
-      wr_dat_ready_o[p] = order_valid && (order_head.port == WrPortBits'(p)) && w_skid_ready;
-      if (order_head.port == WrPortBits'(p)) begin
+      wr_dat_ready_o[p] = order_valid && order_sel[p] && w_skid_ready;
+      if (order_sel[p]) begin
         w_sel_valid = wr_dat_valid_i[p];
         w_sel_last  = wr_dat_i[p].last;
         w_in.data   = wr_dat_i[p].data;
@@ -165,7 +208,7 @@ module hfps_mport_data
   end
 
   assign wr_bytes_o = wr_bytes_q;
-  assign busy_o = (wr_bytes_q != '0) || (order_count != '0);
+  assign busy_o = (wr_bytes_q != '0) || order_valid;
 
 `ifndef SYNTHESIS
   // verilog_format: off
@@ -179,6 +222,13 @@ module hfps_mport_data
   a_w_order_port :
   assert property (@(posedge clk_i) disable iff (!$sampled(rst_ni))
     order_valid |-> (int'(order_head.port) < WrPorts));
+  a_w_order_sel :
+  assert property (@(posedge clk_i) disable iff (!$sampled(rst_ni))
+    order_valid |-> order_sel == WrPorts'(1) << order_head.port);
+  a_w_order_behind :
+  assert property (@(posedge clk_i) disable iff (!$sampled(rst_ni)) queue_valid |-> order_valid);
+  a_w_order_room :
+  assert property (@(posedge clk_i) disable iff (!$sampled(rst_ni)) queue_push |-> queue_ready);
 
   /* verilator lint_on SYNCASYNCNET */
   // verilog_format: on

@@ -13,6 +13,8 @@ module hfps_mport_skid #(
 
   logic out_valid_q;
   logic ready_q;
+  (* keep *)
+  logic spare_open_q;
   T     out_q;
   T     spare_q;
   logic spare_full;
@@ -34,13 +36,16 @@ module hfps_mport_skid #(
   // skid control
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      out_valid_q <= 1'b0;
-      ready_q     <= 1'b0;
+      out_valid_q  <= 1'b0;
+      ready_q      <= 1'b0;
+      spare_open_q <= 1'b0;
     end else if (out_open) begin
-      out_valid_q <= spare_full || push;
-      ready_q     <= 1'b1;
+      out_valid_q  <= spare_full || push;
+      ready_q      <= 1'b1;
+      spare_open_q <= 1'b1;
     end else if (push) begin
-      ready_q <= 1'b0;
+      ready_q      <= 1'b0;
+      spare_open_q <= 1'b0;
     end
   end
 
@@ -52,7 +57,14 @@ module hfps_mport_skid #(
       end else if (push) begin
         out_q <= in_data_i;
       end
-    end else if (push) begin
+    end
+  end
+
+  // The spare is written in every cycle that it is empty, which keeps the output's ready and the
+  // input's valid off its enable. It is read only after ready falls. Its enable is a copy of
+  // ready, to keep the spare's load off the ready that the sender decodes.
+  always_ff @(posedge clk_i) begin
+    if (spare_open_q) begin
       spare_q <= in_data_i;
     end
   end
@@ -103,6 +115,8 @@ module hfps_mport_skid #(
   a_out_in_order :
   assert property (@(posedge clk_i) disable iff (!$sampled(rst_ni))
     out_valid_o |-> out_data_o === model_q[0]);
+  a_spare_open_copy :
+  assert property (@(posedge clk_i) disable iff (!$sampled(rst_ni)) spare_open_q == ready_q);
   a_ready_low_full :
   assert property (@(posedge clk_i) disable iff (!$sampled(rst_ni))
     awake_q && !in_ready_o |-> model_count_q == 2'd2);
