@@ -73,6 +73,8 @@ module hfps_out #(
   localparam int unsigned DataFifoDepth = 4;
   localparam int unsigned SkidDepth = 4;
   localparam int unsigned SkidCountBits = $clog2(SkidDepth + 1);
+  localparam int unsigned BackDepth = SkidDepth - 1;
+  localparam int unsigned BackCountBits = $clog2(BackDepth + 1);
 
   typedef logic [BeatAddrBits-1:0] beat_addr_t;
 
@@ -82,6 +84,12 @@ module hfps_out #(
     logic [LenBits-1:0]    len;
     logic                  final_burst;
   } burst_t;
+
+  typedef struct packed {
+    logic [StreamBits-1:0] stream;
+    logic [LenBits-1:0]    len;
+    logic                  final_burst;
+  } burst_end_t;
 
   typedef enum logic [1:0] {
     CplIdle,
@@ -97,6 +105,9 @@ module hfps_out #(
   logic signed [               15:0]                    ox_q;
   logic signed [               15:0]                    oy_q;
   logic signed [               15:0]                    oz_q;
+  logic        [                7:0]                    ox_up_q;
+  logic        [                7:0]                    oy_up_q;
+  logic        [                7:0]                    oz_up_q;
   logic        [      CountBits-1:0]                    smp_count_q;
   logic        [      CountBits-1:0]                    row_count_q;
   logic        [          KBits-1:0]                    row_pos_q;
@@ -104,6 +115,7 @@ module hfps_out #(
   logic                                                 row_open_q;
 
   logic                                                 cmd_take;
+  logic                                                 cmd_load;
   logic                                                 cmd_ready_q;
   logic                                                 cpl_ready_q;
   logic                                                 smp_ready_q;
@@ -127,6 +139,7 @@ module hfps_out #(
   logic        [        Streams-1:0][ BeatAddrBits-1:0] burst_addr_q;
   logic        [        Streams-1:0][      LenBits-1:0] burst_len_q;
   logic        [        Streams-1:0][RingCountBits-1:0] ring_count_q;
+  logic        [        Streams-1:0]                    ring_room_q;
   logic        [        Streams-1:0][    BeatBytes-1:0] tail_strb_q;
 
   logic        [        Streams-1:0]                    elem_push;
@@ -144,6 +157,8 @@ module hfps_out #(
   logic                                                 row_take;
 
   // beat RAM
+  logic        [        Streams-1:0]                    write_q;
+  logic        [    RamAddrBits-1:0]                    write_slot_q;
   logic                                                 ram_we;
   logic        [    RamAddrBits-1:0]                    ram_waddr;
   logic        [          DataW-1:0]                    ram_wdata;
@@ -153,10 +168,11 @@ module hfps_out #(
 
   // burst queue
   logic                                                 burst_push;
-  burst_t                                               burst_new;
+  burst_end_t                                           burst_new;
   logic                                                 burst_in_ready;
   logic                                                 burst_stage_valid_q;
-  burst_t                                               burst_stage_q;
+  burst_end_t                                           burst_stage_q;
+  burst_t                                               burst_staged;
   logic        [ BurstCountBits-1:0]                    burst_count;
   logic        [ BurstCountBits-1:0]                    burst_count_held;
   logic                                                 burst_room_q;
@@ -168,6 +184,7 @@ module hfps_out #(
   logic                                                 aw_valid_q;
   burst_t                                               aw_q;
   logic                                                 aw_take;
+  logic                                                 aw_load;
   logic                                                 data_in_ready;
   logic                                                 data_valid;
   logic                                                 data_pop;
@@ -183,7 +200,18 @@ module hfps_out #(
   wr_dat_t                                              skid_in;
   logic                                                 skid_valid;
   logic                                                 skid_pop;
-  wr_dat_t                                              skid_head;
+  logic                                                 skid_load;
+  logic                                                 skid_head_valid_q;
+  wr_dat_t                                              skid_head_q;
+  wr_dat_t     [      BackDepth-1:0]                    back_q;
+  logic        [      BackDepth-1:0]                    back_write_q;
+  logic        [      BackDepth-1:0]                    back_read_q;
+  logic        [  BackCountBits-1:0]                    back_count_q;
+  logic                                                 back_valid;
+  logic                                                 back_push;
+  logic                                                 back_pop;
+  wr_dat_t                                              back_head;
+  logic        [  BackCountBits-1:0]                    back_count;
   logic        [  SkidCountBits-1:0]                    skid_count;
 
   logic        [OutstandingBits-1:0]                    outstanding_q;
@@ -194,7 +222,7 @@ module hfps_out #(
   // decoded phases of the record state, as registers, select the port outputs
   logic                                                 cpl_addr_phase_q;
   logic                                                 cpl_data_phase_q;
-  logic        [          DataW-1:0]                    cpl_data_q;
+  wr_dat_t                                              cpl_word;
   logic        [          AddrW-1:0]                    cpl_addr_q;
   logic                                                 cpl_take;
 
@@ -206,6 +234,7 @@ module hfps_out #(
   assign job_open = smp_open_q || row_open_q;
   assign cmd_ready_o = cmd_ready_q;
   assign cmd_take = cmd_valid_i && cmd_ready_o && !discard_i;
+  assign cmd_load = cmd_valid_i && cmd_ready_q;
 
   assign smp_ready_o = smp_ready_q;
   assign smp_take = smp_valid_i && smp_ready_o && !discard_i;
@@ -244,11 +273,36 @@ module hfps_out #(
   assign elem_push[StreamGroup] = row_take;
 
   assign elem_data[StreamIndex] = ElemMaxBits'(smp_i.index);
+  // The sample arrives late, so the offset add selects its upper byte by the lower carry. The
+  // upper byte of each offset is also kept plus one. The upper sums are written bit by bit,
+  // because synthesis otherwise shares one adder behind an operand select.
+  function automatic logic [7:0] ripple_add(logic [7:0] left, logic [7:0] right);
+    logic [7:0] sum;
+    logic carry;
+    carry = 1'b0;
+    for (int b = 0; b < 8; b++) begin
+      sum[b] = left[b] ^ right[b] ^ carry;
+      carry  = (left[b] & right[b]) | (carry & (left[b] ^ right[b]));
+    end
+    return sum;
+  endfunction
+
+  function automatic logic [15:0] offset_add(logic [15:0] position, logic [15:0] offset,
+                                             logic [7:0] offset_up);
+    logic [8:0] low;
+    logic [7:0] high_plain;
+    logic [7:0] high_carry;
+    low = {1'b0, position[7:0]} + {1'b0, offset[7:0]};
+    high_plain = ripple_add(position[15:8], offset[15:8]);
+    high_carry = ripple_add(position[15:8], offset_up);
+    return {low[8] ? high_carry : high_plain, low[7:0]};
+  endfunction
+
   assign elem_data[StreamCoord] = {
     16'd0,
-    16'({1'b0, smp_i.pos.z}) + oz_q,
-    16'({1'b0, smp_i.pos.y}) + oy_q,
-    16'({1'b0, smp_i.pos.x}) + ox_q
+    offset_add(16'(smp_i.pos.z), oz_q, oz_up_q),
+    offset_add(16'(smp_i.pos.y), oy_q, oy_up_q),
+    offset_add(16'(smp_i.pos.x), ox_q, ox_up_q)
   };
   assign elem_data[StreamGroup] = ElemMaxBits'(row_i.index);
 
@@ -260,6 +314,8 @@ module hfps_out #(
   assign addr_init[StreamCoord] = BeatAddrBits'(cmd_i.coord_out_addr >> BeatShift);
   assign addr_init[StreamGroup] = BeatAddrBits'(cmd_i.group_addr >> BeatShift);
 
+  // The job registers load on any command offered while the ready is high, also under discard,
+  // to keep the discard off their enables. Streams are opened only by a command taken.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       last_index_q <= '0;
@@ -267,62 +323,74 @@ module hfps_out #(
       ox_q <= '0;
       oy_q <= '0;
       oz_q <= '0;
-      smp_count_q <= '0;
-      row_count_q <= '0;
-      row_pos_q <= '0;
-      smp_open_q <= 1'b0;
-      row_open_q <= 1'b0;
-    end else if (discard_i) begin
-      smp_open_q <= 1'b0;
-      row_open_q <= 1'b0;
-    end else if (cmd_take) begin
+      ox_up_q <= '0;
+      oy_up_q <= '0;
+      oz_up_q <= '0;
+    end else if (cmd_load) begin
       last_index_q <= cmd_i.m - 1'b1;
       last_pos_q <= cmd_i.k - 1'b1;
       ox_q <= cmd_i.ox;
       oy_q <= cmd_i.oy;
       oz_q <= cmd_i.oz;
+      ox_up_q <= cmd_i.ox[15:8] + 1'b1;
+      oy_up_q <= cmd_i.oy[15:8] + 1'b1;
+      oz_up_q <= cmd_i.oz[15:8] + 1'b1;
+    end
+  end
+
+  // element counts
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       smp_count_q <= '0;
       row_count_q <= '0;
-      row_pos_q <= '0;
-      smp_open_q <= (cmd_i.mode == ModeFps);
-      row_open_q <= (cmd_i.mode != ModeFps);
+      row_pos_q   <= '0;
+    end else if (cmd_load) begin
+      smp_count_q <= '0;
+      row_count_q <= '0;
+      row_pos_q   <= '0;
     end else begin
       if (smp_take) begin
         smp_count_q <= smp_count_q + 1'b1;
-        if (elem_final[StreamIndex]) begin
-          smp_open_q <= 1'b0;
-        end
       end
       if (row_take) begin
         row_pos_q <= row_i.last ? '0 : row_pos_q + 1'b1;
         if (row_i.last) begin
           row_count_q <= row_count_q + 1'b1;
         end
-        if (elem_final[StreamGroup]) begin
-          row_open_q <= 1'b0;
-        end
       end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      smp_open_q <= 1'b0;
+      row_open_q <= 1'b0;
+    end else begin
+      smp_open_q <= smp_open_next;
+      row_open_q <= row_open_next;
     end
   end
 
   // the arbiter takes the discard a cycle late to keep the input off the queue data, and a beat
   // granted in that cycle only fills a free ring slot, since its burst is not queued
   logic discard_q;
+  logic cmd_taken_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      discard_q <= 1'b0;
+      discard_q   <= 1'b0;
+      cmd_taken_q <= 1'b0;
     end else begin
-      discard_q <= discard_i;
+      discard_q   <= discard_i;
+      cmd_taken_q <= cmd_take;
     end
   end
 
   // ram write arbitration
   // a burst closes at a 512-byte boundary, so it never crosses 4 KiB
   for (genvar s = 0; s < Streams; s++) begin : g_request
-    assign closes[s] = last_q[s] || slot_end_q[s];
-    assign request[s] = full_q[s] && !discard_q && (ring_count_q[s] != RingCountBits'(RingDepth))
-                     && (!closes[s] || burst_room);
+    assign closes[s]  = last_q[s] || slot_end_q[s];
+    assign request[s] = full_q[s] && !discard_q && ring_room_q[s] && (!closes[s] || burst_room);
   end
 
   always_comb begin
@@ -335,24 +403,48 @@ module hfps_out #(
   end
 
   always_comb begin
-    ram_we = 1'b0;
-    ram_waddr = '0;
-    ram_wdata = '0;
     burst_push = 1'b0;
-    burst_new = '0;
+    burst_new  = '0;
     for (int s = 0; s < Streams; s++) begin
       if (grant[s]) begin
-        ram_we = 1'b1;
-        ram_waddr = {StreamBits'(s), addr_q[s][RingSlotBits-1:0]};
-        ram_wdata = beat_q[s];
         burst_push = closes[s];
         burst_new.stream = StreamBits'(s);
-        burst_new.addr = (burst_len_q[s] == '0) ? addr_q[s] : burst_addr_q[s];
         burst_new.len = burst_len_q[s];
         burst_new.final_burst = last_q[s];
       end
     end
   end
+
+  // ring write a cycle after the grant
+  // A beat register is rewritten no earlier than at the end of the cycle after its grant, so it
+  // still holds the beat then, and its burst is read from the ring four cycles after the grant
+  // at the earliest.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_q <= '0;
+      write_slot_q <= '0;
+    end else begin
+      write_q <= grant;
+      for (int s = 0; s < Streams; s++) begin
+        if (grant[s]) begin
+          write_slot_q <= {StreamBits'(s), addr_q[s][RingSlotBits-1:0]};
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    ram_we = 1'b0;
+    ram_wdata = '0;
+    for (int s = 0; s < Streams; s++) begin
+      if (write_q[s]) begin
+        ram_we = 1'b1;
+        ram_wdata = beat_q[s];
+      end
+    end
+  end
+
+  assign ram_waddr = write_slot_q;
 
   // beat assembly per stream
   for (genvar s = 0; s < Streams; s++) begin : g_stream
@@ -378,20 +470,10 @@ module hfps_out #(
         fill_q[s] <= '0;
         full_q[s] <= 1'b0;
         last_q[s] <= 1'b0;
-        addr_q[s] <= '0;
-        low_full_q[s] <= 1'b0;
-        slot_end_q[s] <= 1'b0;
-        burst_len_q[s] <= '0;
-        ring_count_q[s] <= '0;
       end else if (cmd_take) begin
         fill_q[s] <= '0;
         full_q[s] <= 1'b0;
         last_q[s] <= 1'b0;
-        addr_q[s] <= addr_init[s];
-        low_full_q[s] <= (addr_init[s][AddrLowBits-1:0] == '1);
-        slot_end_q[s] <= (addr_init[s][RingSlotBits-1:0] == '1);
-        burst_len_q[s] <= '0;
-        ring_count_q[s] <= '0;
       end else if (discard_i) begin
         fill_q[s] <= '0;
         full_q[s] <= 1'b0;
@@ -401,19 +483,6 @@ module hfps_out #(
           fill_q[s] <= '0;
           full_q[s] <= 1'b0;
           last_q[s] <= 1'b0;
-          // the upper part takes a carry prepared a cycle ahead, to split the long increment
-          addr_q[s][AddrLowBits-1:0] <= addr_q[s][AddrLowBits-1:0] + 1'b1;
-          if (low_full_q[s]) begin
-            addr_q[s][BeatAddrBits-1:AddrLowBits] <= addr_q[s][BeatAddrBits-1:AddrLowBits] + 1'b1;
-          end
-          low_full_q[s] <= (addr_q[s][AddrLowBits-1:0] == AddrLowBits'({AddrLowBits{1'b1}} - 1));
-          // the last slot of the ring is also found a cycle ahead, to keep the compare off the grant
-          slot_end_q[s] <= (addr_q[s][RingSlotBits-1:0] == RingSlotBits'({RingSlotBits{1'b1}} - 1));
-          if (closes[s]) begin
-            burst_len_q[s] <= '0;
-          end else begin
-            burst_len_q[s] <= burst_len_q[s] + 1'b1;
-          end
         end
         if (elem_push[s]) begin
           fill_q[s] <= position + 1'b1;
@@ -422,26 +491,79 @@ module hfps_out #(
             last_q[s] <= elem_final[s];
           end
         end
-        if (grant[s] && !ring_read[s]) begin
-          ring_count_q[s] <= ring_count_q[s] + 1'b1;
-        end else if (ring_read[s] && !grant[s]) begin
-          ring_count_q[s] <= ring_count_q[s] - 1'b1;
+      end
+    end
+
+    // beat address and burst length
+    // These ignore the discard, because a discarded stream is opened again only by a command,
+    // which loads them. A command offered under discard loads them too, to keep the discard
+    // off their enables.
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        addr_q[s] <= '0;
+        low_full_q[s] <= 1'b0;
+        slot_end_q[s] <= 1'b0;
+        burst_len_q[s] <= '0;
+      end else if (cmd_load) begin
+        addr_q[s] <= addr_init[s];
+        low_full_q[s] <= (addr_init[s][AddrLowBits-1:0] == '1);
+        slot_end_q[s] <= (addr_init[s][RingSlotBits-1:0] == '1);
+        burst_len_q[s] <= '0;
+      end else if (grant[s]) begin
+        // the upper part takes a carry prepared a cycle ahead, to split the long increment
+        addr_q[s][AddrLowBits-1:0] <= addr_q[s][AddrLowBits-1:0] + 1'b1;
+        if (low_full_q[s]) begin
+          addr_q[s][BeatAddrBits-1:AddrLowBits] <= addr_q[s][BeatAddrBits-1:AddrLowBits] + 1'b1;
+        end
+        low_full_q[s] <= (addr_q[s][AddrLowBits-1:0] == AddrLowBits'({AddrLowBits{1'b1}} - 1));
+        // the last slot of the ring is also found a cycle ahead, to keep the compare off the grant
+        slot_end_q[s] <= (addr_q[s][RingSlotBits-1:0] == RingSlotBits'({RingSlotBits{1'b1}} - 1));
+        if (closes[s]) begin
+          burst_len_q[s] <= '0;
+        end else begin
+          burst_len_q[s] <= burst_len_q[s] + 1'b1;
         end
       end
     end
 
-    // a grant never meets a command, so these follow the grant alone
+    // ring fill
+    // A discard leaves beats counted that are never read, and the count is cleared a cycle after
+    // the next command, to keep the command off it. The ring is neither written nor read in
+    // those two cycles, because the unit was idle when the command was taken.
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        ring_count_q[s] <= '0;
+        ring_room_q[s]  <= 1'b1;
+      end else if (cmd_taken_q) begin
+        ring_count_q[s] <= '0;
+        ring_room_q[s]  <= 1'b1;
+      end else if (!discard_i) begin
+        if (grant[s] && !ring_read[s]) begin
+          ring_count_q[s] <= ring_count_q[s] + 1'b1;
+          ring_room_q[s]  <= (ring_count_q[s] != RingCountBits'(RingDepth - 1));
+        end else if (ring_read[s] && !grant[s]) begin
+          ring_count_q[s] <= ring_count_q[s] - 1'b1;
+          ring_room_q[s]  <= 1'b1;
+        end
+      end
+    end
+
+    // The burst address follows the beat address while no burst is open, so it is also right
+    // in the cycle after a burst of one beat closes, when the staged burst reads it.
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         burst_addr_q[s] <= '0;
-        tail_strb_q[s]  <= '0;
-      end else if (grant[s]) begin
-        if (!closes[s] && (burst_len_q[s] == '0)) begin
-          burst_addr_q[s] <= addr_q[s];
-        end
-        if (last_q[s]) begin
-          tail_strb_q[s] <= fill_strb;
-        end
+      end else if (burst_len_q[s] == '0) begin
+        burst_addr_q[s] <= addr_q[s];
+      end
+    end
+
+    // a grant never meets a command, so this follows the grant alone
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        tail_strb_q[s] <= '0;
+      end else if (grant[s] && last_q[s]) begin
+        tail_strb_q[s] <= fill_strb;
       end
     end
 
@@ -504,6 +626,19 @@ module hfps_out #(
     end
   end
 
+  // the staged burst takes its start address from its stream
+  always_comb begin
+    burst_staged.stream = burst_stage_q.stream;
+    burst_staged.addr = '0;
+    burst_staged.len = burst_stage_q.len;
+    burst_staged.final_burst = burst_stage_q.final_burst;
+    for (int s = 0; s < Streams; s++) begin
+      if (burst_stage_q.stream == StreamBits'(s)) begin
+        burst_staged.addr = burst_addr_q[s];
+      end
+    end
+  end
+
   // bursts awaiting address
   hfps_fifo #(
       .T    (burst_t),
@@ -514,7 +649,7 @@ module hfps_out #(
       .flush_i    (discard_i),
       .in_valid_i (burst_stage_valid_q),
       .in_ready_o (burst_in_ready),
-      .in_data_i  (burst_stage_q),
+      .in_data_i  (burst_staged),
       .out_valid_o(burst_valid),
       .out_ready_i(burst_pop),
       .out_data_o (burst_head),
@@ -522,18 +657,27 @@ module hfps_out #(
   );
 
   // address stage
+  // The address register loads whenever a queued burst can move up, also under discard, to keep
+  // the discard off its enable. Only the valid follows the discard.
   assign aw_take   = aw_valid_q && data_in_ready && wr_req_ready_i && !cpl_addr_phase_q;
   assign burst_pop = burst_valid && !discard_i && (!aw_valid_q || aw_take);
+  assign aw_load   = burst_valid && (!aw_valid_q || (data_in_ready && wr_req_ready_i));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       aw_valid_q <= 1'b0;
-      aw_q <= '0;
     end else if (burst_pop) begin
       aw_valid_q <= 1'b1;
-      aw_q <= burst_head;
     end else if (aw_take) begin
       aw_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aw_q <= '0;
+    end else if (aw_load) begin
+      aw_q <= burst_head;
     end
   end
 
@@ -596,26 +740,84 @@ module hfps_out #(
     skid_in.last = read_last_q;
   end
 
-  hfps_fifo #(
-      .T    (wr_dat_t),
-      .DEPTH(SkidDepth)
-  ) u_skid (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (read_q),
-      /* verilator lint_off PINCONNECTEMPTY */
-      // room reserved by read credit
-      .in_ready_o (),
-      /* verilator lint_on PINCONNECTEMPTY */
-      .in_data_i  (skid_in),
-      .out_valid_o(skid_valid),
-      .out_ready_i(skid_pop),
-      .out_data_o (skid_head),
-      .count_o    (skid_count)
-  );
+  // write data skid
+  // The head of the skid is a register of its own, which also holds the completion record, to
+  // keep every select off the data port. The record is loaded in every cycle of its ready, when
+  // the skid is empty, so that the record valid stays off the wide select.
+  assign skid_valid = skid_head_valid_q;
+  assign skid_load  = !skid_head_valid_q || skid_pop;
+  assign back_pop   = skid_load && back_valid;
+  assign back_push  = read_q && !(skid_load && !back_valid);
+  assign skid_count = SkidCountBits'(skid_head_valid_q) + SkidCountBits'(back_count);
 
-  assign skid_pop = skid_valid && wr_dat_ready_i && !cpl_data_phase_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      skid_head_valid_q <= 1'b0;
+    end else if (skid_load) begin
+      skid_head_valid_q <= back_valid || read_q;
+    end
+  end
+
+  always_comb begin
+    cpl_word = '0;
+    cpl_word.data = DataW'(cpl_i);
+    cpl_word.strb = '1;
+    cpl_word.last = 1'b1;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (cpl_ready_q) begin
+      skid_head_q <= cpl_word;
+    end else if (skid_load && (back_valid || read_q)) begin
+      skid_head_q <= back_valid ? back_head : skid_in;
+    end
+  end
+
+  // entries behind the head, with one-hot pointers
+  assign back_valid = (back_count_q != '0);
+  assign back_count = back_count_q;
+
+  always_comb begin
+    back_head = '0;
+    for (int e = 0; e < BackDepth; e++) begin
+      if (back_read_q[e]) begin
+        back_head = back_q[e];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      back_write_q <= BackDepth'(1);
+      back_read_q  <= BackDepth'(1);
+      back_count_q <= '0;
+    end else begin
+      if (back_push) begin
+        back_write_q <= {back_write_q[BackDepth-2:0], back_write_q[BackDepth-1]};
+      end
+      if (back_pop) begin
+        back_read_q <= {back_read_q[BackDepth-2:0], back_read_q[BackDepth-1]};
+      end
+      if (back_push && !back_pop) begin
+        back_count_q <= back_count_q + 1'b1;
+      end else if (back_pop && !back_push) begin
+        back_count_q <= back_count_q - 1'b1;
+      end
+    end
+  end
+
+  // the slot at the write pointer is free whenever a beat arrives, so it is written even when the
+  // beat goes straight to the head, to keep the data port ready off its enable
+  always_ff @(posedge clk_i) begin
+    for (int e = 0; e < BackDepth; e++) begin
+      if (read_q && back_write_q[e]) begin
+        back_q[e] <= skid_in;
+      end
+    end
+  end
+
+  // the record never meets a queued beat, so the pop leaves out its phase
+  assign skid_pop = skid_valid && wr_dat_ready_i;
 
   // write responses of data bursts
   assign data_rsp = wr_rsp_valid_i && (wr_rsp_i.id == DataId);
@@ -639,14 +841,12 @@ module hfps_out #(
       cpl_state_q <= CplIdle;
       cpl_addr_phase_q <= 1'b0;
       cpl_data_phase_q <= 1'b0;
-      cpl_addr_q <= '0;
     end else begin
       unique case (cpl_state_q)
         CplIdle: begin
           if (cpl_take) begin
             cpl_state_q <= CplAddr;
             cpl_addr_phase_q <= 1'b1;
-            cpl_addr_q <= cpl_addr_i;
           end
         end
         CplAddr: begin
@@ -676,9 +876,12 @@ module hfps_out #(
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (cpl_take) begin
-      cpl_data_q <= DataW'(cpl_i);
+  // the record address loads with the record
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cpl_addr_q <= '0;
+    end else if (cpl_ready_q) begin
+      cpl_addr_q <= cpl_addr_i;
     end
   end
 
@@ -702,18 +905,8 @@ module hfps_out #(
     end
   end
 
-  always_comb begin
-    wr_dat_o = '0;
-    if (cpl_data_phase_q) begin
-      wr_dat_valid_o = 1'b1;
-      wr_dat_o.data  = cpl_data_q;
-      wr_dat_o.strb  = '1;
-      wr_dat_o.last  = 1'b1;
-    end else begin
-      wr_dat_valid_o = skid_valid;
-      wr_dat_o = skid_head;
-    end
-  end
+  assign wr_dat_valid_o = cpl_data_phase_q || skid_valid;
+  assign wr_dat_o = skid_head_q;
 
   // The unit stays busy until its readies have caught up with it, because the clock gate would
   // otherwise hold a completion ready low that the sequencer waits on.
@@ -809,6 +1002,31 @@ module hfps_out #(
   a_stream_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     data_valid |-> data_head.stream < StreamBits'(Streams));
+  a_back_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    back_push |-> back_count_q != BackCountBits'(BackDepth) || back_pop);
+  a_back_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    read_q |-> back_count_q != BackCountBits'(BackDepth));
+  a_load_no_grant :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cmd_load |-> grant == '0);
+  a_ring_quiet :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cmd_taken_q |-> grant == '0 && ring_read == '0);
+  a_back_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot(
+      back_write_q
+  ) && $onehot(
+      back_read_q
+  ));
+  a_cpl_ready_rest :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cpl_ready_q |-> cpl_state_q == CplIdle && !skid_valid && !read_q && !back_valid);
+  a_ring_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ring_room_q == {ring_count_q[StreamGroup] != RingCountBits'(RingDepth),
+                    ring_count_q[StreamCoord] != RingCountBits'(RingDepth),
+                    ring_count_q[StreamIndex] != RingCountBits'(RingDepth)});
   a_ring_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     ring_count_q[StreamIndex] <= RingCountBits'(RingDepth)
