@@ -87,20 +87,29 @@ module hfps_pcache
     end
   end
 
-  // command registers
-  mode_e                mode_q;
-  logic  [AddrBits-1:0] coord_base_q;
-  logic  [AddrBits-1:0] dist_base_q;
+  // command registers. The burst addresses add the page below HighShift only, and take the high
+  // bits of the region plus one from a register when that sum carries.
+  localparam int unsigned HighShift = $clog2(PageCoordBytes) + PageBits;
+
+  mode_e                          mode_q;
+  logic  [          AddrBits-1:0] coord_base_q;
+  logic  [          AddrBits-1:0] dist_base_q;
+  logic  [AddrBits-HighShift-1:0] coord_high_next_q;
+  logic  [AddrBits-HighShift-1:0] dist_high_next_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      mode_q       <= ModeFps;
-      coord_base_q <= '0;
-      dist_base_q  <= '0;
+      mode_q            <= ModeFps;
+      coord_base_q      <= '0;
+      dist_base_q       <= '0;
+      coord_high_next_q <= (AddrBits - HighShift)'(1);
+      dist_high_next_q  <= (AddrBits - HighShift)'(1);
     end else if (cmd_valid_i) begin
-      mode_q       <= cmd_i.mode;
-      coord_base_q <= cmd_i.page_coord_addr;
-      dist_base_q  <= cmd_i.page_dist_addr;
+      mode_q            <= cmd_i.mode;
+      coord_base_q      <= cmd_i.page_coord_addr;
+      dist_base_q       <= cmd_i.page_dist_addr;
+      coord_high_next_q <= cmd_i.page_coord_addr[AddrBits-1:HighShift] + 1'b1;
+      dist_high_next_q  <= cmd_i.page_dist_addr[AddrBits-1:HighShift] + 1'b1;
     end
   end
 
@@ -181,9 +190,8 @@ module hfps_pcache
       .alloc_o        (miss_alloc)
   );
 
-  assign req_ready_o  = (look_req_ready || discard_i) && !clear_q;
-  assign victim_dirty = (victim_onehot & line_valid_q & line_dirty_q) != '0;
-  assign miss_wb      = miss_alloc && victim_dirty;
+  assign req_ready_o = (look_req_ready || discard_i) && !clear_q;
+  assign miss_wb     = miss_alloc && victim_dirty;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -199,6 +207,7 @@ module hfps_pcache
   logic                  flush_q;
   logic [     Lines-1:0] flush_pool;
   logic [LineIdBits-1:0] flush_line_q;
+  logic [     Lines-1:0] flush_onehot;
   logic                  flush_alloc;
 
   hfps_pcache_flush #(
@@ -217,11 +226,12 @@ module hfps_pcache
       .active_o  (flush_q),
       .pool_o    (flush_pool),
       .line_o    (flush_line_q),
+      .onehot_o  (flush_onehot),
       .alloc_o   (flush_alloc)
   );
 
   // the line table takes the allocation from its own line's dirty bit rather than from
-  // victim_dirty, to keep the wide reduction off the paths into the 64 lines
+  // victim_dirty, which spares that register a fanout of 64
   logic miss_ready;
 
   assign miss_ready = act_valid_q && !discard_q && look_miss && mshr_free && waiter_free;
@@ -263,9 +273,11 @@ module hfps_pcache
       .dirty_i(line_dirty_q),
       .keep_i(victim_keep),
       .taken_i(miss_alloc),
+      .clean_i(clear_q || drop_i),
       .valid_o(victim_valid),
       .line_o(victim),
-      .onehot_o(victim_onehot)
+      .onehot_o(victim_onehot),
+      .dirty_o(victim_dirty)
   );
 
   // fill writes
@@ -293,6 +305,8 @@ module hfps_pcache
       .discard_i        (discard_i),
       .coord_base_i     (coord_base_q),
       .dist_base_i      (dist_base_q),
+      .coord_high_next_i(coord_high_next_q),
+      .dist_high_next_i (dist_high_next_q),
       .free_o           (mshr_free),
       .alloc_valid_i    (miss_alloc),
       .alloc_line_i     (victim),
@@ -340,31 +354,32 @@ module hfps_pcache
       .wr_rsp_t(wr_rsp_t),
       .WBS     (Wbs)
   ) u_wb (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .clear_i       (clear_q),
-      .discard_i     (discard_i),
-      .dist_base_i   (dist_base_q),
-      .alloc_ready_o (wb_ready),
-      .alloc_valid_i (wb_alloc),
-      .alloc_page_i  (wb_page),
-      .alloc_line_i  (wb_line),
-      .match_page_i  (act_q.page),
-      .match_o       (wb_match),
-      .done_o        (wb_done),
-      .copy_valid_o  (copy_valid),
-      .copy_line_o   (copy_line),
-      .copy_data_i   (dist_rdata_all),
-      .wr_req_valid_o(wr_req_valid_o),
-      .wr_req_ready_i(wr_req_ready_i),
-      .wr_req_o      (wr_req_o),
-      .wr_dat_valid_o(wr_dat_valid_o),
-      .wr_dat_ready_i(wr_dat_ready_i),
-      .wr_dat_o      (wr_dat_o),
-      .wr_rsp_valid_i(wr_rsp_valid_i),
-      .wr_rsp_i      (wr_rsp_i),
-      .busy_o        (wb_busy),
-      .bus_busy_o    (wb_bus_busy)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .clear_i         (clear_q),
+      .discard_i       (discard_i),
+      .dist_base_i     (dist_base_q),
+      .dist_high_next_i(dist_high_next_q),
+      .alloc_ready_o   (wb_ready),
+      .alloc_valid_i   (wb_alloc),
+      .alloc_page_i    (wb_page),
+      .alloc_line_i    (wb_line),
+      .match_page_i    (act_q.page),
+      .match_o         (wb_match),
+      .done_o          (wb_done),
+      .copy_valid_o    (copy_valid),
+      .copy_line_o     (copy_line),
+      .copy_data_i     (dist_rdata_all),
+      .wr_req_valid_o  (wr_req_valid_o),
+      .wr_req_ready_i  (wr_req_ready_i),
+      .wr_req_o        (wr_req_o),
+      .wr_dat_valid_o  (wr_dat_valid_o),
+      .wr_dat_ready_i  (wr_dat_ready_i),
+      .wr_dat_o        (wr_dat_o),
+      .wr_rsp_valid_i  (wr_rsp_valid_i),
+      .wr_rsp_i        (wr_rsp_i),
+      .busy_o          (wb_busy),
+      .bus_busy_o      (wb_bus_busy)
   );
 
   // ret stage
@@ -420,6 +435,7 @@ module hfps_pcache
 
   // delivery path
   logic                    read;
+  logic                    bank_read;
   logic   [LineIdBits-1:0] read_line;
   page_t                   read_page;
   point_t [     Lanes-1:0] read_slot_data;
@@ -460,6 +476,7 @@ module hfps_pcache
       .ret_line_i        (ret_q.line),
       .copy_i            (copy_valid),
       .read_o            (read),
+      .bank_read_o       (bank_read),
       .read_line_o       (read_line),
       .read_page_o       (read_page),
       .slot_i            (read_slot_data),
@@ -484,7 +501,7 @@ module hfps_pcache
       .ret_we_i   (ret_write),
       .ret_line_i (ret_q.line),
       .ret_dval_i (ret_q.dval),
-      .read_i     (read),
+      .read_i     (bank_read),
       .read_line_i(read_line),
       .copy_i     (copy_valid),
       .copy_line_i(copy_line),
@@ -513,7 +530,7 @@ module hfps_pcache
       .copy_valid_i  (copy_valid),
       .copy_line_i   (copy_line),
       .flush_alloc_i (flush_alloc),
-      .flush_line_i  (flush_line_q),
+      .flush_onehot_i(flush_onehot),
       .done_valid_i  (done_valid),
       .done_line_i   (done_line),
       .valid_o       (line_valid_q),
@@ -549,6 +566,9 @@ module hfps_pcache
   ); a_victim_unpinned :
   assert property (@(posedge clk_i) disable iff (!rst_ni || sampled_clear)
     victim_valid |-> !pinned[victim] && !line_filling_q[victim] && !line_copying_q[victim]);
+  a_victim_dirty :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || sampled_clear)
+    victim_dirty == ((victim_onehot & line_valid_q & line_dirty_q) != '0));
   a_alloc_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     alloc_onehot == (miss_alloc ? victim_onehot : '0));

@@ -40,6 +40,11 @@ module hfps_pcache_banks
 
   logic [CoordBeats-1:0][DataBits-1:0] coord_rdata;
   logic [ DistBeats-1:0][DataBits-1:0] dist_rdata;
+  logic [LineIdBits-1:0]               raddr;
+
+  // every bank takes the copy's address, so that one select drives all read address pins. A copy
+  // never reads the coordinate banks, which ignore the address then.
+  assign raddr = copy_i ? copy_line_i : read_line_i;
 
   // coordinate record
   for (genvar b = 0; b < CoordBeats; b++) begin : g_coord_bank
@@ -49,7 +54,7 @@ module hfps_pcache_banks
     ) u_bank (
         .clk_i  (clk_i),
         .re_i   (read_i),
-        .raddr_i(read_line_i),
+        .raddr_i(raddr),
         .rdata_o(coord_rdata[b]),
         .we_i   (fill_we_i && !fill_dist_i && fill_beat_i == 2'(b)),
         .waddr_i(fill_line_i),
@@ -63,13 +68,11 @@ module hfps_pcache_banks
     logic                  dist_we;
     logic [LineIdBits-1:0] dist_waddr;
     logic [  DataBits-1:0] dist_wdata;
-    logic [LineIdBits-1:0] dist_raddr;
 
     assign fill_here  = fill_we_i && fill_dist_i && fill_beat_i == 2'(b);
     assign dist_we    = fill_here || ret_we_i;
     assign dist_waddr = fill_here ? fill_line_i : ret_line_i;
     assign dist_wdata = fill_here ? fill_data_i : ret_dval_i[b*DistsPerBeat+:DistsPerBeat];
-    assign dist_raddr = copy_i ? copy_line_i : read_line_i;
 
     hfps_ram_1r1w #(
         .DEPTH(Lines),
@@ -77,7 +80,7 @@ module hfps_pcache_banks
     ) u_bank (
         .clk_i  (clk_i),
         .re_i   (copy_i || read_i),
-        .raddr_i(dist_raddr),
+        .raddr_i(raddr),
         .rdata_o(dist_rdata[b]),
         .we_i   (dist_we),
         .waddr_i(dist_waddr),

@@ -36,6 +36,7 @@ module hfps_pcache_deliver
     // line bank read
     input  logic                    copy_i,
     output logic                    read_o,
+    output logic                    bank_read_o,
     output logic   [LineIdBits-1:0] read_line_o,
     output page_t                   read_page_o,
     input  point_t [     Lanes-1:0] slot_i,
@@ -170,9 +171,18 @@ module hfps_pcache_deliver
     d_meta_q.mask <= hit_head.mask;
   end
 
+  // the read address takes the hit unless a waiter is preferred and found, or no hit is queued.
+  // This matches the choice whenever a read is made, and leaves the waiter search out of the
+  // select when a hit has the turn.
+  logic read_hit;
+
+  assign read_hit    = prefer_waiter_q ? !waiter_sel_valid : hit_valid;
   assign read_o      = take_waiter || take_hit;
-  assign read_line_o = pick_waiter ? waiter_line : hit_head.line;
-  assign read_page_o = pick_waiter ? waiter_page : hit_head.page;
+  // the banks read whenever a hit or a waiter is queued, whether or not it is taken, to keep the
+  // delivery room and the choice off the read enables. Only the read of a take is used.
+  assign bank_read_o = !copy_i && (hit_valid || waiter_sel_valid);
+  assign read_line_o = read_hit ? hit_head.line : waiter_line;
+  assign read_page_o = read_hit ? hit_head.page : waiter_page;
 
   // delivery output
   page_dlv_t out_entry;
@@ -250,6 +260,8 @@ module hfps_pcache_deliver
   assert property (@(posedge clk_i) disable iff (!rst_ni || sampled_clear) d_valid_q |-> out_ready);
   a_push_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(hit_push_i && waiter_push_i));
+  a_bank_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || sampled_clear) read_o |-> bank_read_o);
   a_copy_port :
   assert property (@(posedge clk_i) disable iff (!rst_ni || sampled_clear) copy_i |-> !read_o);
 `endif

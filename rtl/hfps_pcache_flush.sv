@@ -23,18 +23,19 @@ module hfps_pcache_flush
     output logic                  active_o,
     output logic [     Lines-1:0] pool_o,
     output logic [LineIdBits-1:0] line_o,
+    output logic [     Lines-1:0] onehot_o,
     output logic                  alloc_o
 );
 
   logic                  flush_q;
   logic [     Lines-1:0] flush_pool;
   logic                  flush_found;
-  logic                  flush_found_q;
   logic                  flush_next_found;
   logic [LineIdBits-1:0] flush_next_line;
   logic [     Lines-1:0] flush_search;
   logic                  flush_left;
   logic [LineIdBits-1:0] flush_line_q;
+  logic [     Lines-1:0] flush_onehot_q;
   logic                  flush_take;
 
   always_comb begin
@@ -46,13 +47,9 @@ module hfps_pcache_flush
   end
 
   // the flush line is chosen a cycle ahead, without the line offered in this cycle whether or not
-  // the flush takes it, and checked again when it is used.
-  always_comb begin
-    flush_search = flush_pool;
-    if (flush_found_q) begin
-      flush_search[flush_line_q] = 1'b0;
-    end
-  end
+  // the flush takes it, and checked again when it is used. A one-hot copy of the line serves the
+  // check and the table update, to keep the wide selects off the line number.
+  assign flush_search = flush_pool & ~flush_onehot_q;
 
   hfps_pcache_first #(
       .WIDTH(Lines)
@@ -64,15 +61,15 @@ module hfps_pcache_flush
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      flush_found_q <= 1'b0;
-      flush_line_q  <= '0;
+      flush_line_q   <= '0;
+      flush_onehot_q <= '0;
     end else begin
-      flush_found_q <= flush_next_found;
-      flush_line_q  <= flush_next_line;
+      flush_line_q   <= flush_next_line;
+      flush_onehot_q <= flush_next_found ? Lines'(1) << flush_next_line : '0;
     end
   end
 
-  assign flush_found = flush_found_q && flush_pool[flush_line_q];
+  assign flush_found = (flush_pool & flush_onehot_q) != '0;
   assign flush_take  = flush_q && flush_found && wb_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -90,12 +87,17 @@ module hfps_pcache_flush
   assign active_o = flush_q;
   assign pool_o   = flush_pool;
   assign line_o   = flush_line_q;
+  assign onehot_o = flush_onehot_q;
   assign alloc_o  = flush_take && !discard_i;
 
 `ifndef SYNTHESIS
   logic [Lines-1:0] below;
 
   assign below = (Lines'(1) << flush_next_line) - 1'b1;
+
+  a_flush_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    flush_onehot_q == '0 || flush_onehot_q == Lines'(1) << flush_line_q);
 
   // lowest remaining line
   a_flush_next :

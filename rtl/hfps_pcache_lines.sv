@@ -29,7 +29,7 @@ module hfps_pcache_lines
     input logic                  copy_valid_i,
     input logic [LineIdBits-1:0] copy_line_i,
     input logic                  flush_alloc_i,
-    input logic [LineIdBits-1:0] flush_line_i,
+    input logic [     Lines-1:0] flush_onehot_i,
     input logic                  done_valid_i,
     input logic [LineIdBits-1:0] done_line_i,
 
@@ -51,14 +51,8 @@ module hfps_pcache_lines
   logic  [Lines-1:0]              line_copying_q;
   logic  [Lines-1:0][PinBits-1:0] line_pin_q;
   page_t [Lines-1:0]              line_page_q;
-  logic  [Lines-1:0]              pinned;
+  logic  [Lines-1:0]              pinned_q;
   logic  [Lines-1:0]              pin_full_q;
-
-  always_comb begin
-    for (int l = 0; l < Lines; l++) begin
-      pinned[l] = (line_pin_q[l] != '0);
-    end
-  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -67,6 +61,7 @@ module hfps_pcache_lines
       line_dirty_q   <= '0;
       line_copying_q <= '0;
       line_pin_q     <= '0;
+      pinned_q       <= '0;
       pin_full_q     <= '0;
     end else if (clear_i) begin
       line_valid_q   <= '0;
@@ -74,9 +69,11 @@ module hfps_pcache_lines
       line_dirty_q   <= '0;
       line_copying_q <= '0;
       line_pin_q     <= '0;
+      pinned_q       <= '0;
       pin_full_q     <= '0;
     end else begin
-      // a full pin count is registered beside the count, to keep the compare off the action stage
+      // a full pin count and a nonzero one are registered beside the count, to keep the compares
+      // off the action stage and the victim search
       for (int l = 0; l < Lines; l++) begin
         logic inc;
         logic dec;
@@ -85,12 +82,15 @@ module hfps_pcache_lines
         dec = ret_apply_i && ret_line_i == LineIdBits'(l);
         if (alloc_i[l]) begin
           line_pin_q[l] <= PinBits'(1);
+          pinned_q[l]   <= 1'b1;
           pin_full_q[l] <= 1'b0;
         end else if (inc && !dec) begin
           line_pin_q[l] <= line_pin_q[l] + 1'b1;
+          pinned_q[l]   <= 1'b1;
           pin_full_q[l] <= line_pin_q[l] == PinMax - 1'b1;
         end else if (dec && !inc) begin
           line_pin_q[l] <= line_pin_q[l] - 1'b1;
+          pinned_q[l]   <= line_pin_q[l] != PinBits'(1);
           pin_full_q[l] <= 1'b0;
         end
       end
@@ -104,9 +104,11 @@ module hfps_pcache_lines
         line_copying_q[copy_line_i] <= 1'b0;
       end
 
-      if (flush_alloc_i) begin
-        line_dirty_q[flush_line_i]   <= 1'b0;
-        line_copying_q[flush_line_i] <= 1'b1;
+      for (int l = 0; l < Lines; l++) begin
+        if (flush_alloc_i && flush_onehot_i[l]) begin
+          line_dirty_q[l]   <= 1'b0;
+          line_copying_q[l] <= 1'b1;
+        end
       end
 
       for (int l = 0; l < Lines; l++) begin
@@ -142,15 +144,17 @@ module hfps_pcache_lines
   assign dirty_o    = line_dirty_q;
   assign copying_o  = line_copying_q;
   assign page_o     = line_page_q;
-  assign pinned_o   = pinned;
+  assign pinned_o   = pinned_q;
   assign pin_full_o = pin_full_q;
 
 `ifndef SYNTHESIS
   logic [Lines-1:0] pin_full_now;
+  logic [Lines-1:0] pinned;
 
   always_comb begin
     for (int l = 0; l < Lines; l++) begin
       pin_full_now[l] = line_pin_q[l] == PinMax;
+      pinned[l] = line_pin_q[l] != '0;
     end
   end
 
@@ -173,6 +177,12 @@ module hfps_pcache_lines
     (line_filling_q & ~line_valid_q) == '0);
   a_pin_full :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pin_full_q == pin_full_now);
+  a_pinned :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pinned_q == pinned);
+  a_flush_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) flush_alloc_i |-> $onehot(
+      flush_onehot_i
+  ));
   a_dirty_valid :
   assert property (@(posedge clk_i) disable iff (!rst_ni || sampled_clear)
     (line_dirty_q & ~line_valid_q) == '0 && (line_dirty_q & line_filling_q) == '0);

@@ -10,14 +10,17 @@ module hfps_pcache_mshr
     parameter  int unsigned WBS        = 16,
     localparam int unsigned Mshrs      = CFG.mshrs,
     localparam int unsigned MshrIdBits = $clog2(CFG.mshrs),
-    localparam int unsigned LineIdBits = $clog2(CFG.cache_lines)
+    localparam int unsigned LineIdBits = $clog2(CFG.cache_lines),
+    localparam int unsigned HighShift  = $clog2(PageCoordBytes) + PageBits
 ) (
-    input logic                clk_i,
-    input logic                rst_ni,
-    input logic                clear_i,
-    input logic                discard_i,
-    input logic [AddrBits-1:0] coord_base_i,
-    input logic [AddrBits-1:0] dist_base_i,
+    input logic                          clk_i,
+    input logic                          rst_ni,
+    input logic                          clear_i,
+    input logic                          discard_i,
+    input logic [          AddrBits-1:0] coord_base_i,
+    input logic [          AddrBits-1:0] dist_base_i,
+    input logic [AddrBits-HighShift-1:0] coord_high_next_i,
+    input logic [AddrBits-HighShift-1:0] dist_high_next_i,
 
     // allocation from the lookup
     output logic                   free_o,
@@ -63,13 +66,15 @@ module hfps_pcache_mshr
   localparam int unsigned OutstandingBits = $clog2(2 * CFG.mshrs + 1);
   localparam int unsigned CoordShift = $clog2(PageCoordBytes);
   localparam int unsigned DistShift = $clog2(PageDistBytes);
-  localparam int unsigned SumBits = AddrBits - DistShift;
+  localparam int unsigned OffsetBits = HighShift - DistShift;
 
   typedef struct packed {
     logic                  distance;
     logic [DataBits-1:0]   data;
     logic                  last;
     logic [MshrIdBits-1:0] mshr;
+    logic [LineIdBits-1:0] line;
+    logic [BeatBits-1:0]   beat;
   } fill_beat_t;
 
   // entry table
@@ -102,10 +107,20 @@ module hfps_pcache_mshr
   logic                  pick_valid;
   logic [MshrIdBits-1:0] pick_id;
   logic                  pick_dist;
+  logic                  pick_load_q;
+  logic [MshrIdBits-1:0] pick_id_q;
+  logic                  pick_dist_q;
+  logic [     Mshrs-1:0] need_coord;
+  logic [     Mshrs-1:0] need_dist;
 
+  // a record taken into the select stage clears its need bit a cycle later, from registers, and
+  // is left out of the choice meanwhile. This keeps the read port's ready off the table.
   always_comb begin
     for (int m = 0; m < Mshrs; m++) begin
-      eligible[m] = busy_q[m] && (need_coord_q[m] || need_dist_q[m]) && !wait_copy_q[m]
+      need_coord[m] = need_coord_q[m]
+          && !(pick_load_q && pick_id_q == MshrIdBits'(m) && !pick_dist_q);
+      need_dist[m] = need_dist_q[m] && !(pick_load_q && pick_id_q == MshrIdBits'(m) && pick_dist_q);
+      eligible[m] = busy_q[m] && (need_coord[m] || need_dist[m]) && !wait_copy_q[m]
           && (wait_wb_q[m] == '0);
     end
   end
@@ -119,17 +134,14 @@ module hfps_pcache_mshr
         pick_id    = MshrIdBits'(m);
       end
     end
-    pick_dist = !need_coord_q[pick_id];
+    pick_dist = !need_coord[pick_id];
   end
 
   // issue stages
   logic                     sel_valid_q;
   logic    [MshrIdBits-1:0] sel_id_q;
   logic                     sel_dist_q;
-  logic    [  AddrBits-1:0] sel_base_q;
-  logic    [   SumBits-1:0] sel_offset_q;
-  logic    [  AddrBits-1:0] load_base;
-  logic    [   SumBits-1:0] load_offset;
+  page_t                    sel_page_q;
   logic                     req_valid_q;
   rd_req_t                  req_q;
   logic                     req_take;
@@ -137,6 +149,7 @@ module hfps_pcache_mshr
   logic                     sel_free;
   logic                     sel_open;
   logic                     pick_load;
+  logic                     alloc_direct;
   logic                     alloc_issue;
   logic                     discard_q;
   logic                     sel_load;
@@ -150,8 +163,8 @@ module hfps_pcache_mshr
   assign sel_free = !discard_q && (!sel_valid_q || req_load);
   assign sel_open = !sel_valid_q || !req_valid_q || rd_req_ready_i;
   assign pick_load = pick_valid && sel_free;
-  assign alloc_issue = alloc_valid_i && !pick_valid && sel_free && !alloc_wait_copy_i
-      && (alloc_wait_wb_i == '0);
+  assign alloc_direct = !pick_valid && sel_free && !alloc_wait_copy_i && (alloc_wait_wb_i == '0);
+  assign alloc_issue = alloc_valid_i && alloc_direct;
   assign sel_load = pick_load || alloc_issue;
   // the select fields load whenever the stage can take an entry, whether or not one enters, and
   // follow pick_valid rather than pick_load. This keeps the write-back match, the lookup and the
@@ -160,27 +173,54 @@ module hfps_pcache_mshr
   assign load_dist = pick_valid && pick_dist;
   assign load_page = pick_valid ? page_q[pick_id] : alloc_page_i;
 
-  // both offsets have their low DistShift bits clear, so the sum starts above them
-  logic [SumBits-1:0] req_sum;
+  // both records' addresses are summed in the request stage from the selected page, because the
+  // command registers hold still while an entry is selected, and the record kind picks one after
+  // the adders. Both offsets have their low DistShift bits clear, so the sums start above them,
+  // and they are taken only up to HighShift. A carry out selects the base's high bits plus one,
+  // which the command registers hold.
+  logic [OffsetBits:0] coord_low;
+  logic [OffsetBits:0] dist_low;
+  logic [AddrBits-1:0] coord_addr;
+  logic [AddrBits-1:0] dist_addr;
 
   hfps_pcache_add #(
-      .WIDTH(SumBits)
-  ) u_req_add (
-      .a_i  (sel_base_q[AddrBits-1:DistShift]),
-      .b_i  (sel_offset_q),
-      .sum_o(req_sum)
+      .WIDTH(OffsetBits + 1)
+  ) u_coord_add (
+      .a_i  ({1'b0, coord_base_i[HighShift-1:DistShift]}),
+      .b_i  ((OffsetBits + 1)'(sel_page_q) << (CoordShift - DistShift)),
+      .sum_o(coord_low)
   );
-  assign load_base = load_dist ? dist_base_i : coord_base_i;
-  assign load_offset = load_dist ? SumBits'(load_page) : SumBits'(load_page) << (CoordShift - DistShift);
+
+  hfps_pcache_add #(
+      .WIDTH(OffsetBits + 1)
+  ) u_dist_add (
+      .a_i  ({1'b0, dist_base_i[HighShift-1:DistShift]}),
+      .b_i  ((OffsetBits + 1)'(sel_page_q)),
+      .sum_o(dist_low)
+  );
+
+  assign coord_addr = {
+    coord_low[OffsetBits] ? coord_high_next_i : coord_base_i[AddrBits-1:HighShift],
+    coord_low[OffsetBits-1:0],
+    coord_base_i[DistShift-1:0]
+  };
+  assign dist_addr = {
+    dist_low[OffsetBits] ? dist_high_next_i : dist_base_i[AddrBits-1:HighShift],
+    dist_low[OffsetBits-1:0],
+    dist_base_i[DistShift-1:0]
+  };
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sel_valid_q <= 1'b0;
       req_valid_q <= 1'b0;
+      pick_load_q <= 1'b0;
     end else if (clear_i) begin
       sel_valid_q <= 1'b0;
       req_valid_q <= 1'b0;
+      pick_load_q <= 1'b0;
     end else begin
+      pick_load_q <= pick_load;
       if (sel_load) begin
         sel_valid_q <= 1'b1;
       end else if (req_load || discard_q) begin
@@ -195,14 +235,15 @@ module hfps_pcache_mshr
   end
 
   always_ff @(posedge clk_i) begin
+    pick_id_q   <= pick_id;
+    pick_dist_q <= pick_dist;
     if (sel_open) begin
-      sel_id_q <= pick_valid ? pick_id : free_id;
+      sel_id_q   <= pick_valid ? pick_id : free_id;
       sel_dist_q <= load_dist;
-      sel_base_q <= load_base;
-      sel_offset_q <= load_offset;
+      sel_page_q <= load_page;
     end
     if (req_load) begin
-      req_q.addr <= {req_sum, sel_base_q[DistShift-1:0]};
+      req_q.addr <= sel_dist_q ? dist_addr : coord_addr;
       req_q.len  <= sel_dist_q ? LenBits'(DistBeats - 1) : LenBits'(CoordBeats - 1);
       req_q.id   <= LidBits'({sel_id_q, sel_dist_q});
     end
@@ -222,14 +263,18 @@ module hfps_pcache_mshr
   end
 
   // fill beats
-  logic       beat_valid_q;
-  fill_beat_t beat_q;
-  logic       beat_write;
-  logic       beat_last_coord;
-  logic       beat_last_dist;
-  logic       beat_done;
+  logic                        beat_valid_q;
+  fill_beat_t                  beat_q;
+  logic                        beat_write;
+  logic                        beat_last_coord;
+  logic                        beat_last_dist;
+  logic                        beat_done;
+  logic       [MshrIdBits-1:0] rsp_mshr;
+  logic                        rsp_dist;
 
   assign rd_rsp_ready_o = 1'b1;
+  assign rsp_mshr = rd_rsp_i.id[MshrIdBits:1];
+  assign rsp_dist = rd_rsp_i.id[0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -241,12 +286,16 @@ module hfps_pcache_mshr
     end
   end
 
+  // the line and the beat number are looked up as the beat arrives, so that the bank write
+  // address and enables come from registers. The beat counters count arrivals for that reason.
   always_ff @(posedge clk_i) begin
     if (rd_rsp_valid_i) begin
-      beat_q.distance <= rd_rsp_i.id[0];
-      beat_q.mshr <= rd_rsp_i.id[MshrIdBits:1];
+      beat_q.distance <= rsp_dist;
+      beat_q.mshr <= rsp_mshr;
       beat_q.data <= rd_rsp_i.data;
       beat_q.last <= rd_rsp_i.last;
+      beat_q.line <= line_q[rsp_mshr];
+      beat_q.beat <= rsp_dist ? dist_beat_q[rsp_mshr] : coord_beat_q[rsp_mshr];
     end
   end
 
@@ -258,9 +307,9 @@ module hfps_pcache_mshr
       || (beat_last_dist && coord_done_q[beat_q.mshr]);
 
   assign fill_we_o = beat_write;
-  assign fill_line_o = line_q[beat_q.mshr];
+  assign fill_line_o = beat_q.line;
   assign fill_dist_o = beat_q.distance;
-  assign fill_beat_o = beat_q.distance ? dist_beat_q[beat_q.mshr] : coord_beat_q[beat_q.mshr];
+  assign fill_beat_o = beat_q.beat;
   assign fill_data_o = beat_q.data;
 
   // the end of a fill is announced a cycle after its last beat is written, so that the waiter
@@ -280,7 +329,7 @@ module hfps_pcache_mshr
 
   always_ff @(posedge clk_i) begin
     if (beat_done) begin
-      done_line_q <= line_q[beat_q.mshr];
+      done_line_q <= beat_q.line;
     end
   end
 
@@ -345,35 +394,18 @@ module hfps_pcache_mshr
         end
       end
 
-      if (pick_load) begin
-        if (pick_dist) begin
-          need_dist_q[pick_id] <= 1'b0;
+      if (pick_load_q) begin
+        if (pick_dist_q) begin
+          need_dist_q[pick_id_q] <= 1'b0;
         end else begin
-          need_coord_q[pick_id] <= 1'b0;
+          need_coord_q[pick_id_q] <= 1'b0;
         end
       end
 
-      if (beat_write) begin
-        if (beat_q.distance) begin
-          dist_beat_q[beat_q.mshr] <= dist_beat_q[beat_q.mshr] + 1'b1;
-          if (beat_q.last) begin
-            dist_done_q[beat_q.mshr] <= 1'b1;
-          end
-        end else begin
-          coord_beat_q[beat_q.mshr] <= coord_beat_q[beat_q.mshr] + 1'b1;
-          if (beat_q.last) begin
-            coord_done_q[beat_q.mshr] <= 1'b1;
-          end
-        end
-      end
-
-      if (beat_done) begin
-        busy_q[beat_q.mshr] <= 1'b0;
-      end
-
-      if (alloc_valid_i) begin
-        busy_q[free_id]       <= 1'b1;
-        need_coord_q[free_id] <= !alloc_issue;
+      // the first free entry is written in every cycle and kept by an allocation, which keeps
+      // the allocation off all fields but the busy bit. Nothing reads an entry that is not busy.
+      if (free_q) begin
+        need_coord_q[free_id] <= !alloc_direct;
         need_dist_q[free_id]  <= alloc_dist_i;
         coord_done_q[free_id] <= 1'b0;
         dist_done_q[free_id]  <= !alloc_dist_i;
@@ -382,11 +414,35 @@ module hfps_pcache_mshr
         wait_wb_q[free_id]    <= alloc_wait_wb_i & ~wb_done_i;
         wait_copy_q[free_id]  <= alloc_wait_copy_i;
       end
+
+      if (rd_rsp_valid_i) begin
+        if (rsp_dist) begin
+          dist_beat_q[rsp_mshr] <= dist_beat_q[rsp_mshr] + 1'b1;
+        end else begin
+          coord_beat_q[rsp_mshr] <= coord_beat_q[rsp_mshr] + 1'b1;
+        end
+      end
+
+      if (beat_write && beat_q.last) begin
+        if (beat_q.distance) begin
+          dist_done_q[beat_q.mshr] <= 1'b1;
+        end else begin
+          coord_done_q[beat_q.mshr] <= 1'b1;
+        end
+      end
+
+      if (beat_done) begin
+        busy_q[beat_q.mshr] <= 1'b0;
+      end
+
+      if (alloc_valid_i) begin
+        busy_q[free_id] <= 1'b1;
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (alloc_valid_i) begin
+    if (free_q) begin
       line_q[free_id] <= alloc_line_i;
       page_q[free_id] <= alloc_page_i;
     end
@@ -441,11 +497,24 @@ module hfps_pcache_mshr
   a_last_in_place :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !clear_i && beat_write
-        |-> beat_q.last == (beat_q.distance ? dist_beat_q[beat_q.mshr] == BeatBits'(DistBeats - 1)
-                                          : coord_beat_q[beat_q.mshr] == BeatBits'(CoordBeats - 1)));
+        |-> beat_q.last == (beat_q.beat == (beat_q.distance ? BeatBits'(DistBeats - 1)
+                                                            : BeatBits'(CoordBeats - 1))));
+  a_beat_line :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !clear_i && beat_write |-> beat_q.line == line_q[beat_q.mshr]);
   a_no_underflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !clear_i && rsp_last |-> outstanding_q != '0 || req_take);
+  a_base_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sel_valid_q |-> $stable(
+      coord_base_i
+  ) && $stable(
+      dist_base_i
+  ));
+  a_high_next :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    coord_high_next_i == coord_base_i[AddrBits-1:HighShift] + 1'b1
+        && dist_high_next_i == dist_base_i[AddrBits-1:HighShift] + 1'b1);
   a_issue_after_copy :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !clear_i && pick_load |-> !wait_copy_q[pick_id] && wait_wb_q[pick_id] == '0);

@@ -49,20 +49,30 @@ module hfps_pcache_waiters
   logic     [     WAITERS-1:0] done_match;
 
   always_comb begin
-    logic free_one;
-    free_one       = 1'b0;
-    free_two       = 1'b0;
     waiter_free_id = '0;
     for (int w = WAITERS - 1; w >= 0; w--) begin
       if (!waiter_valid_q[w]) begin
-        free_two       = free_two || free_one;
-        free_one       = 1'b1;
         waiter_free_id = WaiterIdBits'(w);
       end
     end
     for (int w = 0; w < WAITERS; w++) begin
       done_match[w] = done_valid_i && waiter_q[w].line == done_line_i;
     end
+  end
+
+  // at least two free slots, by a tree rather than a chain
+  always_comb begin
+    logic [WAITERS-1:0] one;
+    logic [WAITERS-1:0] two;
+    one = ~waiter_valid_q;
+    two = '0;
+    for (int width = WAITERS / 2; width >= 1; width = width / 2) begin
+      for (int n = 0; n < width; n++) begin
+        two[n] = two[2*n] || two[2*n+1] || (one[2*n] && one[2*n+1]);
+        one[n] = one[2*n] || one[2*n+1];
+      end
+    end
+    free_two = two[0];
   end
 
   // whether a slot is free is registered a cycle ahead, from the count of free slots, to keep the
@@ -99,7 +109,6 @@ module hfps_pcache_waiters
       upto = upto | (upto << span);
     end
     sel_onehot = waiter_ok_q & ~(upto << 1);
-    sel_valid  = upto[WAITERS-1];
   end
 
   // the rest of the entry is read from the slot in the next cycle, when the delivery needs it
@@ -122,7 +131,8 @@ module hfps_pcache_waiters
         found[n] = found[2*n] || found[2*n+1];
       end
     end
-    sel_line = line[0];
+    sel_line  = line[0];
+    sel_valid = found[0];
   end
 
   // a slot may be delivered when it is valid and ready and no accepted ret of its line waits to
@@ -178,8 +188,10 @@ module hfps_pcache_waiters
     end
   end
 
+  // the first free slot takes the entry in every cycle, and a push only marks it valid, to keep
+  // the push off the slots' enables
   always_ff @(posedge clk_i) begin
-    if (push_i) begin
+    if (waiter_free_q) begin
       waiter_q[waiter_free_id] <= entry_i;
     end
   end

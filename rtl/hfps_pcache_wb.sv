@@ -11,13 +11,15 @@ module hfps_pcache_wb
     parameter  int unsigned WBS        = 16,
     localparam int unsigned WbIdBits   = $clog2(WBS),
     localparam int unsigned LineIdBits = $clog2(CFG.cache_lines),
-    localparam int unsigned RecordBits = 8 * PageDistBytes
+    localparam int unsigned RecordBits = 8 * PageDistBytes,
+    localparam int unsigned HighShift  = $clog2(PageCoordBytes) + PageBits
 ) (
-    input logic                clk_i,
-    input logic                rst_ni,
-    input logic                clear_i,
-    input logic                discard_i,
-    input logic [AddrBits-1:0] dist_base_i,
+    input logic                          clk_i,
+    input logic                          rst_ni,
+    input logic                          clear_i,
+    input logic                          discard_i,
+    input logic [          AddrBits-1:0] dist_base_i,
+    input logic [AddrBits-HighShift-1:0] dist_high_next_i,
 
     // allocation inputs
     output logic                   alloc_ready_o,
@@ -116,14 +118,20 @@ module hfps_pcache_wb
   end
 
   // copy queue
-  logic  copy_in_ready;
-  logic  copy_out_valid;
-  copy_t copy_head;
-  copy_t copy_entry;
-  logic  copy_read;
+  logic                   copy_in_ready;
+  logic                   copy_out_valid;
+  copy_t                  copy_head;
+  copy_t                  copy_entry;
+  logic                   copy_read;
 
-  assign copy_entry.id   = free_id;
-  assign copy_entry.line = alloc_line_i;
+  // the copy queue takes an entry a cycle after its allocation, from registers, to keep the
+  // allocation's decode and the flush line off the queue's slots
+  logic                   alloc_valid_q;
+  logic  [  WbIdBits-1:0] alloc_id_q;
+  logic  [LineIdBits-1:0] alloc_line_q;
+
+  assign copy_entry.id   = alloc_id_q;
+  assign copy_entry.line = alloc_line_q;
 
   hfps_fifo #(
       .T    (copy_t),
@@ -132,7 +140,7 @@ module hfps_pcache_wb
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (clear_i),
-      .in_valid_i (alloc_valid_i),
+      .in_valid_i (alloc_valid_q),
       .in_ready_o (copy_in_ready),
       .in_data_i  (copy_entry),
       .out_valid_o(copy_out_valid),
@@ -248,15 +256,21 @@ module hfps_pcache_wb
     end
   end
 
-  logic [AddrBits-DistShift-1:0] buf_sum;
+  // the page is added to the base's bits below HighShift, and a carry out of them selects the
+  // high bits plus one, which the command registers hold
+  localparam int unsigned LowBits = HighShift - DistShift;
+
+  logic [LowBits:0] buf_low;
+  logic [AddrBits-HighShift-1:0] buf_high;
 
   hfps_pcache_add #(
-      .WIDTH(AddrBits - DistShift)
+      .WIDTH(LowBits + 1)
   ) u_buf_add (
-      .a_i  (dist_base_i[AddrBits-1:DistShift]),
-      .b_i  ((AddrBits - DistShift)'(copy_page_q)),
-      .sum_o(buf_sum)
+      .a_i  ({1'b0, dist_base_i[HighShift-1:DistShift]}),
+      .b_i  ((LowBits + 1)'(copy_page_q)),
+      .sum_o(buf_low)
   );
+  assign buf_high = buf_low[LowBits] ? dist_high_next_i : dist_base_i[AddrBits-1:HighShift];
 
   always_ff @(posedge clk_i) begin
     if (copy_read) begin
@@ -266,15 +280,13 @@ module hfps_pcache_wb
     if (buf_push) begin
       buf_data_q[buf_tail] <= copy_data_i;
       buf_id_q[buf_tail]   <= copy_id_q;
-      buf_addr_q[buf_tail] <= {buf_sum, dist_base_i[DistShift-1:0]};
+      buf_addr_q[buf_tail] <= {buf_high, buf_low[LowBits-1:0], dist_base_i[DistShift-1:0]};
     end
   end
 
   // tracking updates
-  logic                 alloc_valid_q;
-  logic  [WbIdBits-1:0] alloc_id_q;
-  page_t                alloc_page_q;
-  logic  [     WBS-1:0] alloc_wait;
+  page_t           alloc_page_q;
+  logic  [WBS-1:0] alloc_wait;
 
   // a new entry's wait mask is found and written a cycle late, from the entries that were valid
   // before it, to keep the lookup and the line table's page select off the table. Nothing reads
@@ -331,11 +343,13 @@ module hfps_pcache_wb
     end
   end
 
+  // the first free entry takes the page in every cycle, to keep the allocation off the pages
   always_ff @(posedge clk_i) begin
-    if (alloc_valid_i) begin
+    if (free_valid_q) begin
       page_q[free_id] <= alloc_page_i;
     end
     alloc_id_q   <= free_id;
+    alloc_line_q <= alloc_line_i;
     alloc_page_q <= alloc_page_i;
   end
 
@@ -364,7 +378,9 @@ module hfps_pcache_wb
 `ifndef SYNTHESIS
   a_alloc_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !clear_i && alloc_valid_i |-> free_valid_q && copy_in_ready);
+    !clear_i && alloc_valid_i |-> free_valid_q);
+  a_copy_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !clear_i && alloc_valid_q |-> copy_in_ready);
   a_free_ahead :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !clear_i |-> free_valid_q == (valid_q != '1));
@@ -405,6 +421,9 @@ module hfps_pcache_wb
 
   a_wait_busy :
   assert property (@(posedge clk_i) disable iff (!rst_ni) wait_busy_q == wait_held);
+  a_high_next :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    dist_high_next_i == dist_base_i[AddrBits-1:HighShift] + 1'b1);
   a_rsp_owed :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !clear_i && wr_rsp_valid_i |-> issued_q[wr_rsp_i.id[WbIdBits-1:0]] && bus_busy_o);
