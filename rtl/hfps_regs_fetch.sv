@@ -69,7 +69,6 @@ module hfps_regs_fetch
   job_t                           job_q;
   job_t                           job_d;
   logic                           beat_error;
-  logic                           take_low;
   logic                           take_high;
   logic                           check_done;
   logic                           check_overlap;
@@ -79,7 +78,6 @@ module hfps_regs_fetch
   // descriptor assembly
   assign desc = desc_mem_t'({beat_high_q, beat_low_q});
   assign beat_error = rd_rsp_valid_i && rd_rsp_i.resp[1];
-  assign take_low = (state_q == FetchLow) && rd_rsp_valid_i;
   assign take_high = (state_q == FetchHigh) && rd_rsp_valid_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -131,14 +129,17 @@ module hfps_regs_fetch
     end
   end
 
+  // The address and the beats are taken in every cycle of their state, and the last value
+  // taken is the one used, so neither the start nor the response valid reaches the wide
+  // enables.
   always_ff @(posedge clk_i) begin
-    if (state_q == FetchIdle && start_i) begin
+    if (state_q == FetchIdle) begin
       addr_q <= addr_i;
     end
-    if (take_low) begin
+    if (state_q == FetchLow) begin
       beat_low_q <= rd_rsp_i.data;
     end
-    if (take_high) begin
+    if (state_q == FetchHigh) begin
       beat_high_q <= rd_rsp_i.data;
     end
   end

@@ -56,18 +56,32 @@ module hfps_regs_region
   // step schedule: ends, then one pair per cycle behind a select register, with the group size
   // built by shift and add meanwhile. An end whose size depends on the job is added in two
   // steps, the bits of the size with their carry first and the upper bits of the start in the
-  // next, and the input region is paired last because its size is registered first.
+  // next, and the input region is paired last because its size is registered first. Each
+  // partial product is registered before it is added, so the product lags the last multiplier
+  // bit by one step and takes its last carry a step after that.
   localparam int unsigned StepEnds = 1;
   localparam int unsigned StepUpperEnds = StepEnds + 1;
   localparam int unsigned StepInputUpper = StepUpperEnds + 1;
   localparam int unsigned StepFirstPair = StepUpperEnds + 1;
   localparam int unsigned StepFirstInputPair = StepFirstPair + NewInput * HeldRegions;
   localparam int unsigned StepLastShift = StepEnds + KBits;
-  localparam int unsigned StepProductCarry = StepLastShift + 1;
+  localparam int unsigned StepProductCarry = StepLastShift + 2;
   localparam int unsigned StepGroupEnd = StepProductCarry + 1;
   localparam int unsigned StepGroupUpper = StepGroupEnd + 1;
   localparam int unsigned StepLastCompare = StepFirstPair + Pairs;
   localparam int unsigned StepDone = StepLastCompare + 1;
+
+  // copies of the load step, one for each group of registers it loads
+  localparam int unsigned LoadProduct = 0;
+  localparam int unsigned LoadPartial = 1;
+  localparam int unsigned LoadMultiplier = 2;
+  localparam int unsigned LoadInput = 3;
+  localparam int unsigned LoadPageCoord = 4;
+  localparam int unsigned LoadPageDist = 5;
+  localparam int unsigned LoadSample = 6;
+  localparam int unsigned LoadCoord = 7;
+  localparam int unsigned LoadGroup = 8;
+  localparam int unsigned LoadCopies = 9;
 
   typedef struct packed {
     logic [EndBits-1:0] start;
@@ -83,6 +97,16 @@ module hfps_regs_region
   endfunction
 
   logic    [       StepBits-1:0] step_q;
+  logic    [       StepBits-1:0] step_next;
+  // kept apart in synthesis to cut the fanout of each
+  (* keep *)
+  logic    [     LoadCopies-1:0] load_q;
+  logic                          upper_ends_q;
+  logic                          input_upper_q;
+  logic                          group_end_q;
+  logic                          group_upper_q;
+  logic                          pairing_q;
+  logic                          done_q;
   region_t                       input_q;
   logic    [  InputSizeBits-1:0] input_size_q;
   logic                          input_carry_q;
@@ -96,7 +120,7 @@ module hfps_regs_region
   logic                          group_used_q;
   logic    [    ProductBits-1:0] product_q;
   logic                          product_carry_q;
-  logic    [    ProductBits-1:0] partial;
+  logic    [    ProductBits-1:0] partial_q;
   logic                          group_carry_q;
   logic    [    ProductBits-1:0] addend_q;
   logic    [          KBits-1:0] multiplier_q;
@@ -118,65 +142,106 @@ module hfps_regs_region
   assign new_regions[NewPageCoord] = page_coord_q;
   assign new_regions[NewPageDist] = page_dist_q;
 
-  // region ends and group size
+  // step counter
+  always_comb begin
+    step_next = step_q;
+    if (start_i) begin
+      step_next = StepBits'(StepEnds);
+    end else if (step_q == StepBits'(StepDone)) begin
+      step_next = '0;
+    end else if (step_q != '0) begin
+      step_next = step_q + 1'b1;
+    end
+  end
+
+  // step decodes, registered from the next step
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       step_q <= '0;
-    end else if (start_i) begin
-      step_q <= StepBits'(StepEnds);
-    end else if (step_q == StepBits'(StepDone)) begin
-      step_q <= '0;
-    end else if (step_q != '0) begin
-      step_q <= step_q + 1'b1;
+      load_q <= '0;
+      upper_ends_q <= 1'b0;
+      input_upper_q <= 1'b0;
+      group_end_q <= 1'b0;
+      group_upper_q <= 1'b0;
+      pairing_q <= 1'b0;
+      done_q <= 1'b0;
+    end else begin
+      step_q <= step_next;
+      load_q <= {LoadCopies{step_next == StepBits'(StepEnds)}};
+      upper_ends_q <= (step_next == StepBits'(StepUpperEnds));
+      input_upper_q <= (step_next == StepBits'(StepInputUpper));
+      group_end_q <= (step_next == StepBits'(StepGroupEnd));
+      group_upper_q <= (step_next == StepBits'(StepGroupUpper));
+      pairing_q <= (step_next >= StepBits'(StepFirstPair))
+                && (step_next < StepBits'(StepLastCompare));
+      done_q <= (step_next == StepBits'(StepDone));
     end
   end
 
   // The product's halves are added apart, and the carry out of the lower half goes into the
-  // upper half a step later, with one step after the last multiplier bit for the last carry.
-  assign partial = multiplier_q[0] ? addend_q : '0;
-
+  // upper half a step later. The adders run in every step, because once the multiplier is
+  // shifted out the partials and the carry are zero and the product holds.
   always_ff @(posedge clk_i) begin
-    if (step_q == StepBits'(StepEnds)) begin
+    if (load_q[LoadProduct]) begin
       product_q <= '0;
       product_carry_q <= 1'b0;
+    end else begin
+      {product_carry_q, product_q[ProductLowBits-1:0]} <=
+          (ProductLowBits + 1)'(product_q[ProductLowBits-1:0])
+          + (ProductLowBits + 1)'(partial_q[ProductLowBits-1:0]);
+      product_q[ProductBits-1:ProductLowBits] <= product_q[ProductBits-1:ProductLowBits]
+          + partial_q[ProductBits-1:ProductLowBits]
+          + (ProductBits - ProductLowBits)'(product_carry_q);
+    end
+
+    if (load_q[LoadPartial]) begin
+      partial_q <= '0;
+    end else begin
+      partial_q <= multiplier_q[0] ? addend_q : '0;
+    end
+
+    if (load_q[LoadMultiplier]) begin
       addend_q <= ProductBits'(job_i.m) << 2;
       // an FPS job's group table is empty, so its product is zero
       multiplier_q <= (job_i.mode != ModeFps) ? job_i.k : '0;
       group_used_q <= (job_i.mode != ModeFps);
-    end else if (step_q > StepBits'(StepEnds) && step_q <= StepBits'(StepLastShift)) begin
-      {product_carry_q, product_q[ProductLowBits-1:0]} <=
-          (ProductLowBits + 1)'(product_q[ProductLowBits-1:0])
-          + (ProductLowBits + 1)'(partial[ProductLowBits-1:0]);
-      product_q[ProductBits-1:ProductLowBits] <= product_q[ProductBits-1:ProductLowBits]
-          + partial[ProductBits-1:ProductLowBits]
-          + (ProductBits - ProductLowBits)'(product_carry_q);
+    end else begin
       addend_q <= addend_q << 1;
       multiplier_q <= multiplier_q >> 1;
-    end else if (step_q == StepBits'(StepProductCarry)) begin
-      product_q[ProductBits-1:ProductLowBits] <= product_q[ProductBits-1:ProductLowBits]
-          + (ProductBits - ProductLowBits)'(product_carry_q);
-      product_carry_q <= 1'b0;
     end
+  end
 
-    if (step_q == StepBits'(StepEnds)) begin
+  // region ends
+  always_ff @(posedge clk_i) begin
+    if (load_q[LoadInput]) begin
       input_q.start <= wide(job_i.input_addr);
       input_size_q <= (job_i.format == FmtInt16) ? {1'b0, job_i.n, 3'b000} : {job_i.n, 4'b0000};
+    end
+    if (load_q[LoadPageCoord]) begin
       page_coord_q.start <= wide(job_i.page_coord_addr);
       page_coord_q.stop <= wide(job_i.page_coord_addr) + PageCoordSize;
+    end
+    if (load_q[LoadPageDist]) begin
       page_dist_q.start <= wide(job_i.page_dist_addr);
       page_dist_q.stop <= wide(job_i.page_dist_addr) + PageDistSize;
+    end
+    if (load_q[LoadSample]) begin
       sample_q.start <= wide(job_i.sample_addr);
       {sample_carry_q, sample_q.stop[SampleSizeBits-1:0]} <=
           (SampleSizeBits + 1)'(job_i.sample_addr[SampleSizeBits-1:0])
           + (SampleSizeBits + 1)'({job_i.m, 2'b00});
+    end
+    if (load_q[LoadCoord]) begin
       coord_q.start <= wide(job_i.coord_out_addr);
       {coord_carry_q, coord_q.stop[CoordSizeBits-1:0]} <=
           (CoordSizeBits + 1)'(job_i.coord_out_addr[CoordSizeBits-1:0])
           + (CoordSizeBits + 1)'({job_i.m, 3'b000});
+    end
+    if (load_q[LoadGroup]) begin
       group_q.start <= wide(job_i.group_addr);
     end
 
-    if (step_q == StepBits'(StepUpperEnds)) begin
+    if (upper_ends_q) begin
       sample_q.stop[EndBits-1:SampleSizeBits] <=
           sample_q.start[EndBits-1:SampleSizeBits] + (EndBits - SampleSizeBits)'(sample_carry_q);
       coord_q.stop[EndBits-1:CoordSizeBits] <=
@@ -185,16 +250,16 @@ module hfps_regs_region
           (InputSizeBits + 1)'(input_q.start[InputSizeBits-1:0]) + (InputSizeBits + 1)'(input_size_q);
     end
 
-    if (step_q == StepBits'(StepInputUpper)) begin
+    if (input_upper_q) begin
       input_q.stop[EndBits-1:InputSizeBits] <=
           input_q.start[EndBits-1:InputSizeBits] + (EndBits - InputSizeBits)'(input_carry_q);
     end
 
-    if (step_q == StepBits'(StepGroupEnd)) begin
+    if (group_end_q) begin
       {group_carry_q, group_q.stop[ProductBits-1:0]} <=
           (ProductBits + 1)'(group_q.start[ProductBits-1:0]) + (ProductBits + 1)'(product_q);
     end
-    if (step_q == StepBits'(StepGroupUpper)) begin
+    if (group_upper_q) begin
       group_q.stop[EndBits-1:ProductBits] <=
           group_q.start[EndBits-1:ProductBits] + (EndBits - ProductBits)'(group_carry_q);
     end
@@ -216,7 +281,7 @@ module hfps_regs_region
         held_index_q <= '0;
         overlap_q <= 1'b0;
       end
-      if (step_q >= StepBits'(StepFirstPair) && step_q < StepBits'(StepLastCompare)) begin
+      if (pairing_q) begin
         pair_new_q <= new_regions[new_index_q];
         pair_held_q <= held_q[held_index_q];
         pair_valid_q <= held_valid_q && held_used_q[held_index_q];
@@ -235,7 +300,7 @@ module hfps_regs_region
     end
   end
 
-  assign done_o = (step_q == StepBits'(StepDone));
+  assign done_o = done_q;
   assign overlap_o = overlap_q;
   assign range_error_o = passes_top(input_q.stop) || passes_top(page_coord_q.stop)
                       || passes_top(page_dist_q.stop) || passes_top(sample_q.stop)
@@ -285,6 +350,15 @@ module hfps_regs_region
   a_pair_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     32'(held_index_q) < HeldRegions);
+  a_step_decodes :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    load_q == {LoadCopies{step_q == StepBits'(StepEnds)}}
+    && upper_ends_q == (step_q == StepBits'(StepUpperEnds))
+    && input_upper_q == (step_q == StepBits'(StepInputUpper))
+    && group_end_q == (step_q == StepBits'(StepGroupEnd))
+    && group_upper_q == (step_q == StepBits'(StepGroupUpper))
+    && pairing_q == (step_q >= StepBits'(StepFirstPair) && step_q < StepBits'(StepLastCompare))
+    && done_q == (step_q == StepBits'(StepDone)));
   a_schedule :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     step_q <= StepBits'(StepDone));
