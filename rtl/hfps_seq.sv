@@ -195,6 +195,8 @@ module hfps_seq #(
   logic                        walk_valid_q;
   logic                        smp_valid_q;
   logic                        sample_ready_q;
+  logic                        ctr_ready_q;
+  logic                        cmd_load_q;
   out_sample_t                 smp_q;
   logic                        fin_valid_q;
   logic                        fin_wait_q;
@@ -212,6 +214,9 @@ module hfps_seq #(
   seq_tag_t                    retire_tag_q;
   seq_tag_t                    next_tag;
   logic                        next_busy;
+  logic                        next_busy_next;
+  logic                        group_next;
+  logic                        discard_next;
   logic                        cur_complete;
   logic                        fin_complete;
   logic                        query_open;
@@ -338,6 +343,8 @@ module hfps_seq #(
       .cache_drop_o    (cache_drop_o),
       .walk_state_o    (walk_state),
       .group_state_o   (group_state),
+      .group_next_o    (group_next),
+      .discard_next_o  (discard_next),
       .query_state_o   (query_state),
       .phase_next_o    (smp_phase_d),
       .phase_o         (smp_phase)
@@ -471,31 +478,54 @@ module hfps_seq #(
     end
   end
 
+  // The center ready is a register as well. A query load sets the query valid, so the next tag's
+  // busy bit and the query count are needed only in cycles without one, and then they hold.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctr_ready_q <= 1'b0;
+    end else begin
+      ctr_ready_q <= (group_next && !qry_load && !(qry_valid_q && !qry_take) && !next_busy_next
+                     && query_open) || discard_next;
+    end
+  end
+
+  // the wide job fields of the commands load in StClearWait from a registered enable. A job there
+  // has no error status and does not commit, so its fatal is the cause registered a cycle earlier.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cmd_load_q <= 1'b0;
+    end else begin
+      cmd_load_q <= !fatal && !smp_cause
+                 && ((state_q == StClear) || ((state_q == StClearWait) && !clear_idle));
+    end
+  end
+
   hfps_seq_tags #(
       .CFG    (CFG),
       .qdone_t(qdone_t)
   ) u_tags (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .state_i       (state_q),
-      .fatal_i       (fatal),
-      .discard_i     (smp_discard_o),
-      .job_take_i    (handoff),
-      .job_start_i   (job_start_q),
-      .qry_load_i    (qry_load),
-      .qry_valid_i   (qry_valid_q),
-      .out_cmd_take_i(out_cmd_take),
-      .fin_wait_i    (fin_wait_q),
-      .fin_ready_i   (fin_ready_i),
-      .qdone_valid_i (qdone_valid_i),
-      .qdone_i       (qdone_i),
-      .retire_valid_i(retire_valid_q),
-      .retire_tag_i  (retire_tag_q),
-      .next_tag_o    (next_tag),
-      .next_busy_o   (next_busy),
-      .cur_complete_o(cur_complete),
-      .fin_tag_o     (fin_tag_o),
-      .fin_complete_o(fin_complete)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .state_i         (state_q),
+      .fatal_i         (fatal),
+      .discard_i       (smp_discard_o),
+      .job_take_i      (handoff),
+      .job_start_i     (job_start_q),
+      .qry_load_i      (qry_load),
+      .qry_valid_i     (qry_valid_q),
+      .out_cmd_take_i  (out_cmd_take),
+      .fin_wait_i      (fin_wait_q),
+      .fin_ready_i     (fin_ready_i),
+      .qdone_valid_i   (qdone_valid_i),
+      .qdone_i         (qdone_i),
+      .retire_valid_i  (retire_valid_q),
+      .retire_tag_i    (retire_tag_q),
+      .next_tag_o      (next_tag),
+      .next_busy_o     (next_busy),
+      .next_busy_next_o(next_busy_next),
+      .cur_complete_o  (cur_complete),
+      .fin_tag_o       (fin_tag_o),
+      .fin_complete_o  (fin_complete)
   );
 
   hfps_seq_rows u_rows (
@@ -613,9 +643,27 @@ module hfps_seq #(
         qry_valid_q <= 1'b1;
       end
 
-      // the count names the oldest job, which is in the sample slot whenever it samples
-      if (iteration_clear) begin
+      // the count names the oldest job, which is in the sample slot whenever it samples. Its
+      // enable uses the registered walk state and the handoff, which comes only in StIdle, to
+      // keep the full state decode off the count.
+      if (walk_state && sample_take && !fatal) begin
+        iteration_q <= iteration_q + 1'b1;
+      end else if (iteration_clear || handoff) begin
         iteration_q <= '0;
+      end
+
+      // job fields of the first commands
+      if (cmd_load_q) begin
+        cache_cmd_q.page_coord_addr <= job_q.page_coord_addr;
+        cache_cmd_q.page_dist_addr <= job_q.page_dist_addr;
+        out_cmd_q.m <= job_q.m;
+        out_cmd_q.k <= job_q.k;
+        out_cmd_q.ox <= job_q.ox;
+        out_cmd_q.oy <= job_q.oy;
+        out_cmd_q.oz <= job_q.oz;
+        out_cmd_q.sample_addr <= job_q.sample_addr;
+        out_cmd_q.coord_out_addr <= job_q.coord_out_addr;
+        out_cmd_q.group_addr <= job_q.group_addr;
       end
 
       if (!fatal) begin
@@ -623,7 +671,6 @@ module hfps_seq #(
           StIdle: begin
             if (handoff) begin
               group_done_q <= 1'b0;
-              iteration_q  <= '0;
               fin_wait_q   <= 1'b0;
             end
           end
@@ -633,17 +680,7 @@ module hfps_seq #(
           // enable waits for no input
           StClearWait: begin
             cache_cmd_q.mode <= ModeFps;
-            cache_cmd_q.page_coord_addr <= job_q.page_coord_addr;
-            cache_cmd_q.page_dist_addr <= job_q.page_dist_addr;
-            out_cmd_q.mode <= ModeFps;
-            out_cmd_q.m <= job_q.m;
-            out_cmd_q.k <= job_q.k;
-            out_cmd_q.ox <= job_q.ox;
-            out_cmd_q.oy <= job_q.oy;
-            out_cmd_q.oz <= job_q.oz;
-            out_cmd_q.sample_addr <= job_q.sample_addr;
-            out_cmd_q.coord_out_addr <= job_q.coord_out_addr;
-            out_cmd_q.group_addr <= job_q.group_addr;
+            out_cmd_q.mode   <= ModeFps;
             if (clear_idle) begin
               cache_cmd_valid_q <= 1'b1;
               out_cmd_valid_q   <= 1'b1;
@@ -667,7 +704,6 @@ module hfps_seq #(
 
           StWalk: begin
             if (sample_take) begin
-              iteration_q <= iteration_q + 1'b1;
               iteration_done_q <= 1'b1;
               smp_valid_q <= 1'b1;
               smp_q.index <= ~sample_i.key.nindex;
@@ -751,7 +787,7 @@ module hfps_seq #(
   assign sample_ready_o = sample_ready_q;
   assign smp_valid_o = smp_valid_q;
   assign smp_o = smp_q;
-  assign ctr_ready_o = (group_state && !qry_valid_q && !next_busy && query_open) || smp_discard_o;
+  assign ctr_ready_o = ctr_ready_q;
   assign fin_valid_o = fin_valid_q;
   assign cpl_valid_o = cpl_valid;
 
@@ -873,6 +909,12 @@ module hfps_seq #(
   a_sample_ready :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     sample_ready_q == ((walk_state && !smp_valid_q) || smp_discard_o));
+  a_ctr_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ctr_ready_q == ((group_state && !qry_valid_q && !next_busy && query_open) || smp_discard_o));
+  a_cmd_load :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cmd_load_q == ((state_q == StClearWait) && !fatal));
   a_query_load :
   assert property (@(posedge clk_i) disable iff (!rst_ni) qry_load |-> !qry_valid_q && query_state);
   // the register block moves the record address two cycles after the completion

@@ -10,17 +10,29 @@ module hfps_seq_bound (
 
   import hfps_pkg::*;
 
-  dist_t radius_clamped_q;
+  localparam int unsigned HalfBits = DistBits / 2;
+
+  logic [HalfBits:0] low_sum;
+  logic [DistBits-1:HalfBits] high_sum;
+  dist_t radius_plus_one;
+  dist_t ball_bound_q;
   dist_t group_bound_q;
 
-  // ball bound
+  // radius plus one, upper half by carry select
+  assign low_sum = {1'b0, radius_sq_i[HalfBits-1:0]} + 1'b1;
+  assign high_sum = radius_sq_i[DistBits-1:HalfBits] + 1'b1;
+  assign radius_plus_one = {
+    low_sum[HalfBits] ? high_sum : radius_sq_i[DistBits-1:HalfBits], low_sum[HalfBits-1:0]
+  };
+
+  // ball_bound_q resets to 1, the bound of the reset radius 0
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      radius_clamped_q <= '0;
+      ball_bound_q  <= dist_t'(1);
       group_bound_q <= '0;
     end else begin
-      radius_clamped_q <= (radius_sq_i > MaxSqDist) ? MaxSqDist : radius_sq_i;
-      group_bound_q <= (mode_i == ModeKnn) ? DistInit : radius_clamped_q + 1'b1;
+      ball_bound_q  <= (radius_sq_i > MaxSqDist) ? MaxSqDist + 1'b1 : radius_plus_one;
+      group_bound_q <= (mode_i == ModeKnn) ? DistInit : ball_bound_q;
     end
   end
 

@@ -33,6 +33,7 @@ module hfps_seq_record #(
   import hfps_seq_pkg::*;
 
   localparam int unsigned WordBits = 32;
+  localparam int unsigned HalfBits = WordBits / 2;
 
   status_e                 final_status;
   bus_err_t                first_err;
@@ -44,6 +45,8 @@ module hfps_seq_record #(
   logic                    commit_q;
   logic                    job_cycle_q;
   logic     [WordBits-1:0] cycles_q;
+  logic     [  HalfBits:0] cycles_low_next;
+  logic     [HalfBits-1:0] cycles_high_next;
   logic                    cpl_valid_q;
   cpl_t                    cpl_q;
   bus_err_t                cpl_buserr_q;
@@ -79,6 +82,10 @@ module hfps_seq_record #(
   // pending inputs off the fatal path
   assign commit = commit_q;
 
+  // job cycles, upper half by carry select
+  assign cycles_low_next = {1'b0, cycles_q[HalfBits-1:0]} + 1'b1;
+  assign cycles_high_next = cycles_q[WordBits-1:HalfBits] + 1'b1;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       finish_ok_q <= 1'b0;
@@ -96,7 +103,10 @@ module hfps_seq_record #(
       if (handoff_i) begin
         cycles_q <= cycles_i;
       end else if (job_cycle_q && !commit) begin
-        cycles_q <= cycles_q + 1'b1;
+        cycles_q[HalfBits-1:0] <= cycles_low_next[HalfBits-1:0];
+        if (cycles_low_next[HalfBits]) begin
+          cycles_q[WordBits-1:HalfBits] <= cycles_high_next;
+        end
       end
     end
   end
@@ -111,7 +121,8 @@ module hfps_seq_record #(
       if (cpl_valid_q && cpl_ready_i) begin
         cpl_valid_q <= 1'b0;
       end
-      if (!fatal_i && (state_i == StFinish) && commit) begin
+      // a commit comes only in StFinish and masks the fatal cause, so it loads the record alone
+      if (commit) begin
         cpl_valid_q <= 1'b1;
         cpl_buserr_q <= first_err;
         cpl_q <= '0;
@@ -153,6 +164,8 @@ module hfps_seq_record #(
   a_commit_match :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     commit == ((state_i == StFinish) && finish_ok_q && finish_ok_2q));
+  a_commit_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) commit |-> state_i == StFinish && !fatal_i);
   a_job_cycle_match :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     job_cycle_q == (state_i != StIdle && !cpl_valid_q && state_i != StCplWait));

@@ -34,6 +34,8 @@ module hfps_seq_state (
     output logic                 cache_drop_o,
     output logic                 walk_state_o,
     output logic                 group_state_o,
+    output logic                 group_next_o,
+    output logic                 discard_next_o,
     output logic                 query_state_o,
     output hfps_pkg::phase_e     phase_next_o,
     output hfps_pkg::phase_e     phase_o
@@ -184,6 +186,11 @@ module hfps_seq_state (
     end
   end
 
+  // the ways into the group and drain states, without the transitions that wait for qdone
+  assign group_next_o = !fatal_i && (((state_q == StGroupCmd) && out_cmd_take_i)
+                                  || ((state_q == StGroup) && !group_end_i));
+  assign discard_next_o = fatal_i || (state_q == StDrain);
+
   assign phase_d = phase_of(state_d, group_pending_i && (state_q != StGroup));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -243,6 +250,10 @@ module hfps_seq_state (
     && discard_q == (state_q == StDrain || state_q == StDrainClear)
     && cache_flush_q == (state_q == StFlush) && cache_drop_q == (state_q == StDrop)
     && walk_state_q == (state_q == StWalk) && group_state_q == (state_q == StGroup));
+  a_next_decodes :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    group_next_o == (state_d == StGroup)
+    && discard_next_o == (state_d == StDrain || state_d == StDrainClear));
   a_phase_match :
   assert property (@(posedge clk_i) disable iff (!rst_ni) phase_q == phase_of(
       state_q, group_pending_i

@@ -22,6 +22,7 @@ module hfps_seq_tags #(
     input  logic                 [CFG.tag_bits-1:0] retire_tag_i,
     output logic                 [CFG.tag_bits-1:0] next_tag_o,
     output logic                                    next_busy_o,
+    output logic                                    next_busy_next_o,
     output logic                                    cur_complete_o,
     output logic                 [CFG.tag_bits-1:0] fin_tag_o,
     output logic                                    fin_complete_o
@@ -141,6 +142,8 @@ module hfps_seq_tags #(
 
   assign next_tag_o = next_tag_q;
   assign next_busy_o = tag_busy_q[next_tag_q];
+  // holds only in the group states and without a query load
+  assign next_busy_next_o = tag_busy_q[next_tag_q] && !(fin_step && (fin_tag_q == next_tag_q));
   assign cur_complete_o = tag_complete[cur_tag_q];
   assign fin_tag_o = fin_tag_q;
   assign fin_complete_o = tag_complete[fin_tag_q];
@@ -164,6 +167,11 @@ module hfps_seq_tags #(
       g_tag[t].load_q |-> !(retire_valid_i && retire_tag_i == seq_tag_t'(t))
                          && !(qdone_valid_i && qdone_i.tag == seq_tag_t'(t)));
   end
+  a_next_busy_next :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !qry_load_i && (state_i == StGroupCmd || state_i == StGroup) |=> next_busy_o == $past(
+      next_busy_next_o
+  ));
   a_fps_one_query :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     state_i == StIterate || state_i == StWalk |-> $countones(

@@ -610,6 +610,15 @@ module tb_seq;
     return 1'b0;
   endfunction
 
+  function automatic dist_t edge_radius_sq(logic [1:0] pick);
+    case (pick)
+      0: return '0;
+      1: return MaxSqDist;
+      2: return MaxSqDist + 1'b1;
+      default: return '1;
+    endcase
+  endfunction
+
   function automatic dist_t expected_group_bound(job_t d);
     if (d.mode == ModeKnn) return DistInit;
     return ((d.radius_sq > MaxSqDist) ? MaxSqDist : d.radius_sq) + 1;
@@ -632,7 +641,8 @@ module tb_seq;
     j.desc.m = CountBits'(j.m);
     j.desc.start = IdxBits'($urandom_range(int'(j.desc.n) - 1));
     j.desc.k = KBits'($urandom_range(64, 1));
-    j.desc.radius_sq = chance(20) ? 32'hffff_ffff : $urandom();
+    // the edge is picked from K to leave the random sequence of the other fields as it was
+    j.desc.radius_sq = chance(20) ? edge_radius_sq(j.desc.k[1:0]) : $urandom();
     j.desc.ox = -16'($urandom_range(32768));
     j.desc.oy = -16'($urandom_range(32768));
     j.desc.oz = 16'($urandom_range(63488) - 32768);
