@@ -728,6 +728,9 @@ module tb_top;
   `include "tb_tests_stream.svh"
   `include "tb_tests_mport.svh"
   `include "tb_tests_reset.svh"
+  `include "tb_tests_limits.svh"
+  `include "tb_tests_cachestress.svh"
+  `include "tb_tests_qpress.svh"
   `include "tb_cover.svh"
 
   initial begin
@@ -752,6 +755,9 @@ module tb_top;
       if (!found) run_mport_test(test_name, found);
       if (!found) run_cover_test(test_name, found);
       if (!found) run_reset_test(test_name, found);
+      if (!found) run_limits_test(test_name, found);
+      if (!found) run_cachestress_test(test_name, found);
+      if (!found) run_qpress_test(test_name, found);
       if (!found) run_test(test_name);
     end
     finish();
