@@ -157,6 +157,8 @@ A request counts for ``idle_o``, ``bld_idle_o``, ``smp_idle_o``, ``rd_pending_o`
    * - ``hfps_mport_slot``
      - sample-slot priority, the ingest cap, read bursts per port, per-slot idle and counting outputs
 
+A write response is taken from the bus into two sets of registers. One feeds the write tracker and the error captures, and the other, decoded by port as it is taken, drives ``wr_rsp_valid_o`` and ``wr_rsp_o``, so the clients' response matches do not share the load of the tracker's compares. The head of the write data order is a register beside its queue, with its port decoded, and a burst whose address finds the order empty goes straight into it. The order holds eight bursts as before. Each skid buffer writes its spare in every cycle that the spare is empty, from a copy of its ready register.
+
 Ingest (hfps_ingest)
 --------------------
 
@@ -202,15 +204,19 @@ A query carries the tag, mode, center point, bound D and K. In FPS and ball mode
 
 Each visited page is requested once with its filled-slot mask (all sixteen for a page that is not the tail of its cube, the low ``fill`` slots for the tail). After the last request of a query has been taken, ``qdone`` pulses with the tag and the number of requests. The next query may be accepted while earlier queries' pages are still in flight.
 
-Tags in flight are distinct, and a tag is used again only after its ``qdone`` and, in grouping, after its row has left the selector. The split input stays stable for the whole job. Clear and discard reach the unit's queues one cycle after they arrive, and in that cycle the unit accepts no query and issues no page request or ``qdone``, so it looks cleared from outside while ``busy_o`` stays high for the extra cycle. The first page request of a query follows the query handshake by about 14 cycles, and pages of a neighbouring cube by about 30.
+Tags in flight are distinct, and a tag is used again only after its ``qdone`` and, in grouping, after its row has left the selector. The split input stays stable for the whole job. The unit decodes it in every cycle in which its clock runs, and an assertion checks that it does not change while a query is in flight. Clear and discard reach the unit's queues one cycle after they arrive, and in that cycle the unit accepts no query and issues no page request or ``qdone``, so it looks cleared from outside while ``busy_o`` stays high for the extra cycle. The first page request of a query follows the query handshake by about 14 cycles, and pages of a neighbouring cube by about 30.
 
-``qry_ready_o`` is a register, loaded with the room of the job and center queues in the next cycle. It is low in the cycle after ``clear_i`` and high from the second cycle of a discard. A query must not be offered in the cycle of ``clear_i`` outside a discard, because the register cannot see the clear in its own cycle, and an assertion checks this. The request and retire counts of a tag are cleared from the query stage, one cycle after the accept. The bit scan's credit for the cube queue is a register as well, so the queue counts reach neither the scanner's ready nor the block queue.
+``qry_ready_o`` is a register, loaded with the room of the job and center queues in the next cycle. It is low in the cycle after ``clear_i`` and high from the second cycle of a discard. A query must not be offered in the cycle of ``clear_i`` outside a discard, because the register cannot see the clear in its own cycle, and an assertion checks this. The request and retire counts of a tag are cleared from the query stage, one cycle after the accept. The bit scan's credit for the cube queue is a register as well, so the queue counts reach neither the scanner's ready nor the block queue. The scan also registers with each word whether it holds a single bit, so its ready to the block queue comes from registers.
+
+Most paths to the table and cache ports start at registers that carry little other load. The block stepper registers with each block number whether each axis lies inside the previous rings, so ``occ_re_o`` selects among prepared flags, and the block test hands its valid out in three copies (stepper, item register, table port). The walk registers its lookup credit from the next count of cubes in flight, and it keeps a copy of its read valid for ``busy_o`` and two copies of the page queue's non-empty flag, one for the page mux and one for the valid, tag and marker. The center cube's valid toward the lookup is also a register of its own. A Morton code is an AND-OR of the cube bits with one-hot positions, and only the code bits that an axis bit can reach are formed. These copies carry the keep attribute, because synthesis would otherwise merge them with the registers they copy.
+
+The job queue (``JOB_DEPTH``, eight entries) holds the first job of each query and the ring jobs of kNN queries. A query's job enters it from the query stage, a cycle after the accept, and a ring job is pushed only in a cycle without a job from the query stage. The ring push decides from registers alone, so the query input never reaches the queue. While ``qry_ready_o`` is high the push needs room for two jobs, because a query taken in the same cycle adds its own job a cycle later. The room count behind ``qry_ready_o`` therefore steps by the accept and the ring push separately. An accept and a ring push in the same cycle put the ring job in the queue ahead of the new query's job.
 
 The next-page table addresses its own next read, so the chain walk takes one hop per cycle. When every page of a cube passes the box test and ``req_ready`` stays high, the pages of the cube are requested on consecutive cycles, and a cube of 76 pages takes 76 cycles from its first request to its last.
 
 A page request is held with its contents until the cache takes it, with two exceptions. No request is presented while ``discard_i`` is high, so a held request is withdrawn in the cycle in which discard arrives. The cache is ready in that cycle and drops what arrives, so the request counts as taken and leaves the walk. A clear withdraws a held request in the cycle after ``clear_i``. The cache takes no request in that cycle, and it drops a request taken in the cycle of ``clear_i`` when its own clear lands at the end of the next cycle.
 
-In kNN mode the cubes are visited in rings of growing Chebyshev distance around the center cube. After a ring's pages have retired, enumeration stops when the selector of the tag holds K entries and its K-th distance is strictly below the smallest squared distance from the center to any cube outside the visited rings, or when the rings cover the grid. The test of ring r is made once the tag has counted as many retires as it had page requests when the marker of ring r left the walk, then K + 5 cycles later so that the selector has settled, or at once if the ring requested no page. Pages retire out of order, so a counted retire may belong to the next ring. This only changes which K entries the selector holds at the test, and the K-th distance of any K candidates is no smaller than the final one, so a stop never drops a neighbor.
+In kNN mode the cubes are visited in rings of growing Chebyshev distance around the center cube. After a ring's pages have retired, enumeration stops when the selector of the tag holds K entries and its K-th distance is strictly below the smallest squared distance from the center to any cube outside the visited rings, or when the rings cover the grid. The test of ring r is made once the tag has counted as many retires as it had page requests when the marker of ring r left the walk, then K + 5 cycles later so that the selector has settled, or at once if the ring requested no page. The end count of the ring under test and the number of marked rings not yet tested are registers, loaded in the cycle before they are needed, so the retire test reads neither the ring slots nor the ring counters. Pages retire out of order, so a counted retire may belong to the next ring. This only changes which K entries the selector holds at the test, and the K-th distance of any K candidates is no smaller than the final one, so a stop never drops a neighbor.
 
 Grouping rate
 ~~~~~~~~~~~~~
@@ -258,9 +264,11 @@ A dirty victim is written back before its line is refilled, and a miss to a page
 
 The lookup takes two stages. The match stage compares the page at the head of the request FIFO with all 64 tags and registers the result with the request. The action stage then hits, joins a pending fill or allocates on that registered result, and it is the only stage that changes the line table, so a request waiting there keeps a valid match. A request matched in the cycle in which the action stage allocates is corrected as it is registered: if it asks for the page being allocated it joins that fill, and if it matched the victim's line it becomes a miss. A request that joins a pending fill counts as a miss. ``hit_o`` and ``miss_o`` are registered and pulse one cycle after the action. Whether an MSHR, a waiter slot and a write-back entry are free is registered a cycle ahead, from the number of free entries, so the action stage sees no table's valid bits.
 
-The victim is chosen a cycle ahead from the registered line state (``hfps_pcache_victim``) among lines that are not filling, pinned or copying. The victim is kept until a miss takes it or a hit, join or flush claims its line. The next one is searched meanwhile among the other lines, leaving out the line of a hit or join in the action stage and every line that a running flush may write back, so a victim is never taken twice. While a flush runs, a miss takes no dirty victim. The flush line is also chosen a cycle ahead and checked again when it is used. Invalid lines are taken first, then clean lines, then dirty lines, and within that order the choice goes round from the line after the last one allocated. A miss whose victim is clean and whose page has no write-back in flight is sent straight to the read issue stage when no older MSHR is waiting to issue, so a miss reaches the memory port four cycles after the request is accepted. A fill beat is written in the cycle after it arrives, and the fill is marked done one cycle after its last beat is written, so the requests that wait for it can be chosen for delivery from the third cycle after that beat arrives.
+The victim is chosen a cycle ahead from the registered line state (``hfps_pcache_victim``) among lines that are not filling, pinned or copying. The victim is kept until a miss takes it or a hit, join or flush claims its line. The next one is searched meanwhile among the other lines, leaving out the line of a hit or join in the action stage and every line that a running flush may write back, so a victim is never taken twice. While a flush runs, a miss takes no dirty victim. The flush line is also chosen a cycle ahead and checked again when it is used. Invalid lines are taken first, then clean lines, then dirty lines, and within that order the choice goes round from the line after the last one allocated. A miss whose victim is clean and whose page has no write-back in flight is sent straight to the read issue stage when no older MSHR is waiting to issue, so a miss reaches the memory port four cycles after the request is accepted. A fill beat is written in the cycle after it arrives, and the fill is marked done one cycle after its last beat is written, so the requests that wait for it can be chosen for delivery from the third cycle after that beat arrives. The line and the beat number of a fill beat are looked up as the beat arrives and registered with its data, so the bank write address and enables come from registers. The beat counters of an MSHR therefore count the beats that have arrived.
 
-A dirty victim's record is copied to the write-back buffer before its line is refilled, a line with a copy pending is neither chosen as a victim nor flushed again, and two write-backs of one page are never on the bus together. A delivery waits for an accepted ``ret`` of its line to be written. ``drop_i`` is legal only when no request, pin or miss is outstanding, which an assertion checks. Lines filled in a grouping phase hold no distance record, so the cache is dropped before any later FPS use. ``busy_o`` does not cover pinned lines, because every ``ret`` wakes the unit's clock. The protocol rules above were found by the Murphi models described in ``protocol_models.rst``.
+A dirty victim's record is copied to the write-back buffer before its line is refilled, a line with a copy pending is neither chosen as a victim nor flushed again, and two write-backs of one page are never on the bus together. The copy queue takes a write-back from registers in the cycle after its allocation, so a record is copied no earlier than the second cycle after the allocation, and the refill of a dirty victim's line waits for that copy. A delivery waits for an accepted ``ret`` of its line to be written. ``drop_i`` is legal only when no request, pin or miss is outstanding, which an assertion checks. Lines filled in a grouping phase hold no distance record, so the cache is dropped before any later FPS use. ``busy_o`` does not cover pinned lines, because every ``ret`` wakes the unit's clock. The protocol rules above were found by the Murphi models described in ``protocol_models.rst``.
+
+Several selects are taken off the action stage and the read choice by registers or by writes that need no enable. The first free MSHR, write-back entry and waiter slot take the fields of a possible allocation in every cycle, and an allocation only sets the entry's valid bit. The victim's dirty bit and a nonzero pin count of every line are registered, and the victim search takes the round-robin mask that follows a taken victim from a register in the cycle after the take. An MSHR taken into the read issue stage clears its need bit a cycle later and is left out of the issue choice meanwhile. The read and write-back addresses add the page to the region base only below bit ``HighShift`` (21 at the default configuration, 18 at 16K points), and a carry out of that sum selects the base's upper bits plus one, which the command registers hold. The read request stage forms the addresses of both records side by side from the page of the issue stage, so the region bases must not change while that stage holds an entry, which an assertion checks. The line banks are read whenever a hit or a ready waiter is queued and no copy reads the distance banks, whether or not the delivery takes it, and only the read of a delivery is used.
 
 ``clear_i`` and ``discard_i`` are registered on entry. The clear therefore empties the cache at the end of the cycle after the pulse, one cycle later than a clear taken directly, and ``clear_busy_o`` is high for that cycle. In it the cache takes no request or ``ret``, presents no delivery, read or write-back, and ``idle_o`` is low. The discard is obeyed from its second cycle. Only ``req_ready_o`` and the loads of the read request and write-back address registers see ``discard_i`` itself, so the cache is ready from the first cycle of a discard and starts no burst from the second.
 
@@ -295,11 +303,11 @@ Distance lanes (hfps_dist)
 
 The lanes keep the query of each tag as it is accepted by ``hfps_cube``. For each delivered page and each filled slot, the squared distance ``d`` to the center is computed exactly.
 
-In FPS the new value of a slot's D is ``d + 1`` where ``d + 1 < D``, zero where the slot's index equals the center's index, and D otherwise. The write mask marks the slots whose value changed. The block maximum is the largest key ``{D, ~index}`` over the filled slots (empty slots count as key zero), with the coordinates of its point. It is found by a tree of four stages (16 to 8, 4, 2 and 1). Besides its own select, each stage compares the keys of the four pairs of its input nodes that can meet in the next stage, and the next stage takes its select from those registered results and the registered winner bits, so only the first stage holds a key compare in front of a select. Ties go to the lower lane at every stage. A page with a non-zero write mask sends its block maximum on ``upd`` and returns its line with ``write`` set. Every page then pulses ``retire`` with its tag, after its ``upd`` (if any) and its ``ret`` have both been taken.
+In FPS the new value of a slot's D is ``d + 1`` where ``d + 1 < D``, zero where the slot's index equals the center's index, and D otherwise. The write mask marks the slots whose value changed. The block maximum is the largest key ``{D, ~index}`` over the filled slots (empty slots count as key zero), with the coordinates of its point. It is found by a tree of four stages (16 to 8, 4, 2 and 1). Besides its own select, each stage compares the keys of the four pairs of its input nodes that can meet in the next stage, and the next stage takes its select from those registered results and the registered winner bits. The pairs of the first stage are compared in the stage that applies the update rule, the D parts there and the index parts a stage earlier, so no stage holds a key compare in front of a select. The update rule itself takes ``d + 1 < D`` from the sum stage, where it is formed from the carry-save rows of the squares, and the center match a stage later, so it only selects. Ties go to the lower lane at every stage. A page with a non-zero write mask sends its block maximum on ``upd`` and returns its line with ``write`` set. Every page then pulses ``retire`` with its tag, after its ``upd`` (if any) and its ``ret`` have both been taken.
 
 In grouping each filled slot becomes a candidate. In ball mode a slot is a candidate when ``d < D`` and its key is ``{0, index}``. In kNN mode every filled slot is a candidate with key ``{d, index}``. Note that in ``cand_t`` the index field holds the index itself, not its complement. A candidate is dropped when the threshold of its tag is valid and the candidate's key is not below it. ``evals_o`` counts the filled slots of each page processed in FPS.
 
-The candidates of a page leave the serializer one a cycle, lowest lane first. A grouping page with no candidate sends one empty item, which only carries its retire. The last item of a page waits for the page's ``ret`` so that ``retire`` follows both, and an FPS page waits until the serializer is empty so that pages retire in order. The lanes still to be sent from the head page and a flag that the next pick is its last are registers. They are loaded when a page becomes the head, from a flag set as the page is queued when it has at most one candidate, and updated at every pick. The pop of a page and the shift of the head queue therefore never wait for the lane search, and the serializer adds no cycle.
+The candidates of a page leave the serializer one a cycle, lowest lane first. A grouping page with no candidate sends one empty item, which only carries its retire. The last item of a page waits for the page's ``ret`` so that ``retire`` follows both, and an FPS page waits until the serializer is empty so that pages retire in order. The page records wait in a two-entry queue that shifts towards its head, so ``ret``, ``upd`` and the lane search read the head's registers. The lanes still to be sent from the head page and a flag that the next pick is its last are registers. They are loaded when a page becomes the head, from a flag set as the page is queued when it has at most one candidate, and updated at every pick. The pop of a page and the shift of the head queue therefore never wait for the lane search, and the serializer adds no cycle.
 
 Under discard every delivered page still returns its line (``write`` clear) and pulses ``retire``, so the cache unpins it, but no new ``upd`` or candidate leaves. An update already queued before discard rose is sent and dropped by ``hfps_max``. A page is never delivered in the cycle its query is accepted, and a tag's query is not replaced while pages of that tag are in flight.
 
@@ -312,7 +320,9 @@ A key is ``{D, ~index}``, 49 bits. There is no separate sampled flag, because a 
 
 Level-0 words are refreshed into level 1 while updates still arrive, and a word written again after its refresh has read it is queued again. A higher level refreshes only once every level below it has drained, so a continuous stream of level-0 updates delays the upper levels until a gap. Each level's idle output is a register loaded with the level's idle state of the next cycle, which is exact because a busy level can be idle in the next cycle only when its change FIFO is empty and takes no push. The refresh enable of the levels above, and with it their pop and bank read address, therefore comes from registers, and the refresh takes no extra cycle. Under discard updates and walks are accepted and dropped, and a sample already presented is held until it is taken.
 
-``walk`` is requested once every update of an iteration has been taken. The unit then finishes the refresh of every level, walks from the top down to the page whose key equals the top key and answers on ``sample`` with the key, the coordinates from the leaf point table and the page.
+A refresh reads the 16 keys of a word and reduces them to one in four register stages. The pairs of the first stage are compared as the banks are read, and each later stage compares every key that can win a node of the next stage with every key that can win its neighbour, so every stage after the read, and the key sent to the level above, only selects from registered compares.
+
+``walk`` is requested once every update of an iteration has been taken. The unit then finishes the refresh of every level, walks from the top down to the page whose key equals the top key and answers on ``sample`` with the key, the coordinates from the leaf point table and the page. The lane whose key matches is encoded as a level is read, so the read address of the next level comes from registers.
 
 The refresh and the walk have a budget of their own in every iteration. The refresh must leave the new top key within 30 cycles of the handshake of the last update, and the walk must present the sample within 12 cycles of a final top key. With ``walk`` requested no later than the cycle after the last update and ``sample_ready`` high, ``sample_valid`` therefore rises at most 42 cycles after that handshake. The refresh cannot be seen at the ports, so the unit test takes the time of a walk with nothing left to refresh as the walk's share and the rest as the refresh. In ``max_refresh_budget`` (``make test``) the walk takes 11 cycles and the refresh up to 25, 36 cycles in all.
 
@@ -328,7 +338,7 @@ The sequencer runs two controllers, one per slot. The build-slot controller (``h
 
 The handoff is decided a cycle ahead, so ``handoff_o`` is a register and falls in the last cycle of the old phases. ``smp_bank_o`` changes in the handoff cycle, and the context, the split for ``hfps_cube`` (``smp_split_o``) and the page distance region of the debug window a cycle later. The top level wakes the builder's clock on the handoff, because the builder registers ``smp_bank_i`` before the first cube read. ``bld_start_o`` also pulses for a job that failed its fetch or its descriptor check, so its counters start from zero.
 
-``job_ready_o`` is a register. It falls in the cycle after a failing record response together with ``halted_i``, and it rises one cycle after ``halted_i`` falls. ``sample_ready_o`` is registered from the sample slot's next state. The job and the ingest command of the build slot are loaded from registers and the state alone, so a record response or a bus error in the same cycle does not reach their enables. The updates of the entry clear (the started flag, the input counts and the done flags) are enabled by the registered clear decode alone, so they also take effect when a failing record response falls in the clear cycle. The build slot's cycle count adds one to its low eight bits, and their carry selects a registered increment of the upper bits.
+``job_ready_o`` is a register. It falls in the cycle after a failing record response together with ``halted_i``, and it rises one cycle after ``halted_i`` falls. ``sample_ready_o`` is registered from the sample slot's next state. ``ctr_ready_o`` is a register too. It is high in the group state while the query register is empty, the next tag is free and fewer than M centers have been taken, and under discard. It is loaded with that value for the next cycle, so a center is taken in the same cycle as if the ready were decoded, and grouping loses no cycle. The job and the ingest command of the build slot are loaded from registers and the state alone, so a record response or a bus error in the same cycle does not reach their enables. The updates of the entry clear (the started flag, the input counts and the done flags) are enabled by the registered clear decode alone, so they also take effect when a failing record response falls in the clear cycle. The build slot's cycle count adds one to its low eight bits, and their carry selects a registered increment of the upper bits.
 
 The build command (split in particular) stays stable for a build, and the cube unit takes the split of the sample slot's job from ``smp_split_o``. The cache command is sent at the start of sampling in FPS mode and again at the start of grouping with the job's mode. The output command is also sent per phase: the FPS command after the sampling state is clear opens the sample list and coordinates, and the grouping command opens the group table. The grouping command's handshake is the fence before the sample coordinates are read back through the readback context, because ``hfps_out`` accepts it only when the sample streams are complete and answered.
 
@@ -371,6 +381,12 @@ The four readies are registers loaded with the next cycle's state. ``cmd_ready_o
 
 Whether the burst queue has room for the burst that a beat closes is kept in a register. Its next value is one of three compares of the count held in the staging register and the queue, selected by the push and the pop of that cycle. The grant and the burst address therefore do not depend on the count in the same cycle, and the completion state, which gates the pop through the address stage, reaches the register through one select.
 
+Whether a stream's ring has a free slot is also kept in a register, loaded with the compare of the next count. A granted beat is written to the ring in the cycle after its grant, from the beat register, which takes no new element before the end of that cycle. The staging register holds only the stream, length and last flag of a closed burst. Its start address is read from the stream's burst address register in the next cycle, which follows the beat address while no burst is open. The grant therefore drives only the stream's own state and a few bits of the staging register.
+
+The coordinate offset is added with a carry select on the upper byte, and the upper byte of each offset is also kept plus one, because the sample arrives late in the cycle. The job registers and the beat addresses load on any command offered while ``cmd_ready_o`` is high, also under discard, since a stream opens only with a taken command. The ring fill counts are cleared one cycle after the command is taken.
+
+The head of the write data skid is a register of its own, and the completion record and its address are loaded in every cycle in which ``cpl_ready_o`` is high, when the skid is empty, so the last load is the record taken. ``wr_dat_o`` is therefore driven by one register in every state, and with ``wr_dat_valid_o`` low it may show the record input or an earlier beat. The address register of the write port loads whenever a queued burst can move up, also under discard, so ``wr_req_o`` with ``wr_req_valid_o`` low may show a dropped burst.
+
 Register block (hfps_regs)
 --------------------------
 
@@ -378,11 +394,11 @@ The register block holds the registers of ``interface.rst``, fetches descriptors
 
 A descriptor fetch starts when the descriptor ring is not empty, the build slot is empty (``status_i.bld_busy`` low, no fetched job waiting for ``job_ready_i`` and none taken in the cycle before), the queue is not halted, no debug read is busy or starting and ``hfps_pwr`` does not block fetches. The completion ring must also have a free slot for the new job and, while ``status_i.smp_busy`` is high, one more for the job in the sample slot. Both next producer indices are registered, so no fetch starts in the cycle after the producer index or the ring size changes. The sequencer must show a taken job in ``status_i.bld_busy`` from the cycle after the take, and must move a job from the build slot to the sample slot in one cycle, with ``bld_busy`` falling and ``smp_busy`` rising at the same edge.
 
-``hfps_regs_fetch`` reads the descriptor in one two-beat burst, checks every field and then runs the region check of ``hfps_regs_region`` before it offers the decoded job to the sequencer. A fetch error or a descriptor error ends the job at once with its status. The consumer index advances when the fetch completes, whatever its outcome. The completion ring's producer index advances on a record's OKAY response. An error response leaves it in place and halts the queue (``halted_o``) until the host clears the flag.
+``hfps_regs_fetch`` reads the descriptor in one two-beat burst, checks every field and then runs the region check of ``hfps_regs_region`` before it offers the decoded job to the sequencer. The fetch address and the two descriptor beats are taken in every cycle of their state, so the last value taken is the one used, and neither the start nor the response valid drives their enables. A fetch error or a descriptor error ends the job at once with its status. The consumer index advances when the fetch completes, whatever its outcome. The completion ring's producer index advances on a record's OKAY response. An error response leaves it in place and halts the queue (``halted_o``) until the host clears the flag.
 
 The descriptor and record addresses add the ring index to the base bits beside it (bits 21:6 and 20:5), and the carry selects the upper base bits or their increment. The increment is registered, so it follows a write of the ring base one cycle late. No fetch can start in that cycle, because the doorbell is a write of its own, and no record is written then, because the completion ring base may be rewritten only while no job runs. The record address also registers its low sum before the select, so it follows the producer index two cycles late. The sequencer offers the next record at least four cycles after the response that advances the index, and an assertion in ``hfps_seq`` checks this.
 
-``hfps_regs_region`` takes 19 cycles. The ends of the two page regions add a constant to the start. The end of a region whose size depends on the job (input, samples, coordinates and group table) is added in two steps, first the bits of the size with their carry and then the start's upper bits with that carry, so that no step holds an add wider than the 27 bits of the group table size. The group table size 4 M K is built by shift and add over seven cycles, one multiplier bit per cycle, with the two halves of the product added apart and the carry out of the lower half added into the upper half a cycle later. The fifteen pairs are compared one per cycle, the new job's page coordinate, page distance and input regions in turn against the page and output regions of the last job handed, each pair taken into a register before its two compares. The input region is paired last because its size is registered before its end is added. A region of a job with a descriptor or fetch error is not kept, and an FPS job's group table is empty. At the end of the check a region whose end passes 2^40 changes the status to the descriptor error, and otherwise ``serial`` is set when a pair overlapped and ``status_i.smp_busy`` is high. The last job handed is the only one the new job can meet, because the build slot is empty when the fetch starts.
+``hfps_regs_region`` takes 19 cycles. The ends of the two page regions add a constant to the start. The end of a region whose size depends on the job (input, samples, coordinates and group table) is added in two steps, first the bits of the size with their carry and then the start's upper bits with that carry, so that no step holds an add wider than the 27 bits of the group table size. The group table size 4 M K is built by shift and add over seven cycles, one multiplier bit per cycle. Each partial product is registered before it is added, and the two halves of the product are added apart, with the carry out of the lower half added into the upper half a cycle later. The step decodes are registered from the next step count, and the load step is kept in one register for each group of registers it loads, so no decode of the count and no wide fanout lies ahead of an add. The fifteen pairs are compared one per cycle, the new job's page coordinate, page distance and input regions in turn against the page and output regions of the last job handed, each pair taken into a register before its two compares. The input region is paired last because its size is registered before its end is added. A region of a job with a descriptor or fetch error is not kept, and an FPS job's group table is empty. At the end of the check a region whose end passes 2^40 changes the status to the descriptor error, and otherwise ``serial`` is set when a pair overlapped and ``status_i.smp_busy`` is high. The last job handed is the only one the new job can meet, because the build slot is empty when the fetch starts.
 
 .. list-table:: Region check schedule
    :header-rows: 1
@@ -394,16 +410,18 @@ The descriptor and record addresses add the ring index to the base bits beside i
    * - 2
      - upper bits of the sample and coordinate ends, lower bits of the input end
    * - 2 to 8
-     - group table size, one multiplier bit per cycle
+     - partial products of the group table size, one multiplier bit per cycle
    * - 3
      - upper bits of the input end
+   * - 3 to 9
+     - partial products added
    * - 3 to 17
      - pair select, new region and last job's region
    * - 4 to 18
      - overlap compare of the selected pair
-   * - 9
+   * - 10
      - last carry into the upper half of the group table size
-   * - 10 and 11
+   * - 11 and 12
      - group table end, lower and upper bits
    * - 19
      - address range result and ``serial``
@@ -434,6 +452,29 @@ The performance counters are kept in three sets of 16. The build set counts the 
      - sample set, while ``smp_phase_i`` is not idle
 
 Each counter's step is registered first, so the counters run one cycle behind their events. The single events of the completion cycle itself (the cycle counts, cache hits and misses and iterations) enter the visible set as the carry of its load. Byte counts and distance evaluations must be zero in that cycle, as they are for a record that is the job's last write. The sample slot's phase must be idle in the handoff cycle and its record must come two cycles after the handoff at the earliest, and ``bld_start_i`` never meets ``handoff_i``. Assertions check these rules. The upper 24 bits of a counter are incremented apart from the 8-bit step add, whose carry only selects between the two results.
+
+Clocks and reset (hfps_clocks)
+------------------------------
+
+``hfps_clocks`` holds the reset synchronizer (``u_rst_sync``) and the clock gates of the ten gated units (``g_gate[u].u_gate``) and nothing else. It is instantiated in ``hfps_top`` as ``u_clocks``, so that these cells lie in a layout of their own like the units. Bit ``u`` of the enable and clock vectors belongs to the unit whose index in ``hfps_pkg`` is ``u`` (``UnitMport`` to ``UnitOut``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - use
+   * - ``clk_i``, ``rst_ni``, ``test_en_i``
+     - the top's clock, raw reset and test enable
+   * - ``unit_en_i``
+     - enable of each unit's clock gate, from ``hfps_pwr``
+   * - ``rst_no``
+     - synchronized reset of every unit
+   * - ``live_o``
+     - reset release for the register ports, one edge after ``rst_no``
+   * - ``unit_clk_o``
+     - gated clock of each unit
+
+The gated clocks leave the block through ports that carry the port budget like every other output, and the timer checks the clock edge at those ports against it. In the layout a chain of buffers after each gate makes the gated clock reach its port late enough for the minimum output delay (``doc/implementation.rst``, Layout).
 
 Shared modules
 --------------

@@ -43,16 +43,18 @@ Inputs now lose the time that an ideal clock at the port gave them. An output th
      - constraint
      - reason
    * - ``rst_ni``
-     - false path from the port (top only)
+     - false path from the port (top and ``hfps_clocks``)
      - The reset asserts asynchronously and its release is retimed by the two-register synchronizer ``hfps_rst_sync``. The synchronized reset is timed like any other signal, with recovery and removal checks at every register it clears.
    * - ``test_en_i``
-     - case analysis 0 (top only)
+     - case analysis 0 (top and ``hfps_clocks``)
      - Scan mode is not signed off, so the test enable is held at its mission-mode value. This also removes the raw reset from the reset multiplexer in ``hfps_rst_sync``.
    * - ``qreqn_i``
      - false path from the port
      - The Q-Channel request is asynchronous by protocol and reaches only the two-register synchronizer in ``hfps_pwr``.
 
-The two top-level exceptions are applied only where a ``test_en_i`` port exists, because a unit's ``rst_ni`` is already the synchronized reset.
+These two exceptions are applied only where a ``test_en_i`` port exists. That is the top and the clock block ``hfps_clocks``, the only blocks that receive the raw reset, because a unit's ``rst_ni`` is already the synchronized reset.
+
+The gated unit clocks leave ``hfps_clocks`` through output ports, and these carry the same output delays as every other port. The timer treats the clock that arrives at such a port as data launched by ``clk_i``. The rising edge is checked for hold against the minimum output delay, and the falling edge for setup against the maximum output delay at the next rising edge. Each gated clock must therefore reach its port between 60 ps after the reference register's clock at the fast corner and 293 ps after it at the slow corner. A generated clock declared on these ports does not change this, because the timer still checks the arrival at the port against the output delay. The enable of each gate is timed by the setup and hold checks of the clock-gate cell at both corners, like a register input.
 
 Synthesis
 ---------
@@ -61,7 +63,7 @@ Synthesis reads the full source list (``rtl/hfps_pkg.sv``, ``rtl/common``, every
 
 Every register holds the value of its RTL variable, never its complement, so that the equivalence checker can follow the registers from the RTL. Buffer trees for nets with four or more register or macro data pins are built during synthesis rather than left to layout, so that the netlist's own path timing is close to what layout will see.
 
-Each unit is synthesized alone with its default parameters, and the top is synthesized with the units kept as separate modules, so that the whole design reports its cells and area per unit. Every run writes the netlist, the inner stages used by the equivalence checker, and these reports into a folder named after the block (``build/synth/default/hfps_top`` for the whole design under ``make synth``), beside a ``summary.txt`` of all blocks and a copy of the sources that were read:
+Each unit and the clock block ``hfps_clocks`` are synthesized alone with their default parameters, and the top is synthesized with them kept as separate modules, so that the whole design reports its cells and area per unit. Every run writes the netlist, the inner stages used by the equivalence checker, and these reports into a folder named after the block (``build/synth/default/hfps_top`` for the whole design under ``make synth``), beside a ``summary.txt`` of all blocks and a copy of the sources that were read:
 
 .. list-table:: Synthesis reports
    :header-rows: 1
@@ -88,135 +90,150 @@ When the estimate misses the clock by more than about 15 %, synthesis stops buil
 Results, default configuration
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Measured by ``make synth`` on the RTL of commit 0be61f6, which differs from the release 1.1.1 RTL in two places that synthesis reads and in one assertion of the max levels. The register ports take their copy of the reset release from the second stage of the reset synchronizer, and the build slot of the sequencer clears its entry state without waiting on the restart and fatal guards. Area is in square micrometers and includes the SRAM macros. The script behind the target exits with status 1 because of the late endpoints of ``hfps_cube`` alone, so ``make`` ends with an error. The run took 83 s for the whole design and 163 s for all thirteen blocks. The load average of the eight-core machine stood at about 1 when it started, and a layout run of ``hfps_seq`` on three cores shared the machine for part of that time. The machine was thus far less loaded than in the release run, which took 753 s for the whole design.
+Measured by ``make synth`` in a fresh clone of commit d05c151, the RTL of this release. Area is in square micrometers and includes the SRAM macros. The script behind the target exits with status 0, and no block leaves a late endpoint. The run took 290 s for the whole design and 537 s for all fourteen blocks, while a layout run (``make pnr``) and the continuous-integration steps shared the eight-core machine at a load average of 13 to 17.
 
 .. csv-table:: Synthesis, default configuration
    :header: block, cells, registers, area, estimated slack, worst path slack, late endpoints, seconds
 
-   ``hfps_top``, "686,072", "163,200", "870,709", 4, 11.8, 0, 83
-   ``hfps_regs``, "9,579", "2,504", "1,541", 234, 265.1, 0, 1
-   ``hfps_pwr``, "6,583", "1,450", "1,026", 188, 124.8, 0, 1
-   ``hfps_mport``, "36,046", "9,818", "5,384", 98, 119.2, 0, 4
-   ``hfps_ingest``, "10,470", "2,887", "3,679", 158, 174.3, 0, 1
-   ``hfps_build``, "40,070", "7,742", "675,451", 17, 65.5, 0, 8
-   ``hfps_cube``, "46,618", "10,508", "6,830", 16, -105.9, 65, 8
-   ``hfps_pcache``, "47,680", "11,220", "12,362", 3, 42.7, 0, 7
-   ``hfps_dist``, "89,909", "24,333", "14,072", 27, 55.9, 0, 10
-   ``hfps_max``, "237,772", "62,277", "126,425", 4, 163.8, 0, 26
-   ``hfps_topk``, "139,816", "26,297", "20,022", 147, 362.0, 0, 11
-   ``hfps_seq``, "9,239", "2,700", "1,582", 143, 129.2, 0, 1
-   ``hfps_out``, "9,394", "2,557", "2,352", 42, 101.7, 0, 1
+   ``hfps_top``, "690,226", "165,077", "871,049", 1, 69.3, 0, 290
+   ``hfps_clocks``, "20", "3", "4", 270, 269.3, 0, 1
+   ``hfps_regs``, "9,631", "2,544", "1,551", 190, 297.4, 0, 5
+   ``hfps_pwr``, "6,583", "1,450", "1,026", 188, 124.8, 0, 3
+   ``hfps_mport``, "36,162", "9,842", "5,402", 173, 189.4, 0, 14
+   ``hfps_ingest``, "10,470", "2,887", "3,679", 158, 174.3, 0, 4
+   ``hfps_build``, "40,070", "7,742", "675,451", 17, 65.5, 0, 27
+   ``hfps_cube``, "44,758", "10,519", "6,466", 7, 233.9, 0, 23
+   ``hfps_pcache``, "47,172", "11,427", "12,377", 29, 128.7, 0, 19
+   ``hfps_dist``, "99,635", "25,662", "15,138", 111, 129.8, 0, 29
+   ``hfps_max``, "239,347", "62,347", "126,563", 6, 192.5, 0, 78
+   ``hfps_topk``, "139,816", "26,297", "20,022", 147, 362.0, 0, 35
+   ``hfps_seq``, "9,251", "2,702", "1,584", 142, 236.2, 0, 3
+   ``hfps_out``, "8,860", "2,305", "2,248", 178, 183.0, 0, 5
 
 .. csv-table:: Synthesis, default configuration, units inside the top
    :header: unit, cells, area
 
-   ``hfps_build``, "40,389", "675,458"
-   ``hfps_cube``, "48,246", "6,955"
-   ``hfps_dist``, "89,491", "14,137"
-   ``hfps_ingest``, "10,715", "3,688"
-   ``hfps_max``, "239,574", "126,506"
-   ``hfps_mport``, "34,892", "5,207"
-   ``hfps_out``, "9,564", "2,330"
-   ``hfps_pcache``, "47,547", "12,339"
-   ``hfps_pwr``, "6,683", "1,037"
-   ``hfps_regs``, "9,560", "1,530"
-   ``hfps_seq``, "8,788", "1,488"
-   ``hfps_topk``, "140,529", "20,024"
+   ``hfps_build``, "40,242", "675,489"
+   ``hfps_clocks``, "19", "4"
+   ``hfps_cube``, "44,721", "6,545"
+   ``hfps_dist``, "99,872", "15,166"
+   ``hfps_ingest``, "10,690", "3,687"
+   ``hfps_max``, "239,677", "126,511"
+   ``hfps_mport``, "35,369", "5,299"
+   ``hfps_out``, "8,585", "2,225"
+   ``hfps_pcache``, "47,309", "12,381"
+   ``hfps_pwr``, "6,606", "1,036"
+   ``hfps_regs``, "9,520", "1,535"
+   ``hfps_seq``, "8,799", "1,489"
+   ``hfps_topk``, "138,746", "19,676"
 
-The whole design meets the estimate by 4 ps and leaves no late endpoint path by path. Its worst path (+11.8 ps) stays inside the sequencer's bound logic, from ``u_seq.u_bound.radius_clamped_q[0]`` to ``u_seq.u_bound.group_bound_q[31]``. Of the units synthesized alone, only ``hfps_cube`` leaves late endpoints at its own budget. The thinnest of the others are ``hfps_pcache`` (+3 ps in the estimate) and ``hfps_max`` (+4 ps in the estimate).
+The whole design meets the estimate by 1 ps and its worst path by 69.3 ps, from the builder's stage 5 valid register ``u_build.s5_valid_q`` into the ingest unit's room flag. That path crosses two units and was late in release 1.1.1 (-46.7 ps, from the builder's stage 4 valid into the ingest unit's output queue count), and neither unit changed since. Every unit alone meets its own budget, and the thinnest in the estimate are ``hfps_max`` (+6 ps), ``hfps_cube`` (+7 ps) and ``hfps_build`` (+17 ps). The cube unit's estimate is set by the path from the center cube's Morton code to its ``ptr_addr_o`` port, and its path-by-path slack is +233.9 ps, where release 1.1.1 left 65 endpoints late by up to -105.9 ps at its ``qry_valid_i`` input (Earlier releases).
 
-.. csv-table:: Late paths, default configuration
-   :header: block, from, to, slack, endpoints
-
-   ``hfps_cube`` alone, input ``qry_valid_i``, "``u_job_fifo.mem_q``, ``wr_ptr_q`` and ``count_q``", -105.9, 65
-
-The late paths of ``hfps_cube`` alone start at its ``qry_valid_i`` port, which a unit alone times with 500 ps of input delay, and end in its job queue (total -4,275.2 ps). In the whole design that port is driven by the sequencer, and no path into the queue is among the 20 worst. The routed ``hfps_cube`` meets its budget by 347.7 ps at the slow corner (Layout). These misses are listed in ``doc/known_issues.txt`` (``clock-full``).
-
-Release 1.1.1 gave the whole design -22 ps in the estimate and 3 late endpoints, worst -46.7 ps, from the builder's stage 4 valid register into the count of the ingest unit's output queue. Those endpoints are no longer among the 20 worst, so they now meet by at least 69.5 ps. Neither change touches the builder or the ingest unit, so that path was not mended. It moved as unrelated edits move the paths of this synthesis (Earlier releases), and it can be late again after another edit. Of the units alone only ``hfps_seq`` changed (11 cells fewer, +7 ps in the estimate, +2.5 ps path by path), and ``hfps_cube`` alone still leaves 65 late endpoints at -105.9 ps. The 20 endpoints of least slack in the whole design are these:
+Each figure is that of one deterministic run. In the runs made while the units were reworked, an edit in one unit moved paths of unchanged units by up to about 200 ps, so that the whole design swung between a pass and -174.6 ps, the worst being the memory port's write data skid, fed from the write data order through two 226-load buffer trees. Each late path so found was taken off its long chain in the RTL. The 20 endpoints of least slack in the whole design are these:
 
 .. csv-table:: Worst 20 endpoints of the whole design, default configuration (``worst_ends.txt``, slack in ps)
    :header: endpoint, slack, startpoint
 
-   ``u_seq.u_bound.group_bound_q[31]``, 11.8, ``u_seq.u_bound.radius_clamped_q[0]``
-   ``u_seq.u_bound.group_bound_q[30]``, 19.3, ``u_seq.u_bound.radius_clamped_q[0]``
-   ``u_pcache.u_banks.g_dist_bank[0].u_bank.g_macro.g_rows[0].g_cols[2].g_m.u_macro`` pin ``waddr_in[1]``, 51.8, ``u_pcache.u_mshr.beat_q[2]``
-   ``u_pcache.u_banks.g_dist_bank[0].u_bank.g_macro.g_rows[0].g_cols[3].g_m.u_macro`` pin ``waddr_in[1]``, 51.8, ``u_pcache.u_mshr.beat_q[2]``
-   ``u_pcache.u_banks.g_dist_bank[0].u_bank.g_macro.g_rows[0].g_cols[0].g_m.u_macro`` pin ``waddr_in[1]``, 51.8, ``u_pcache.u_mshr.beat_q[2]``
-   ``u_pcache.u_banks.g_dist_bank[0].u_bank.g_macro.g_rows[0].g_cols[1].g_m.u_macro`` pin ``waddr_in[1]``, 51.8, ``u_pcache.u_mshr.beat_q[2]``
-   ``u_pcache.u_banks.g_dist_bank[0].u_bank.g_macro.g_rows[0].g_cols[2].g_m.u_macro`` pin ``waddr_in[2]``, 51.8, ``u_pcache.u_mshr.beat_q[2]``
-   ``u_pcache.u_banks.g_dist_bank[0].u_bank.g_macro.g_rows[0].g_cols[3].g_m.u_macro`` pin ``waddr_in[2]``, 51.8, ``u_pcache.u_mshr.beat_q[2]``
-   ``u_pcache.u_banks.g_dist_bank[0].u_bank.g_macro.g_rows[0].g_cols[0].g_m.u_macro`` pin ``waddr_in[2]``, 51.8, ``u_pcache.u_mshr.beat_q[2]``
-   ``u_pcache.u_banks.g_dist_bank[0].u_bank.g_macro.g_rows[0].g_cols[1].g_m.u_macro`` pin ``waddr_in[2]``, 51.8, ``u_pcache.u_mshr.beat_q[2]``
-   ``u_pcache.u_wb.u_copy_fifo.mem_q[8][7]``, 57.7, ``u_pcache.u_flush.flush_line_q[2]``
-   ``u_pcache.u_wb.u_copy_fifo.mem_q[8][6]``, 57.8, ``u_pcache.u_flush.flush_line_q[2]``
-   ``u_pcache.u_wb.u_copy_fifo.mem_q[8][9]``, 57.8, ``u_pcache.u_flush.flush_line_q[2]``
-   ``u_pcache.u_wb.u_copy_fifo.mem_q[8][8]``, 57.8, ``u_pcache.u_flush.flush_line_q[2]``
-   ``u_dist.cmp_node_q[611]``, 58.2, ``u_dist.dist_q[926]``
-   ``u_dist.cmp_node_q[613]``, 69.5, ``u_dist.dist_q[926]``
-   ``u_dist.cmp_node_q[617]``, 69.5, ``u_dist.dist_q[926]``
-   ``u_dist.cmp_node_q[619]``, 69.5, ``u_dist.dist_q[926]``
-   ``u_dist.cmp_node_q[624]``, 69.5, ``u_dist.dist_q[926]``
-   ``u_dist.cmp_node_q[603]``, 69.5, ``u_dist.dist_q[926]``
+   ``u_ingest.room_q``, 69.3, ``u_build.s5_valid_q``
+   ``u_mport.ar_stage_q[4]``, 95.9, ``u_mport.g_rd_slice[1].u_slice.out_valid_q``
+   ``u_mport.ar_stage_q[5]``, 95.9, ``u_mport.g_rd_slice[1].u_slice.out_valid_q``
+   ``u_mport.ar_stage_q[6]``, 95.9, ``u_mport.g_rd_slice[1].u_slice.out_valid_q``
+   ``u_mport.ar_stage_q[8]``, 95.9, ``u_mport.g_rd_slice[1].u_slice.out_valid_q``
+   ``u_mport.ar_stage_q[7]``, 95.9, ``u_mport.g_rd_slice[1].u_slice.out_valid_q``
+   ``u_mport.ar_stage_q[9]``, 95.9, ``u_mport.g_rd_slice[1].u_slice.out_valid_q``
+   ``u_mport.ar_stage_q[10]``, 95.9, ``u_mport.g_rd_slice[1].u_slice.out_valid_q``
+   ``u_mport.ar_stage_q[18]``, 95.9, ``u_mport.g_rd_slice[1].u_slice.out_valid_q``
+   ``u_mport.ar_stage_q[21]``, 95.9, ``u_mport.g_rd_slice[1].u_slice.out_valid_q``
+   ``u_mport.ar_stage_q[23]``, 95.9, ``u_mport.g_rd_slice[1].u_slice.out_valid_q``
+   ``u_mport.ar_stage_q[24]``, 95.9, ``u_mport.g_rd_slice[1].u_slice.out_valid_q``
+   ``u_mport.ar_stage_q[35]``, 95.9, ``u_mport.g_rd_slice[1].u_slice.out_valid_q``
+   ``u_mport.ar_stage_q[38]``, 95.9, ``u_mport.g_rd_slice[1].u_slice.out_valid_q``
+   ``u_mport.ar_stage_q[40]``, 95.9, ``u_mport.g_rd_slice[1].u_slice.out_valid_q``
+   ``u_mport.ar_stage_q[42]``, 95.9, ``u_mport.g_rd_slice[1].u_slice.out_valid_q``
+   ``u_mport.ar_stage_q[43]``, 95.9, ``u_mport.g_rd_slice[1].u_slice.out_valid_q``
+   ``u_ingest.u_out.count_q[3]``, 103.0, ``u_build.s5_valid_q``
+   ``u_dist.square_q[359]``, 105.4, ``u_dist.mul_q[516]``
+   ``u_dist.square_q[2849]``, 106.0, ``u_dist.mul_q[4236]``
 
 Results, 16K-point configuration
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Measured by ``make synth-16k`` on the RTL of commit 0be61f6, which differs from the release RTL of f487e98 in the reset synchronizer (``rtl/common/hfps_rst_sync.sv``), the sequencer's build slot (``rtl/hfps_seq_bslot.sv``) and one assertion of ``rtl/hfps_max_level.sv`` that synthesis does not read. No other synthesis or layout ran beside it on the eight-core machine, because the full-size run of ``make synth`` had ended before it started, and the load average stayed below 2.1 in samples taken once a minute. It took 60 s for the whole design and 115 s in all, against 609 s for the whole design in the release run beside ``make synth``. The script behind the target exits with status 1 because of the late endpoints of ``hfps_cube`` alone, so ``make`` ends with an error.
+Measured by ``make synth-16k`` in the same clone of commit d05c151, after ``make synth``. Its run of ``hfps_topk``, ``hfps_seq`` and ``hfps_out`` alone failed for lack of disk space, so those three rows come from a run of the same script on the same clone for those three blocks (``tools/synth.sh build/synth/16k_rest 16k hfps_topk hfps_seq hfps_out``). The whole design took 220 s, while a layout run and the continuous-integration steps shared the machine.
 
 .. csv-table:: Synthesis, 16K-point configuration
    :header: block, cells, registers, area, estimated slack, worst path slack, late endpoints, seconds
 
-   ``hfps_top``, "486,952", "113,379", "175,388", 5, 16.4, 0, 60
-   ``hfps_regs``, "9,659", "2,516", "1,549", 223, 275.2, 0, 1
-   ``hfps_pwr``, "6,583", "1,450", "1,026", 188, 124.8, 0, 0
-   ``hfps_mport``, "36,046", "9,818", "5,384", 98, 119.2, 0, 4
+   ``hfps_top``, "498,222", "115,158", "176,745", 4, -22.9, 82, 220
+   ``hfps_clocks``, "20", "3", "4", 270, 269.3, 0, 0
+   ``hfps_regs``, "9,658", "2,556", "1,554", 189, 267.1, 0, 3
+   ``hfps_pwr``, "6,583", "1,450", "1,026", 188, 124.8, 0, 1
+   ``hfps_mport``, "36,162", "9,842", "5,402", 173, 189.4, 0, 10
    ``hfps_ingest``, "10,470", "2,887", "3,679", 158, 174.3, 0, 2
-   ``hfps_build``, "31,197", "7,392", "88,224", 2, 114.9, 0, 5
-   ``hfps_cube``, "45,812", "10,175", "6,637", 33, -18.4, 9, 8
-   ``hfps_pcache``, "45,746", "10,797", "12,084", 18, 20.5, 0, 7
-   ``hfps_dist``, "89,599", "24,297", "14,048", 5, 47.5, 0, 9
-   ``hfps_max``, "54,533", "12,737", "18,973", 6, 257.8, 0, 6
-   ``hfps_topk``, "139,816", "26,297", "20,022", 147, 362.0, 0, 11
-   ``hfps_seq``, "9,074", "2,664", "1,556", 144, 129.5, 0, 1
-   ``hfps_out``, "9,394", "2,557", "2,352", 42, 101.7, 0, 1
+   ``hfps_build``, "31,197", "7,392", "88,224", 2, 114.9, 0, 9
+   ``hfps_cube``, "43,379", "10,117", "6,256", 25, 254.1, 0, 15
+   ``hfps_pcache``, "45,377", "11,010", "12,111", 26, 149.0, 0, 13
+   ``hfps_dist``, "99,374", "25,626", "15,118", 176, 143.5, 0, 23
+   ``hfps_max``, "55,576", "12,778", "19,093", 19, 274.5, 0, 13
+   ``hfps_topk``, "139,816", "26,297", "20,022", 147, 362.0, 0, 22
+   ``hfps_seq``, "9,097", "2,666", "1,559", 217, 240.7, 0, 2
+   ``hfps_out``, "8,860", "2,305", "2,248", 178, 183.0, 0, 2
 
-The whole design meets the estimate by 5 ps and its worst path by 16.4 ps, so it leaves no late endpoint. ``hfps_cube`` alone leaves 9, from the same input port as at full size. Every other unit alone meets, ``hfps_build`` by 2 ps in the estimate and ``hfps_pcache`` by 20.5 ps path by path.
+.. csv-table:: Synthesis, 16K-point configuration, units inside the top
+   :header: unit, cells, area
 
-Against the release 1.1.1 run, the whole design gained 1 ps in the estimate and 43 ps path by path, and its one late endpoint is gone. That endpoint was the write order count of the memory port (``u_mport.u_data.u_order.count_q[3]``, -26.6 ps from ``u_mport.g_wr_slice[2].u_slice.out_valid_q``). It is no longer among the 20 worst, so it now meets by at least 23.6 ps, although the memory port's RTL did not change. This is the movement between runs that is described under Earlier releases, so the path is not taken as mended. The compare tree of the distance unit (``u_dist.cmp_node_q``) moved the other way with unchanged RTL, from past 80 ps, where the release list of the 20 worst ended, to 23.4 ps. ``hfps_cube`` alone gives the release figures (-18.4 ps, 9 late endpoints). Of the units alone only ``hfps_seq`` moved, from 9,100 cells, +156 ps in the estimate and +128.1 ps path by path to the figures above. The other units alone gave exactly the cells, area and slack of the release run.
+   ``hfps_build``, "30,400", "88,164"
+   ``hfps_clocks``, "19", "4"
+   ``hfps_cube``, "43,798", "6,334"
+   ``hfps_dist``, "99,815", "15,170"
+   ``hfps_ingest``, "10,796", "3,685"
+   ``hfps_max``, "59,585", "19,668"
+   ``hfps_mport``, "35,478", "5,308"
+   ``hfps_out``, "8,738", "2,234"
+   ``hfps_pcache``, "45,429", "12,119"
+   ``hfps_pwr``, "6,605", "1,033"
+   ``hfps_regs``, "9,581", "1,536"
+   ``hfps_seq``, "8,571", "1,458"
+   ``hfps_topk``, "139,338", "20,027"
 
-.. csv-table:: Late paths, 16K-point configuration
-   :header: block, from, to, slack, endpoints
+Every unit alone meets its budget at 16K points, ``hfps_build`` by 2 ps in the estimate and +114.9 ps path by path. The whole design at 16K points meets the estimate by 4 ps but leaves 82 endpoints late path by path, worst -22.9 ps, so ``make synth-16k`` exits with status 1. This configuration is the one that ``make pnr`` lays out unit by unit, and the requirements time the full-size design, which meets. The late paths are these, grouped by endpoint and startpoint register:
 
-   ``hfps_cube`` alone, input ``qry_valid_i``, "``u_job_fifo.mem_q`` and ``wr_ptr_q``", -18.4, 9
+.. csv-table:: Late paths of the whole design, 16K-point configuration
+   :header: endpoint, startpoint, worst slack, endpoints
 
-The late paths of ``hfps_cube`` alone start at its ``qry_valid_i`` port at the 500 ps input budget and end in its job queue (total -102.3 ps). In the whole design that port is driven by the sequencer, and no path into the queue is among the 20 worst. The routed ``hfps_cube`` meets its budget by 347.7 ps at the slow corner (Layout). The 20 endpoints of least slack in the whole design are these:
+   ``u_max.u_level0.u_changes.u_ram.g_flops.mem_q``, ``u_max.u_level0.clearing_q``, -22.9, 32
+   ``u_seq.u_status.status_q``, ``u_mport.rsp_q``, -20.3, 32
+   ``u_seq.iteration_q``, ``u_mport.rsp_q``, -7.9, 18
+
+The first group runs from the clearing flag of the level-0 max level into the storage of its change queue. The other two start at the memory port's write response register, which now holds the response already decoded by port, and reach the sequencer's status record and iteration count through the sequencer's logic. The 20 endpoints of least slack are these:
 
 .. csv-table:: Worst 20 endpoints of the whole design, 16K-point configuration (``worst_ends.txt``, slack in ps)
    :header: endpoint, slack, startpoint
 
-   ``u_seq.u_bound.group_bound_q[31]``, 16.4, ``u_seq.u_bound.radius_clamped_q[0]``
-   ``u_dist.cmp_node_q[434]``, 23.4, ``u_dist.dist_q[618]``
-   ``u_dist.cmp_node_q[430]``, 23.4, ``u_dist.dist_q[618]``
-   ``u_dist.cmp_node_q[432]``, 23.4, ``u_dist.dist_q[618]``
-   ``u_dist.cmp_node_q[420]``, 23.4, ``u_dist.dist_q[618]``
-   ``u_dist.cmp_node_q[426]``, 23.4, ``u_dist.dist_q[618]``
-   ``u_dist.cmp_node_q[427]``, 23.4, ``u_dist.dist_q[618]``
-   ``u_dist.cmp_node_q[431]``, 23.4, ``u_dist.dist_q[618]``
-   ``u_dist.cmp_node_q[433]``, 23.4, ``u_dist.dist_q[618]``
-   ``u_dist.cmp_node_q[435]``, 23.4, ``u_dist.dist_q[618]``
-   ``u_dist.cmp_node_q[419]``, 23.4, ``u_dist.dist_q[618]``
-   ``u_dist.cmp_node_q[421]``, 23.5, ``u_dist.dist_q[618]``
-   ``u_dist.cmp_node_q[425]``, 23.5, ``u_dist.dist_q[618]``
-   ``u_dist.cmp_node_q[428]``, 23.5, ``u_dist.dist_q[618]``
-   ``u_dist.cmp_node_q[424]``, 23.5, ``u_dist.dist_q[618]``
-   ``u_dist.cmp_node_q[423]``, 23.5, ``u_dist.dist_q[618]``
-   ``u_seq.u_bound.group_bound_q[30]``, 23.6, ``u_seq.u_bound.radius_clamped_q[0]``
-   ``u_dist.cmp_node_q[429]``, 23.6, ``u_dist.dist_q[618]``
-   ``u_dist.cmp_node_q[436]``, 23.6, ``u_dist.dist_q[618]``
-   ``u_dist.cmp_node_q[422]``, 23.6, ``u_dist.dist_q[618]``
+   ``u_max.u_level0.u_changes.u_ram.g_flops.mem_q[12][3]``, -22.9, ``u_max.u_level0.clearing_q``
+   ``u_max.u_level0.u_changes.u_ram.g_flops.mem_q[12][4]``, -22.9, ``u_max.u_level0.clearing_q``
+   ``u_max.u_level0.u_changes.u_ram.g_flops.mem_q[12][5]``, -22.9, ``u_max.u_level0.clearing_q``
+   ``u_max.u_level0.u_changes.u_ram.g_flops.mem_q[12][6]``, -22.9, ``u_max.u_level0.clearing_q``
+   ``u_max.u_level0.u_changes.u_ram.g_flops.mem_q[1][3]``, -20.3, ``u_max.u_level0.clearing_q``
+   ``u_max.u_level0.u_changes.u_ram.g_flops.mem_q[1][4]``, -20.3, ``u_max.u_level0.clearing_q``
+   ``u_max.u_level0.u_changes.u_ram.g_flops.mem_q[1][5]``, -20.3, ``u_max.u_level0.clearing_q``
+   ``u_max.u_level0.u_changes.u_ram.g_flops.mem_q[1][6]``, -20.3, ``u_max.u_level0.clearing_q``
+   ``u_max.u_level0.u_changes.u_ram.g_flops.mem_q[2][3]``, -20.3, ``u_max.u_level0.clearing_q``
+   ``u_max.u_level0.u_changes.u_ram.g_flops.mem_q[2][4]``, -20.3, ``u_max.u_level0.clearing_q``
+   ``u_max.u_level0.u_changes.u_ram.g_flops.mem_q[2][5]``, -20.3, ``u_max.u_level0.clearing_q``
+   ``u_max.u_level0.u_changes.u_ram.g_flops.mem_q[2][6]``, -20.3, ``u_max.u_level0.clearing_q``
+   ``u_max.u_level0.u_changes.u_ram.g_flops.mem_q[3][3]``, -20.3, ``u_max.u_level0.clearing_q``
+   ``u_max.u_level0.u_changes.u_ram.g_flops.mem_q[3][4]``, -20.3, ``u_max.u_level0.clearing_q``
+   ``u_max.u_level0.u_changes.u_ram.g_flops.mem_q[3][5]``, -20.3, ``u_max.u_level0.clearing_q``
+   ``u_max.u_level0.u_changes.u_ram.g_flops.mem_q[3][6]``, -20.3, ``u_max.u_level0.clearing_q``
+   ``u_seq.u_status.status_q[72]``, -20.3, ``u_mport.rsp_q[3]``
+   ``u_seq.u_status.status_q[73]``, -20.3, ``u_mport.rsp_q[3]``
+   ``u_seq.u_status.status_q[74]``, -20.3, ``u_mport.rsp_q[3]``
+   ``u_seq.u_status.status_q[75]``, -20.3, ``u_mport.rsp_q[3]``
 
 Earlier releases
 ~~~~~~~~~~~~~~~~
+
+The corrected RTL of release 1.1.1 (commit 0be61f6) gave the full-size design +4 ps in the estimate and +11.8 ps path by path, with no late endpoint, its worst path inside the sequencer's bound logic. Synthesized alone, ``hfps_cube`` left 65 endpoints late by up to -105.9 ps at full size and 9 late by up to -18.4 ps at 16K points, all from its ``qry_valid_i`` port at the 500 ps input budget through the ring push's ready into its job queue, so ``make synth`` and ``make synth-16k`` exited with status 1.
 
 Release 1.1 (RTL of commit a759f5c) gave the whole design 665,893 cells and 867,760 square micrometers, +9 ps in the estimate and 157 late endpoints path by path, worst -123.6 ps. The worst of them ran from the register block's descriptor fetch state through the memory port's read arbitration to the ready of the cache's read port, which enables the cache's miss select fields. ``hfps_seq`` alone left 11 late endpoints (-93.8 ps) from its ``retire_valid_i`` port. At 16K points the whole design met the estimate by 1 ps and left 4 late endpoints, worst -35.3 ps, and every unit alone met. Note that unrelated edits move individual paths of this synthesis by up to about 150 ps, as runs of nearly identical RTL showed, so a path that meets by a few tens of picoseconds can miss in another run.
 
@@ -242,7 +259,7 @@ The check passes with warnings that a register clocks logic which reads register
 Layout
 ------
 
-``make pnr`` runs the stock OpenROAD-flow-scripts ASAP7 platform from the synthesized netlist, with ``syn/config.mk`` as the design configuration. Each unit is laid out as its own block from the same configuration and constraints. The settings that differ from the platform's defaults are these:
+``make pnr`` runs the stock OpenROAD-flow-scripts ASAP7 platform from the synthesized netlist, with ``syn/config.mk`` as the design configuration. Each unit, and the clock block ``hfps_clocks`` with the reset synchronizer and the unit clock gates, is laid out as its own block from the same configuration and constraints. The settings that differ from the platform's defaults are these:
 
 .. list-table:: Layout settings
    :header-rows: 1
@@ -272,7 +289,7 @@ Layout
      - ``fake.*``
      - the macros have no layout in the platform
    * - ``CORE_UTILIZATION``, ``PLACE_DENSITY``
-     - 40 (every unit but ``hfps_build``), 0.60
+     - 40 (every block but ``hfps_build`` and ``hfps_clocks``), 0.60
      -
    * - ``PLACE_PINS_ARGS``
      - ``-min_distance 1 -min_distance_in_tracks``
@@ -280,6 +297,12 @@ Layout
    * - ``DIE_AREA``, ``CORE_AREA``
      - ``0 0 310 692``, ``1 1 309 691`` (``hfps_build`` only)
      - four of the builder's RAMs stand in one column, see below
+   * - ``DIE_AREA``, ``CORE_AREA``
+     - ``0 0 8 8``, ``1 1 7 7`` (``hfps_clocks`` only)
+     - holds the delay chains after the clock gates
+   * - ``POST_CTS_TCL``, ``HFPS_GATE_DELAY_STAGES``
+     - ``syn/gate_delay.tcl``, 6 (``hfps_clocks`` only)
+     - see below
    * - ``HFPS_MACRO_SIDES``
      - ``both`` (``hfps_build`` only)
      - the builder's macro columns stand on both sides of its logic, see below
@@ -298,17 +321,37 @@ Layout
    * - ``PRE_FLOORPLAN_TCL``, ``PRE_MACRO_PLACE_TCL``, ``PRE_GLOBAL_PLACE_TCL``
      - ``syn/data_pins_only.tcl``
      - see below
+   * - ``POST_FLOORPLAN_TCL``, and ``PRE_*_TCL`` of every step from ``RESIZE`` to ``FINAL_REPORT``
+     - ``syn/all_pins.tcl``
+     - see below
    * - ``POST_FINAL_REPORT_TCL``
      - ``syn/final_checks.tcl``
-     - prints the slack per corner and the count of unrouted nets
+     - reads back the clock, the constraints, the slack per corner and the opens of the routed block
 
 Every ``fakeram7`` and ``fakeregfile`` macro has all its signal pins on its left edge on M4, 24 to 72 nm from the ends of the macro's own M4 supply stripes. The router reaches such a pin cleanly only from a via on the M5 track 18 nm outside that edge. With the platform's macro placer, ``hfps_build`` and ``hfps_max`` were left with 1,699 and 1,714 router violations at these pins, and wider halos or a lower utilization did not help. ``syn/macro_place.tcl`` therefore stands the macros in columns along the right side of the core, tallest first and one kind to a column, pins towards the logic with a 12 um channel in front of each column, and snaps every macro so that its pins lie on the M4 tracks and the M5 track stands 18 nm off its edge. The platform's placer then finds no macro left to place.
 
 The builder's two table banks hold 22 ``fakeram7_2048x39`` and 36 ``fakeregfile_128x64`` macros, twice those of release 1.0. Every table is read and written straight from the unit's ports, through the row and bank multiplexers, so these paths carry the port budget at both ends. On the square die that 40 % utilization gives (474 um), the macros took eleven RAM columns and three register-file columns, the far ones about 350 um from the logic, and setup missed by 664 ps after clock tree synthesis. The builder's die is therefore given in full, 310 um wide and 692 um tall, which holds four RAMs to a column. With ``HFPS_MACRO_SIDES=both``, ``syn/macro_place.tcl`` hands the columns to the right and left sides in turn. A column on the left is mirrored (``MY``), so that its pins face the logic in the middle, and it is snapped so that the M5 track stands 18 nm to the right of its pin edge. Without the variable the script places every column on the right exactly as before, and the other units with macros keep their placement.
 
-Before placement the synchronized reset is a single unbuffered net to every register, so its recovery and removal checks would dominate the repair at floorplan and global placement. ``syn/data_pins_only.tcl`` turns those checks off for these three steps. The resizer buffers the reset after global placement, and every later step, the final report included, times recovery and removal again.
+Before placement the synchronized reset is a single unbuffered net to every register, so its recovery and removal checks would dominate the repair at floorplan, macro placement and global placement. ``syn/data_pins_only.tcl`` turns those checks off (``sta_recovery_removal_checks_enabled``) for these three steps only. The resizer buffers the reset in the step after global placement, and from that step on recovery and removal are timed and repaired at both corners like any other check.
 
-A unit passes when every net is routed, the router reports no DRC violation, setup and hold slack are not negative at both corners after extraction, and the routed netlist is proved equal to the RTL.
+The switch is a variable of the timer, and the constraints that a step writes hold its value, so a step that reads them inherits it. Because the floorplan writes the constraints that macro placement, global placement, the resizer and the detailed placement read, and the layout flow copies them on as ``3_place.sdc``, the checks would otherwise stay off up to the clock tree and beyond. Two measures keep them on:
+
+* ``syn/all_pins.tcl`` turns the checks on again after the floorplan (``POST_FLOORPLAN_TCL``), before its constraints are written, so that no written constraints carry them off.
+* The same script runs right after the design is loaded in every step from ``RESIZE`` on (``PRE_RESIZE_TCL``, ``PRE_DETAIL_PLACE_TCL``, ``PRE_REPAIR_TIMING_POST_PLACE_TCL``, ``PRE_CTS_TCL``, ``PRE_GLOBAL_ROUTE_TCL``, ``PRE_DETAIL_ROUTE_TCL``, ``PRE_FILLCELL_TCL`` and ``PRE_FINAL_REPORT_TCL``).
+
+Both scripts print ``recovery_removal_checks`` with the value in force to the step log, so every log from ``3_4_place_resized.log`` on must show 1, and ``make pnr`` fails a unit where one does not. ``syn/final_checks.tcl`` reports the switch as the final report left it.
+
+In ``hfps_clocks`` the gated clocks reach their ports through the gate and a port buffer, only about 22 ps after the reference register at the fast corner, so hold at those ports missed by 35 ps at BC and 7 ps at WC. The tree builder spends no skew on a clock that is checked as data, and hold repair does not buffer clock nets. ``syn/gate_delay.tcl`` therefore places a chain of ``HFPS_GATE_DELAY_STAGES`` ``BUFx2_ASAP7_75t_R`` buffers after each gate once the tree is built, marks them so that later repairs keep them, and places them legally. Six stages leave margin at both ends of the window given under Constraints. Note that the rising edge of each gated clock then leaves the block about 90 ps after the reference register's clock at the fast corner and about 185 ps after it at the slow corner, where the gate alone gave about 25 ps and 50 ps. ``hfps_regs`` and ``hfps_pwr`` run on ``clk_i`` itself, so a clock plan of the whole block must make up this difference.
+
+A unit passes when every net is routed, the router reports no DRC violation, setup and hold slack are not negative at both corners after extraction, and the routed netlist is proved equal to the RTL. After the final report, ``syn/final_checks.tcl`` reads these figures back from the routed and extracted block:
+
+* the clocks of the timer, with name, source and period, and the clock that captures the worst path of each path group at each corner,
+* setup and hold slack at ``WC`` and ``BC``, where a slack that is infinite or not a number is printed as ``none``,
+* the constraints that the final timing read (``6_1_fill.sdc``), read again by a separate interpreter, which counts the clocks they create, the inputs but ``clk_i`` and the outputs that lack a minimum or a maximum delay, the ports under a false path, and the commands it does not know,
+* the endpoints that the timer lists as unconstrained, where those reached only from a port under a false path (the synchronizer of ``qreqn_i``) are counted apart,
+* the nets other than supply nets that have two or more pins and no wire.
+
+``make pnr`` fails a unit when any of these figures is missing or cannot be read, when the clock is not ``clk_i`` at 1,667 ps at both corners, when a port lacks a delay, an endpoint is unconstrained or a false path starts at a port other than ``rst_ni`` and ``qreqn_i``, when a slack is negative, when the last iteration of the router leaves a violation, when a metal check of the final database finds an open, or when the equivalence check does not end in a proof. The script and the exact rules are described in ``tools/README.rst``.
 
 .. csv-table:: Layout, 16K-point configuration (slack in ps)
    :header: block, commit, cells, setup WC, hold WC, setup BC, hold BC, router violations, unrouted nets, equivalence, minutes
@@ -389,7 +432,7 @@ These steps have not run, and no figure in this manual stands for them:
 
 * Layout of the whole block. At 16K points it has about 490,000 cells, so only the units are laid out, and the paths between units are timed by synthesis alone.
 * Layout of the full-size configuration, which is only synthesized.
-* ``make pnr`` and ``make eqcheck`` as single runs of all twelve units on one commit. The layout table comes from runs of groups on four commits, whose RTL matches the current RTL in the files of each unit but for an assertion of the max levels that synthesis does not read, and the recipe of ``make eqcheck`` was run on the folder of each of these runs.
+* ``make pnr`` and ``make eqcheck`` as single runs of every block of ``UNITS`` on one commit. The layout table comes from runs of groups on four commits, whose RTL matches the current RTL in the files of each unit but for an assertion of the max levels that synthesis does not read, and the recipe of ``make eqcheck`` was run on the folder of each of these runs.
 * Scan mode. ``test_en_i`` is held low in every timing run.
 * Simulation of the routed netlists, and of any netlist with timing. ``make gate`` simulates the synthesized full-size netlist with zero delay (``doc/verification.rst``, Gate-level simulation).
 * A design rule check of the merged GDS beyond the router's own checks, since the platform has no sign-off deck.

@@ -335,7 +335,7 @@ Both ring sizes must be set to 2 to 65,536 before the first doorbell, and a ring
    * - 5
      - 31:0
      - ball query squared radius r², in quantized units
-     - any
+     - any, ignored in FPS and kNN modes
    * - 6
      - 15:0, 31:16
      - origin ox, oy, signed
@@ -597,7 +597,7 @@ All distances are exact squared Euclidean distances between quantized points, at
 Grouping
 --------
 
-In ball-query mode, row j of the group table lists the indices of the admitted points within squared distance r² of sample j (a point at exactly r² is included), the K smallest indices in ascending order. When fewer than K points qualify, the row is padded with its first index. The sample itself always qualifies. An r² of 0xFFFFFFFF includes every admitted point.
+In ball-query mode, row j of the group table lists the indices of the admitted points within squared distance r² of sample j (a point at exactly r² is included), the K smallest indices in ascending order. When fewer than K points qualify, the row is padded with its first index. The sample itself always qualifies. No squared distance exceeds 2,151,542,787, so any r² from that value up, 0xFFFFFFFF among them, includes every admitted point.
 
 In kNN mode, row j lists the K admitted points nearest to sample j, ordered by distance and then by index, so a row starts with the sample or with a duplicate of it that has a lower index. When fewer than K points are admitted, the row is padded with its first index.
 

@@ -243,6 +243,8 @@ Two survivors are waived, with their reasons in the table (rows 2 and 29): each 
 
 Row 10 moved with its line when the sequencer was split into submodules. Its text occurs once in ``rtl/hfps_seq_tags.sv``, so the row still names the tag release it was drawn on. Rows 5, 7, 14 and 32 name a text that occurs several times in their file, and edits above the drawn lines had moved them further than another occurrence, so the nearest-line rule had come to mutate that other occurrence. Every row's line number was then set again to its drawn line, followed through the edits of its file since the row was last written by a line-by-line comparison of the two versions, and every row found its line in an unchanged stretch of the file. A run of ``mutate.py run``, the command behind ``make mutants``, on the corrected table killed 25 rows, proved 3 equivalent and left the 2 waived rows, with rows 5, 7 and 14 killed by their tests and row 32 proved equivalent on their drawn lines. Row 14 still names ``pcache_random_s7``, which kills it.
 
+The timing work that followed release 1.1.1 moved the lines of 24 rows, and each row followed its line with the same fault: rows 4, 17 and 38 in ``rtl/hfps_mport.sv``, rows 5, 6 and 23 in ``rtl/hfps_cube_walk.sv``, row 29 in ``rtl/hfps_cube.sv``, row 32 in ``rtl/hfps_cube_ring.sv``, rows 7, 8, 19, 20 and 31 in ``rtl/hfps_out.sv``, rows 9, 11, 14 and 25 in the page cache, rows 13, 15 and 22 in ``rtl/hfps_dist_out.sv``, and rows 10 and 36 in the sequencer. Rows 26 and 27 had stood one and three lines above their text in ``rtl/hfps_ingest.sv`` and were set to it. Two rows name new text on the line that now does their job. Row 6 names ``read_busy_q``, the register copy of the walk's read valid that now drives ``busy_o``, in the same statement with the same swapped compare. Row 11 names ``rsp_mshr``, the entry of the fill beat now looked up as the beat arrives, in the same count of distance beats with the same changed add. No row was drawn again.
+
 Rows of two jobs in flight
 --------------------------
 

@@ -384,6 +384,16 @@ Tests are selected by ``+test=NAME`` and listed one to a line in ``dv/tb/tests.l
      - abort while STATUS shows the grouping phase, in ball and kNN jobs: aborted status, no second record, then an exact grouping job in the other mode
    * - ``group_fill_error``
      - SLVERR and then DECERR on the first cache fill after STATUS shows the grouping phase: bus error status with client 3, ``BUSERR_INFO`` and ``BUSERR_ADDR`` against the failing burst, then an exact grouping job and ``BUSERR_INFO`` cleared
+   * - ``limits_ball``
+     - ball queries at the limits of r² on a scene of 41 records whose admitted points include the ends of three diagonals of the coordinate range, among them (0, 0, 0) and (32767, 32767, 2047), each pair at the largest squared distance of 2,151,542,787. From the corner (0, 0, 0) there are points at squared distances 0, 1 and 2, and at one below, at and one above 11,184,810 and 2,147,483,659, and the three near ones are repeated from the opposite corner. The records include crop drops (x of 32,768, y of -1 and z of 2,048, the last two reached by rounding a tie in fp32), a NaN and an infinity in fp32, and a NaN intensity, which must be ignored. Twelve jobs in each format share one doorbell, with the start point at a corner and r² of 0, 1, each of the six chosen distances, 2,151,542,786, 2,151,542,787, 2,151,542,788 and 0xFFFFFFFF. Jobs with r² of 0 or 1 sample every admitted point, and the others sample four points, among them both corners. K is 64, or 26 to 28 above the largest distance, where every admitted point is in range and each row must be the first K admitted indices. The testbench quantizes every record itself in integer arithmetic, requires the drawn coordinates, drops and distances, and requires the model to agree. It then builds each row from the model's sample by the interface rule (the smallest K indices within r², in ascending order, padded with the first), and every group word must equal both that row and the model's. The record's status and counts must match the testbench's own quantization, and some sample must have a point at exactly r² or one above it unless r² is at or above the largest distance
+   * - ``limits_knn``
+     - kNN jobs on the same scene whose radius field holds 0, 1, 2,151,542,786, 2,151,542,787, 2,151,542,788 and 0xFFFFFFFF, in alternate formats, which must not change any row. At K = 64 the corner (0, 0, 0) is the only sample, and its row holds every admitted point by distance and index, padded with the first, so the two points at the opposite corner come last. Two more jobs with K of 5 and 7 and r² of 0 and 1 sample four points. Rows, status and counts are checked as in ``limits_ball``
+   * - ``qpress_knn``, ``qpress_knn_throttled``
+     - kNN under query pressure in the dense scene of ``one_cube`` at 5/4/8, whose cubes are 8 units high, so that a query walks several rings of the grid and queries are accepted while earlier ones search on. A job at high K (64 with 72 samples, and 48 with 64) on 1,200 points is followed by one at low K (4 with 96 samples, and 8 with 64) on 800 points. The second line throttles every channel to 40 % with reordering and stalls R for up to 400 cycles at a time. Before each job the test computes from the model, for every sample, the rings around its cube that must be visited before no point outside them can be nearer than the K-th neighbor, and it fails unless at least half of the queries of the high-K job, and a quarter of those of the low-K job, need two rings or more. Every group table is compared word by word with the model, and the record's cycles per query are printed
+   * - ``qpress_ball``
+     - ball query on 1,200 points of ``one_cube`` with 80 samples, at K = 64 (5/4/8) and K = 16 (7/2/8), with r² four times the median squared distance to the K-th neighbor, so that a ball holds several times K points and at least half of the balls must reach two rings or more. The first job runs at full speed and the second with every channel at 50 % and reordering. Group tables are compared with the model and the cycles per query printed
+   * - ``qpress_edges``
+     - M = 1 and M = N on small scenes behind memory at 60 % with reordering: kNN with M = 1 (40 street points, K = 16) and M = N (32 points of ``one_cube``, K = 32), and ball query with M = 1 (24 points, r² four times the median) and M = N (40 street points, K = 8, so that about half of the rows are padded). Every output is compared with the model
    * - ``abort_points``
      - abort at the descriptor fetch, the first input read, the first build write, in sampling, in grouping, at the first output write, after the completion record's address, in the drain after an SLVERR on an input read, while paused, and twice in sampling. Aborted status where the specification fixes it, the committed status after the record's address, either status with exact outputs at the fetch, the output writes and in the drain (where ``BUSERR_INFO`` must still hold the first error). Then no second record, no memory request, ``STATUS`` idle, ``IRQ_STATUS`` bit 2 clear, and an exact job of a random mode
    * - ``reset_points``
@@ -438,6 +448,10 @@ Tests are selected by ``+test=NAME`` and listed one to a line in ``dv/tb/tests.l
      - a short job between two long ones, all with disjoint regions behind one doorbell: FPS on 3,000 fp32 points to 300 samples (A), ball query on 1,000 int16 points to 250 samples with K = 8 (B), and FPS on 3,000 fp32 points to 300 samples (C), with the checks of ``stream_modes``. The bound on C's record after B's requires C's build to be hidden under B's sampling and grouping. The test prints the cycle of C's first input read and the cycle at which A's record is presented, but does not require the first to come before the second. The block takes C into the build slot only when B enters the sample slot, which follows A's record, so the check cannot hold on this design
    * - ``slow_pages``
      - an FPS job of 1,500 fp32 points to 150 samples and a kNN job of 1,500 int16 points to 150 samples (K = 16), each run twice at the same addresses: first at the plain latency and then with both page regions served 300 cycles slower. Both runs must match the model, and every page-region read burst that the port shows in the second run must be one that the memory model slowed. A page-region read issued while no other is open starts a round trip that the next result waits on. The record's cycle count must therefore grow by at least 150 cycles for each such read of the first run, which is half of the 300 cycles that each adds
+   * - ``cachestress_fps``, ``cachestress_group``
+     - two jobs whose pages outnumber the 64 cache lines three to eight times (street scenes at 8/8/1 and 7/7/3), each paused by a checkpoint at its last iteration, so that the cache writes its dirty lines back before the pause. Read data are reordered and interleaved, page distance reads of the first job (and in ``cachestress_fps`` of the second) take 150 or 100 cycles more than other reads, and B (in ``cachestress_fps`` also R) is stalled at random for 100 to 600 or 800 cycles at a time. From two iterations before the end of each job, every write-back starts a stall of R and of B where none is running, of 200 to 1,500 cycles for R and 300 to 2,500 for B. At each pause no write-back may be unanswered, and every distance record in the page distance region must equal the model's biased distance after M - 1 centers. Write-backs must follow the last iteration with some of them under a B stall, write-backs must be issued while fills are open and fill beats taken while write-backs are open, every write-back must lie in a page distance region of the two jobs, and both records and every output must match the model. In ``cachestress_fps`` an FPS job of 1,200 points to 70 samples is followed by an FPS job of 900 points to 40 samples, whose doorbell is rung 8 iterations before the end of the first and which must read input before the first record. In ``cachestress_group`` a ball query of 1,200 points to 60 samples (K = 16) is followed by a kNN job of 700 points to 24 samples (K = 8) on the same page regions, which the region rule must hold until the first record's write response. The memory model's protocol checks must be on, and both port monitors must have seen both records
+   * - ``cachestress_reset``
+     - reset of the block and the memory while write-backs wait for their responses, in two rounds of an FPS job of 800 points to 30 samples at 8/8/1: early in sampling with B held and fills open, and in the flush of a checkpoint at the last iteration with a kNN job in the build slot. Then an access presented one to three edges after the release and taken at the fourth, every register at its reset value, the interrupt low, the Q-Channel in run, ``QACTIVE`` low and no memory request in 500 cycles, and the same job again on the same page regions, which must match the model
    * - ``perf_16k``, ``perf_street_120k``, ``perf_group_ball_120k``, ``perf_group_knn_120k``, ``perf_group_ball_16k``, ``perf_group_knn_16k``, ``perf_two_frames``
      - the performance targets below
 
@@ -513,6 +527,8 @@ Each unit has its own testbench in ``dv/unit``, which drives the unit's ports an
      - 12 queries on 16 points with K at or above the point count, so kNN walks rings over the whole grid
    * - ``cube_chain_773``, ``cube_chain_665``
      - one cube of 76 pages (1,216 points at 7/7/3) and one of 128 pages (2,048 points at 6/6/5): four FPS and ball queries with an all-ones bound, each alone with ready held high, must request every page on consecutive cycles. The random queries follow on the same cube
+   * - ``cube_crowd_773``
+     - the unit built with a job queue of two entries (``CUBE_JOB_DEPTH``), because at its depth of eight the four tags never fill it. 300 queries, nine in ten of them kNN, go to whichever tag is free with ready at 30 %, so that accepts meet the ring pushes of the other tags. The test fails unless at least one accept coincides with a ring push that leaves the queue full. A copy whose query room counts the accept and the ring push of one cycle as a single entry failed it on the query room assertion
    * - ``dist_seed1``, ``dist_seed2``, ``dist_seed3``
      - every update, candidate and retire of the lanes against the model: directed FPS pages (only the center changing, every slot already sampled, the farthest corner, equal distances), FPS over each coordinate style with backpressure, ball and kNN with fixed thresholds and with thresholds falling while pages flow, modes mixed across tags, thresholds equal to candidate keys, and a discard, a clear and a reset in mid-traffic (800 pages in seed 3, 400 otherwise)
    * - ``dist_random_state``, ``dist_gated``
@@ -624,7 +640,7 @@ Each unit has its own testbench in ``dv/unit``, which drives the unit's ports an
    * - ``regs_two_jobs``, ``regs_two_jobs_b``
      - 50 random jobs through rings of 3 to 7 and 3 to 6 slots with both sequencer slots in use, a first bus error in 30 % of the checked records and failed record writes in 8 %, and ``STATUS``, ``JOB_TAG``, ``BUILD_TAG`` and ``BUSERR_*`` read while the slots hold still
    * - ``seq_fps``, ``seq_group``, ``seq_long``, ``seq_large``
-     - FPS and grouping jobs against a model of the sequencer's environment: phase order, commands, query centers and bounds, samples, rows and the completion record, with checkpoints (up to 3,000 samples in ``seq_large``)
+     - FPS and grouping jobs against a model of the sequencer's environment: phase order, commands, query centers and bounds, samples, rows and the completion record, with checkpoints (up to 3,000 samples in ``seq_large``). One job in five draws r² from 0, the largest squared distance, one above it and 0xFFFFFFFF
    * - ``seq_fatal``, ``seq_drain``
      - bus errors, build faults, aborts and descriptor errors in every phase: one record with the right status and client after the drain (and clients that issue one more request in their last busy cycle in ``seq_drain``)
    * - ``seq_drain_rebusy``
@@ -1692,6 +1708,39 @@ In all four stream runs every record came exactly 1,029 cycles beyond its own sa
      - 408
      - 61,200
 
+Page cache stress tests
+-----------------------
+
+The page cache tests were run on the RTL of commit 703bb22 by ``SIM_SCRIPT=tools/sim.sh JOBS=1 dv/run_tests.sh`` on a list of their lines after ``regs``, which carries the build. Processor time is that of ``build/tests/times.txt`` on a machine shared with other runs at a load average of about 32. The three lines took 59 s together, and 55 s in an earlier run at a load average of 20.
+
+.. list-table:: Page cache stress tests on the RTL of commit 703bb22
+   :header-rows: 1
+
+   * - test
+     - result
+     - cycles
+     - processor time
+     - write-backs after the last iteration of each job (under a B stall)
+   * - ``cachestress_fps``
+     - passed
+     - 170,953
+     - 17.8 s
+     - 52 and 51 (47 and 44)
+   * - ``cachestress_group``
+     - passed
+     - 169,389
+     - 17.2 s
+     - 49 and 54 (45 and 49)
+   * - ``cachestress_reset``
+     - passed
+     - 111,611
+     - 24.1 s
+     - reset with 5 write-backs and 27 fills open, and with 6 write-backs of the flush open
+
+No write-back was open at any pause, and every distance record in memory equaled the model. In ``cachestress_fps`` 2,085 of 2,228 write-backs were issued with a fill open, and in ``cachestress_group`` 1,995 of 2,121.
+
+Each line failed on a fault planted in a copy of the testbench or the model. A memory model that drops the data of one write-back burst in 300 failed ``cachestress_fps`` at the first pause, with 789 of 1,200 distance records off the model and 61 of 70 samples wrong. A model whose biased distance lacks its bias of one failed the same line at the first pause. A memory model that returns the record 64 bytes further on for one fill burst in 500 failed ``cachestress_group`` by an assertion of the design and then the watchdog. A memory model that is reset only at the start of the run failed ``cachestress_reset`` with write responses for no open burst after the first reset.
+
 Gate-level simulation
 ---------------------
 
@@ -2020,6 +2069,7 @@ Known issues and limits
 - An abort in the exact cycle of the completion commit, and a doorbell in the exact cycle in which the synchronized quiescence request falls, cannot be aimed at from the ports. The tests sweep the timing around both and check the documented outcomes (one record, and a fetch only after the request is withdrawn).
 - In the checkpoint check, coordinates and D are read from the paused page regions in memory, which the specification allows, and D is read through the debug window for 64 random slots only.
 - Distance evaluations are taken from the block's counter, because the ports do not show them.
+- The rings a kNN or ball query walks are the test's own count from the model, with the stop rule taken as the K-th distance falling below the distance to the nearest unvisited cube. The ports show neither the rings walked nor whether a query was queued again, so the ``qpress_*`` tests can only make the case likely.
 - The ports do not show how many grouping queries are in flight. The grouping tests give each job 32 to 200 samples and throttle the memory, so that several queries can be open, but they cannot show that four were.
 - The grouping runs bound each phase by ``STATUS`` reads 32 cycles apart. A cycle counter that is wrong by less than about 40 cycles, or a read counter that puts a beat in the wrong phase when the beat arrives within that window of a phase change, therefore passes.
 - The port monitor fails a job that starts when the region rule should hold it, but not a job that waits when it need not. A needless wait is caught only where a test expects the overlap.

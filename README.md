@@ -8,6 +8,8 @@ Release 1.1.1 changes no function of release 1.1 and restructures the design for
 
 The RTL here also holds two corrections made after release 1.1.1, which leave `VERSION` at 0x00010101. The register ports take the reset release from the second stage of the reset synchronizer, so an unresolved first stage can no longer open them while the register slave is still in reset, and they open one cycle later than before: an access presented early is taken at the fourth rising edge at which `rst_ni` is high (`doc/interface.rst`, section Reset). A job taken in the cycle before the failing response of the earlier job's completion record write, and aborted during the halt, now reports the cycles from its start in word 6 of its record, as every other job does.
 
+After those corrections the design was restructured once more for its clock, again with no change of function at the ports and with `VERSION` unchanged. The cube unit pushes kNN rings into its job queue from registered state, so no path runs from its query input into the queue. The sequencer's center ready and ball bound, the memory port's write responses and write data order, the page cache's fill and write-back selects, the distance lanes' key compares, the max levels' half stage and change counts, the output unit's grant and write data, and the register block's region check are registered a stage ahead or held in register copies. The reset synchronizer and the unit clock gates moved from `hfps_top` into a block of their own, `hfps_clocks`, which is synthesized and laid out like the units. `make synth` now passes with no late endpoint in the whole design or in any unit, and the layout flow times recovery and removal in every step from placement on and checks every requirement of a layout (`doc/implementation.rst`).
+
 ```
           AXI4-Lite        irq    Q-Channel
              |              ^         |
